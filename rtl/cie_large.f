@@ -1,0 +1,2 @@
+rtl/build/large/cie_build_pkg.sv
+-f rtl/cie_units.f

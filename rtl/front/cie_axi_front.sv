@@ -1,0 +1,70 @@
+// AXI front end
+
+module cie_axi_front
+  import cie_pkg::*;
+(
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  // LLC write address
+  input  logic                   llc_ime_awvalid_i,
+  output logic                   ime_llc_awready_o,
+  input  axi_id_t                llc_ime_awid_i,
+  input  addr_t                  llc_ime_awaddr_i,
+  input  logic [7:0]             llc_ime_awlen_i,
+  input  logic [2:0]             llc_ime_awsize_i,
+  input  logic [1:0]             llc_ime_awburst_i,
+
+  // LLC write data
+  input  logic                   llc_ime_wvalid_i,
+  output logic                   ime_llc_wready_o,
+  input  data_t                  llc_ime_wdata_i,
+  input  strb_t                  llc_ime_wstrb_i,
+  input  logic                   llc_ime_wlast_i,
+
+  // LLC write response
+  output logic                   ime_llc_bvalid_o,
+  input  logic                   llc_ime_bready_i,
+  output axi_id_t                ime_llc_bid_o,
+  output logic [1:0]             ime_llc_bresp_o,
+
+  // LLC read address
+  input  logic                   llc_ime_arvalid_i,
+  output logic                   ime_llc_arready_o,
+  input  axi_id_t                llc_ime_arid_i,
+  input  addr_t                  llc_ime_araddr_i,
+  input  logic [7:0]             llc_ime_arlen_i,
+  input  logic [2:0]             llc_ime_arsize_i,
+  input  logic [1:0]             llc_ime_arburst_i,
+
+  // LLC read data
+  output logic                   ime_llc_rvalid_o,
+  input  logic                   llc_ime_rready_i,
+  output axi_id_t                ime_llc_rid_o,
+  output data_t                  ime_llc_rdata_o,
+  output logic [1:0]             ime_llc_rresp_o,
+  output logic                   ime_llc_rlast_o,
+
+  // tracker entry reservation
+  input  logic                   trk_fe_alloc_ready_i,
+  input  trk_idx_t               trk_fe_alloc_idx_i,
+  output logic                   fe_trk_alloc_valid_o,
+
+  // line requests into the region lookup
+  output logic                   fe_lkp_req_valid_o,
+  output line_req_t              fe_lkp_req_o,
+
+  // write data into tracker entries
+  output logic                   fe_trk_wbeat_valid_o,
+  output trk_wbeat_t             fe_trk_wbeat_o,
+
+  // read data and write completions from the tracker
+  input  logic                   trk_fe_rbeat_valid_i,
+  input  trk_rbeat_t             trk_fe_rbeat_i,
+  output logic                   fe_trk_rbeat_ready_o,
+  input  logic                   trk_fe_bline_valid_i,
+  input  trk_bline_t             trk_fe_bline_i,
+  output logic                   fe_trk_bline_ready_o
+);
+
+endmodule

@@ -1,0 +1,33 @@
+// One-port RAM
+
+module cie_ram_1p #(
+  parameter int unsigned WIDTH = 64,
+  parameter int unsigned DEPTH = 64,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk_i,
+
+  input  logic              en_i,
+  input  logic              wr_i,
+  input  logic [ADDR_W-1:0] addr_i,
+  input  logic [WIDTH-1:0]  wr_data_i,
+  output logic [WIDTH-1:0]  rd_data_o
+);
+
+  logic [WIDTH-1:0] mem_q[DEPTH];
+  logic [WIDTH-1:0] rd_data_q;
+
+  // one access per cycle, read data one cycle later
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      if (wr_i) begin
+        mem_q[addr_i] <= wr_data_i;
+      end else begin
+        rd_data_q <= mem_q[addr_i];
+      end
+    end
+  end
+
+  assign rd_data_o = rd_data_q;
+
+endmodule

@@ -1,0 +1,241 @@
+// Shared types and constants
+
+package cie_pkg;
+
+  // build parameters
+  localparam int unsigned BUILD_ID = cie_build_pkg::BUILD_ID;
+  localparam int unsigned DATA_W = cie_build_pkg::DATA_W;
+  localparam int unsigned AXI_ID_W = cie_build_pkg::AXI_ID_W;
+  localparam int unsigned TRACKERS = cie_build_pkg::TRACKERS;
+  localparam int unsigned KEY_IDS = cie_build_pkg::KEY_IDS;
+  localparam int unsigned REGIONS = cie_build_pkg::REGIONS;
+  localparam int unsigned PAGES_LOG2 = cie_build_pkg::PAGES_LOG2;
+  localparam int unsigned TREE_LEVELS = cie_build_pkg::TREE_LEVELS;
+  localparam int unsigned MASK_ORDER = cie_build_pkg::MASK_ORDER;
+  localparam int unsigned AES_LANES = cie_build_pkg::AES_LANES;
+  localparam int unsigned GHASH_MULTS = cie_build_pkg::GHASH_MULTS;
+  localparam int unsigned MDC_LINES = cie_build_pkg::MDC_LINES;
+  localparam int unsigned PKC_ENTRIES = cie_build_pkg::PKC_ENTRIES;
+  localparam int unsigned WALK_SLOTS = cie_build_pkg::WALK_SLOTS;
+  localparam int unsigned REENC_SLOTS = cie_build_pkg::REENC_SLOTS;
+  localparam int unsigned EVB_ENTRIES = cie_build_pkg::EVB_ENTRIES;
+  localparam int unsigned DRBG_INSTANCES = cie_build_pkg::DRBG_INSTANCES;
+
+  // addresses
+  localparam int unsigned ADDR_W = 40;
+  localparam int unsigned LINE_BYTES = 64;
+  localparam int unsigned LINE_OFFSET_W = 6;
+  localparam int unsigned LINE_ADDR_W = ADDR_W - LINE_OFFSET_W;
+  localparam int unsigned PAGE_OFFSET_W = 12;
+  localparam int unsigned PAGE_ADDR_W = ADDR_W - PAGE_OFFSET_W;
+  localparam int unsigned LINE_W = LINE_BYTES * 8;
+
+  // beats of one line on the internal datapath and on both AXI ports
+  localparam int unsigned STRB_W = DATA_W / 8;
+  localparam int unsigned BEATS = LINE_W / DATA_W;
+  localparam int unsigned BEAT_IDX_W = (BEATS > 1) ? $clog2(BEATS) : 1;
+  localparam int unsigned BEAT_SIZE = $clog2(STRB_W);
+
+  // index widths
+  localparam int unsigned TRK_IDX_W = $clog2(TRACKERS);
+  localparam int unsigned KEY_ID_W = $clog2(KEY_IDS);
+  localparam int unsigned REGION_IDX_W = $clog2(REGIONS);
+
+  // memory port IDs: class in the top two bits, index below
+  localparam int unsigned MEM_ID_W = 8;
+  localparam int unsigned MEM_ID_INDEX_W = MEM_ID_W - 2;
+  localparam logic [1:0] MEM_CLASS_DATA = 2'd0;
+  localparam logic [1:0] MEM_CLASS_TAG = 2'd1;
+  localparam logic [1:0] MEM_CLASS_META = 2'd2;
+  localparam logic [1:0] MEM_CLASS_REENC = 2'd3;
+
+  // protected window and metadata areas, each aligned to its own size
+  localparam int unsigned PROT_WINDOW_LOG2 = PAGES_LOG2 + PAGE_OFFSET_W;
+  localparam int unsigned CTR_AREA_LOG2 = PAGES_LOG2 + 6;
+  localparam int unsigned TAG_AREA_LOG2 = PAGES_LOG2 + 9;
+  localparam int unsigned TREE_AREA_LOG2 = PAGES_LOG2 + 4;
+
+  // region lookup latency in cycles, fixed
+  localparam int unsigned LOOKUP_STAGES = 2;
+
+  // APB register file
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned APB_DATA_W = 32;
+  localparam int unsigned REG_VERSION_VALUE = 32'h0001_0000;
+
+  localparam logic [APB_ADDR_W-1:0] REG_CAP0 = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] REG_CAP1 = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] REG_VERSION = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] REG_DEFAULT_POLICY = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] REG_STATUS = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h018;
+  localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h01C;
+  localparam logic [APB_ADDR_W-1:0] REG_CTR_BASE_LO = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_CTR_BASE_HI = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_TAG_BASE_LO = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_TAG_BASE_HI = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] REG_TREE_BASE_LO = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] REG_TREE_BASE_HI = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] REG_PROT_BASE_LO = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] REG_PROT_BASE_HI = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_WAIT_LIMIT = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] REG_TREE_CMD = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_CMD = 12'h050;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_STATUS = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCKDOWN_EN_LO = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] REG_LOCKDOWN_EN_HI = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_SHARE0 = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_SHARE1 = 12'h080;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_VALID_LO = 12'h0A0;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_VALID_HI = 12'h0A4;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_LOCKED_LO = 12'h0A8;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_LOCKED_HI = 12'h0AC;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_BUSY_LO = 12'h0B0;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_BUSY_HI = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] REG_ENTROPY_CFG = 12'h0C0;
+  localparam logic [APB_ADDR_W-1:0] REG_RCT_CUTOFF = 12'h0C4;
+  localparam logic [APB_ADDR_W-1:0] REG_APT_CUTOFF = 12'h0C8;
+  localparam logic [APB_ADDR_W-1:0] REG_RESEED_INTERVAL = 12'h0CC;
+  localparam logic [APB_ADDR_W-1:0] REG_HEALTH_STATUS = 12'h0D0;
+  localparam logic [APB_ADDR_W-1:0] REG_HEALTH_CTRL = 12'h0D4;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_COUNT = 12'h0E0;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_DATA0 = 12'h0E4;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_DATA1 = 12'h0E8;
+  localparam logic [APB_ADDR_W-1:0] REG_FAULT_POP = 12'h0EC;
+  localparam logic [APB_ADDR_W-1:0] REG_COUNTER_BASE = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] REG_REGION_BASE = 12'h400;
+  localparam int unsigned REG_REGION_STRIDE = 16;
+
+  // common scalar types
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [LINE_ADDR_W-1:0] line_addr_t;
+  typedef logic [PAGE_ADDR_W-1:0] page_addr_t;
+  typedef logic [AXI_ID_W-1:0] axi_id_t;
+  typedef logic [MEM_ID_W-1:0] mem_id_t;
+  typedef logic [TRK_IDX_W-1:0] trk_idx_t;
+  typedef logic [KEY_ID_W-1:0] key_id_t;
+  typedef logic [BEAT_IDX_W-1:0] beat_idx_t;
+  typedef logic [DATA_W-1:0] data_t;
+  typedef logic [STRB_W-1:0] strb_t;
+
+  typedef enum logic [1:0] {
+    POLICY_BYPASS = 2'd0,
+    POLICY_XTS = 2'd1,
+    POLICY_CTR = 2'd2,
+    POLICY_RESERVED = 2'd3
+  } policy_e;
+
+  typedef enum logic [1:0] {
+    AXI_BURST_FIXED = 2'd0,
+    AXI_BURST_INCR = 2'd1,
+    AXI_BURST_WRAP = 2'd2,
+    AXI_BURST_RESERVED = 2'd3
+  } axi_burst_e;
+
+  typedef enum logic [1:0] {
+    AXI_RESP_OKAY = 2'd0,
+    AXI_RESP_EXOKAY = 2'd1,
+    AXI_RESP_SLVERR = 2'd2,
+    AXI_RESP_DECERR = 2'd3
+  } axi_resp_e;
+
+  // beats of one burst that fall in one line, in burst order
+  typedef struct packed {
+    logic [LINE_OFFSET_W-1:0] offset;
+    logic [LINE_OFFSET_W-1:0] wrap_mask;
+    logic [2:0] size;
+    logic [LINE_OFFSET_W-1:0] beats_m1;
+    logic burst_first;
+    logic burst_last;
+    logic burst_error;
+  } run_desc_t;
+
+  // line request from the front end, tracker entry reserved
+  typedef struct packed {
+    line_addr_t line_addr;
+    logic write;
+    axi_id_t id;
+    trk_idx_t idx;
+    run_desc_t desc;
+  } line_req_t;
+
+  // result of the region lookup
+  typedef struct packed {
+    policy_e policy;
+    key_id_t key_id;
+    logic access_fault;
+  } line_attr_t;
+
+  typedef struct packed {
+    line_req_t req;
+    line_attr_t attr;
+  } trk_req_t;
+
+  // write data beat into a tracker entry
+  typedef struct packed {
+    trk_idx_t idx;
+    beat_idx_t beat;
+    data_t data;
+    strb_t strb;
+  } trk_wbeat_t;
+
+  // read data beat of one line back to the front end
+  typedef struct packed {
+    axi_id_t id;
+    beat_idx_t beat;
+    data_t data;
+    logic error;
+    run_desc_t desc;
+  } trk_rbeat_t;
+
+  // write completion of one line back to the front end
+  typedef struct packed {
+    axi_id_t id;
+    logic error;
+    logic burst_last;
+  } trk_bline_t;
+
+  // memory port requests and returns
+  typedef struct packed {
+    mem_id_t id;
+    line_addr_t line_addr;
+    logic write;
+  } mem_req_t;
+
+  typedef struct packed {
+    data_t data;
+    strb_t strb;
+  } mem_wbeat_t;
+
+  typedef struct packed {
+    mem_id_t id;
+    beat_idx_t beat;
+    data_t data;
+    logic error;
+  } mem_rbeat_t;
+
+  typedef struct packed {
+    mem_id_t id;
+    logic error;
+  } mem_bresp_t;
+
+  // region table entry, base and limit are inclusive page numbers
+  typedef struct packed {
+    logic enable;
+    policy_e policy;
+    key_id_t key_id;
+    page_addr_t base;
+    page_addr_t limit;
+  } region_t;
+
+  // global lookup settings
+  typedef struct packed {
+    policy_e default_policy;
+    key_id_t default_key_id;
+    addr_t ctr_base;
+    addr_t tag_base;
+    addr_t tree_base;
+    addr_t prot_base;
+  } lookup_cfg_t;
+
+endpackage
