@@ -24,15 +24,14 @@ module cie_fifo #(
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
-  logic run_q;
   logic push;
   logic pop;
 
   assign push = in_valid_i && in_ready_o;
   assign pop = out_valid_o && out_ready_i;
 
-  // accept nothing while in reset
-  assign in_ready_o = run_q && (count_q < COUNT_W'(DEPTH));
+  // accept nothing while in reset; rst_ni is already synchronized, so it gates ready directly
+  assign in_ready_o = rst_ni && (count_q < COUNT_W'(DEPTH));
   assign out_valid_o = (count_q != '0);
   assign out_data_o = slot_q[rd_ptr_q];
   assign count_o = count_q;
@@ -50,9 +49,7 @@ module cie_fifo #(
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
       count_q <= '0;
-      run_q <= 1'b0;
     end else begin
-      run_q <= 1'b1;
       if (push) begin
         wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;
       end
