@@ -92,6 +92,8 @@ package cie_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_LOCKED_HI = 12'h0AC;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_BUSY_LO = 12'h0B0;
   localparam logic [APB_ADDR_W-1:0] REG_KEY_BUSY_HI = 12'h0B4;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_CTR_VALID_LO = 12'h0B8;
+  localparam logic [APB_ADDR_W-1:0] REG_KEY_CTR_VALID_HI = 12'h0BC;
   localparam logic [APB_ADDR_W-1:0] REG_ENTROPY_CFG = 12'h0C0;
   localparam logic [APB_ADDR_W-1:0] REG_RCT_CUTOFF = 12'h0C4;
   localparam logic [APB_ADDR_W-1:0] REG_APT_CUTOFF = 12'h0C8;
