@@ -2,42 +2,382 @@
 
 module cie_tracker
   import cie_pkg::*;
+  import cie_tracker_pkg::*;
 (
-  input  logic                   clk_i,
-  input  logic                   rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // entry reservation for the front end
-  output logic                   trk_fe_alloc_ready_o,
-  output trk_idx_t               trk_fe_alloc_idx_o,
-  input  logic                   fe_trk_alloc_valid_i,
+    // entry reservation for the front end
+    output logic     trk_fe_alloc_ready_o,
+    output trk_idx_t trk_fe_alloc_idx_o,
+    input  logic     fe_trk_alloc_valid_i,
 
-  // attributed line requests
-  input  logic                   lkp_trk_req_valid_i,
-  input  trk_req_t               lkp_trk_req_i,
+    // attributed line requests
+    input logic     lkp_trk_req_valid_i,
+    input trk_req_t lkp_trk_req_i,
 
-  // write data from the front end
-  input  logic                   fe_trk_wbeat_valid_i,
-  input  trk_wbeat_t             fe_trk_wbeat_i,
+    // write data from the front end
+    input logic       fe_trk_wbeat_valid_i,
+    input trk_wbeat_t fe_trk_wbeat_i,
 
-  // read data and write completions to the front end
-  output logic                   trk_fe_rbeat_valid_o,
-  output trk_rbeat_t             trk_fe_rbeat_o,
-  input  logic                   fe_trk_rbeat_ready_i,
-  output logic                   trk_fe_bline_valid_o,
-  output trk_bline_t             trk_fe_bline_o,
-  input  logic                   fe_trk_bline_ready_i,
+    // read data and write completions to the front end
+    output logic       trk_fe_rbeat_valid_o,
+    output trk_rbeat_t trk_fe_rbeat_o,
+    input  logic       fe_trk_rbeat_ready_i,
+    output logic       trk_fe_bline_valid_o,
+    output trk_bline_t trk_fe_bline_o,
+    input  logic       fe_trk_bline_ready_i,
 
-  // memory port
-  output logic                   trk_mem_req_valid_o,
-  output mem_req_t               trk_mem_req_o,
-  input  logic                   mem_trk_req_ready_i,
-  output logic                   trk_mem_wbeat_valid_o,
-  output mem_wbeat_t             trk_mem_wbeat_o,
-  input  logic                   mem_trk_wbeat_ready_i,
-  input  logic                   mem_trk_rbeat_valid_i,
-  input  mem_rbeat_t             mem_trk_rbeat_i,
-  input  logic                   mem_trk_bresp_valid_i,
-  input  mem_bresp_t             mem_trk_bresp_i
+    // memory port
+    output logic       trk_mem_req_valid_o,
+    output mem_req_t   trk_mem_req_o,
+    input  logic       mem_trk_req_ready_i,
+    output logic       trk_mem_wbeat_valid_o,
+    output mem_wbeat_t trk_mem_wbeat_o,
+    input  logic       mem_trk_wbeat_ready_i,
+    input  logic       mem_trk_rbeat_valid_i,
+    input  mem_rbeat_t mem_trk_rbeat_i,
+    input  logic       mem_trk_bresp_valid_i,
+    input  mem_bresp_t mem_trk_bresp_i
 );
+
+  logic reserve;
+  trk_vec_t entry_free;
+  entry_ctl_t [TRACKERS-1:0] entry_ctl;
+  entry_info_t [TRACKERS-1:0] entry_info;
+  logic wdata_done;
+
+  trk_vec_t mem_ready;
+  trk_vec_t write_vec;
+  trk_vec_t mem_req;
+  trk_vec_t mem_grant;
+  logic mem_grant_valid;
+  trk_idx_t mem_grant_idx;
+  logic mem_issue_en;
+  logic mem_grant_write;
+  line_addr_t mem_grant_line;
+  logic mem_req_valid_q;
+  mem_req_t mem_req_q;
+
+  logic write_queue_in_ready;
+  logic write_queue_out_valid;
+  logic write_queue_out_ready;
+  trk_idx_t write_queue_out_idx;
+
+  logic in_buf_rd_en;
+  buf_addr_t in_buf_rd_addr;
+  logic [DATA_W+STRB_W-1:0] in_buf_rd_data;
+  logic [DATA_W+STRB_W-1:0] mem_wbeat_word;
+
+  logic mem_rbeat;
+  trk_idx_t mem_rbeat_idx;
+  logic mem_rbeat_last;
+  logic mem_bresp;
+  trk_idx_t mem_bresp_idx;
+
+  logic out_buf_wr_en;
+  buf_addr_t out_buf_wr_addr;
+  data_t out_buf_wr_data;
+  logic out_buf_rd_en;
+  buf_addr_t out_buf_rd_addr;
+  data_t out_buf_rd_data;
+
+  trk_vec_t rresp_cand;
+  trk_vec_t rresp_grant;
+  logic rresp_grant_valid;
+  trk_idx_t rresp_grant_idx;
+  logic rresp_start_ready;
+  rresp_side_t rresp_grant_side;
+  logic rresp_grant_blank;
+  logic rresp_done;
+  trk_idx_t rresp_done_idx;
+  rresp_side_t rresp_out_side;
+
+  trk_vec_t bresp_cand;
+  trk_vec_t bresp_grant;
+  logic bresp_grant_valid;
+  logic bline_in_ready;
+  trk_bline_t bresp_grant_line;
+
+  // entry reservation
+  cie_tracker_alloc u_alloc (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .trk_fe_alloc_ready_o(trk_fe_alloc_ready_o),
+      .trk_fe_alloc_idx_o  (trk_fe_alloc_idx_o),
+      .fe_trk_alloc_valid_i(fe_trk_alloc_valid_i),
+      .entry_free_i        (entry_free),
+      .reserve_o           (reserve)
+  );
+
+  // entry table
+  cie_tracker_entries u_entries (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .reserve_i        (reserve),
+      .reserve_idx_i    (trk_fe_alloc_idx_o),
+      .insert_i         (lkp_trk_req_valid_i),
+      .insert_req_i     (lkp_trk_req_i),
+      .wdata_done_i     (wdata_done),
+      .wdata_done_idx_i (fe_trk_wbeat_i.idx),
+      .mem_grant_i      (mem_grant),
+      .mem_rbeat_i      (mem_rbeat),
+      .mem_rbeat_idx_i  (mem_rbeat_idx),
+      .mem_rbeat_last_i (mem_rbeat_last),
+      .mem_rbeat_error_i(mem_trk_rbeat_i.error),
+      .mem_bresp_i      (mem_bresp),
+      .mem_bresp_idx_i  (mem_bresp_idx),
+      .mem_bresp_error_i(mem_trk_bresp_i.error),
+      .rresp_grant_i    (rresp_grant),
+      .rresp_done_i     (rresp_done),
+      .rresp_done_idx_i (rresp_done_idx),
+      .bresp_grant_i    (bresp_grant),
+      .mem_ready_o      (mem_ready),
+      .rresp_cand_o     (rresp_cand),
+      .bresp_cand_o     (bresp_cand),
+      .entry_free_o     (entry_free),
+      .entry_ctl_o      (entry_ctl),
+      .entry_info_o     (entry_info)
+  );
+
+  // write data into the input buffer
+  assign wdata_done = fe_trk_wbeat_valid_i && (fe_trk_wbeat_i.beat == beat_idx_t'(BEATS - 1));
+
+  // Encrypted writes will read this port into the AES data lanes and send
+  // the ciphertext from the output buffer, so each buffer is still read once per line.
+  cie_ram_1r1w #(
+      .WIDTH(DATA_W + STRB_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_in_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (fe_trk_wbeat_valid_i),
+      .wr_addr_i(buf_addr(fe_trk_wbeat_i.idx, fe_trk_wbeat_i.beat)),
+      .wr_data_i({fe_trk_wbeat_i.data, fe_trk_wbeat_i.strb}),
+      .rd_en_i  (in_buf_rd_en),
+      .rd_addr_i(in_buf_rd_addr),
+      .rd_data_o(in_buf_rd_data)
+  );
+
+  // pick one memory access per cycle
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      write_vec[i] = entry_ctl[i].write;
+    end
+  end
+
+  assign mem_req = mem_ready & ~(write_queue_in_ready ? '0 : write_vec);
+  assign mem_issue_en = !mem_req_valid_q || mem_trk_req_ready_i;
+
+  cie_tracker_arbiter u_mem_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (mem_req),
+      .enable_i     (mem_issue_en),
+      .grant_o      (mem_grant),
+      .grant_valid_o(mem_grant_valid)
+  );
+
+  assign mem_grant_idx = encode(mem_grant);
+
+  always_comb begin
+    mem_grant_write = 1'b0;
+    mem_grant_line  = '0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (mem_grant[i]) begin
+        mem_grant_write = mem_grant_write | entry_ctl[i].write;
+        mem_grant_line  = mem_grant_line | entry_info[i].line_addr;
+      end
+    end
+  end
+
+  // hold the request until the memory port takes it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mem_req_valid_q <= 1'b0;
+    end else if (mem_issue_en) begin
+      mem_req_valid_q <= mem_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_issue_en && mem_grant_valid) begin
+      mem_req_q.id <= {MEM_CLASS_DATA, MEM_ID_INDEX_W'(mem_grant_idx)};
+      mem_req_q.line_addr <= mem_grant_line;
+      mem_req_q.write <= mem_grant_write;
+    end
+  end
+
+  assign trk_mem_req_valid_o = mem_req_valid_q;
+  assign trk_mem_req_o = mem_req_q;
+
+  // queue written lines for their memory beats, in request order
+  // The fill level is not needed because writes are granted only on in_ready.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cie_fifo #(
+      .WIDTH(TRK_IDX_W),
+      .DEPTH(WRITE_QUEUE_DEPTH)
+  ) u_write_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (mem_grant_valid && mem_grant_write),
+      .in_ready_o (write_queue_in_ready),
+      .in_data_i  (mem_grant_idx),
+      .out_valid_o(write_queue_out_valid),
+      .out_ready_i(write_queue_out_ready),
+      .out_data_o (write_queue_out_idx),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // stream memory write beats from the input buffer
+  // Memory beats carry no sideband and need no completion event, so those outputs stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cie_tracker_stream #(
+      .WIDTH (DATA_W + STRB_W),
+      .SIDE_W(1)
+  ) u_wbeat_stream (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(write_queue_out_valid),
+      .start_ready_o(write_queue_out_ready),
+      .start_idx_i  (write_queue_out_idx),
+      .start_blank_i(1'b0),
+      .start_side_i (1'b0),
+      .buf_rd_en_o  (in_buf_rd_en),
+      .buf_rd_addr_o(in_buf_rd_addr),
+      .buf_rd_data_i(in_buf_rd_data),
+      .done_o       (),
+      .done_idx_o   (),
+      .out_valid_o  (trk_mem_wbeat_valid_o),
+      .out_ready_i  (mem_trk_wbeat_ready_i),
+      .out_data_o   (mem_wbeat_word),
+      .out_beat_o   (),
+      .out_side_o   ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign trk_mem_wbeat_o.data = mem_wbeat_word[STRB_W+:DATA_W];
+  assign trk_mem_wbeat_o.strb = mem_wbeat_word[STRB_W-1:0];
+
+  // route memory returns to their entries
+  assign mem_rbeat = mem_trk_rbeat_valid_i && (mem_trk_rbeat_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
+  assign mem_rbeat_idx = trk_idx_t'(mem_trk_rbeat_i.id[MEM_ID_INDEX_W-1:0]);
+  assign mem_rbeat_last = (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1));
+  assign mem_bresp = mem_trk_bresp_valid_i && (mem_trk_bresp_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
+  assign mem_bresp_idx = trk_idx_t'(mem_trk_bresp_i.id[MEM_ID_INDEX_W-1:0]);
+
+  // The AES result path will own this write port. Memory beats of
+  // decrypted lines then enter it through the data lanes, and bypass beats
+  // are delayed to the same latency, so one beat is written per cycle.
+  assign out_buf_wr_en = mem_rbeat;
+  assign out_buf_wr_addr = buf_addr(mem_rbeat_idx, mem_trk_rbeat_i.beat);
+  assign out_buf_wr_data = mem_trk_rbeat_i.data;
+
+  cie_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_out_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (out_buf_wr_en),
+      .wr_addr_i(out_buf_wr_addr),
+      .wr_data_i(out_buf_wr_data),
+      .rd_en_i  (out_buf_rd_en),
+      .rd_addr_i(out_buf_rd_addr),
+      .rd_data_o(out_buf_rd_data)
+  );
+
+  // pick the next read line to answer
+  cie_tracker_arbiter u_rresp_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (rresp_cand),
+      .enable_i     (rresp_start_ready),
+      .grant_o      (rresp_grant),
+      .grant_valid_o(rresp_grant_valid)
+  );
+
+  assign rresp_grant_idx = encode(rresp_grant);
+
+  always_comb begin
+    rresp_grant_side = '0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (rresp_grant[i]) begin
+        rresp_grant_side.id = rresp_grant_side.id | entry_info[i].id;
+        rresp_grant_side.error = rresp_grant_side.error | entry_ctl[i].error;
+        rresp_grant_side.desc = rresp_grant_side.desc | entry_info[i].desc;
+      end
+    end
+  end
+
+  // error lines are answered with zero data
+  assign rresp_grant_blank = rresp_grant_side.error;
+
+  // stream read beats from the output buffer
+  cie_tracker_stream #(
+      .WIDTH (DATA_W),
+      .SIDE_W($bits(rresp_side_t))
+  ) u_rbeat_stream (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_valid_i(rresp_grant_valid),
+      .start_ready_o(rresp_start_ready),
+      .start_idx_i  (rresp_grant_idx),
+      .start_blank_i(rresp_grant_blank),
+      .start_side_i (rresp_grant_side),
+      .buf_rd_en_o  (out_buf_rd_en),
+      .buf_rd_addr_o(out_buf_rd_addr),
+      .buf_rd_data_i(out_buf_rd_data),
+      .done_o       (rresp_done),
+      .done_idx_o   (rresp_done_idx),
+      .out_valid_o  (trk_fe_rbeat_valid_o),
+      .out_ready_i  (fe_trk_rbeat_ready_i),
+      .out_data_o   (trk_fe_rbeat_o.data),
+      .out_beat_o   (trk_fe_rbeat_o.beat),
+      .out_side_o   (rresp_out_side)
+  );
+
+  assign trk_fe_rbeat_o.id = rresp_out_side.id;
+  assign trk_fe_rbeat_o.error = rresp_out_side.error;
+  assign trk_fe_rbeat_o.desc = rresp_out_side.desc;
+
+  // pick the next write line to answer
+  cie_tracker_arbiter u_bresp_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (bresp_cand),
+      .enable_i     (bline_in_ready),
+      .grant_o      (bresp_grant),
+      .grant_valid_o(bresp_grant_valid)
+  );
+
+  always_comb begin
+    bresp_grant_line = '0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (bresp_grant[i]) begin
+        bresp_grant_line.id = bresp_grant_line.id | entry_info[i].id;
+        bresp_grant_line.error = bresp_grant_line.error | entry_ctl[i].error;
+        bresp_grant_line.burst_last = bresp_grant_line.burst_last | entry_info[i].desc.burst_last;
+      end
+    end
+  end
+
+  // queue write completions
+  // The fill level is not needed because lines are granted only on in_ready.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cie_fifo #(
+      .WIDTH($bits(trk_bline_t)),
+      .DEPTH(2)
+  ) u_bline_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (bresp_grant_valid),
+      .in_ready_o (bline_in_ready),
+      .in_data_i  (bresp_grant_line),
+      .out_valid_o(trk_fe_bline_valid_o),
+      .out_ready_i(fe_trk_bline_ready_i),
+      .out_data_o (trk_fe_bline_o),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
 endmodule

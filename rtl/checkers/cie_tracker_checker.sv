@@ -1,0 +1,305 @@
+// Tracker checker
+
+module cie_tracker_checker
+  import cie_pkg::*;
+  import cie_tracker_pkg::*;
+#(
+    parameter int unsigned PROGRESS_BOUND = 100000
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // ports
+    input logic       trk_fe_alloc_ready_o,
+    input trk_idx_t   trk_fe_alloc_idx_o,
+    input logic       lkp_trk_req_valid_i,
+    input trk_req_t   lkp_trk_req_i,
+    input logic       trk_fe_rbeat_valid_o,
+    input trk_rbeat_t trk_fe_rbeat_o,
+    input logic       fe_trk_rbeat_ready_i,
+    input logic       trk_fe_bline_valid_o,
+    input trk_bline_t trk_fe_bline_o,
+    input logic       fe_trk_bline_ready_i,
+    input logic       trk_mem_req_valid_o,
+    input mem_req_t   trk_mem_req_o,
+    input logic       mem_trk_req_ready_i,
+    input logic       trk_mem_wbeat_valid_o,
+    input mem_wbeat_t trk_mem_wbeat_o,
+    input logic       mem_trk_wbeat_ready_i,
+    // Only the ID and beat of memory returns are checked here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       mem_trk_rbeat_valid_i,
+    input mem_rbeat_t mem_trk_rbeat_i,
+    input logic       mem_trk_bresp_valid_i,
+    input mem_bresp_t mem_trk_bresp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // scheduling events
+    input logic     reserve,
+    input trk_vec_t entry_free,
+    input trk_vec_t mem_grant,
+    input trk_vec_t rresp_grant,
+    input logic     rresp_done,
+    input trk_idx_t rresp_done_idx,
+    input trk_vec_t bresp_grant
+);
+
+  // Simulation starts flops at random values and an asynchronous reset held from
+  // time zero takes effect only at the first edge, so reset checks start one edge in.
+  bit reset_held_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    reset_held_q <= !rst_ni;
+  end
+
+  localparam int unsigned SEQ_W = 32;
+  localparam int unsigned AGE_W = $clog2(PROGRESS_BOUND + 1);
+
+  logic [LOOKUP_STAGES-1:0] reserve_hist_q;
+  trk_idx_t reserve_idx_hist_q[LOOKUP_STAGES];
+
+  // shadow of every entry, built from events
+  trk_vec_t busy_q;
+  trk_vec_t inserted_q;
+  trk_vec_t write_q;
+  trk_vec_t no_mem_q;
+  trk_vec_t started_q;
+  trk_vec_t mem_done_q;
+  trk_vec_t picked_q;
+  axi_id_t id_q[TRACKERS];
+  line_addr_t line_q[TRACKERS];
+  logic [SEQ_W-1:0] seq_q[TRACKERS];
+  logic [SEQ_W-1:0] seq_next_q;
+  logic [1:0] resp_count_q[TRACKERS];
+  logic [AGE_W-1:0] age_q[TRACKERS];
+  beat_idx_t rbeat_expect_q;
+
+  logic insert;
+  trk_idx_t insert_idx;
+  logic insert_no_mem;
+  trk_vec_t mem_rdone;
+  trk_vec_t mem_bdone;
+  trk_vec_t resp_event;
+  logic rresp_order_bad;
+  logic bresp_order_bad;
+  logic line_order_bad;
+  logic resp_twice;
+  logic free_unanswered;
+  logic age_over;
+
+  assign insert = lkp_trk_req_valid_i;
+  assign insert_idx = lkp_trk_req_i.req.idx;
+  assign insert_no_mem = lkp_trk_req_i.req.desc.burst_error || lkp_trk_req_i.attr.access_fault ||
+                         (lkp_trk_req_i.attr.policy != POLICY_BYPASS);
+
+  // decode memory returns and write completions
+  always_comb begin
+    mem_rdone = '0;
+    mem_bdone = '0;
+    if (mem_trk_rbeat_valid_i && (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1))) begin
+      mem_rdone = decode(trk_idx_t'(mem_trk_rbeat_i.id[MEM_ID_INDEX_W-1:0]));
+    end
+    if (mem_trk_bresp_valid_i) begin
+      mem_bdone = decode(trk_idx_t'(mem_trk_bresp_i.id[MEM_ID_INDEX_W-1:0]));
+    end
+  end
+
+  assign resp_event = bresp_grant | (rresp_done ? decode(rresp_done_idx) : '0);
+
+  // track reservations through the lookup
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_hist_q <= '0;
+    end else begin
+      reserve_hist_q <= {reserve_hist_q[LOOKUP_STAGES-2:0], reserve};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    reserve_idx_hist_q[0] <= trk_fe_alloc_idx_o;
+    for (int unsigned s = 1; s < LOOKUP_STAGES; s++) begin
+      reserve_idx_hist_q[s] <= reserve_idx_hist_q[s-1];
+    end
+  end
+
+  // shadow entry state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      inserted_q <= '0;
+      started_q <= '0;
+      mem_done_q <= '0;
+      picked_q <= '0;
+      seq_next_q <= '0;
+      rbeat_expect_q <= '0;
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        resp_count_q[i] <= '0;
+        age_q[i] <= '0;
+      end
+    end else begin
+      busy_q <= busy_q & ~entry_free;
+      inserted_q <= inserted_q & ~entry_free;
+      started_q <= started_q | mem_grant;
+      mem_done_q <= mem_done_q | mem_rdone | mem_bdone;
+      picked_q <= picked_q | rresp_grant | bresp_grant;
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (resp_event[i]) begin
+          resp_count_q[i] <= resp_count_q[i] + 2'd1;
+        end
+        if (busy_q[i] && (age_q[i] != AGE_W'(PROGRESS_BOUND))) begin
+          age_q[i] <= age_q[i] + 1'b1;
+        end
+      end
+      if (reserve) begin
+        busy_q[trk_fe_alloc_idx_o] <= 1'b1;
+        started_q[trk_fe_alloc_idx_o] <= 1'b0;
+        mem_done_q[trk_fe_alloc_idx_o] <= 1'b0;
+        picked_q[trk_fe_alloc_idx_o] <= 1'b0;
+        resp_count_q[trk_fe_alloc_idx_o] <= '0;
+        age_q[trk_fe_alloc_idx_o] <= '0;
+      end
+      if (insert) begin
+        inserted_q[insert_idx] <= 1'b1;
+        seq_next_q <= seq_next_q + 1'b1;
+      end
+      if (trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i) begin
+        rbeat_expect_q <= (rbeat_expect_q == beat_idx_t'(BEATS - 1)) ? '0 : rbeat_expect_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (insert) begin
+      write_q[insert_idx] <= lkp_trk_req_i.req.write;
+      no_mem_q[insert_idx] <= insert_no_mem;
+      id_q[insert_idx] <= lkp_trk_req_i.req.id;
+      line_q[insert_idx] <= lkp_trk_req_i.req.line_addr;
+      seq_q[insert_idx] <= seq_next_q;
+    end
+  end
+
+  // an older unanswered entry of the same ID and direction must go first
+  always_comb begin
+    rresp_order_bad = 1'b0;
+    bresp_order_bad = 1'b0;
+    for (int unsigned j = 0; j < TRACKERS; j++) begin
+      for (int unsigned k = 0; k < TRACKERS; k++) begin
+        if (inserted_q[k] && !picked_q[k] && (k != j) && (id_q[k] == id_q[j]) &&
+            (write_q[k] == write_q[j]) && (seq_q[k] < seq_q[j])) begin
+          rresp_order_bad = rresp_order_bad || rresp_grant[j];
+          bresp_order_bad = bresp_order_bad || bresp_grant[j];
+        end
+      end
+    end
+  end
+
+  // a later conflicting entry on a line starts only after the older one is done with memory
+  always_comb begin
+    line_order_bad = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      for (int unsigned j = 0; j < TRACKERS; j++) begin
+        if (inserted_q[i] && inserted_q[j] && !no_mem_q[i] && !no_mem_q[j] &&
+            (write_q[i] || write_q[j]) && (seq_q[i] < seq_q[j]) && (line_q[i] == line_q[j]) &&
+            started_q[j] && !mem_done_q[i]) begin
+          line_order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
+  // responses and progress
+  always_comb begin
+    resp_twice = 1'b0;
+    free_unanswered = 1'b0;
+    age_over = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      resp_twice = resp_twice || (resp_event[i] && (resp_count_q[i] != '0));
+      free_unanswered = free_unanswered || (entry_free[i] && (resp_count_q[i] != 2'd1));
+      age_over = age_over || (age_q[i] == AGE_W'(PROGRESS_BOUND));
+    end
+  end
+
+  // reservation and insert
+  a_insert_in_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lkp_trk_req_valid_i == reserve_hist_q[LOOKUP_STAGES-1]);
+
+  a_insert_idx :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lkp_trk_req_valid_i |-> (insert_idx == reserve_idx_hist_q[LOOKUP_STAGES-1]));
+
+  a_reserve_free_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reserve |-> !busy_q[trk_fe_alloc_idx_o]);
+
+  a_offer_moves :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reserve |=> !(trk_fe_alloc_ready_o && (trk_fe_alloc_idx_o == $past(
+      trk_fe_alloc_idx_o
+  ))));
+
+  a_free_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_free & ~inserted_q) == '0);
+
+  // ordering
+  a_memory_only_bypass :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mem_grant & (no_mem_q | ~inserted_q | started_q)) == '0);
+
+  a_rresp_from_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !rresp_order_bad);
+
+  a_bresp_from_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !bresp_order_bad);
+
+  a_line_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !line_order_bad);
+
+  a_rbeat_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fe_rbeat_valid_o |-> (trk_fe_rbeat_o.beat == rbeat_expect_q));
+
+  // exactly one response, bounded life
+  a_one_response :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !resp_twice);
+
+  a_free_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !free_unanswered);
+
+  a_progress :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !age_over);
+
+  // handshakes hold
+  a_mem_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_mem_req_valid_o && !mem_trk_req_ready_i |=> trk_mem_req_valid_o && $stable(
+      trk_mem_req_o
+  ));
+
+  a_mem_wbeat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_mem_wbeat_valid_o && !mem_trk_wbeat_ready_i |=>
+    trk_mem_wbeat_valid_o && $stable(
+      trk_mem_wbeat_o
+  ));
+
+  a_rbeat_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fe_rbeat_valid_o && !fe_trk_rbeat_ready_i |=> trk_fe_rbeat_valid_o && $stable(
+      trk_fe_rbeat_o
+  ));
+
+  a_bline_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fe_bline_valid_o && !fe_trk_bline_ready_i |=> trk_fe_bline_valid_o && $stable(
+      trk_fe_bline_o
+  ));
+
+  // quiet in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk_i)
+    !rst_ni && reset_held_q |-> !(trk_fe_alloc_ready_o || trk_mem_req_valid_o || trk_mem_wbeat_valid_o ||
+                  trk_fe_rbeat_valid_o || trk_fe_bline_valid_o));
+
+endmodule
+
+bind cie_tracker cie_tracker_checker u_tracker_checker (.*);

@@ -1,0 +1,273 @@
+// Tracker entry table and scoreboard
+
+module cie_tracker_entries
+  import cie_pkg::*;
+  import cie_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // reservation and attributed request
+    input logic     reserve_i,
+    input trk_idx_t reserve_idx_i,
+    input logic     insert_i,
+    input trk_req_t insert_req_i,
+
+    // last write beat from the front end
+    input logic     wdata_done_i,
+    input trk_idx_t wdata_done_idx_i,
+
+    // memory steps
+    input trk_vec_t mem_grant_i,
+    input logic     mem_rbeat_i,
+    input trk_idx_t mem_rbeat_idx_i,
+    input logic     mem_rbeat_last_i,
+    input logic     mem_rbeat_error_i,
+    input logic     mem_bresp_i,
+    input trk_idx_t mem_bresp_idx_i,
+    input logic     mem_bresp_error_i,
+
+    // response steps
+    input trk_vec_t rresp_grant_i,
+    input logic     rresp_done_i,
+    input trk_idx_t rresp_done_idx_i,
+    input trk_vec_t bresp_grant_i,
+
+    // schedule and state
+    output trk_vec_t                   mem_ready_o,
+    output trk_vec_t                   rresp_cand_o,
+    output trk_vec_t                   bresp_cand_o,
+    output trk_vec_t                   entry_free_o,
+    output entry_ctl_t  [TRACKERS-1:0] entry_ctl_o,
+    output entry_info_t [TRACKERS-1:0] entry_info_o
+);
+
+  entry_ctl_t [TRACKERS-1:0] ctl_q;
+  entry_ctl_t [TRACKERS-1:0] ctl_d;
+  entry_info_t [TRACKERS-1:0] info_q;
+  trk_vec_t mem_ready_q;
+  trk_vec_t mem_ready_d;
+
+  line_req_t insert_req;
+  logic insert_no_mem;
+  logic insert_mem_ready;
+  trk_vec_t insert_sel;
+
+  trk_vec_t id_match;
+  trk_vec_t line_match;
+  trk_idx_t line_pred_idx;
+  logic line_pred_read;
+
+  trk_vec_t write_vec;
+  trk_vec_t wdata_done_vec;
+  trk_vec_t started_vec;
+  trk_vec_t released_vec;
+  trk_vec_t pred_started;
+  trk_vec_t pred_released;
+  trk_vec_t mem_eligible;
+
+  logic pass_r_valid;
+  trk_idx_t pass_r_idx;
+  logic pass_b_valid;
+  trk_idx_t pass_b_idx;
+  trk_vec_t head_set;
+
+  assign entry_ctl_o = ctl_q;
+  assign entry_info_o = info_q;
+  assign mem_ready_o = mem_ready_q;
+
+  // Only bypass lines reach memory until the key store exists, so every
+  // other policy is answered like a line whose key ID is not loaded.
+  assign insert_req = insert_req_i.req;
+  assign insert_no_mem = insert_req.desc.burst_error || insert_req_i.attr.access_fault ||
+                         (insert_req_i.attr.policy != POLICY_BYPASS);
+  assign insert_sel = insert_i ? decode(insert_req.idx) : '0;
+
+  // gather flag vectors
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      write_vec[i] = ctl_q[i].write;
+      wdata_done_vec[i] = ctl_q[i].wdata_done;
+      started_vec[i] = ctl_q[i].started;
+      released_vec[i] = ctl_q[i].released;
+    end
+  end
+
+  // A tail granted in this cycle no longer takes a successor, so the new
+  // entry starts as head instead of waiting for a hand-over that has passed.
+  always_comb begin
+    for (int unsigned j = 0; j < TRACKERS; j++) begin
+      id_match[j] = insert_i && ctl_q[j].inserted && ctl_q[j].id_tail && !ctl_q[j].picked &&
+                    !rresp_grant_i[j] && !bresp_grant_i[j] &&
+                    (ctl_q[j].write == insert_req.write) && (info_q[j].id == insert_req.id);
+      line_match[j] = insert_i && !insert_no_mem && ctl_q[j].inserted && ctl_q[j].line_tail &&
+                      !ctl_q[j].released && (info_q[j].line_addr == insert_req.line_addr);
+    end
+  end
+
+  assign line_pred_idx  = encode(line_match);
+  assign line_pred_read = |(line_match & ~write_vec);
+
+  // look up the line predecessor of every entry
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      pred_started[i]  = started_vec[info_q[i].line_pred];
+      pred_released[i] = released_vec[info_q[i].line_pred];
+    end
+  end
+
+  // Reads to one line may overlap, so a read starts behind a read that has
+  // started. A write starts only when its line has nothing older in flight.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      mem_eligible[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && !ctl_q[i].started &&
+                        (!ctl_q[i].write || ctl_q[i].wdata_done) &&
+                        (!ctl_q[i].line_pred_valid ||
+                         (!ctl_q[i].write && ctl_q[i].line_pred_read && pred_started[i]));
+    end
+  end
+
+  // An entry with nothing to wait for is ready in the cycle after insert.
+  assign insert_mem_ready = insert_i && !insert_no_mem && (line_match == '0) &&
+                            (!insert_req.write || wdata_done_vec[insert_req.idx] ||
+                             (wdata_done_i && (wdata_done_idx_i == insert_req.idx)));
+  assign mem_ready_d = (mem_eligible & ~mem_grant_i) | (insert_mem_ready ? insert_sel : '0);
+
+  // response candidates and free entries
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      rresp_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
+                        (ctl_q[i].no_mem || ctl_q[i].mem_done);
+      bresp_cand_o[i] = ctl_q[i].inserted && ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
+                        ctl_q[i].wdata_done && (ctl_q[i].no_mem || ctl_q[i].mem_done);
+      entry_free_o[i] = ctl_q[i].inserted && ctl_q[i].responded && ctl_q[i].released;
+    end
+  end
+
+  // hand the head of each ID chain to the successor of a granted entry
+  always_comb begin
+    pass_r_valid = 1'b0;
+    pass_r_idx   = '0;
+    pass_b_valid = 1'b0;
+    pass_b_idx   = '0;
+    for (int unsigned j = 0; j < TRACKERS; j++) begin
+      if (rresp_grant_i[j] && ctl_q[j].id_succ_valid) begin
+        pass_r_valid = 1'b1;
+        pass_r_idx   = pass_r_idx | info_q[j].id_succ;
+      end
+      if (bresp_grant_i[j] && ctl_q[j].id_succ_valid) begin
+        pass_b_valid = 1'b1;
+        pass_b_idx   = pass_b_idx | info_q[j].id_succ;
+      end
+    end
+    head_set = (pass_r_valid ? decode(pass_r_idx) : '0) | (pass_b_valid ? decode(pass_b_idx) : '0);
+  end
+
+  // next state of every entry
+  always_comb begin
+    ctl_d = ctl_q;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      // clear on reservation
+      if (reserve_i && (reserve_idx_i == trk_idx_t'(i))) begin
+        ctl_d[i] = '0;
+      end
+
+      // fill on insert
+      if (insert_sel[i]) begin
+        ctl_d[i].inserted = 1'b1;
+        ctl_d[i].write = insert_req.write;
+        ctl_d[i].no_mem = insert_no_mem;
+        ctl_d[i].error = insert_no_mem;
+        ctl_d[i].released = insert_no_mem;
+        ctl_d[i].head = (id_match == '0);
+        ctl_d[i].id_tail = 1'b1;
+        ctl_d[i].line_tail = !insert_no_mem;
+        ctl_d[i].line_pred_valid = (line_match != '0);
+        ctl_d[i].line_pred_read = line_pred_read;
+      end
+
+      // write data may complete before or after insert
+      if (wdata_done_i && (wdata_done_idx_i == trk_idx_t'(i))) begin
+        ctl_d[i].wdata_done = 1'b1;
+      end
+
+      // link the new entry behind its tails
+      if (id_match[i]) begin
+        ctl_d[i].id_tail = 1'b0;
+        ctl_d[i].id_succ_valid = 1'b1;
+      end
+      if (line_match[i]) begin
+        ctl_d[i].line_tail = 1'b0;
+      end
+
+      // memory steps
+      if (mem_grant_i[i]) begin
+        ctl_d[i].started = 1'b1;
+      end
+      if (mem_rbeat_i && (mem_rbeat_idx_i == trk_idx_t'(i))) begin
+        ctl_d[i].error = ctl_q[i].error || mem_rbeat_error_i;
+        ctl_d[i].mem_done = ctl_q[i].mem_done || mem_rbeat_last_i;
+      end
+      if (mem_bresp_i && (mem_bresp_idx_i == trk_idx_t'(i))) begin
+        ctl_d[i].error = ctl_q[i].error || mem_bresp_error_i;
+        ctl_d[i].mem_done = 1'b1;
+      end
+
+      // Release the line in order along its chain, so that a later write
+      // never passes an older read that finished first.
+      if (ctl_q[i].line_pred_valid && pred_released[i]) begin
+        ctl_d[i].line_pred_valid = 1'b0;
+      end
+      if (ctl_q[i].inserted && ctl_q[i].mem_done && !ctl_q[i].line_pred_valid) begin
+        ctl_d[i].released = 1'b1;
+      end
+
+      // response steps
+      if (head_set[i]) begin
+        ctl_d[i].head = 1'b1;
+      end
+      if (rresp_grant_i[i]) begin
+        ctl_d[i].picked = 1'b1;
+      end
+      if (rresp_done_i && (rresp_done_idx_i == trk_idx_t'(i))) begin
+        ctl_d[i].responded = 1'b1;
+      end
+      if (bresp_grant_i[i]) begin
+        ctl_d[i].picked = 1'b1;
+        ctl_d[i].responded = 1'b1;
+      end
+
+      // free
+      if (entry_free_o[i]) begin
+        ctl_d[i].inserted = 1'b0;
+      end
+    end
+  end
+
+  // entry flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_q <= '0;
+      mem_ready_q <= '0;
+    end else begin
+      ctl_q <= ctl_d;
+      mem_ready_q <= mem_ready_d;
+    end
+  end
+
+  // entry fields and links
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (insert_sel[i]) begin
+        info_q[i].line_addr <= insert_req.line_addr;
+        info_q[i].id <= insert_req.id;
+        info_q[i].desc <= insert_req.desc;
+        info_q[i].line_pred <= line_pred_idx;
+      end
+      if (id_match[i]) begin
+        info_q[i].id_succ <= insert_req.idx;
+      end
+    end
+  end
+
+endmodule
