@@ -1,0 +1,201 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before design work by working concrete cases
+through it: operations that meet on the same state, full queues, errors and
+resets in mid-operation, and the timing and bandwidth budgets. Each row below
+is a fault that was shown with a failing case. The first twelve rows come
+from the review of the architecture and the last six from a second review of
+the fixes. The rules that follow from them are part of the interface
+specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 35 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covered by
+   * - 1
+     - Lines A and B of one page are both at minor 127. The write to A starts
+       the page's re-encryption, which waits for the work on the page to
+       drain, while the write to B waits for the re-encryption. Neither
+       moves and the trackers fill up.
+     - High
+     - Only requests that already hold a counter value drain. Every other
+       request on the page, a second write at 127 included, waits like a
+       new request and takes its counter after the job.
+     - planned: dv/tests/cases/ctr_overflow_two_writes, and the Murphi
+       message model
+   * - 2
+     - A counter block leaves the cache with its tag already computed. A
+       write is then served from the eviction buffer and raises a minor
+       there, and the increment is lost when the entry retires. The next
+       read of the line fails on clean data, and the next write reuses the
+       minor and so a nonce. A child-slot update into a sealed parent is lost
+       the same way.
+     - High
+     - An eviction buffer entry is sealed once its tag is computed and then
+       serves reads only. An increment or slot update that finds its target
+       sealed waits for the entry to retire and walks again.
+     - planned: dv/tests/cases/ctr_write_during_writeback, the nonce
+       scoreboard, and the Murphi pipeline model
+   * - 3
+     - A walk fetches L1 node N while the eviction of its dirty sibling
+       fetches N on its own, updates it and rewrites the parent slot. The
+       walk then fails on clean data, or, if it installs first, two copies
+       of N exist and a version number is reused.
+     - High
+     - Walks and write-back chains share one pending-fetch table keyed by
+       metadata line. A second fetch of a line joins the first, and a line
+       in the eviction buffer is read from there.
+     - planned: dv/tests/cases/walk_vs_sibling_eviction, and the Murphi
+       message model
+   * - 4
+     - Dirty counter blocks with uncached parents fill the eviction buffer
+       and each needs a free entry for its parent, or a chain sits under a
+       node that fails verification and never retires. Fills, walks and then
+       all trackers wait, bypass included.
+     - High
+     - A dirty victim enters the buffer only when entries for its whole
+       chain can be reserved, and parent fetches win arbitration. A chain
+       whose parent fetch fails is discarded and its entries freed, and a
+       write-back that returns an error retires.
+     - planned: dv/tests/cases/writeback_stress_scattered,
+       dv/tests/cases/tree_flip_under_writeback, and the formal progress
+       property
+   * - 5
+     - Key ID k is zeroized while a derivation for it runs. The derivation
+       installs its key afterwards, and once a new key is loaded into k,
+       requests still use the stale session key.
+     - High
+     - Each key slot has a generation number that a zeroize advances.
+       Activations and derivations carry their generation, and a stale
+       result is discarded.
+     - planned: dv/tests/cases/zeroize_during_derivation,
+       dv/tests/cases/zeroize_during_activation
+   * - 6
+     - A re-encryption job commits the new major, then a health alarm or a
+       zeroize stops the derivation of its new key. The page hangs, or 63
+       lines stay under the old major and fail later. A write zeroized
+       between its minor increment and its encryption has the same problem.
+     - High
+     - The job derives and pins both new keys before it commits, and needs
+       no derivation afterwards. A write takes its counter only when its key
+       is pinned and its encryption can start, and then completes.
+     - planned: dv/tests/cases/alarm_during_overflow,
+       dv/tests/cases/zeroize_during_overflow,
+       dv/tests/cases/zeroize_under_write_load
+   * - 7
+     - Two tower-field AES rounds per pipeline stage take about 2.85 ns,
+       above the 2.22 ns clock. The planned fallback of fourteen one-round
+       stages adds too many cycles for the 16-cycle XTS latency limit.
+     - High
+     - Table S-boxes, flattened MixColumns and a key path of equal depth,
+       with one stage timed first. The fourteen-stage fallback folds the
+       first AddRoundKey and the tweak XORs into existing registers, which
+       keeps XTS within 16 cycles.
+     - planned: timing of one AES stage at the slow corner (make synth), and
+       dv/tests/cases/xts_read_latency
+   * - 8
+     - A counter-mode write reads and rewrites its counter block and then
+       reads and rewrites a tag line. On one single-port array that is about
+       3.2 accesses per cycle at the line rate.
+     - High
+     - Separate arrays for counter blocks and nodes and for tag lines, each
+       sliced into 64-bit macros with a read and a write per cycle, so a
+       minor or a tag update touches one slice.
+     - planned: dv/tests/cases/ctr_write_bandwidth, and a check of the macro
+       mapping in make synth
+   * - 9
+     - Each tracker's three line buffers are each written and read once per
+       line, about 1.8 accesses per cycle, which single-port macros cannot
+       serve.
+     - High
+     - 1R1W register-file macros, or single-port macros banked by tracker
+       index. The small build gathers its beats in flops.
+     - planned: the bandwidth tests in every mode, and the macro mapping
+       check
+   * - 10
+     - With a key per page, an XTS stream of 20,000 lines touches 313 pages,
+       misses the page-key cache on each, and becomes bound by derivation at
+       roughly 6% to 12% of bypass.
+     - High
+     - One XTS key pair per key ID, derived once. A page key gave XTS no
+       benefit, because XTS has no counter whose use it would bound.
+     - planned: dv/tests/cases/xts_bandwidth_distinct on both builds
+   * - 11
+     - On distinct lines, counter mode needs a tag line per eight data lines,
+       which caps it at 88.9% of bypass, and a derivation per page, which
+       caps it near 13% (large) and 50% (small).
+     - Medium
+     - None in the design. The target applies while counter blocks hit in
+       the metadata cache, so it is measured on a resident footprint after
+       a warm-up, and the distinct-line figures are reported as known
+       limits.
+     - planned: the bandwidth target, reporting resident and distinct-line
+       figures
+   * - 12
+     - A tower-field DOM S-box with DOM-dep resharing needs about 70 fresh
+       bits per cycle at d = 2, and one Trivium gives 64.
+     - High
+     - Two Trivium instances in the large build.
+     - planned: dv/tests/cases/derive_mask_rate_d2, which checks that the
+       masked unit never waits for masks and counts the bits it uses
+   * - 13
+     - A write-back chain is discarded after its parent fetch fails. A
+       counter block that had already reached DRAM can then be replaced by
+       an older copy that still verifies against the unchanged parent, and
+       its minors roll back.
+     - High
+     - The engine enters a sticky tree-failed state (STATUS bit 1) in which
+       every counter-mode request gets SLVERR until the tree is initialized.
+     - planned: dv/tests/cases/tree_chain_discard_replay
+   * - 14
+     - A tree initialization restarts the counters while a page key of the
+       old epoch is still cached or a request still holds an old counter, so
+       a (session key, nonce) pair is used twice.
+     - High
+     - The initialization first drains requests that hold a counter value,
+       then advances the generation of every key slot, the tree key
+       included, and invalidates every page key.
+     - planned: dv/tests/cases/tree_init_under_traffic, with the nonce
+       scoreboard kept across the initialization
+   * - 15
+     - Two partial writes at minor 127 on one page. Each has read its line
+       under its current counter, so step 1 of the overflow waits for it to
+       complete, while it waits for the job before it can raise its minor.
+     - High
+     - Step 1 waits only for the memory access each counter value was taken
+       for. A partial write keeps its merged data and takes its counter
+       after the job.
+     - planned: dv/tests/cases/ctr_overflow_two_partial_writes
+   * - 16
+     - In the large build a working key stored as two shares between
+       activation and derivation gives only first-order protection, below
+       the d = 2 target.
+     - High
+     - Each working key is kept as three shares from activation through
+       every refresh to every derivation. Software still loads two shares.
+     - planned: dv/tests/cases/derive_three_shares, and the second-order
+       TVLA run on the large build
+   * - 17
+     - A tree initialization invalidates every working key. XTS keys derived
+       from them would change with the new epoch, so XTS data written before
+       the initialization could no longer be read.
+     - High
+     - Activation also computes an XTS working key that does not depend on
+       the tree epoch, and a tree initialization leaves it valid.
+     - planned: dv/tests/cases/xts_across_tree_init
+   * - 18
+     - An evicted tag line is dropped from lookups when its write is issued.
+       A fetch of the same tag line before memory has taken the write reads
+       the old tags, and a second write-back can overtake the first.
+     - High
+     - The evicted tag line stays visible to lookups until its write is
+       acknowledged, and a fetch or second write-back of it waits until
+       then.
+     - planned: dv/tests/cases/tag_line_evict_refetch
