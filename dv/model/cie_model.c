@@ -1,0 +1,1442 @@
+/* Caen-IME transaction-level model */
+
+#include "cie_model.h"
+#include "cie_regs.h"
+
+#include <inttypes.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#define LINE_BYTES 64
+#define LINE_SHIFT 6
+#define PAGE_SHIFT 12
+#define ADDR_BITS 40
+#define MEM_IDS 256
+
+#define RESP_OKAY 0
+#define RESP_SLVERR 2
+#define RESP_ERROR_MIN 2
+#define ERROR_RUN_BEATS 64
+#define MEM_CACHE 3u
+
+#define BURST_FIXED 0
+#define BURST_INCR 1
+#define BURST_WRAP 2
+
+#define MAX_STRB 64
+
+typedef struct run run_t;
+typedef struct burst burst_t;
+typedef struct line_entry line_entry_t;
+typedef struct mem_access mem_access_t;
+
+/* beats of one burst that fall in one line */
+struct run {
+  burst_t *burst;
+  uint64_t line_addr;
+  unsigned first_beat;
+  unsigned beats;
+  unsigned beats_done;
+  int policy;
+  unsigned key_id;
+  int access_fault;
+  int fault;
+  int unchecked;
+  int needs_mem;
+  int mem_assigned;
+  mem_access_t *mem;
+  int mem_done;
+  int mem_error;
+  int data_complete;
+  unsigned pending_writes;
+  uint8_t data[LINE_BYTES];
+  uint64_t mask;
+  uint64_t known;
+  uint64_t lanes;
+  line_entry_t *line;
+  run_t *line_prev;
+  run_t *line_next;
+};
+
+struct burst {
+  int write;
+  unsigned id;
+  uint64_t addr;
+  unsigned len;
+  unsigned size;
+  unsigned type;
+  int illegal;
+  unsigned beats_done;
+  unsigned run_index;
+  unsigned run_count;
+  run_t *runs;
+  uint64_t time;
+  burst_t *id_next;
+  burst_t *w_next;
+};
+
+struct line_entry {
+  uint64_t line_addr;
+  uint8_t raw[LINE_BYTES];
+  uint64_t known;
+  unsigned mem_reads;
+  unsigned mem_writes;
+  run_t *head;
+  run_t *tail;
+};
+
+struct mem_access {
+  int write;
+  unsigned id;
+  uint64_t line_addr;
+  run_t *run;
+  unsigned beats;
+  int error;
+  int data_done;
+  int in_b_queue;
+  uint8_t data[LINE_BYTES];
+  uint64_t strb;
+  mem_access_t *id_next;
+  mem_access_t *w_next;
+};
+
+typedef struct {
+  uint64_t data[MAX_STRB / 8];
+  uint8_t bytes[MAX_STRB];
+  uint64_t strb;
+  int last;
+} beat_t;
+
+typedef struct {
+  beat_t *items;
+  size_t head;
+  size_t count;
+  size_t capacity;
+} beat_queue_t;
+
+typedef struct {
+  burst_t *head;
+  burst_t *tail;
+} burst_queue_t;
+
+typedef struct {
+  mem_access_t *head;
+  mem_access_t *tail;
+} mem_queue_t;
+
+static cie_model_config_t config;
+static unsigned strb_w;
+static unsigned beats_per_line;
+static unsigned bus_size_log2;
+static unsigned id_count;
+
+static line_entry_t **lines;
+static size_t line_capacity;
+static size_t line_count;
+
+static burst_queue_t *read_queue;
+static burst_queue_t *write_queue;
+static burst_t *w_head;
+static burst_t *w_tail;
+static beat_queue_t early_w;
+
+static mem_queue_t mem_read_queue[MEM_IDS];
+static mem_queue_t mem_b_queue[MEM_IDS];
+static mem_access_t *mem_w_head;
+static mem_access_t *mem_w_tail;
+static beat_queue_t early_mem_w;
+
+static uint64_t response_count;
+static int open_run_id = -1;
+
+/* traffic counters: lower counts what the engine must have counted, upper what it may have */
+static uint32_t counter_lower[CIE_CNT_TRAFFIC];
+static uint32_t counter_upper[CIE_CNT_TRAFFIC];
+
+/* Error reporting */
+
+static void hex_bytes(char *text, const uint8_t *bytes, uint64_t known, unsigned count)
+{
+  static const char digits[] = "0123456789abcdef";
+  unsigned i;
+
+  for (i = 0; i < count; i++) {
+    unsigned lane = count - 1 - i;
+    int is_known = (known >> lane) & 1;
+
+    text[2 * i] = is_known ? digits[bytes[lane] >> 4] : 'x';
+    text[2 * i + 1] = is_known ? digits[bytes[lane] & 15] : 'x';
+  }
+  text[2 * count] = '\0';
+}
+
+static unsigned report(uint64_t time, const char *channel, unsigned id, uint64_t addr,
+                       const char *what, const char *expected, const char *actual)
+{
+  printf("cie_scoreboard: ERROR t=%" PRIu64 " %s id=0x%02x addr=0x%010" PRIx64
+         " %s expected=%s actual=%s\n",
+         time, channel, id, addr, what, expected, actual);
+  fflush(stdout);
+  return 1;
+}
+
+static unsigned report_value(uint64_t time, const char *channel, unsigned id, uint64_t addr,
+                             const char *what, uint64_t expected, uint64_t actual)
+{
+  char expected_text[24];
+  char actual_text[24];
+
+  snprintf(expected_text, sizeof expected_text, "0x%" PRIx64, expected);
+  snprintf(actual_text, sizeof actual_text, "0x%" PRIx64, actual);
+  return report(time, channel, id, addr, what, expected_text, actual_text);
+}
+
+/* DRAM initial contents */
+
+uint64_t cie_model_splitmix64(uint64_t addr)
+{
+  uint64_t z = addr + 0x9E3779B97F4A7C15ull;
+
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  return z ^ (z >> 31);
+}
+
+static void initial_line(uint64_t line_addr, uint8_t raw[LINE_BYTES])
+{
+  unsigned word;
+  unsigned byte;
+
+  for (word = 0; word < LINE_BYTES / 8; word++) {
+    uint64_t value = cie_model_splitmix64((line_addr << LINE_SHIFT) + 8 * word);
+
+    for (byte = 0; byte < 8; byte++) {
+      raw[8 * word + byte] = (uint8_t)(value >> (8 * byte));
+    }
+  }
+}
+
+/* Line table */
+
+static size_t line_slot(uint64_t line_addr, size_t capacity)
+{
+  return (size_t)((line_addr * 0x9E3779B97F4A7C15ull) >> 20) & (capacity - 1);
+}
+
+static void line_table_grow(void)
+{
+  size_t new_capacity = line_capacity ? 2 * line_capacity : 4096;
+  line_entry_t **table = (line_entry_t **)calloc(new_capacity, sizeof(line_entry_t *));
+  size_t i;
+
+  if (table == NULL) {
+    abort();
+  }
+  for (i = 0; i < line_capacity; i++) {
+    if (lines[i] != NULL) {
+      size_t slot = line_slot(lines[i]->line_addr, new_capacity);
+
+      while (table[slot] != NULL) {
+        slot = (slot + 1) & (new_capacity - 1);
+      }
+      table[slot] = lines[i];
+    }
+  }
+  free(lines);
+  lines = table;
+  line_capacity = new_capacity;
+}
+
+static line_entry_t *line_find(uint64_t line_addr, int create)
+{
+  size_t slot;
+  line_entry_t *entry;
+
+  if (2 * (line_count + 1) > line_capacity) {
+    line_table_grow();
+  }
+  slot = line_slot(line_addr, line_capacity);
+  while (lines[slot] != NULL) {
+    if (lines[slot]->line_addr == line_addr) {
+      return lines[slot];
+    }
+    slot = (slot + 1) & (line_capacity - 1);
+  }
+  if (!create) {
+    return NULL;
+  }
+  entry = (line_entry_t *)calloc(1, sizeof(line_entry_t));
+  if (entry == NULL) {
+    abort();
+  }
+  entry->line_addr = line_addr;
+  initial_line(line_addr, entry->raw);
+  entry->known = ~0ull;
+  lines[slot] = entry;
+  line_count++;
+  return entry;
+}
+
+static void line_append(line_entry_t *entry, run_t *run)
+{
+  run->line = entry;
+  run->line_prev = entry->tail;
+  run->line_next = NULL;
+  if (entry->tail != NULL) {
+    entry->tail->line_next = run;
+  } else {
+    entry->head = run;
+  }
+  entry->tail = run;
+}
+
+static void line_remove(run_t *run)
+{
+  line_entry_t *entry = run->line;
+
+  if (entry == NULL) {
+    return;
+  }
+  if (run->line_prev != NULL) {
+    run->line_prev->line_next = run->line_next;
+  } else {
+    entry->head = run->line_next;
+  }
+  if (run->line_next != NULL) {
+    run->line_next->line_prev = run->line_prev;
+  } else {
+    entry->tail = run->line_prev;
+  }
+  run->line = NULL;
+}
+
+void cie_model_plain_line(uint64_t line_addr, uint8_t line[LINE_BYTES], uint64_t *known)
+{
+  line_entry_t *entry = line_find(line_addr, 0);
+
+  if (entry == NULL) {
+    initial_line(line_addr, line);
+    *known = ~0ull;
+    return;
+  }
+  memcpy(line, entry->raw, LINE_BYTES);
+  *known = entry->known;
+}
+
+/* Beat queues */
+
+static void beat_push(beat_queue_t *queue, const uint8_t *data, uint64_t strb, int last)
+{
+  beat_t *beat;
+
+  if (queue->count == queue->capacity) {
+    size_t new_capacity = queue->capacity ? 2 * queue->capacity : 64;
+    beat_t *items = (beat_t *)malloc(new_capacity * sizeof(beat_t));
+    size_t i;
+
+    if (items == NULL) {
+      abort();
+    }
+    for (i = 0; i < queue->count; i++) {
+      items[i] = queue->items[(queue->head + i) % queue->capacity];
+    }
+    free(queue->items);
+    queue->items = items;
+    queue->head = 0;
+    queue->capacity = new_capacity;
+  }
+  beat = &queue->items[(queue->head + queue->count) % queue->capacity];
+  memcpy(beat->bytes, data, strb_w);
+  beat->strb = strb;
+  beat->last = last;
+  queue->count++;
+}
+
+static beat_t *beat_front(beat_queue_t *queue)
+{
+  return queue->count ? &queue->items[queue->head] : NULL;
+}
+
+static void beat_pop(beat_queue_t *queue)
+{
+  queue->head = (queue->head + 1) % queue->capacity;
+  queue->count--;
+}
+
+/* Bursts */
+
+static int burst_illegal(unsigned len, unsigned size, unsigned type, uint64_t addr)
+{
+  unsigned beats = len + 1;
+
+  if (size > bus_size_log2 || type == BURST_FIXED || type > BURST_WRAP) {
+    return 1;
+  }
+  if (type == BURST_WRAP) {
+    if (beats != 2 && beats != 4 && beats != 8 && beats != 16) {
+      return 1;
+    }
+    if (addr & ((1ull << size) - 1)) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static uint64_t beat_address(const burst_t *burst, unsigned beat)
+{
+  uint64_t bytes = 1ull << burst->size;
+  uint64_t aligned = burst->addr & ~(bytes - 1);
+  uint64_t addr;
+
+  if (burst->type == BURST_WRAP) {
+    uint64_t wrap_bytes = bytes * (burst->len + 1);
+    uint64_t lower = burst->addr & ~(wrap_bytes - 1);
+
+    addr = lower + ((burst->addr - lower + beat * bytes) & (wrap_bytes - 1));
+  } else {
+    addr = beat == 0 ? burst->addr : aligned + beat * bytes;
+  }
+  return addr & ((1ull << ADDR_BITS) - 1);
+}
+
+/* byte lanes of one beat on the bus, and the line offset of the bus chunk */
+static uint64_t beat_lanes(const burst_t *burst, uint64_t addr)
+{
+  uint64_t bytes = 1ull << burst->size;
+  unsigned first = (unsigned)(addr & (strb_w - 1));
+  unsigned end = (unsigned)((addr & ~(bytes - 1) & (strb_w - 1)) + bytes);
+  uint64_t upto = end >= 64 ? ~0ull : ((1ull << end) - 1);
+
+  return upto & ~((1ull << first) - 1);
+}
+
+static unsigned chunk_offset(uint64_t addr)
+{
+  return (unsigned)(addr & (LINE_BYTES - 1) & ~(uint64_t)(strb_w - 1));
+}
+
+static run_t *burst_run(burst_t *burst, unsigned beat)
+{
+  while (burst->run_index < burst->run_count &&
+         beat >= burst->runs[burst->run_index].first_beat + burst->runs[burst->run_index].beats) {
+    burst->run_index++;
+  }
+  return burst->run_index < burst->run_count ? &burst->runs[burst->run_index] : NULL;
+}
+
+static burst_t *burst_create(uint64_t time, int write, unsigned id, uint64_t addr, unsigned len,
+                             unsigned size, unsigned type)
+{
+  burst_t *burst = (burst_t *)calloc(1, sizeof(burst_t));
+  unsigned beat;
+
+  if (burst == NULL) {
+    abort();
+  }
+  burst->write = write;
+  burst->id = id;
+  burst->addr = addr;
+  burst->len = len;
+  burst->size = size;
+  burst->type = type;
+  burst->time = time;
+  burst->illegal = burst_illegal(len, size, type, addr);
+  if (burst->illegal) {
+    return burst;
+  }
+
+  /* split into runs of beats on one line */
+  burst->runs = (run_t *)calloc(len + 1, sizeof(run_t));
+  if (burst->runs == NULL) {
+    abort();
+  }
+  for (beat = 0; beat <= len; beat++) {
+    uint64_t beat_addr = beat_address(burst, beat);
+    uint64_t line_addr = beat_addr >> LINE_SHIFT;
+    uint64_t lanes = beat_lanes(burst, beat_addr) << chunk_offset(beat_addr);
+    run_t *run = burst->run_count ? &burst->runs[burst->run_count - 1] : NULL;
+
+    if (run == NULL || run->line_addr != line_addr) {
+      run = &burst->runs[burst->run_count++];
+      run->burst = burst;
+      run->line_addr = line_addr;
+      run->first_beat = beat;
+    }
+    run->beats++;
+    run->lanes |= lanes;
+  }
+  return burst;
+}
+
+static void burst_queue_push(burst_queue_t *queue, burst_t *burst)
+{
+  burst->id_next = NULL;
+  if (queue->tail != NULL) {
+    queue->tail->id_next = burst;
+  } else {
+    queue->head = burst;
+  }
+  queue->tail = burst;
+}
+
+static void burst_queue_pop(burst_queue_t *queue)
+{
+  queue->head = queue->head->id_next;
+  if (queue->head == NULL) {
+    queue->tail = NULL;
+  }
+}
+
+static void burst_free(burst_t *burst)
+{
+  unsigned i;
+
+  for (i = 0; i < burst->run_count; i++) {
+    line_remove(&burst->runs[i]);
+    if (burst->runs[i].mem != NULL) {
+      burst->runs[i].mem->run = NULL;
+    }
+  }
+  free(burst->runs);
+  free(burst);
+}
+
+static void run_attach(run_t *run)
+{
+  line_entry_t *entry = line_find(run->line_addr, 1);
+  cie_line_attr_t attr = cie_regs_lookup(run->line_addr);
+  run_t *other;
+
+  run->policy = attr.policy;
+  run->key_id = attr.key_id;
+  run->access_fault = attr.access_fault;
+  run->fault = attr.access_fault || attr.key_fault;
+  run->needs_mem = !run->fault;
+
+  /* a read sees every write accepted before it, including those still waiting for data */
+  if (!run->burst->write) {
+    memcpy(run->data, entry->raw, LINE_BYTES);
+    run->known = entry->known;
+    for (other = entry->head; other != NULL; other = other->line_next) {
+      if (other->burst->write && (!other->fault || other->unchecked) && !other->data_complete) {
+        run->pending_writes++;
+      }
+    }
+  }
+  line_append(entry, run);
+}
+
+unsigned cie_model_ar(uint64_t time, unsigned id, uint64_t addr, unsigned len, unsigned size,
+                      unsigned burst_type, int lock)
+{
+  burst_t *burst = burst_create(time, 0, id, addr, len, size, burst_type);
+  unsigned i;
+
+  (void)lock;
+  for (i = 0; i < burst->run_count; i++) {
+    run_attach(&burst->runs[i]);
+  }
+  burst_queue_push(&read_queue[id % id_count], burst);
+  return 0;
+}
+
+/* Traffic counters */
+
+static void count(int counter, int lower, int upper)
+{
+  counter_lower[counter] += (uint32_t)lower;
+  counter_upper[counter] += (uint32_t)upper;
+}
+
+static void count_policy(const run_t *run, int lower, int upper)
+{
+  static const int policy_counter[3] = {CIE_CNT_BYPASS, CIE_CNT_XTS, CIE_CNT_CTR};
+  int policy;
+
+  if (run->unchecked) {
+    for (policy = 0; policy < 3; policy++) {
+      count(policy_counter[policy], 0, upper);
+    }
+  } else if (!run->access_fault) {
+    count(policy_counter[run->policy], lower, upper);
+  }
+}
+
+void cie_model_counter_bounds(int counter, uint32_t *lower, uint32_t *upper)
+{
+  *lower = counter_lower[counter];
+  *upper = counter_upper[counter];
+}
+
+void cie_model_counter_snapshot(uint32_t lower[CIE_CNT_TRAFFIC])
+{
+  memcpy(lower, counter_lower, sizeof counter_lower);
+}
+
+static int error_chunk_end(const burst_t *burst, unsigned beat)
+{
+  return beat == burst->len || (beat + 1) % ERROR_RUN_BEATS == 0;
+}
+
+/* Write data */
+
+static void mark_unknown(run_t *run, uint64_t bytes)
+{
+  run_t *later;
+
+  if (run->line == NULL) {
+    return;
+  }
+  run->line->known &= ~bytes;
+  for (later = run->line_next; later != NULL; later = later->line_next) {
+    later->known &= ~bytes;
+  }
+}
+
+static void run_data_complete(run_t *run)
+{
+  line_entry_t *entry = run->line;
+  run_t *later;
+  unsigned byte;
+
+  run->data_complete = 1;
+  if (run->fault && !run->unchecked) {
+    count(CIE_CNT_WRITE, 0, 1);
+    count(CIE_CNT_ERROR, 0, 1);
+    count_policy(run, 0, 1);
+    return;
+  }
+  if (run->unchecked) {
+    count(CIE_CNT_WRITE, 0, 1);
+    count(CIE_CNT_ERROR, 0, 1);
+    count_policy(run, 0, 1);
+  }
+  if (entry == NULL) {
+    return;
+  }
+  if (!run->unchecked) {
+    for (byte = 0; byte < LINE_BYTES; byte++) {
+      if ((run->mask >> byte) & 1) {
+        entry->raw[byte] = run->data[byte];
+      }
+    }
+    entry->known |= run->mask;
+  }
+
+  for (later = run->line_next; later != NULL; later = later->line_next) {
+    if (later->burst->write) {
+      continue;
+    }
+    for (byte = 0; byte < LINE_BYTES; byte++) {
+      if ((run->mask >> byte) & 1) {
+        later->data[byte] = run->data[byte];
+      }
+    }
+    later->known |= run->mask;
+    later->pending_writes--;
+  }
+  if (run->unchecked) {
+    mark_unknown(run, run->lanes);
+  }
+}
+
+static void write_beat(burst_t *burst, const uint8_t *data, uint64_t strb)
+{
+  unsigned beat = burst->beats_done;
+
+  if (burst->illegal) {
+    if (error_chunk_end(burst, beat)) {
+      count(CIE_CNT_WRITE, 0, 1);
+      count(CIE_CNT_ERROR, 0, 1);
+    }
+  } else {
+    uint64_t addr = beat_address(burst, beat);
+    uint64_t lanes = beat_lanes(burst, addr) & strb;
+    unsigned offset = chunk_offset(addr);
+    run_t *run = burst_run(burst, beat);
+    unsigned lane;
+
+    for (lane = 0; lane < strb_w; lane++) {
+      if ((lanes >> lane) & 1) {
+        run->data[offset + lane] = data[lane];
+        run->mask |= 1ull << (offset + lane);
+      }
+    }
+    run->beats_done++;
+    if (run->beats_done == run->beats) {
+      run_data_complete(run);
+    }
+  }
+  burst->beats_done++;
+  if (burst->beats_done == burst->len + 1) {
+    w_head = burst->w_next;
+    if (w_head == NULL) {
+      w_tail = NULL;
+    }
+  }
+}
+
+unsigned cie_model_aw(uint64_t time, unsigned id, uint64_t addr, unsigned len, unsigned size,
+                      unsigned burst_type, int lock)
+{
+  burst_t *burst = burst_create(time, 1, id, addr, len, size, burst_type);
+  beat_t *beat;
+  unsigned i;
+
+  (void)lock;
+  for (i = 0; i < burst->run_count; i++) {
+    run_attach(&burst->runs[i]);
+  }
+  burst_queue_push(&write_queue[id % id_count], burst);
+  burst->w_next = NULL;
+  if (w_tail != NULL) {
+    w_tail->w_next = burst;
+  } else {
+    w_head = burst;
+  }
+  w_tail = burst;
+
+  while (w_head != NULL && (beat = beat_front(&early_w)) != NULL) {
+    write_beat(w_head, beat->bytes, beat->strb);
+    beat_pop(&early_w);
+  }
+  return 0;
+}
+
+unsigned cie_model_w(uint64_t time, const uint8_t *data, uint64_t strb, int last)
+{
+  (void)last;
+  if (w_head == NULL) {
+    beat_push(&early_w, data, strb, last);
+    return report(time, "W", 0, 0, "beat accepted before its AW", "AW first", "W first");
+  }
+  write_beat(w_head, data, strb);
+  return 0;
+}
+
+/* LLC responses */
+
+static void retire(burst_queue_t *queue)
+{
+  burst_t *burst = queue->head;
+
+  burst_queue_pop(queue);
+  burst_free(burst);
+  response_count++;
+}
+
+static unsigned compare_beat(uint64_t time, unsigned id, uint64_t addr, const uint8_t *expected,
+                             uint64_t compare, const uint8_t *actual)
+{
+  char expected_text[2 * MAX_STRB + 1];
+  char actual_text[2 * MAX_STRB + 1];
+  unsigned lane;
+
+  for (lane = 0; lane < strb_w; lane++) {
+    if (((compare >> lane) & 1) && actual[lane] != expected[lane]) {
+      hex_bytes(expected_text, expected, compare, strb_w);
+      hex_bytes(actual_text, actual, ~0ull, strb_w);
+      return report(time, "R", id, addr, "RDATA", expected_text, actual_text);
+    }
+  }
+  return 0;
+}
+
+unsigned cie_model_r(uint64_t time, unsigned id, const uint8_t *data, unsigned resp, int last)
+{
+  burst_queue_t *queue = &read_queue[id % id_count];
+  burst_t *burst = queue->head;
+  unsigned errors = 0;
+  unsigned expected_resp = RESP_SLVERR;
+  uint8_t expected[MAX_STRB];
+  uint64_t compare = ~0ull >> (64 - strb_w);
+  int check_resp = 1;
+  run_t *run = NULL;
+  unsigned beat;
+  uint64_t addr;
+
+  if (open_run_id >= 0 && (unsigned)open_run_id != id) {
+    errors += report_value(time, "R", id, 0, "beat inside a run of another ID", open_run_id, id);
+  }
+  open_run_id = -1;
+  if (burst == NULL) {
+    return errors + report(time, "R", id, 0, "response without a request", "none", "beat");
+  }
+  beat = burst->beats_done;
+  addr = beat_address(burst, beat);
+  memset(expected, 0, sizeof expected);
+
+  if (!burst->illegal) {
+    unsigned offset = chunk_offset(addr);
+
+    run = burst_run(burst, beat);
+    if (run->unchecked) {
+      check_resp = 0;
+      compare = 0;
+    } else if (!run->fault) {
+      if (!run->mem_done) {
+        errors += report(time, "R", id, addr, "data before its memory read completed", "memory R",
+                         "none");
+      }
+      if (run->pending_writes) {
+        errors += report_value(time, "R", id, addr, "data before earlier writes to the line",
+                               0, run->pending_writes);
+      }
+      if (!run->mem_error) {
+        expected_resp = RESP_OKAY;
+        memcpy(expected, run->data + offset, strb_w);
+        compare &= run->known >> offset;
+      }
+    }
+    if (beat + 1 < run->first_beat + run->beats) {
+      open_run_id = (int)id;
+    }
+  }
+
+  if (check_resp && resp != expected_resp) {
+    errors += report_value(time, "R", id, addr, "RRESP", expected_resp, resp);
+  }
+  if ((last != 0) != (beat == burst->len)) {
+    errors += report_value(time, "R", id, addr, "RLAST on beat", burst->len, beat);
+  }
+  errors += compare_beat(time, id, addr, expected, compare, data);
+
+  /* count a run at its last beat */
+  if (run != NULL ? beat + 1 == run->first_beat + run->beats : error_chunk_end(burst, beat)) {
+    count(CIE_CNT_READ, 1, 1);
+    if (resp >= RESP_ERROR_MIN) {
+      count(CIE_CNT_ERROR, 1, 1);
+    }
+    if (run != NULL) {
+      count_policy(run, 1, 1);
+    }
+  }
+
+  burst->beats_done++;
+  if (burst->beats_done == burst->len + 1) {
+    retire(queue);
+  }
+  return errors;
+}
+
+unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
+{
+  burst_queue_t *queue = &write_queue[id % id_count];
+  burst_t *burst = queue->head;
+  unsigned errors = 0;
+  unsigned expected_resp = RESP_OKAY;
+  int check_resp = 1;
+  unsigned i;
+
+  if (burst == NULL) {
+    return report(time, "B", id, 0, "response without a request", "none", "B");
+  }
+  if (burst->beats_done != burst->len + 1) {
+    errors += report_value(time, "B", id, burst->addr, "response before all W beats",
+                           burst->len + 1, burst->beats_done);
+  }
+  if (burst->illegal) {
+    expected_resp = RESP_SLVERR;
+    count(CIE_CNT_WRITE, (int)((burst->len + ERROR_RUN_BEATS) / ERROR_RUN_BEATS), 0);
+    count(CIE_CNT_ERROR, (int)((burst->len + ERROR_RUN_BEATS) / ERROR_RUN_BEATS), 0);
+  }
+  for (i = 0; i < burst->run_count; i++) {
+    run_t *run = &burst->runs[i];
+    int error = run->fault || run->mem_error;
+
+    count(CIE_CNT_WRITE, 1, 0);
+    if (run->unchecked) {
+      check_resp = 0;
+      continue;
+    }
+    if (error) {
+      expected_resp = RESP_SLVERR;
+      count(CIE_CNT_ERROR, 1, 0);
+    } else if (!run->mem_done) {
+      errors += report(time, "B", id, run->line_addr << LINE_SHIFT,
+                       "response before the memory write completed", "memory B", "none");
+    }
+    count_policy(run, 1, 0);
+  }
+  if (check_resp && resp != expected_resp) {
+    errors += report_value(time, "B", id, burst->addr, "BRESP", expected_resp, resp);
+  }
+  if (burst->beats_done != burst->len + 1) {
+    burst_t **link = &w_head;
+    burst_t *previous = NULL;
+
+    /* take a burst that still waits for data off the W queue */
+    while (*link != burst) {
+      previous = *link;
+      link = &(*link)->w_next;
+    }
+    *link = burst->w_next;
+    if (w_tail == burst) {
+      w_tail = previous;
+    }
+  }
+  retire(queue);
+  return errors;
+}
+
+/* Register file */
+
+unsigned cie_model_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, unsigned strb,
+                       uint32_t prdata, int pslverr)
+{
+  return cie_regs_apb(time, write, addr, wdata, strb, prdata, pslverr);
+}
+
+void cie_model_apb_setup(void)
+{
+  cie_regs_apb_setup();
+}
+
+static unsigned recheck_bursts(burst_queue_t *queue)
+{
+  unsigned changed = 0;
+  burst_t *burst;
+  unsigned i;
+
+  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
+    for (i = 0; i < burst->run_count; i++) {
+      run_t *run = &burst->runs[i];
+      cie_line_attr_t attr = cie_regs_lookup(run->line_addr);
+      int fault = attr.access_fault || attr.key_fault;
+
+      if (run->unchecked || (run->policy == attr.policy && run->key_id == attr.key_id &&
+                             run->access_fault == attr.access_fault && run->fault == fault)) {
+        continue;
+      }
+      run->unchecked = 1;
+      changed++;
+      if (burst->write && run->data_complete) {
+        mark_unknown(run, run->lanes);
+      }
+    }
+  }
+  return changed;
+}
+
+/* Lines in flight may be looked up with either setting, so their outcome is not checked. */
+unsigned cie_model_settings_changed(uint64_t time)
+{
+  unsigned changed = 0;
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    changed += recheck_bursts(&read_queue[i]);
+    changed += recheck_bursts(&write_queue[i]);
+  }
+  if (changed) {
+    printf("cie_scoreboard: note t=%" PRIu64 " lookup setting changed under %u lines in flight,"
+           " their outcome is not checked\n",
+           time, changed);
+  }
+  return 0;
+}
+
+/* Memory port */
+
+static unsigned mem_shape(uint64_t time, const char *channel, unsigned id, uint64_t addr,
+                          unsigned len, unsigned size, unsigned burst_type, unsigned lock,
+                          unsigned cache, unsigned prot)
+{
+  unsigned errors = 0;
+
+  if (addr & (LINE_BYTES - 1)) {
+    errors += report_value(time, channel, id, addr, "address not line-aligned", 0,
+                           addr & (LINE_BYTES - 1));
+  }
+  if (len != beats_per_line - 1) {
+    errors += report_value(time, channel, id, addr, "AxLEN", beats_per_line - 1, len);
+  }
+  if (size != bus_size_log2) {
+    errors += report_value(time, channel, id, addr, "AxSIZE", bus_size_log2, size);
+  }
+  if (burst_type != BURST_INCR) {
+    errors += report_value(time, channel, id, addr, "AxBURST", BURST_INCR, burst_type);
+  }
+  if (lock != 0 || cache != MEM_CACHE || prot != 0) {
+    errors += report_value(time, channel, id, addr, "AxLOCK AxCACHE AxPROT", MEM_CACHE << 3,
+                           (lock << 7) | (cache << 3) | prot);
+  }
+  return errors;
+}
+
+static mem_access_t *mem_create(int write, unsigned id, uint64_t addr)
+{
+  mem_access_t *access = (mem_access_t *)calloc(1, sizeof(mem_access_t));
+
+  if (access == NULL) {
+    abort();
+  }
+  access->write = write;
+  access->id = id;
+  access->line_addr = addr >> LINE_SHIFT;
+  return access;
+}
+
+static void mem_queue_push(mem_queue_t *queue, mem_access_t *access)
+{
+  access->id_next = NULL;
+  if (queue->tail != NULL) {
+    queue->tail->id_next = access;
+  } else {
+    queue->head = access;
+  }
+  queue->tail = access;
+}
+
+static void mem_queue_pop(mem_queue_t *queue)
+{
+  queue->head = queue->head->id_next;
+  if (queue->head == NULL) {
+    queue->tail = NULL;
+  }
+}
+
+static run_t *mem_match(line_entry_t *entry, int write)
+{
+  run_t *run;
+
+  for (run = entry->head; run != NULL; run = run->line_next) {
+    if (run->burst->write == write && (run->needs_mem || run->unchecked) && !run->mem_assigned) {
+      return run;
+    }
+  }
+  return NULL;
+}
+
+static void mem_assign(mem_access_t *access, run_t *run)
+{
+  access->run = run;
+  if (run != NULL) {
+    run->mem = access;
+    run->mem_assigned = 1;
+  }
+}
+
+unsigned cie_model_mem_ar(uint64_t time, unsigned id, uint64_t addr, unsigned len, unsigned size,
+                          unsigned burst_type, unsigned lock, unsigned cache, unsigned prot)
+{
+  unsigned errors = mem_shape(time, "memory AR", id, addr, len, size, burst_type, lock, cache, prot);
+  mem_access_t *access = mem_create(0, id, addr);
+  line_entry_t *entry = line_find(access->line_addr, 1);
+
+  if (entry->mem_writes) {
+    errors += report_value(time, "memory AR", id, addr, "read while a write is outstanding", 0,
+                           entry->mem_writes);
+  }
+  entry->mem_reads++;
+  mem_assign(access, mem_match(entry, 0));
+  if (access->run == NULL) {
+    errors += report(time, "memory AR", id, addr, "read with no request that needs it", "none",
+                     "read");
+  }
+  mem_queue_push(&mem_read_queue[id % MEM_IDS], access);
+  return errors;
+}
+
+unsigned cie_model_mem_r(uint64_t time, unsigned id, const uint8_t *data, unsigned resp, int last)
+{
+  mem_queue_t *queue = &mem_read_queue[id % MEM_IDS];
+  mem_access_t *access = queue->head;
+  line_entry_t *entry;
+
+  /* RLAST is ignored, the beats are counted per ID */
+  (void)data;
+  (void)last;
+  if (access == NULL) {
+    return report(time, "memory R", id, 0, "data without a read", "none", "beat");
+  }
+  access->beats++;
+  access->error |= resp >= RESP_ERROR_MIN;
+  if (access->beats < beats_per_line) {
+    return 0;
+  }
+
+  entry = line_find(access->line_addr, 1);
+  entry->mem_reads--;
+  if (access->run != NULL) {
+    access->run->mem_done = 1;
+    access->run->mem_error = access->error;
+    access->run->mem = NULL;
+  }
+  if (access->error) {
+    cie_regs_note_memory_error();
+  }
+  mem_queue_pop(queue);
+  free(access);
+  return 0;
+}
+
+static int bytes_match(const uint8_t *actual, const uint8_t *expected, uint64_t mask)
+{
+  unsigned byte;
+
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if (((mask >> byte) & 1) && actual[byte] != expected[byte]) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/* Name the write request whose data the engine sent instead, to tell order faults from data faults. */
+static unsigned explain_write(uint64_t time, const mem_access_t *access, const run_t *expected)
+{
+  run_t *other;
+
+  for (other = expected->line->head; other != NULL; other = other->line_next) {
+    if (other != expected && other->burst->write && other->data_complete &&
+        access->strb == other->mask && bytes_match(access->data, other->data, other->mask)) {
+      char expected_text[48];
+      char actual_text[48];
+
+      snprintf(expected_text, sizeof expected_text, "id=0x%02x,t=%" PRIu64, expected->burst->id,
+               expected->burst->time);
+      snprintf(actual_text, sizeof actual_text, "id=0x%02x,t=%" PRIu64, other->burst->id,
+               other->burst->time);
+      return report(time, "memory W", access->id, access->line_addr << LINE_SHIFT,
+                    "line written for another request, accepted", expected_text, actual_text);
+    }
+  }
+  return 0;
+}
+
+static unsigned mem_write_check(uint64_t time, mem_access_t *access)
+{
+  run_t *run = access->run;
+  uint64_t addr = access->line_addr << LINE_SHIFT;
+  unsigned errors = 0;
+  unsigned byte;
+  int mismatch = 0;
+
+  access->data_done = 1;
+  if (run == NULL) {
+    return 0;
+  }
+  if (!run->data_complete) {
+    errors += report(time, "memory W", access->id, addr, "line written before its LLC data",
+                     "LLC W", "none");
+  }
+  if (run->unchecked) {
+    return errors;
+  }
+  if (access->strb != run->mask || !bytes_match(access->data, run->data, run->mask)) {
+    errors += explain_write(time, access, run);
+  }
+  if (access->strb != run->mask) {
+    errors += report_value(time, "memory W", access->id, addr, "WSTRB", run->mask, access->strb);
+  }
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if (((run->mask >> byte) & 1) && access->data[byte] != run->data[byte]) {
+      mismatch = 1;
+    }
+  }
+  if (mismatch) {
+    char expected_text[2 * LINE_BYTES + 1];
+    char actual_text[2 * LINE_BYTES + 1];
+
+    hex_bytes(expected_text, run->data, run->mask, LINE_BYTES);
+    hex_bytes(actual_text, access->data, access->strb, LINE_BYTES);
+    errors += report(time, "memory W", access->id, addr, "WDATA", expected_text, actual_text);
+  }
+  return errors;
+}
+
+static unsigned mem_write_beat(uint64_t time, const uint8_t *data, uint64_t strb, int last)
+{
+  mem_access_t *access = mem_w_head;
+  unsigned offset = access->beats * strb_w;
+  unsigned errors = 0;
+  unsigned lane;
+
+  for (lane = 0; lane < strb_w; lane++) {
+    access->data[offset + lane] = data[lane];
+    if ((strb >> lane) & 1) {
+      access->strb |= 1ull << (offset + lane);
+    }
+  }
+  access->beats++;
+  if ((last != 0) != (access->beats == beats_per_line)) {
+    errors += report_value(time, "memory W", access->id, access->line_addr << LINE_SHIFT,
+                           "WLAST on beat", beats_per_line - 1, access->beats - 1);
+  }
+  if (access->beats == beats_per_line) {
+    errors += mem_write_check(time, access);
+    mem_w_head = access->w_next;
+    if (mem_w_head == NULL) {
+      mem_w_tail = NULL;
+    }
+    if (!access->in_b_queue) {
+      free(access);
+    }
+  }
+  return errors;
+}
+
+unsigned cie_model_mem_aw(uint64_t time, unsigned id, uint64_t addr, unsigned len, unsigned size,
+                          unsigned burst_type, unsigned lock, unsigned cache, unsigned prot)
+{
+  unsigned errors = mem_shape(time, "memory AW", id, addr, len, size, burst_type, lock, cache, prot);
+  mem_access_t *access = mem_create(1, id, addr);
+  line_entry_t *entry = line_find(access->line_addr, 1);
+  beat_t *beat;
+
+  if (entry->mem_reads || entry->mem_writes) {
+    errors += report_value(time, "memory AW", id, addr,
+                           "write while an access to the line is outstanding", 0,
+                           entry->mem_reads + entry->mem_writes);
+  }
+  entry->mem_writes++;
+  mem_assign(access, mem_match(entry, 1));
+  if (access->run == NULL) {
+    errors += report(time, "memory AW", id, addr, "write with no request that needs it", "none",
+                     "write");
+  }
+  mem_queue_push(&mem_b_queue[id % MEM_IDS], access);
+  access->in_b_queue = 1;
+  access->w_next = NULL;
+  if (mem_w_tail != NULL) {
+    mem_w_tail->w_next = access;
+  } else {
+    mem_w_head = access;
+  }
+  mem_w_tail = access;
+
+  while (mem_w_head != NULL && (beat = beat_front(&early_mem_w)) != NULL) {
+    errors += mem_write_beat(time, beat->bytes, beat->strb, beat->last);
+    beat_pop(&early_mem_w);
+  }
+  return errors;
+}
+
+unsigned cie_model_mem_w(uint64_t time, const uint8_t *data, uint64_t strb, int last)
+{
+  if (mem_w_head == NULL) {
+    beat_push(&early_mem_w, data, strb, last);
+    return 0;
+  }
+  return mem_write_beat(time, data, strb, last);
+}
+
+unsigned cie_model_mem_b(uint64_t time, unsigned id, unsigned resp)
+{
+  mem_queue_t *queue = &mem_b_queue[id % MEM_IDS];
+  mem_access_t *access = queue->head;
+  line_entry_t *entry;
+  run_t *run;
+  unsigned errors = 0;
+
+  if (access == NULL) {
+    return report(time, "memory B", id, 0, "response without a write", "none", "B");
+  }
+  if (!access->data_done) {
+    errors += report(time, "memory B", id, access->line_addr << LINE_SHIFT,
+                     "response before write data", "W", "none");
+  }
+  entry = line_find(access->line_addr, 1);
+  entry->mem_writes--;
+  run = access->run;
+  if (run != NULL) {
+    run->mem_done = 1;
+    run->mem_error = resp >= RESP_ERROR_MIN;
+    run->mem = NULL;
+    count(CIE_CNT_WRITE, 0, 1);
+    if (run->mem_error) {
+      count(CIE_CNT_ERROR, 0, 1);
+    }
+    if (!run->unchecked) {
+      count_policy(run, 0, 1);
+    }
+
+    /* After a failed write the DRAM content of the written bytes is unknown. */
+    if (run->mem_error) {
+      mark_unknown(run, run->mask);
+    }
+  }
+  if (resp >= RESP_ERROR_MIN) {
+    cie_regs_note_memory_error();
+  }
+  mem_queue_pop(queue);
+  access->in_b_queue = 0;
+
+  /* an access still waiting for W beats stays on the W queue */
+  if (access->data_done) {
+    free(access);
+  } else {
+    access->run = NULL;
+  }
+  return errors;
+}
+
+/* Reset, set-up and end of test */
+
+static void drop_bursts(burst_queue_t *queue, int write)
+{
+  while (queue->head != NULL) {
+    burst_t *burst = queue->head;
+    unsigned i;
+
+    /* A write cut off by reset may or may not have reached DRAM. */
+    for (i = 0; write && i < burst->run_count; i++) {
+      run_t *run = &burst->runs[i];
+
+      if ((!run->fault || run->unchecked) && !run->mem_done && run->line != NULL) {
+        run->line->known &= ~run->lanes;
+      }
+    }
+    burst_queue_pop(queue);
+    burst_free(burst);
+  }
+}
+
+static void drop_mem_queue(mem_queue_t *queue)
+{
+  while (queue->head != NULL) {
+    mem_access_t *access = queue->head;
+
+    mem_queue_pop(queue);
+    free(access);
+  }
+}
+
+void cie_model_reset(uint64_t time)
+{
+  mem_access_t *access;
+  size_t slot;
+  unsigned i;
+
+  (void)time;
+  for (i = 0; i < id_count; i++) {
+    drop_bursts(&read_queue[i], 0);
+    drop_bursts(&write_queue[i], 1);
+  }
+  w_head = NULL;
+  w_tail = NULL;
+  early_w.count = 0;
+  open_run_id = -1;
+
+  access = mem_w_head;
+  while (access != NULL) {
+    mem_access_t *next = access->w_next;
+
+    if (!access->in_b_queue) {
+      free(access);
+    }
+    access = next;
+  }
+  mem_w_head = NULL;
+  mem_w_tail = NULL;
+  early_mem_w.count = 0;
+  for (i = 0; i < MEM_IDS; i++) {
+    drop_mem_queue(&mem_read_queue[i]);
+    drop_mem_queue(&mem_b_queue[i]);
+  }
+  for (slot = 0; slot < line_capacity; slot++) {
+    if (lines[slot] != NULL) {
+      lines[slot]->mem_reads = 0;
+      lines[slot]->mem_writes = 0;
+    }
+  }
+
+  memset(counter_lower, 0, sizeof counter_lower);
+  memset(counter_upper, 0, sizeof counter_upper);
+  cie_regs_reset();
+}
+
+void cie_model_init(const cie_model_config_t *new_config)
+{
+  if (read_queue != NULL) {
+    cie_model_reset(0);
+    free(read_queue);
+    free(write_queue);
+  }
+  config = *new_config;
+  strb_w = config.data_w / 8;
+  beats_per_line = LINE_BYTES / strb_w;
+  bus_size_log2 = 0;
+  while ((1u << bus_size_log2) < strb_w) {
+    bus_size_log2++;
+  }
+  id_count = 1u << config.axi_id_w;
+  read_queue = (burst_queue_t *)calloc(id_count, sizeof(burst_queue_t));
+  write_queue = (burst_queue_t *)calloc(id_count, sizeof(burst_queue_t));
+  if (read_queue == NULL || write_queue == NULL) {
+    abort();
+  }
+  response_count = 0;
+  cie_regs_init(&config);
+}
+
+static unsigned final_bursts(uint64_t time, burst_queue_t *queue, const char *channel)
+{
+  unsigned errors = 0;
+  burst_t *burst;
+
+  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
+    char accepted[32];
+
+    snprintf(accepted, sizeof accepted, "t=%" PRIu64, burst->time);
+    errors += report(time, channel, burst->id, burst->addr, "no response at end of test, accepted",
+                     accepted, "none");
+  }
+  return errors;
+}
+
+unsigned cie_model_final(uint64_t time)
+{
+  unsigned errors = 0;
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    errors += final_bursts(time, &read_queue[i], "R");
+    errors += final_bursts(time, &write_queue[i], "B");
+  }
+  if (early_w.count) {
+    errors += report_value(time, "W", 0, 0, "W beats without AW", 0, early_w.count);
+  }
+  if (early_mem_w.count) {
+    errors += report_value(time, "memory W", 0, 0, "W beats without AW", 0, early_mem_w.count);
+  }
+  for (i = 0; i < MEM_IDS; i++) {
+    mem_access_t *access;
+
+    for (access = mem_read_queue[i].head; access != NULL; access = access->id_next) {
+      errors += report(time, "memory R", i, access->line_addr << LINE_SHIFT,
+                       "read without data at end of test", "data", "none");
+    }
+    for (access = mem_b_queue[i].head; access != NULL; access = access->id_next) {
+      errors += report(time, "memory B", i, access->line_addr << LINE_SHIFT,
+                       "write without response at end of test", "B", "none");
+    }
+  }
+  return errors;
+}
+
+uint64_t cie_model_response_count(void)
+{
+  return response_count;
+}
+
+unsigned cie_model_outstanding(void)
+{
+  unsigned total = 0;
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    burst_t *burst;
+
+    for (burst = read_queue[i].head; burst != NULL; burst = burst->id_next) {
+      total++;
+    }
+    for (burst = write_queue[i].head; burst != NULL; burst = burst->id_next) {
+      total++;
+    }
+  }
+  return total;
+}

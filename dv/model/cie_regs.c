@@ -1,0 +1,558 @@
+/* Caen-IME model register file */
+
+#include "cie_regs.h"
+
+#include <inttypes.h>
+#include <stdio.h>
+#include <string.h>
+
+#define PAGE_SHIFT 12
+#define MAX_REGIONS 64
+
+#define REG_CAP0 0x000u
+#define REG_CAP1 0x004u
+#define REG_VERSION 0x008u
+#define REG_DEFAULT_POLICY 0x010u
+#define REG_STATUS 0x014u
+#define REG_IRQ_STATUS 0x018u
+#define REG_IRQ_ENABLE 0x01Cu
+#define REG_CTR_BASE_LO 0x020u
+#define REG_PROT_BASE_HI 0x03Cu
+#define REG_KEY_WAIT_LIMIT 0x040u
+#define REG_TREE_CMD 0x044u
+#define REG_KEY_CMD 0x050u
+#define REG_KEY_STATUS 0x054u
+#define REG_LOCKDOWN_EN_LO 0x058u
+#define REG_LOCKDOWN_EN_HI 0x05Cu
+#define REG_KEY_SHARE0 0x060u
+#define REG_KEY_SHARE1_LAST 0x09Cu
+#define REG_KEY_VALID_LO 0x0A0u
+#define REG_KEY_LOCKED_LO 0x0A8u
+#define REG_KEY_BUSY_LO 0x0B0u
+#define REG_KEY_CTR_VALID_HI 0x0BCu
+#define REG_ENTROPY_CFG 0x0C0u
+#define REG_RCT_CUTOFF 0x0C4u
+#define REG_APT_CUTOFF 0x0C8u
+#define REG_RESEED_INTERVAL 0x0CCu
+#define REG_HEALTH_STATUS 0x0D0u
+#define REG_HEALTH_CTRL 0x0D4u
+#define REG_FAULT_COUNT 0x0E0u
+#define REG_FAULT_DATA0 0x0E4u
+#define REG_FAULT_DATA1 0x0E8u
+#define REG_FAULT_POP 0x0ECu
+#define REG_COUNTER_BASE 0x100u
+#define REG_COUNTER_LAST 0x130u
+#define REG_REGION_BASE 0x400u
+#define REG_REGION_STRIDE 16u
+#define VERSION_VALUE 0x00010000u
+
+#define KEY_OP_LOAD 1u
+#define KEY_OP_ZEROIZE 2u
+
+enum { AREA_CTR, AREA_TAG, AREA_TREE, AREA_PROT, AREAS };
+
+/* An outcome the specification leaves to timing is taken from the engine. */
+enum { EXPECT_OKAY, EXPECT_ERROR, EXPECT_EITHER };
+
+typedef struct {
+  uint32_t region_base[MAX_REGIONS];
+  uint32_t region_limit[MAX_REGIONS];
+  uint32_t region_cfg[MAX_REGIONS];
+  uint32_t default_policy;
+  uint32_t irq_enable;
+  uint32_t area_lo[AREAS];
+  uint32_t area_hi[AREAS];
+  uint32_t key_wait_limit;
+  uint32_t lockdown[2];
+  uint32_t entropy_cfg;
+  uint32_t rct_cutoff;
+  uint32_t apt_cutoff;
+  uint32_t reseed_interval;
+} regs_t;
+
+/* what has happened since reset that makes a dynamic register bit unpredictable */
+typedef struct {
+  int tree_started;
+  int load_started;
+  int zeroize_started;
+  int memory_errors;
+} history_t;
+
+static cie_model_config_t config;
+static regs_t regs;
+static history_t history;
+static uint32_t counter_setup[CIE_CNT_TRAFFIC];
+
+static unsigned report_value(uint64_t time, const char *channel, unsigned addr, const char *what,
+                             uint64_t expected, uint64_t actual)
+{
+  printf("cie_scoreboard: ERROR t=%" PRIu64 " %s id=0x00 addr=0x%010x %s expected=0x%" PRIx64
+         " actual=0x%" PRIx64 "\n",
+         time, channel, addr, what, expected, actual);
+  fflush(stdout);
+  return 1;
+}
+
+void cie_regs_init(const cie_model_config_t *new_config)
+{
+  config = *new_config;
+  cie_regs_reset();
+}
+
+void cie_regs_reset(void)
+{
+  memset(&regs, 0, sizeof regs);
+  memset(&history, 0, sizeof history);
+  memset(counter_setup, 0, sizeof counter_setup);
+  regs.key_wait_limit = 4096;
+  regs.entropy_cfg = 0x00000808;
+  regs.rct_cutoff = 41;
+  regs.apt_cutoff = 793;
+  regs.reseed_interval = 1048576;
+}
+
+void cie_regs_note_memory_error(void)
+{
+  history.memory_errors++;
+}
+
+void cie_regs_apb_setup(void)
+{
+  cie_model_counter_snapshot(counter_setup);
+}
+
+/* Line lookup */
+
+static unsigned area_log2(int area)
+{
+  static const unsigned extra[AREAS] = {6, 9, 4, PAGE_SHIFT};
+
+  return config.pages_log2 + extra[area];
+}
+
+static uint32_t area_lo_mask(int area)
+{
+  unsigned shift = area_log2(area);
+
+  return (shift >= 32 ? 0u : ~((1u << shift) - 1)) | 1u;
+}
+
+static int area_hit(int area, uint64_t addr)
+{
+  unsigned shift = area_log2(area);
+  uint64_t base = ((uint64_t)(regs.area_hi[area] & 0xff) << 32) | (regs.area_lo[area] & ~1u);
+
+  return (regs.area_lo[area] & 1) && (addr >> shift) == (base >> shift);
+}
+
+cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
+{
+  uint64_t addr = line_addr << 6;
+  uint32_t page = (uint32_t)(addr >> PAGE_SHIFT);
+  cie_line_attr_t attr;
+  unsigned region;
+
+  attr.policy = (int)(regs.default_policy & 3);
+  attr.key_id = (regs.default_policy >> 8) & 0xff;
+  attr.access_fault = 0;
+  attr.key_fault = 0;
+
+  if (area_hit(AREA_CTR, addr) || area_hit(AREA_TAG, addr) || area_hit(AREA_TREE, addr)) {
+    attr.access_fault = 1;
+    return attr;
+  }
+
+  /* lowest enabled region wins */
+  for (region = 0; region < config.regions; region++) {
+    uint32_t cfg = regs.region_cfg[region];
+
+    if ((cfg & 1) && page >= regs.region_base[region] && page <= regs.region_limit[region]) {
+      attr.policy = (int)((cfg >> 4) & 3);
+      attr.key_id = (cfg >> 8) & 0xff;
+      break;
+    }
+  }
+
+  if (attr.policy == 3 || (attr.policy == CIE_POLICY_CTR && !area_hit(AREA_PROT, addr))) {
+    attr.access_fault = 1;
+  } else if (attr.policy != CIE_POLICY_BYPASS) {
+    /* Key activation is not modelled, so every XTS or counter-mode line lacks its key. */
+    attr.key_fault = 1;
+  }
+  return attr;
+}
+
+/* APB access */
+
+typedef struct {
+  int mapped;
+  int writable;
+  uint32_t *storage;
+  uint32_t write_mask;
+  uint32_t value;
+  uint32_t compare_mask;
+  int lookup_setting;
+} reg_info_t;
+
+static uint32_t key_vector_mask(int high)
+{
+  unsigned ids = config.key_ids;
+
+  if (high) {
+    return ids <= 32 ? 0u : (ids >= 64 ? 0xffffffffu : (uint32_t)((1ull << (ids - 32)) - 1));
+  }
+  return ids >= 32 ? 0xffffffffu : (uint32_t)((1ull << ids) - 1);
+}
+
+static void status_register(reg_info_t *info, unsigned addr)
+{
+  info->value = 0;
+  switch (addr) {
+    case REG_STATUS:
+      /* tree_failed needs counter-mode traffic, health and startup bits follow the entropy */
+      info->compare_mask = ~0xcu;
+      if (history.tree_started) {
+        info->compare_mask &= ~0x21u;
+      }
+      if (history.load_started) {
+        info->compare_mask &= ~0x10u;
+      }
+      break;
+    case REG_IRQ_STATUS:
+      info->compare_mask = history.memory_errors ? ~0x7u : ~0x1u;
+      if (history.load_started) {
+        info->compare_mask &= ~0x8u;
+      }
+      break;
+    case REG_KEY_STATUS:
+      info->compare_mask = history.load_started ? ~0xff07u : ~0u;
+      if (history.zeroize_started) {
+        info->compare_mask &= ~0x2u;
+      }
+      break;
+    case REG_HEALTH_STATUS:
+      info->compare_mask = ~0xfu;
+      break;
+    case REG_FAULT_COUNT:
+      info->compare_mask = history.memory_errors ? ~0xffff001fu : ~0u;
+      break;
+    case REG_FAULT_DATA0:
+      info->compare_mask = history.memory_errors ? 0x3fu : ~0u;
+      break;
+    case REG_FAULT_DATA1:
+      info->compare_mask = history.memory_errors ? 0x30000000u : ~0u;
+      break;
+    default:
+      break;
+  }
+}
+
+static void key_vector_register(reg_info_t *info, unsigned addr)
+{
+  int high = (addr & 4) != 0;
+  uint32_t valid_bits = key_vector_mask(high);
+  unsigned base = addr & ~4u;
+
+  info->value = 0;
+  info->compare_mask = ~0u;
+  if ((base == REG_KEY_VALID_LO || base == REG_KEY_CTR_VALID_HI - 4 || base == REG_KEY_LOCKED_LO) &&
+      history.load_started) {
+    info->compare_mask = ~valid_bits;
+  }
+  if (base == REG_KEY_BUSY_LO && history.zeroize_started) {
+    info->compare_mask = ~valid_bits;
+  }
+}
+
+static reg_info_t reg_decode(unsigned addr)
+{
+  reg_info_t info;
+
+  memset(&info, 0, sizeof info);
+  info.mapped = 1;
+  info.compare_mask = ~0u;
+
+  if (addr >= REG_REGION_BASE && addr < REG_REGION_BASE + REG_REGION_STRIDE * config.regions) {
+    unsigned region = (addr - REG_REGION_BASE) / REG_REGION_STRIDE;
+    unsigned field = (addr - REG_REGION_BASE) % REG_REGION_STRIDE;
+    uint32_t *storage[3] = {&regs.region_base[region], &regs.region_limit[region],
+                            &regs.region_cfg[region]};
+
+    if (field == 12) {
+      info.mapped = 0;
+      return info;
+    }
+    info.writable = 1;
+    info.lookup_setting = 1;
+    info.storage = storage[field / 4];
+    info.write_mask = field == 8 ? 0x0000ff31u : 0x0fffffffu;
+    return info;
+  }
+
+  if (addr >= REG_CTR_BASE_LO && addr <= REG_PROT_BASE_HI) {
+    int area = (int)((addr - REG_CTR_BASE_LO) / 8);
+    int high = (addr & 4) != 0;
+
+    info.writable = 1;
+    info.lookup_setting = 1;
+    info.storage = high ? &regs.area_hi[area] : &regs.area_lo[area];
+    info.write_mask = high ? 0xffu : area_lo_mask(area);
+    return info;
+  }
+
+  if (addr >= REG_KEY_SHARE0 && addr <= REG_KEY_SHARE1_LAST) {
+    info.writable = 1;
+    return info;
+  }
+
+  if (addr >= REG_KEY_VALID_LO && addr <= REG_KEY_CTR_VALID_HI) {
+    key_vector_register(&info, addr);
+    return info;
+  }
+
+  if (addr >= REG_COUNTER_BASE && addr <= REG_COUNTER_LAST) {
+    unsigned counter = (addr - REG_COUNTER_BASE) / 4;
+
+    if (counter < CIE_CNT_TRAFFIC) {
+      info.compare_mask = 0;
+    } else if (history.load_started || history.tree_started) {
+      info.compare_mask = 0;
+    }
+    return info;
+  }
+
+  switch (addr) {
+    case REG_CAP0:
+      info.value = (config.tree_levels << 28) | (config.mask_order << 24) |
+                   ((config.regions & 0xff) << 16) | ((config.key_ids & 0xff) << 8) |
+                   (config.trackers & 0xff);
+      break;
+    case REG_CAP1:
+      info.value = (config.axi_id_w << 24) | ((config.walk_slots & 15) << 20) |
+                   ((config.aes_lanes & 15) << 16) | ((config.pages_log2 & 63) << 10) |
+                   (config.data_w & 0x3ff);
+      break;
+    case REG_VERSION:
+      info.value = VERSION_VALUE;
+      break;
+    case REG_DEFAULT_POLICY:
+      info.writable = 1;
+      info.lookup_setting = 1;
+      info.storage = &regs.default_policy;
+      info.write_mask = 0x0000ff03u;
+      break;
+    case REG_IRQ_ENABLE:
+      info.writable = 1;
+      info.storage = &regs.irq_enable;
+      info.write_mask = 0x1fu;
+      break;
+    case REG_KEY_WAIT_LIMIT:
+      info.writable = 1;
+      info.storage = &regs.key_wait_limit;
+      info.write_mask = ~0u;
+      break;
+    case REG_LOCKDOWN_EN_LO:
+    case REG_LOCKDOWN_EN_HI:
+      info.writable = 1;
+      info.storage = &regs.lockdown[addr == REG_LOCKDOWN_EN_HI];
+      info.write_mask = key_vector_mask(addr == REG_LOCKDOWN_EN_HI);
+      break;
+    case REG_ENTROPY_CFG:
+      info.writable = 1;
+      info.storage = &regs.entropy_cfg;
+      info.write_mask = 0xffffu;
+      break;
+    case REG_RCT_CUTOFF:
+      info.writable = 1;
+      info.storage = &regs.rct_cutoff;
+      info.write_mask = 0xffffu;
+      break;
+    case REG_APT_CUTOFF:
+      info.writable = 1;
+      info.storage = &regs.apt_cutoff;
+      info.write_mask = 0x7ffu;
+      break;
+    case REG_RESEED_INTERVAL:
+      info.writable = 1;
+      info.storage = &regs.reseed_interval;
+      info.write_mask = ~0u;
+      break;
+    case REG_IRQ_STATUS:
+    case REG_TREE_CMD:
+    case REG_KEY_CMD:
+    case REG_HEALTH_CTRL:
+    case REG_FAULT_POP:
+      info.writable = 1;
+      status_register(&info, addr);
+      break;
+    case REG_STATUS:
+    case REG_KEY_STATUS:
+    case REG_HEALTH_STATUS:
+    case REG_FAULT_COUNT:
+    case REG_FAULT_DATA0:
+    case REG_FAULT_DATA1:
+      status_register(&info, addr);
+      break;
+    default:
+      info.mapped = 0;
+      break;
+  }
+  return info;
+}
+
+static int areas_all_enabled(void)
+{
+  int area;
+
+  for (area = 0; area < AREAS; area++) {
+    if (!(regs.area_lo[area] & 1)) {
+      return 0;
+    }
+  }
+  return 1;
+}
+
+/* refusal rules of writable registers */
+static int write_expectation(unsigned addr, uint32_t wdata)
+{
+  if (addr >= REG_REGION_BASE) {
+    unsigned region = (addr - REG_REGION_BASE) / REG_REGION_STRIDE;
+    unsigned field = (addr - REG_REGION_BASE) % REG_REGION_STRIDE;
+    int enabled = regs.region_cfg[region] & 1;
+
+    if (field == 8) {
+      if (((wdata >> 8) & 0xff) >= config.key_ids || (enabled && (wdata & 1))) {
+        return EXPECT_ERROR;
+      }
+      return EXPECT_OKAY;
+    }
+    return enabled ? EXPECT_ERROR : EXPECT_OKAY;
+  }
+  if (addr >= REG_CTR_BASE_LO && addr <= REG_PROT_BASE_HI) {
+    return history.tree_started ? EXPECT_EITHER : EXPECT_OKAY;
+  }
+  switch (addr) {
+    case REG_DEFAULT_POLICY:
+      return ((wdata >> 8) & 0xff) >= config.key_ids ? EXPECT_ERROR : EXPECT_OKAY;
+    case REG_KEY_WAIT_LIMIT:
+    case REG_RESEED_INTERVAL:
+      return wdata == 0 ? EXPECT_ERROR : EXPECT_OKAY;
+    case REG_ENTROPY_CFG:
+      return (wdata & 0xff) == 0 || (wdata & 0xff00) == 0 ? EXPECT_ERROR : EXPECT_OKAY;
+    case REG_TREE_CMD:
+      if (!(wdata & 1)) {
+        return EXPECT_OKAY;
+      }
+      return areas_all_enabled() ? EXPECT_EITHER : EXPECT_ERROR;
+    case REG_KEY_CMD: {
+      unsigned slot = wdata & 0xff;
+      unsigned operation = (wdata >> 8) & 3;
+
+      if (slot > config.key_ids || (operation != KEY_OP_LOAD && operation != KEY_OP_ZEROIZE)) {
+        return EXPECT_ERROR;
+      }
+      if (operation == KEY_OP_ZEROIZE) {
+        return EXPECT_OKAY;
+      }
+      if (slot == config.key_ids && !history.tree_started) {
+        return EXPECT_ERROR;
+      }
+      return history.load_started || history.tree_started ? EXPECT_EITHER : EXPECT_OKAY;
+    }
+    default:
+      return EXPECT_OKAY;
+  }
+}
+
+static void write_side_effects(unsigned addr, uint32_t wdata)
+{
+  if (addr == REG_TREE_CMD && (wdata & 1)) {
+    history.tree_started = 1;
+  }
+  if (addr == REG_KEY_CMD) {
+    unsigned operation = (wdata >> 8) & 3;
+
+    if (operation == KEY_OP_LOAD) {
+      history.load_started = 1;
+    } else {
+      history.zeroize_started = 1;
+      if ((wdata & 0xff) == config.key_ids) {
+        history.tree_started = 1;
+      }
+    }
+  }
+}
+
+unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, unsigned strb,
+                      uint32_t prdata, int pslverr)
+{
+  const char *channel = write ? "APB write" : "APB read";
+  reg_info_t info = reg_decode(addr & 0xffcu);
+  int expect = EXPECT_OKAY;
+  unsigned errors = 0;
+
+  uint32_t byte_mask = 0;
+
+  /* merge the enabled bytes: storage keeps the others, a command register takes them as zero */
+  for (int lane = 0; lane < 4; lane++) {
+    if (strb & (1u << lane)) {
+      byte_mask |= 0xffu << (8 * lane);
+    }
+  }
+  if (write) {
+    uint32_t kept = info.storage != NULL ? *info.storage : 0;
+
+    wdata = (kept & ~byte_mask) | (wdata & byte_mask);
+  }
+
+  if (!info.mapped || (addr & 3) || (write && !info.writable)) {
+    expect = EXPECT_ERROR;
+  } else if (write) {
+    expect = write_expectation(addr, wdata);
+  }
+  if (expect != EXPECT_EITHER && (pslverr != 0) != (expect == EXPECT_ERROR)) {
+    errors += report_value(time, channel, addr, "PSLVERR", expect == EXPECT_ERROR, pslverr != 0);
+  }
+  if (expect == EXPECT_ERROR || (expect == EXPECT_EITHER && pslverr)) {
+    return errors;
+  }
+
+  if (write) {
+    if (info.storage != NULL) {
+      uint32_t updated = (*info.storage & ~info.write_mask) | (wdata & info.write_mask);
+
+      if (updated != *info.storage) {
+        *info.storage = updated;
+        if (info.lookup_setting) {
+          errors += cie_model_settings_changed(time);
+        }
+      }
+    }
+    write_side_effects(addr, wdata);
+    return errors;
+  }
+
+  if (info.storage != NULL) {
+    info.value = *info.storage;
+  }
+  if (addr >= REG_COUNTER_BASE && addr < REG_COUNTER_BASE + 4 * CIE_CNT_TRAFFIC) {
+    int counter = (int)((addr - REG_COUNTER_BASE) / 4);
+    uint32_t lower = counter_setup[counter];
+    uint32_t upper;
+    uint32_t now_lower;
+
+    cie_model_counter_bounds(counter, &now_lower, &upper);
+    if ((uint32_t)(prdata - lower) > (uint32_t)(upper - lower)) {
+      char what[64];
+
+      snprintf(what, sizeof what, "counter out of range, lower=0x%x upper", lower);
+      errors += report_value(time, channel, addr, what, upper, prdata);
+    }
+    return errors;
+  }
+  if ((prdata & info.compare_mask) != (info.value & info.compare_mask)) {
+    errors += report_value(time, channel, addr, "PRDATA", info.value & info.compare_mask,
+                           prdata & info.compare_mask);
+  }
+  return errors;
+}

@@ -1,0 +1,53 @@
+/* Caen-IME model register file */
+
+#ifndef CIE_REGS_H
+#define CIE_REGS_H
+
+#include <stdint.h>
+
+#include "cie_model.h"
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define CIE_POLICY_BYPASS 0
+#define CIE_POLICY_XTS 1
+#define CIE_POLICY_CTR 2
+
+/* traffic counters at 0x100 */
+enum {
+  CIE_CNT_READ,
+  CIE_CNT_WRITE,
+  CIE_CNT_ERROR,
+  CIE_CNT_BYPASS,
+  CIE_CNT_XTS,
+  CIE_CNT_CTR,
+  CIE_CNT_TRAFFIC
+};
+
+typedef struct {
+  int policy;
+  unsigned key_id;
+  int access_fault;
+  int key_fault;
+} cie_line_attr_t;
+
+void cie_regs_init(const cie_model_config_t *config);
+void cie_regs_reset(void);
+cie_line_attr_t cie_regs_lookup(uint64_t line_addr);
+unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, unsigned strb,
+                      uint32_t prdata, int pslverr);
+void cie_regs_apb_setup(void);
+void cie_regs_note_memory_error(void);
+
+/* provided by the transaction model */
+void cie_model_counter_bounds(int counter, uint32_t *lower, uint32_t *upper);
+void cie_model_counter_snapshot(uint32_t lower[CIE_CNT_TRAFFIC]);
+unsigned cie_model_settings_changed(uint64_t time);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif
