@@ -1,0 +1,89 @@
+# Top-level testbench: build, test and measure both builds
+
+VERILATOR ?= verilator
+TB_BUILDS := large small
+TB_OUT := build/tb
+TB_JOBS ?= $(shell nproc)
+TB_BUILD_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
+TB_TIMEOUT ?= 600
+export TB_TIMEOUT
+
+TB_SOURCES := dv/tb/cie_axi_if.sv dv/tb/cie_apb_if.sv dv/tb/cie_reset_if.sv dv/tb/cie_tb_pkg.sv \
+  dv/tb/cie_scoreboard.sv dv/tb/cie_tb.sv
+TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/model/*.c dv/model/*.h) \
+  $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv rtl/lint/*.vlt) dv/tb.mk
+TB_RTL_LISTS = -f rtl/cie_$(1).f $(addprefix -f ,$(wildcard rtl/cie_aes.f rtl/cie_checkers.f))
+TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
+  -Idv/tb -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lcrypto $(wildcard rtl/lint/waivers.vlt)
+
+# test lists: name, seed name, seed
+TB_CASES := $(shell awk '!/^\#/ && NF {print $$1 ":" $$2 ":" $$3}' dv/tests/cases/tests.txt)
+TB_PERF_CASES := $(shell awk '!/^\#/ && NF {print $$1 ":" $$2 ":" $$3}' dv/tests/cases/perf.txt)
+tb_field = $(word $(2),$(subst :, ,$(1)))
+tb_result = $(TB_OUT)/$(1)/results/$(call tb_field,$(2),1).$(call tb_field,$(2),2).result
+tb_results = $(foreach case,$(2),$(call tb_result,$(1),$(case)))
+
+.PHONY: test-top test-large test-small test-one perf tb-force
+.PRECIOUS: $(TB_OUT)/%/obj/Vcie_tb
+
+$(TB_OUT)/%/obj/Vcie_tb: $(TB_DEPENDS)
+	@echo "tb: building the $* build"
+	@mkdir -p $(TB_OUT)/$*
+	@$(VERILATOR) $(TB_VFLAGS) -j $(TB_BUILD_JOBS) --Mdir $(TB_OUT)/$*/obj \
+	  $(call TB_RTL_LISTS,$*) $(TB_SOURCES) $(wildcard dv/model/*.c) \
+	  >$(TB_OUT)/$*/build.log 2>&1 || { tail -n 40 $(TB_OUT)/$*/build.log; exit 1; }
+	@echo "tb: $* build ready"
+
+tb-build-%: $(TB_OUT)/%/obj/Vcie_tb
+	@true
+
+define TB_RUN_RULE
+$(call tb_result,$(1),$(2)): tb-force
+	@dv/tb/run_test.sh $(TB_OUT)/$(1)/obj/Vcie_tb $(1) $(call tb_field,$(2),1) \
+	  $(call tb_field,$(2),2) $(call tb_field,$(2),3) $$@
+endef
+$(foreach build,$(TB_BUILDS),$(foreach case,$(TB_CASES) $(TB_PERF_CASES),\
+  $(eval $(call TB_RUN_RULE,$(build),$(case)))))
+
+tb-force:
+
+# Build, run every case of a list on the given builds, then count verdicts
+define TB_SUITE
+	@rm -rf $(foreach build,$(1),$(TB_OUT)/$(build)/results)
+	-@$(MAKE) --no-print-directory -k -j2 $(foreach build,$(1),tb-build-$(build))
+	-@$(MAKE) --no-print-directory -k -j$(TB_JOBS) $(foreach build,$(1),$(call tb_results,$(build),$(2)))
+	@passed=0; failed=0; \
+	for result in $(foreach build,$(1),$(call tb_results,$(build),$(2))); do \
+	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); [ -f $$result ] || echo "FAIL $$result not run"; fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+endef
+
+test-top:
+	$(call TB_SUITE,$(TB_BUILDS),$(TB_CASES))
+
+test-large:
+	$(call TB_SUITE,large,$(TB_CASES))
+
+test-small:
+	$(call TB_SUITE,small,$(TB_CASES))
+
+# Run the measurements and print their figures
+perf:
+	$(call TB_SUITE,$(TB_BUILDS),$(TB_PERF_CASES))
+	@grep -h '^PERF' $(foreach build,$(TB_BUILDS),$(TB_OUT)/$(build)/results/*.log)
+
+# One test: make test-one BUILD=large TEST=bypass_incr [SEED_NAME=granite]
+BUILD ?= large
+TEST ?= bypass_smoke
+test-one: tb-build-$(BUILD)
+	@case=$$(awk -v test=$(TEST) -v name="$(SEED_NAME)" \
+	  '!/^#/ && $$1 == test && (name == "" || $$2 == name) {print $$2, $$3; exit}' \
+	  dv/tests/cases/tests.txt dv/tests/cases/perf.txt); \
+	[ -n "$$case" ] || { echo "no test $(TEST) $(SEED_NAME) in dv/tests/cases"; exit 1; }; \
+	set -- $$case; \
+	dv/tb/run_test.sh $(TB_OUT)/$(BUILD)/obj/Vcie_tb $(BUILD) $(TEST) $$1 $$2 \
+	  $(TB_OUT)/$(BUILD)/one/$(TEST).$$1.result; \
+	grep -q '^PASS' $(TB_OUT)/$(BUILD)/one/$(TEST).$$1.result

@@ -1,0 +1,21 @@
+// APB4 bus for testbench models
+
+interface cie_apb_if
+  import cie_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  logic                  psel;
+  logic                  penable;
+  logic                  pwrite;
+  logic [APB_ADDR_W-1:0] paddr;
+  logic [APB_DATA_W-1:0] pwdata;
+  logic [           3:0] pstrb;
+  logic [           2:0] pprot;
+  logic                  pready;
+  logic [APB_DATA_W-1:0] prdata;
+  logic                  pslverr;
+
+endinterface

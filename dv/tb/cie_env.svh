@@ -1,0 +1,173 @@
+// Models, reset and watchdog of one test
+
+class cie_env;
+
+  virtual cie_reset_if sys;
+  cie_reg_model regs;
+  cie_dram_model dram;
+  cie_llc_master llc;
+  cie_apb_master apb;
+
+  string test_name;
+  string seed_name;
+  longint unsigned cycle_budget = 400_000;
+  int unsigned stall_limit = 5_000;
+  longint unsigned release_cycle;
+  bit done;
+
+  // DRAM lines changed through the hooks, which the scoreboard is not told about
+  bit tampered;
+  bit scoreboard_must_object;
+
+  function new(virtual cie_reset_if sys, virtual cie_axi_if #(.ID_W(AXI_ID_W)) llc_bus,
+               virtual cie_axi_if #(.ID_W(MEM_ID_W)) mem_bus, virtual cie_apb_if apb_bus);
+    this.sys = sys;
+    regs = new();
+    dram = new(mem_bus);
+    llc = new(llc_bus, regs, dram);
+    apb = new(apb_bus);
+  endfunction
+
+  // Give rst_ni a falling edge before the first clock edge, whatever its random initial value
+  task start();
+    sys.rst_n = 1'b1;
+    apb.idle();
+    #0.1;
+    sys.rst_n = 1'b0;
+    fork
+      dram.run();
+      llc.run();
+      watchdog();
+    join_none
+  endtask
+
+  task assert_reset(bit drop_queued = 1'b1);
+    @(negedge sys.clk);
+    sys.rst_n = 1'b0;
+    regs.reset();
+    if (drop_queued) llc.drop_queued();
+  endtask
+
+  // Release away from the clock edge, the engine synchronizes it
+  task release_reset();
+    @(negedge sys.clk);
+    sys.rst_n = 1'b1;
+    release_cycle = now_cycle();
+  endtask
+
+  task reset(int unsigned cycles = 8);
+    assert_reset();
+    repeat (cycles) @(negedge sys.clk);
+    release_reset();
+  endtask
+
+  function longint unsigned last_progress();
+    return (llc.last_progress > apb.last_progress) ? llc.last_progress : apb.last_progress;
+  endfunction
+
+  task watchdog();
+    while (!done) begin
+      @(posedge sys.clk);
+      if (llc.pending() > 0 && now_cycle() > last_progress() + 64'(stall_limit)) begin
+        cie_report::error($sformatf(
+                          "no progress for %0d cycles, %0d reads and %0d writes outstanding",
+                          stall_limit,
+                          llc.reads_outstanding,
+                          llc.writes_outstanding
+                          ));
+        finish();
+      end
+      if (now_cycle() > cycle_budget) begin
+        cie_report::error($sformatf("cycle budget of %0d exceeded", cycle_budget));
+        finish();
+      end
+      if (cie_report::errors >= cie_report::max_errors) begin
+        cie_report::info("too many errors, stopping");
+        finish();
+      end
+    end
+  endtask
+
+  // Stop the test, the testbench top then prints the verdict
+  function void finish();
+    done = 1'b1;
+  endfunction
+
+  function void report(int unsigned scoreboard_errors);
+    string verdict;
+    if (cie_report::checks == 0) cie_report::error("test made no checks");
+    if (tampered) begin
+      cie_report::info(
+          $sformatf(
+          "scoreboard reported %0d errors on DRAM lines changed behind it", scoreboard_errors));
+      if (scoreboard_must_object) begin
+        cie_report::check(scoreboard_errors > 0, "scoreboard missed a corrupted read");
+      end
+    end else if (scoreboard_errors > 0) begin
+      cie_report::error($sformatf("scoreboard found %0d errors", scoreboard_errors));
+    end
+    verdict = (cie_report::errors == 0) ? "PASSED" : "FAILED";
+    $display("RESULT %s %s seed %s: %s (%0d checks, %0d errors, %0d cycles)", test_name,
+             BUILD_NAME, seed_name, verdict, cie_report::checks, cie_report::errors, now_cycle());
+  endfunction
+
+  task wait_cycles(int unsigned cycles);
+    repeat (cycles) @(posedge sys.clk);
+  endtask
+
+  // Wait until every queued and accepted request has its response
+  task wait_idle();
+    while (llc.pending() > 0) @(posedge sys.clk);
+  endtask
+
+  task reg_write(bit [APB_ADDR_W-1:0] address, bit [31:0] data, bit expect_error = 1'b0,
+                 bit [3:0] strobes = 4'hF);
+    bit slverr;
+    apb.write(address, data, slverr, strobes);
+    cie_report::check(slverr == expect_error, $sformatf(
+                      "APB write %03h = %08h strobes %b: PSLVERR %0d, expected %0d",
+                      address,
+                      data,
+                      strobes,
+                      slverr,
+                      expect_error
+                      ));
+    if (!slverr && strobes == 4'hF) regs.write(address, data);
+  endtask
+
+  task reg_read(bit [APB_ADDR_W-1:0] address, output bit [31:0] data,
+                input bit expect_error = 1'b0);
+    bit slverr;
+    apb.read(address, data, slverr);
+    cie_report::check(slverr == expect_error, $sformatf(
+                      "APB read %03h: PSLVERR %0d, expected %0d", address, slverr, expect_error));
+  endtask
+
+  task reg_expect(bit [APB_ADDR_W-1:0] address, bit [31:0] expected, bit [31:0] mask = '1);
+    bit [31:0] data;
+    reg_read(address, data);
+    cie_report::check(
+        (data & mask) == (expected & mask), $sformatf(
+        "register %03h reads %08h, expected %08h (mask %08h)", address, data, expected, mask));
+  endtask
+
+  // Disable the region first, because an enabled region refuses changes
+  task set_region(int unsigned index, bit [31:0] base_page, bit [31:0] limit_page, bit [1:0] policy,
+                  bit [7:0] key_id, bit enable = 1'b1);
+    bit [APB_ADDR_W-1:0] address = REG_REGION_BASE + APB_ADDR_W'(index * REG_REGION_STRIDE);
+    reg_write(address + 8, 32'd0);
+    reg_write(address, base_page);
+    reg_write(address + 4, limit_page);
+    reg_write(address + 8, region_cfg(policy, key_id, enable));
+  endtask
+
+  static function bit [31:0] region_cfg(bit [1:0] policy, bit [7:0] key_id, bit enable);
+    return {16'd0, key_id, 2'b00, policy, 3'b000, enable};
+  endfunction
+
+  task set_area(bit [APB_ADDR_W-1:0] low_register, bit [ADDR_W-1:0] base, bit enable);
+    reg_write(low_register + 4, 32'(base[ADDR_W-1:32]));
+    reg_write(low_register, {base[31:1], enable});
+  endtask
+
+endclass

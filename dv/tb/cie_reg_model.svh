@@ -1,0 +1,98 @@
+// Register shadow for line outcomes
+
+class cie_reg_model;
+
+  bit [1:0] default_policy;
+  bit [7:0] default_key_id;
+  bit [31:0] region_base[REGIONS];
+  bit [31:0] region_limit[REGIONS];
+  bit [31:0] region_cfg[REGIONS];
+  bit [ADDR_W-1:0] ctr_base;
+  bit [ADDR_W-1:0] tag_base;
+  bit [ADDR_W-1:0] tree_base;
+  bit [ADDR_W-1:0] prot_base;
+
+  function new();
+    reset();
+  endfunction
+
+  function void reset();
+    default_policy = POLICY_BYPASS;
+    default_key_id = '0;
+    foreach (region_cfg[index]) begin
+      region_base[index]  = '0;
+      region_limit[index] = '0;
+      region_cfg[index]   = '0;
+    end
+    ctr_base  = '0;
+    tag_base  = '0;
+    tree_base = '0;
+    prot_base = '0;
+  endfunction
+
+  // Track a register write that the engine accepted
+  function void write(bit [APB_ADDR_W-1:0] address, bit [31:0] data);
+    if (address >= REG_REGION_BASE) begin
+      int unsigned offset = 32'(address - REG_REGION_BASE);
+      int unsigned index = offset / REG_REGION_STRIDE;
+      int unsigned field = offset % REG_REGION_STRIDE;
+      if (index < REGIONS) begin
+        case (field)
+          0: region_base[index] = data;
+          4: region_limit[index] = data;
+          8: region_cfg[index] = data;
+          default: ;
+        endcase
+      end
+      return;
+    end
+    case (address)
+      REG_DEFAULT_POLICY: begin
+        default_policy = data[1:0];
+        default_key_id = data[15:8];
+      end
+      REG_CTR_BASE_LO: ctr_base[31:0] = data;
+      REG_CTR_BASE_HI: ctr_base[ADDR_W-1:32] = data[ADDR_W-33:0];
+      REG_TAG_BASE_LO: tag_base[31:0] = data;
+      REG_TAG_BASE_HI: tag_base[ADDR_W-1:32] = data[ADDR_W-33:0];
+      REG_TREE_BASE_LO: tree_base[31:0] = data;
+      REG_TREE_BASE_HI: tree_base[ADDR_W-1:32] = data[ADDR_W-33:0];
+      REG_PROT_BASE_LO: prot_base[31:0] = data;
+      REG_PROT_BASE_HI: prot_base[ADDR_W-1:32] = data[ADDR_W-33:0];
+      default: ;
+    endcase
+  endfunction
+
+  static function bit in_area(bit [ADDR_W-1:0] base, int unsigned size_log2, line_addr_t line);
+    bit [ADDR_W-1:0] address;
+    bit [ADDR_W-1:0] mask;
+    if (!base[0]) return 1'b0;
+    address = {line, {LINE_OFFSET_W{1'b0}}};
+    mask = '1;
+    mask = mask << size_log2;
+    return (address & mask) == (base & mask);
+  endfunction
+
+  function bit in_metadata(line_addr_t line);
+    return in_area(ctr_base, CTR_AREA_LOG2, line) || in_area(tag_base, TAG_AREA_LOG2, line) ||
+        in_area(tree_base, TREE_AREA_LOG2, line);
+  endfunction
+
+  // Policy of a line, lowest matching region first
+  function bit [1:0] policy(line_addr_t line);
+    bit [31:0] page;
+    page = 32'(line >> (PAGE_OFFSET_W - LINE_OFFSET_W));
+    for (int index = 0; index < REGIONS; index++) begin
+      if (region_cfg[index][0] && page >= region_base[index] && page <= region_limit[index]) begin
+        return region_cfg[index][5:4];
+      end
+    end
+    return default_policy;
+  endfunction
+
+  // No key can be loaded yet, so only bypass lines reach memory
+  function bit refused(line_addr_t line);
+    return in_metadata(line) || (policy(line) != POLICY_BYPASS);
+  endfunction
+
+endclass

@@ -1,0 +1,885 @@
+// Top-level tests
+
+class cie_tests;
+
+  cie_env env;
+  cie_llc_master llc;
+  cie_dram_model dram;
+
+  localparam addr_t TEST_BASE = 40'h00_4000_0000;
+  localparam int unsigned PAGE_BYTES = 1 << PAGE_OFFSET_W;
+
+  // metadata areas, each aligned to its own size in both builds
+  localparam addr_t CTR_AREA = 40'h80_0000_0000;
+  localparam addr_t TAG_AREA = 40'hA0_0000_0000;
+  localparam addr_t TREE_AREA = 40'hC0_0000_0000;
+  localparam addr_t PROT_WINDOW = 40'h10_0000_0000;
+
+  int unsigned bad_wrap_lengths[5] = '{3, 5, 6, 12, 32};
+
+  function new(cie_env env);
+    this.env = env;
+    llc = env.llc;
+    dram = env.dram;
+  endfunction
+
+  task run(string name);
+    cie_report::info($sformatf("test %s on the %s build", name, BUILD_NAME));
+    env.reset();
+    case (name)
+      "bypass_smoke": bypass_smoke();
+      "reg_access": reg_access();
+      "bypass_incr": bypass_incr();
+      "bypass_wrap": bypass_wrap();
+      "bypass_narrow": bypass_narrow();
+      "bypass_exclusive": bypass_exclusive();
+      "burst_errors": burst_errors();
+      "mem_errors": mem_errors();
+      "metadata_area": metadata_area();
+      "keyless_lines": keyless_lines();
+      "random_traffic": random_traffic();
+      "same_line_races": same_line_races();
+      "id_order": id_order();
+      "reset_mid_traffic": reset_mid_traffic();
+      "first_cycle_access": first_cycle_access();
+      "random_init": random_init();
+      "dram_hooks": dram_hooks();
+      "tb_self_check": tb_self_check();
+      "perf_latency": perf_latency();
+      "perf_bandwidth": perf_bandwidth();
+      default: cie_report::error($sformatf("unknown test %s", name));
+    endcase
+    env.finish();
+  endtask
+
+  // Helpers
+
+  function bit [AXI_ID_W-1:0] random_id(int unsigned ids = 2 ** AXI_ID_W);
+    return AXI_ID_W'($urandom_range(ids - 1));
+  endfunction
+
+  function addr_t line_address(addr_t base, int unsigned line);
+    return base + addr_t'(line) * LINE_BYTES;
+  endfunction
+
+  function cie_axi_txn request(bit write, bit [AXI_ID_W-1:0] id, addr_t addr, int unsigned beats,
+                               int unsigned size = BEAT_SIZE, bit [1:0] burst = AXI_BURST_INCR,
+                               bit lock = 1'b0);
+    if (write) return llc.write(id, addr, beats, size, burst, lock);
+    return llc.read(id, addr, beats, size, burst, lock);
+  endfunction
+
+  function void random_strobes(cie_axi_txn txn, int unsigned keep_pct = 50);
+    if (!txn.write) return;
+    foreach (txn.wstrb[beat]) begin
+      for (int lane = 0; lane < STRB_W; lane++) begin
+        txn.wstrb[beat][lane] = ($urandom_range(99) < keep_pct);
+      end
+    end
+  endfunction
+
+  // Random legal burst inside a footprint of lines
+  function cie_axi_txn random_burst(bit write, addr_t base, int unsigned lines, int unsigned ids,
+                                    int unsigned max_beats = 16);
+    int unsigned size = $urandom_range(BEAT_SIZE);
+    int unsigned bytes = 1 << size;
+    bit wrap = ($urandom_range(3) == 0);
+    int unsigned beats;
+    addr_t addr;
+    cie_axi_txn txn;
+    if (wrap) begin
+      int unsigned choices[4] = '{2, 4, 8, 16};
+      beats = choices[$urandom_range(3)];
+      while (beats * bytes > lines * LINE_BYTES && beats > 2) beats /= 2;
+      addr = base + addr_t'($urandom_range(lines * LINE_BYTES / bytes - 1) * bytes);
+    end else begin
+      int unsigned span;
+      beats = $urandom_range(max_beats, 1);
+      span  = beats * bytes;
+      while (span > lines * LINE_BYTES) begin
+        beats = (beats + 1) / 2;
+        span  = beats * bytes;
+      end
+      addr = base + addr_t'($urandom_range(lines * LINE_BYTES - span));
+      if ($urandom_range(1)) addr = addr & ~addr_t'(bytes - 1);
+    end
+    if (write) begin
+      txn = llc.write(
+          random_id(
+              ids
+          ),
+          addr,
+          beats,
+          size,
+          wrap ? AXI_BURST_WRAP : AXI_BURST_INCR,
+          ($urandom_range(
+              15) == 0)
+      );
+      if ($urandom_range(2) == 0) random_strobes(txn, 70);
+    end else begin
+      txn = llc.read(
+          random_id(
+              ids
+          ),
+          addr,
+          beats,
+          size,
+          wrap ? AXI_BURST_WRAP : AXI_BURST_INCR,
+          ($urandom_range(
+              15) == 0)
+      );
+    end
+    return txn;
+  endfunction
+
+  task random_phase(int unsigned bursts, addr_t base, int unsigned lines, int unsigned ids,
+                    int unsigned write_pct = 50, int unsigned max_beats = 16);
+    for (int count = 0; count < bursts; count++) begin
+      void'(random_burst(($urandom_range(99) < write_pct), base, lines, ids, max_beats));
+      // keep the queues short so that requests meet in flight
+      while (llc.ar_queue.size() + llc.aw_queue.size() > 16) env.wait_cycles(1);
+    end
+    env.wait_idle();
+  endtask
+
+  task backpressure_on();
+    llc.set_backpressure(70, 80);
+    dram.set_backpressure(70, 80);
+    dram.jitter = 30;
+  endtask
+
+  task expect_counts(longint unsigned reads, longint unsigned writes);
+    cie_report::check(llc.reads_done == reads && llc.writes_done == writes, $sformatf(
+                      "%0d reads and %0d writes completed, expected %0d and %0d",
+                      llc.reads_done,
+                      llc.writes_done,
+                      reads,
+                      writes
+                      ));
+  endtask
+
+  // Tests
+
+  task bypass_smoke();
+    for (int index = 0; index < 8; index++) begin
+      void'(llc.read(AXI_ID_W'(index), line_address(TEST_BASE, index)));
+    end
+    env.wait_idle();
+    for (int index = 0; index < 8; index++) begin
+      void'(llc.write(AXI_ID_W'(index), line_address(TEST_BASE, index)));
+    end
+    env.wait_idle();
+    for (int index = 0; index < 8; index++) begin
+      void'(llc.read(AXI_ID_W'(index + 8), line_address(TEST_BASE, index)));
+    end
+    env.wait_idle();
+    expect_counts(16, 8);
+  endtask
+
+  task reg_access();
+    bit [31:0] cap0;
+    bit [31:0] cap1;
+    bit [31:0] key_mask;
+    bit [31:0] page_mask;
+    bit [APB_ADDR_W-1:0] region_last;
+    bit [APB_ADDR_W-1:0] unmapped[$];
+    bit [31:0] data;
+
+    cap0 = {4'(TREE_LEVELS), 4'(MASK_ORDER), 8'(REGIONS), 8'(KEY_IDS), 8'(TRACKERS)};
+    cap1 = {8'(AXI_ID_W), 4'(WALK_SLOTS), 4'(AES_LANES), 6'(PAGES_LOG2), 10'(DATA_W)};
+    key_mask = 32'((KEY_IDS - 1) << 8);
+    page_mask = 32'((64'd1 << PAGE_ADDR_W) - 1);
+    region_last = REG_REGION_BASE + APB_ADDR_W'((REGIONS - 1) * REG_REGION_STRIDE);
+
+    cie_report::info("capability and reset values");
+    env.reg_expect(REG_CAP0, cap0);
+    env.reg_expect(REG_CAP1, cap1);
+    env.reg_expect(REG_VERSION, REG_VERSION_VALUE);
+    env.reg_expect(REG_DEFAULT_POLICY, 32'd0);
+    env.reg_expect(REG_KEY_WAIT_LIMIT, 32'd4096);
+    env.reg_expect(REG_ENTROPY_CFG, 32'h0000_0808);
+    env.reg_expect(REG_RCT_CUTOFF, 32'd41);
+    env.reg_expect(REG_APT_CUTOFF, 32'd793);
+    env.reg_expect(REG_RESEED_INTERVAL, 32'd1048576);
+    env.reg_expect(REG_CTR_BASE_LO, 32'd0);
+    env.reg_expect(region_last + 8, 32'd0);
+    env.reg_expect(REG_KEY_VALID_LO, 32'd0);
+    env.reg_expect(REG_KEY_CMD, 32'd0);
+
+    cie_report::info("read-only registers refuse writes");
+    env.reg_write(REG_CAP0, 32'hFFFF_FFFF, 1'b1);
+    env.reg_write(REG_CAP1, 32'h0, 1'b1);
+    env.reg_write(REG_VERSION, 32'h0, 1'b1);
+    env.reg_expect(REG_CAP0, cap0);
+    env.reg_expect(REG_VERSION, REG_VERSION_VALUE);
+
+    cie_report::info("unmapped and misaligned offsets");
+    unmapped = '{
+        12'h00C,
+        12'h048,
+        12'h04C,
+        12'h0D8,
+        12'h0F0,
+        12'h134,
+        12'h3FC,
+        12'h40C,
+        12'h011,
+        12'h402
+    };
+    unmapped.push_back(region_last + 12);
+    if (REGIONS < 192)
+      unmapped.push_back(REG_REGION_BASE + APB_ADDR_W'(REGIONS * REG_REGION_STRIDE));
+    foreach (unmapped[index]) begin
+      env.reg_read(unmapped[index], data, 1'b1);
+      env.reg_write(unmapped[index], 32'h1, 1'b1);
+    end
+
+    cie_report::info("default policy and its key ID rule");
+    env.reg_write(REG_DEFAULT_POLICY, 32'h0000_0500 & (key_mask | 32'h3));
+    env.reg_expect(REG_DEFAULT_POLICY, 32'h0000_0500 & (key_mask | 32'h3));
+    env.reg_write(REG_DEFAULT_POLICY, 32'(KEY_IDS) << 8, 1'b1);
+    env.reg_expect(REG_DEFAULT_POLICY, 32'h0000_0500 & (key_mask | 32'h3));
+    env.reg_write(REG_DEFAULT_POLICY, 32'd0);
+
+    cie_report::info("byte strobes");
+    env.reg_write(REG_KEY_WAIT_LIMIT, 32'h1234_5678, 1'b0, 4'b0101);
+    env.reg_expect(REG_KEY_WAIT_LIMIT, 32'h0034_1078);
+    env.reg_write(REG_KEY_WAIT_LIMIT, 32'd0, 1'b1);
+    env.reg_expect(REG_KEY_WAIT_LIMIT, 32'h0034_1078);
+    env.reg_write(REG_RESEED_INTERVAL, 32'd0, 1'b1);
+    env.reg_write(REG_ENTROPY_CFG, 32'h0000_0800, 1'b1);
+    env.reg_write(REG_ENTROPY_CFG, 32'h0000_0008, 1'b1);
+    env.reg_expect(REG_ENTROPY_CFG, 32'h0000_0808);
+
+    cie_report::info("region registers and the refusal rule");
+    for (int pass = 0; pass < 2; pass++) begin
+      bit [APB_ADDR_W-1:0] region = (pass == 0) ? REG_REGION_BASE : region_last;
+      bit [31:0] cfg = cie_env::region_cfg(POLICY_XTS, 8'(KEY_IDS - 1), 1'b1);
+      env.reg_write(region, 32'hFFFF_FFFF);
+      env.reg_expect(region, page_mask);
+      env.reg_write(region, 32'h0000_1200);
+      env.reg_write(region + 4, 32'h0000_12FF);
+      env.reg_expect(region + 4, 32'h0000_12FF);
+      env.reg_write(region + 8, 32'(KEY_IDS) << 8 | 32'h1, 1'b1);
+      env.reg_write(region + 8, cfg);
+      env.reg_expect(region + 8, cfg);
+      env.reg_write(region, 32'h0000_3400, 1'b1);
+      env.reg_write(region + 4, 32'h0000_34FF, 1'b1);
+      env.reg_write(region + 8, cie_env::region_cfg(POLICY_CTR, 8'd0, 1'b1), 1'b1);
+      env.reg_expect(region, 32'h0000_1200);
+      env.reg_expect(region + 8, cfg);
+      env.reg_write(region + 8, cie_env::region_cfg(POLICY_CTR, 8'd1, 1'b0));
+      env.reg_expect(region + 8, cie_env::region_cfg(POLICY_CTR, 8'd1, 1'b0));
+      env.reg_write(region, 32'h0000_3400);
+      env.reg_expect(region, 32'h0000_3400);
+      env.reg_write(region + 8, 32'd0);
+    end
+
+    cie_report::info("metadata base registers");
+    env.reg_write(REG_CTR_BASE_LO, 32'hFFFF_FFFE);
+    env.reg_write(REG_CTR_BASE_HI, 32'hFFFF_FFFF);
+    env.reg_expect(REG_CTR_BASE_LO, 32'(~((64'd1 << CTR_AREA_LOG2) - 1)));
+    env.reg_expect(REG_CTR_BASE_HI, 32'h0000_00FF);
+    env.reg_write(REG_TREE_BASE_LO, 32'hFFFF_FFFF);
+    env.reg_expect(REG_TREE_BASE_LO, 32'(~((64'd1 << TREE_AREA_LOG2) - 1)) | 32'h1);
+    env.reg_write(REG_PROT_BASE_LO, 32'h1234_5679);
+    env.reg_expect(REG_PROT_BASE_LO,
+                   32'h1234_5679 & 32'(~((64'd1 << PROT_WINDOW_LOG2) - 1)) | 32'h1);
+    env.set_area(REG_CTR_BASE_LO, '0, 1'b0);
+    env.set_area(REG_TREE_BASE_LO, '0, 1'b0);
+    env.set_area(REG_PROT_BASE_LO, '0, 1'b0);
+
+    cie_report::info("bypass traffic still flows");
+    bypass_smoke();
+  endtask
+
+  // INCR bursts of every length class, full width
+  task bypass_incr();
+    int unsigned lengths[$] = '{
+        1,
+        2,
+        3,
+        4,
+        5,
+        7,
+        8,
+        15,
+        16,
+        17,
+        31,
+        32,
+        63,
+        64,
+        100,
+        128,
+        200,
+        255,
+        256
+    };
+    addr_t base = TEST_BASE;
+    env.cycle_budget = 300_000;
+    for (int pass = 0; pass < 2; pass++) begin
+      cie_report::info(
+          pass == 0 ? "aligned INCR bursts" : "unaligned INCR bursts with backpressure");
+      if (pass == 1) backpressure_on();
+      foreach (lengths[index]) begin
+        int unsigned beats = lengths[index];
+        addr_t start = base + ((pass == 1) ? addr_t'($urandom_range(STRB_W - 1)) : '0);
+        void'(llc.read(random_id(), start, beats));
+        void'(llc.write(random_id(), start, beats));
+        void'(llc.read(random_id(), start, beats));
+        base += addr_t'((beats + 1) * STRB_W + LINE_BYTES);
+        base = (base + LINE_BYTES - 1) & ~addr_t'(LINE_BYTES - 1);
+      end
+      env.wait_idle();
+    end
+    expect_counts(4 * lengths.size(), 2 * lengths.size());
+  endtask
+
+  // WRAP bursts of every legal length and size, starting inside the wrap block
+  task bypass_wrap();
+    int unsigned lengths[4] = '{2, 4, 8, 16};
+    int unsigned count = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) backpressure_on();
+      for (int size = 0; size <= BEAT_SIZE; size++) begin
+        foreach (lengths[index]) begin
+          int unsigned bytes = 1 << size;
+          int unsigned block = lengths[index] * bytes;
+          addr_t start = TEST_BASE + addr_t'(count * 2048) + addr_t'(($urandom_range(
+              lengths[index] - 1, 1
+          )) * bytes);
+          cie_axi_txn txn;
+          void'(llc.read(random_id(), start, lengths[index], size, AXI_BURST_WRAP));
+          txn = llc.write(random_id(), start, lengths[index], size, AXI_BURST_WRAP);
+          if (pass == 1) random_strobes(txn, 60);
+          void'(llc.read(
+              random_id(), start & ~addr_t'(block - 1), lengths[index], size, AXI_BURST_WRAP
+          ));
+          void'(llc.read(
+              random_id(),
+              start & ~addr_t'(block - 1),
+              (block + bytes - 1) / bytes,
+              size,
+              AXI_BURST_INCR
+          ));
+          count++;
+        end
+      end
+      env.wait_idle();
+    end
+    expect_counts(3 * count, count);
+  endtask
+
+  // Narrow sizes, unaligned starts and partial strobes, lanes outside the beat set
+  task bypass_narrow();
+    int unsigned bursts = 0;
+    for (int pass = 0; pass < 2; pass++) begin
+      if (pass == 1) backpressure_on();
+      for (int size = 0; size < BEAT_SIZE; size++) begin
+        for (int trial = 0; trial < 12; trial++) begin
+          int unsigned bytes = 1 << size;
+          int unsigned beats = $urandom_range(40, 1);
+          addr_t start = TEST_BASE + addr_t'(bursts * 4096) + addr_t'($urandom_range(200));
+          cie_axi_txn txn;
+          txn = llc.write(random_id(16), start, beats, size);
+          random_strobes(txn, 50);
+          void'(llc.read(
+              random_id(
+                  16
+              ),
+              start & ~addr_t'(LINE_BYTES - 1),
+              (beats * bytes + 2 * LINE_BYTES) / STRB_W
+          ));
+          void'(llc.read(random_id(16), start, beats, size));
+          bursts++;
+        end
+      end
+      env.wait_idle();
+    end
+    expect_counts(2 * bursts, bursts);
+  endtask
+
+  // Exclusive accesses are normal accesses answered OKAY
+  task bypass_exclusive();
+    for (int index = 0; index < 32; index++) begin
+      addr_t start = line_address(TEST_BASE, index);
+      int unsigned size = $urandom_range(BEAT_SIZE);
+      void'(llc.read(random_id(8), start, 1, size, AXI_BURST_INCR, 1'b1));
+      void'(llc.write(random_id(8), start, 1, size, AXI_BURST_INCR, 1'b1));
+      void'(llc.read(random_id(8), start, BEATS, BEAT_SIZE, AXI_BURST_INCR, 1'b1));
+    end
+    env.wait_idle();
+    expect_counts(64, 32);
+  endtask
+
+  // Every malformed burst gets SLVERR on every beat and never reaches memory
+  task burst_errors();
+    longint unsigned reads_before;
+    longint unsigned writes_before;
+    int unsigned bursts = 0;
+
+    cie_report::info("error bursts alone");
+    reads_before  = dram.read_count;
+    writes_before = dram.write_count;
+    for (int write = 0; write < 2; write++) begin
+      for (int beats = 1; beats <= 16; beats += 5) begin
+        void'(request(write, random_id(), TEST_BASE, beats, BEAT_SIZE, AXI_BURST_FIXED));
+        void'(request(write, random_id(), TEST_BASE, beats, 0, AXI_BURST_RESERVED));
+        bursts += 2;
+      end
+      for (int size = BEAT_SIZE + 1; size <= 7; size++) begin
+        void'(request(write, random_id(), TEST_BASE, 4, size));
+        void'(request(write, random_id(), TEST_BASE, 200, size));
+        bursts += 2;
+      end
+      foreach (bad_wrap_lengths[index]) begin
+        void'(request(write, random_id(), TEST_BASE, bad_wrap_lengths[index], 2, AXI_BURST_WRAP));
+        bursts++;
+      end
+      for (int size = 1; size <= BEAT_SIZE; size++) begin
+        void'(request(write, random_id(), TEST_BASE + 1, 4, size, AXI_BURST_WRAP));
+        bursts++;
+      end
+    end
+    env.wait_idle();
+    cie_report::check(dram.read_count == reads_before && dram.write_count == writes_before,
+                      $sformatf(
+                      "error bursts made %0d memory reads and %0d writes",
+                      dram.read_count - reads_before,
+                      dram.write_count - writes_before
+                      ));
+    expect_counts(bursts / 2, bursts / 2);
+
+    cie_report::info("error bursts among good traffic");
+    backpressure_on();
+    for (int count = 0; count < 200; count++) begin
+      if ($urandom_range(3) == 0) begin
+        bit write = $urandom_range(1);
+        int unsigned kind = $urandom_range(2);
+        int unsigned beats = $urandom_range(16, 1);
+        addr_t start = line_address(TEST_BASE, $urandom_range(31));
+        bit [1:0] burst = (kind == 0) ? AXI_BURST_FIXED : AXI_BURST_WRAP;
+        void'(request(write, random_id(16), start, beats, BEAT_SIZE, burst));
+      end else begin
+        void'(random_burst($urandom_range(1), TEST_BASE, 32, 16));
+      end
+      while (llc.ar_queue.size() + llc.aw_queue.size() > 16) env.wait_cycles(1);
+    end
+    env.wait_idle();
+  endtask
+
+
+  // Memory SLVERR and DECERR on chosen lines
+  task mem_errors();
+    line_addr_t base_line = line_of(TEST_BASE);
+    cie_axi_txn txn;
+
+    cie_report::info("read errors");
+    for (int index = 0; index < 16; index += 3) begin
+      dram.read_error[base_line + line_addr_t'(index)] = (index % 2) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    end
+    for (int index = 0; index < 16; index++) begin
+      void'(llc.read(random_id(8), line_address(TEST_BASE, index)));
+    end
+    void'(llc.read(random_id(8), TEST_BASE, 16 * BEATS));
+    void'(llc.read(random_id(8), TEST_BASE + 8, 40, 3));
+    env.wait_idle();
+
+    cie_report::info("write errors");
+    for (int index = 32; index < 48; index += 4) begin
+      dram.write_error[base_line + line_addr_t'(index)] = (index % 8) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    end
+    for (int index = 32; index < 48; index++) begin
+      void'(llc.write(random_id(8), line_address(TEST_BASE, index)));
+    end
+    txn = llc.write(random_id(8), line_address(TEST_BASE, 32), 16 * BEATS);
+    random_strobes(txn, 80);
+    env.wait_idle();
+
+    cie_report::info("good lines of failed bursts were written");
+    dram.read_error.delete();
+    dram.write_error.delete();
+    void'(llc.read(random_id(8), line_address(TEST_BASE, 32), 16 * BEATS));
+    for (int index = 0; index < 16; index++) begin
+      void'(llc.read(random_id(8), line_address(TEST_BASE, index)));
+    end
+    env.wait_idle();
+
+    cie_report::info("errors under backpressure");
+    backpressure_on();
+    for (int index = 0; index < 64; index += 5) begin
+      dram.read_error[base_line+line_addr_t'(index)] = AXI_RESP_SLVERR;
+      dram.write_error[base_line+line_addr_t'(index+2)] = AXI_RESP_DECERR;
+    end
+    random_phase(300, TEST_BASE, 64, 16);
+  endtask
+
+  function bit line_touched(addr_t address);
+    return dram.accesses(line_of(address)) != 0;
+  endfunction
+
+  // Lines in an enabled metadata area get SLVERR and no memory access
+  task metadata_area();
+    addr_t areas[3] = '{CTR_AREA, TAG_AREA, TREE_AREA};
+    int unsigned sizes_log2[3] = '{CTR_AREA_LOG2, TAG_AREA_LOG2, TREE_AREA_LOG2};
+    addr_t probes[$];
+
+    cie_report::info("areas enabled");
+    env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b1);
+    env.set_area(REG_TAG_BASE_LO, TAG_AREA, 1'b1);
+    env.set_area(REG_TREE_BASE_LO, TREE_AREA, 1'b1);
+    env.set_area(REG_PROT_BASE_LO, PROT_WINDOW, 1'b1);
+    foreach (areas[index]) begin
+      addr_t size = addr_t'(1) << sizes_log2[index];
+      probes.push_back(areas[index]);
+      probes.push_back(areas[index] + size - LINE_BYTES);
+      probes.push_back(areas[index] + (size / 2) + 40'h1C0);
+    end
+    foreach (probes[index]) begin
+      void'(llc.read(random_id(), probes[index]));
+      void'(llc.write(random_id(), probes[index]));
+      void'(llc.read(random_id(), probes[index] + 8, 12, 2));
+    end
+    foreach (areas[index]) begin
+      addr_t size = addr_t'(1) << sizes_log2[index];
+      void'(llc.read(random_id(), areas[index] - LINE_BYTES, 2 * BEATS));
+      void'(llc.write(random_id(), areas[index] + size - LINE_BYTES, 2 * BEATS));
+      void'(llc.read(random_id(), areas[index] + size - LINE_BYTES, 2 * BEATS));
+    end
+    void'(llc.read(random_id(), PROT_WINDOW, 4 * BEATS));
+    env.wait_idle();
+    foreach (probes[index]) begin
+      cie_report::check(!line_touched(probes[index]), $sformatf(
+                        "metadata line %010h reached memory", probes[index]));
+    end
+
+    cie_report::info("areas disabled again");
+    env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b0);
+    env.set_area(REG_TAG_BASE_LO, TAG_AREA, 1'b0);
+    env.set_area(REG_TREE_BASE_LO, TREE_AREA, 1'b0);
+    foreach (probes[index]) begin
+      void'(llc.read(random_id(), probes[index]));
+    end
+    env.wait_idle();
+    foreach (probes[index]) begin
+      cie_report::check(line_touched(probes[index]), $sformatf(
+                        "line %010h outside any enabled area was not read", probes[index]));
+    end
+  endtask
+
+  // No key can be loaded, so XTS, counter and reserved lines are refused
+  task keyless_lines();
+    bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+    longint unsigned reads_before;
+    longint unsigned writes_before;
+
+    cie_report::info("regions without keys");
+    env.set_area(REG_PROT_BASE_LO, PROT_WINDOW, 1'b1);
+    env.set_region(0, page, page, POLICY_XTS, 8'd0);
+    env.set_region(1, page + 1, page + 1, POLICY_CTR, 8'd1);
+    env.set_region(2, page + 2, page + 2, POLICY_RESERVED, 8'd2);
+    env.set_region(3, page + 3, page + 3, POLICY_BYPASS, 8'd3);
+    env.set_region(4, 32'(PROT_WINDOW >> PAGE_OFFSET_W), 32'(PROT_WINDOW >> PAGE_OFFSET_W) + 3,
+                   POLICY_CTR, 8'd1);
+    reads_before  = dram.read_count;
+    writes_before = dram.write_count;
+    for (int region = 0; region < 3; region++) begin
+      addr_t start = TEST_BASE + addr_t'(region * PAGE_BYTES);
+      void'(llc.read(random_id(), start, 4 * BEATS));
+      void'(llc.write(random_id(), start + 8 * LINE_BYTES, 2 * BEATS));
+      void'(llc.read(random_id(), start + 24, 6, 1));
+    end
+    void'(llc.read(random_id(), PROT_WINDOW + 40'h200, 2 * BEATS));
+    void'(llc.write(random_id(), PROT_WINDOW + 40'h2000, 2 * BEATS));
+    env.wait_idle();
+    cie_report::check(dram.read_count == reads_before && dram.write_count == writes_before,
+                      $sformatf(
+                      "refused lines made %0d memory reads and %0d writes",
+                      dram.read_count - reads_before,
+                      dram.write_count - writes_before
+                      ));
+
+    cie_report::info("bursts across policy boundaries");
+    void'(llc.read(random_id(), TEST_BASE + 3 * PAGE_BYTES - 2 * LINE_BYTES, 4 * BEATS));
+    void'(llc.write(random_id(), TEST_BASE + 4 * PAGE_BYTES - 2 * LINE_BYTES, 4 * BEATS));
+    void'(llc.read(random_id(), TEST_BASE + 4 * PAGE_BYTES - 2 * LINE_BYTES, 4 * BEATS));
+    env.wait_idle();
+
+    cie_report::info("default policy XTS");
+    env.reg_write(REG_DEFAULT_POLICY, 32'h0000_0001);
+    void'(llc.read(random_id(), TEST_BASE + 16 * PAGE_BYTES, BEATS));
+    void'(llc.read(random_id(), TEST_BASE + 3 * PAGE_BYTES, BEATS));
+    env.wait_idle();
+    env.reg_write(REG_DEFAULT_POLICY, 32'h0000_0003);
+    void'(llc.write(random_id(), TEST_BASE + 16 * PAGE_BYTES, BEATS));
+    env.wait_idle();
+    env.reg_write(REG_DEFAULT_POLICY, 32'h0000_0000);
+    void'(llc.read(random_id(), TEST_BASE + 16 * PAGE_BYTES, BEATS));
+    env.wait_idle();
+    expect_counts(12, 6);
+  endtask
+
+  // Random legal and illegal traffic with backpressure on every channel
+  task random_traffic();
+    env.cycle_budget = 400_000;
+    backpressure_on();
+    cie_report::info("random traffic over 512 lines");
+    random_phase(1500, TEST_BASE, 512, 256, 50, 64);
+    cie_report::info("random traffic over 32 lines");
+    random_phase(600, TEST_BASE + 40'h10_0000, 32, 16, 50, 16);
+    cie_report::info($sformatf("%0d reads and %0d writes completed", llc.reads_done, llc.writes_done
+                     ));
+  endtask
+
+  // Reads and writes that meet on a few lines
+  task same_line_races();
+    env.cycle_budget = 400_000;
+    cie_report::info("four lines, no backpressure");
+    random_phase(500, TEST_BASE, 4, 64, 50, 8);
+    cie_report::info("four lines, backpressure");
+    backpressure_on();
+    random_phase(500, TEST_BASE, 4, 64, 50, 8);
+    cie_report::info("one line, full-line and narrow accesses");
+    random_phase(400, TEST_BASE + 40'h1000, 1, 256, 60, 4);
+  endtask
+
+  // Per-ID order with responses from memory out of order
+  task id_order();
+    env.cycle_budget = 400_000;
+    dram.jitter = 80;
+    cie_report::info("four IDs, many requests each");
+    for (int count = 0; count < 400; count++) begin
+      bit [AXI_ID_W-1:0] id = random_id(4);
+      addr_t start = line_address(TEST_BASE, $urandom_range(1023));
+      if ($urandom_range(1)) void'(llc.read(id, start, $urandom_range(3, 1) * BEATS));
+      else void'(llc.write(id, start, $urandom_range(3, 1) * BEATS));
+    end
+    env.wait_idle();
+    cie_report::info("all IDs with backpressure");
+    backpressure_on();
+    dram.jitter = 80;
+    random_phase(800, TEST_BASE, 2048, 256, 40, 8);
+  endtask
+
+  // Reset in mid-traffic, then traffic again
+  task reset_mid_traffic();
+    bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+    env.cycle_budget = 400_000;
+    for (int round = 0; round < 4; round++) begin
+      int unsigned delay = $urandom_range(400, 20);
+      cie_report::info($sformatf("round %0d, reset after %0d cycles", round, delay));
+      if (round % 2) backpressure_on();
+      env.set_region(5, page + 100, page + 100, POLICY_XTS, 8'd2);
+      env.reg_write(REG_DEFAULT_POLICY, 32'h0000_0000);
+      for (int count = 0; count < 200; count++)
+      void'(random_burst($urandom_range(1), TEST_BASE, 256, 64, 16));
+      env.wait_cycles(delay);
+      env.reset($urandom_range(12, 1));
+      llc.set_backpressure(100, 100);
+      dram.set_backpressure(100, 100);
+      dram.jitter = 8;
+
+      cie_report::info("registers back at reset values");
+      env.reg_expect(REG_REGION_BASE + 5 * REG_REGION_STRIDE + 8, 32'd0);
+      env.reg_expect(REG_REGION_BASE + 5 * REG_REGION_STRIDE, 32'd0);
+
+      cie_report::info("traffic after reset");
+      random_phase(200, TEST_BASE, 256, 64, 50, 16);
+      for (int line = 0; line < 256; line += 4 * BEATS) begin
+        void'(llc.read(random_id(), line_address(TEST_BASE, line), 4 * BEATS));
+      end
+      env.wait_idle();
+    end
+  endtask
+
+  // Requests presented in the first cycle after rst_ni rises
+  task first_cycle_access();
+    cie_axi_txn write_txn;
+    cie_axi_txn read_txn;
+    bit [31:0] version;
+    bit slverr;
+
+    for (int variant = 0; variant < 3; variant++) begin
+      cie_report::info(
+          $sformatf(
+          "first-cycle %s", (variant == 0) ? "read" : (variant == 1) ? "write" : "read and write"));
+      env.assert_reset();
+      env.wait_cycles(4);
+      write_txn = null;
+      read_txn  = null;
+      if (variant != 0) write_txn = llc.write(random_id(), line_address(TEST_BASE, variant));
+      if (variant != 1) read_txn = llc.read(random_id(), line_address(TEST_BASE, variant));
+      env.release_reset();
+      env.wait_idle();
+      // The internal reset ends at the second edge with rst_ni high, so acceptance at the next edge
+      if (write_txn != null) begin
+        cie_report::check(write_txn.accept_cycle == env.release_cycle + 2, $sformatf(
+                          "first-cycle AW accepted %0d cycles after the first edge with rst_ni high, expected 2",
+                          write_txn.accept_cycle - env.release_cycle
+                          ));
+      end
+      if (read_txn != null) begin
+        longint unsigned expected = env.release_cycle + ((write_txn != null) ? 3 : 2);
+        cie_report::check(read_txn.accept_cycle == expected, $sformatf(
+                          "first-cycle AR accepted %0d cycles after the first edge with rst_ni high, expected %0d",
+                          read_txn.accept_cycle - env.release_cycle,
+                          expected - env.release_cycle
+                          ));
+      end
+    end
+
+    cie_report::info("first-cycle APB read");
+    env.assert_reset();
+    env.wait_cycles(4);
+    env.release_reset();
+    env.wait_cycles(1);
+    env.apb.read(REG_VERSION, version, slverr);
+    cie_report::check(version == REG_VERSION_VALUE && !slverr, $sformatf(
+                      "first-cycle APB read of VERSION gave %08h, PSLVERR %0d", version, slverr));
+    bypass_smoke_repeat();
+  endtask
+
+  task bypass_smoke_repeat();
+    for (int index = 0; index < 4; index++) begin
+      void'(llc.write(random_id(), line_address(TEST_BASE, index)));
+      void'(llc.read(random_id(), line_address(TEST_BASE, index)));
+    end
+    env.wait_idle();
+  endtask
+
+  // Short mixed traffic, the seed sets the random initial state
+  task random_init();
+    cie_axi_txn first;
+    env.assert_reset();
+    env.wait_cycles(3);
+    first = llc.read(random_id(), line_address(TEST_BASE, 0));
+    env.release_reset();
+    env.wait_idle();
+    cie_report::check(first.accept_cycle <= env.release_cycle + 2,
+                      "read presented at reset release was not accepted in time");
+    env.reg_expect(REG_VERSION, REG_VERSION_VALUE);
+    env.reg_expect(REG_DEFAULT_POLICY, 32'd0);
+    backpressure_on();
+    random_phase(300, TEST_BASE, 128, 32, 50, 16);
+  endtask
+
+  // Flip, splice and replay in the DRAM model, seen through bypass reads
+  task dram_hooks();
+    line_addr_t base_line = line_of(TEST_BASE);
+    line_addr_t saved_lines[$];
+    line_t saved[line_addr_t];
+    line_t value;
+
+    env.tampered = 1'b1;
+    cie_report::info("bit flips");
+    for (int index = 0; index < 8; index++) begin
+      line_addr_t  line = base_line + line_addr_t'(index);
+      int unsigned bit_index = $urandom_range(LINE_W - 1);
+      dram.flip_bit(line, bit_index);
+      value = llc.shadow_line(line);
+      value[bit_index] = ~value[bit_index];
+      llc.shadow[line] = value;
+      void'(llc.read(random_id(), line_address(TEST_BASE, index)));
+    end
+    env.wait_idle();
+
+    cie_report::info("splice");
+    dram.splice(base_line, base_line + 20);
+    llc.shadow[base_line+20] = llc.shadow_line(base_line);
+    void'(llc.read(random_id(), line_address(TEST_BASE, 20)));
+    env.wait_idle();
+
+    cie_report::info("replay");
+    for (int index = 0; index < 4; index++)
+      saved_lines.push_back(base_line + line_addr_t'(32 + index));
+    dram.snapshot(saved_lines, saved);
+    void'(llc.write(random_id(), line_address(TEST_BASE, 32), 4 * BEATS));
+    void'(llc.read(random_id(), line_address(TEST_BASE, 32), 4 * BEATS));
+    env.wait_idle();
+    dram.restore(saved);
+    foreach (saved[line]) llc.shadow[line] = saved[line];
+    void'(llc.read(random_id(), line_address(TEST_BASE, 32), 4 * BEATS));
+    env.wait_idle();
+    expect_counts(11, 1);
+  endtask
+
+  // The checker must catch a line changed behind its back
+  task tb_self_check();
+    int unsigned errors_before = cie_report::errors;
+    int unsigned caught;
+    env.tampered = 1'b1;
+    env.scoreboard_must_object = 1'b1;
+    dram.flip_bit(line_of(TEST_BASE) + 3, 77);
+    void'(llc.read(random_id(), line_address(TEST_BASE, 3)));
+    env.wait_idle();
+    caught = cie_report::errors - errors_before;
+    cie_report::errors = errors_before;
+    cie_report::info($sformatf("the flipped line gave %0d expected mismatch reports", caught));
+    cie_report::check(caught == 1, "a corrupted read went unnoticed by the testbench");
+    dram.flip_bit(line_of(TEST_BASE) + 3, 77);
+    void'(llc.read(random_id(), line_address(TEST_BASE, 3)));
+    env.wait_idle();
+  endtask
+
+  // Unloaded read latency through bypass
+  task perf_latency();
+    longint unsigned total = 0;
+    longint unsigned worst = 0;
+    longint unsigned best = '1;
+    int unsigned samples = 64;
+    dram.jitter = 0;
+    llc.keep_finished = 1'b1;
+    for (int index = 0; index < samples; index++) begin
+      cie_axi_txn txn = llc.read(random_id(), line_address(TEST_BASE, index * 7));
+      longint unsigned latency;
+      env.wait_idle();
+      latency = txn.done_cycle - dram.last_rbeat_cycle[line_of(txn.addr)];
+      total += latency;
+      if (latency > worst) worst = latency;
+      if (latency < best) best = latency;
+    end
+    $display(
+        "PERF %s read latency, last memory R beat to last LLC R beat: min %0d, mean %0.1f, max %0d cycles",
+        BUILD_NAME, best, real'(total) / samples, worst);
+    expect_counts(samples, 0);
+  endtask
+
+  // Streaming bandwidth against the DRAM model, no backpressure
+  task perf_bandwidth();
+    int unsigned lines = 20_000;
+    string names[3] = '{"reads", "writes", "mix"};
+    env.cycle_budget = 2_000_000;
+    env.stall_limit = 20_000;
+    dram.jitter = 0;
+    for (int phase = 0; phase < 3; phase++) begin
+      addr_t base = TEST_BASE + addr_t'(phase) * 40'h100_0000;
+      longint unsigned start;
+      longint unsigned stop;
+      longint unsigned reads_before = dram.read_count;
+      longint unsigned writes_before = dram.write_count;
+      real per_cycle;
+      for (int line = 0; line < lines; line++) begin
+        bit write = (phase == 1) || (phase == 2 && line % 2 == 1);
+        bit [AXI_ID_W-1:0] id = AXI_ID_W'(line % 64);
+        if (write) void'(llc.write(id, line_address(base, line)));
+        else void'(llc.read(id, line_address(base, line)));
+      end
+      start = now_cycle();
+      env.wait_idle();
+      stop = (llc.last_r_cycle > llc.last_b_cycle) ? llc.last_r_cycle : llc.last_b_cycle;
+      per_cycle = real'(lines) / real'(stop - start);
+      $display(
+          "PERF %s bypass %-6s last request accepted after %0d cycles, %0d memory reads, %0d memory writes",
+          BUILD_NAME, names[phase],
+          ((llc.last_ar_accept > llc.last_aw_accept) ? llc.last_ar_accept : llc.last_aw_accept) - start,
+          dram.read_count - reads_before, dram.write_count - writes_before);
+      $display(
+          "PERF %s bypass %-6s %0d lines in %0d cycles: %0.3f lines/cycle, %0.1f%% of the channel, %0.2f GB/s",
+          BUILD_NAME, names[phase], lines, stop - start, per_cycle,
+          100.0 * per_cycle / CHANNEL_LINES_PER_CYCLE, per_cycle * LINE_BYTES / CLOCK_PERIOD_NS);
+    end
+    expect_counts(30_000, 30_000);
+  endtask
+
+endclass

@@ -1,0 +1,37 @@
+#!/usr/bin/env bash
+# Run one top-level test and record its verdict
+
+set -u
+binary=$1
+build=$2
+test=$3
+seed_name=$4
+seed=$5
+result=$6
+log=${result%.result}.log
+
+# run from random initial state under the named seed
+mkdir -p "$(dirname "$result")"
+if [ ! -x "$binary" ]; then
+  printf '%-4s %-5s %-20s %-11s %s\n' FAIL "$build" "$test" "$seed_name" "not built" | tee "$result"
+  exit 0
+fi
+timeout "${TB_TIMEOUT:-600}" "$binary" +TEST="$test" +SEED_NAME="$seed_name" +SEED="$seed" \
+  +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
+status=$?
+
+# pass only on a clean exit with a PASSED verdict
+summary=$(grep -m1 '^RESULT ' "$log")
+if [ "$status" -eq 0 ] && [[ "$summary" == *": PASSED"* ]]; then
+  verdict=PASS
+  detail=${summary#*PASSED }
+else
+  verdict=FAIL
+  if [ "$status" -eq 124 ]; then
+    detail="timed out, log $log"
+  else
+    first_error=$(grep -m1 -E '^(ERROR|%Error)' "$log")
+    detail="exit $status, ${first_error:-no verdict}, log $log"
+  fi
+fi
+printf '%-4s %-5s %-20s %-11s %s\n' "$verdict" "$build" "$test" "$seed_name" "$detail" | tee "$result"
