@@ -1,0 +1,104 @@
+#!/usr/bin/env python3
+"""Apply each deliberate test bug of mutants.tsv to a copy of the tree and run its catching test."""
+import concurrent.futures
+import os
+import pathlib
+import shutil
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv/mutants/mutants.tsv"
+WORK = ROOT / "build/mutants"
+
+
+def rows():
+    wanted = os.environ.get("MUTANTS", "").split()
+    for line in TABLE.read_text().splitlines():
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        if wanted and fields[0] not in wanted:
+            continue
+        yield fields
+
+
+def make(copy, log, *args):
+    with open(log, "a") as out:
+        return subprocess.run(["make", "--no-print-directory", *args], cwd=copy,
+                              stdout=out, stderr=subprocess.STDOUT).returncode
+
+
+def run_one(fields):
+    ident, _kind, path, number, operator, old, new, test = fields
+    name, build = test.split(":")
+    base = WORK / ident
+    copy = base / "tree"
+    log = base / "run.log"
+    shutil.rmtree(base, ignore_errors=True)
+    copy.mkdir(parents=True)
+
+    # copy the tracked tree, then apply the one-line fault
+    tracked = subprocess.run(["git", "ls-files"], cwd=ROOT, capture_output=True, text=True,
+                             check=True).stdout.split("\n")
+    for rel in filter(None, tracked):
+        target = copy / rel
+        target.parent.mkdir(parents=True, exist_ok=True)
+        shutil.copy2(ROOT / rel, target)
+    source = copy / path
+    lines = source.read_text().split("\n")
+    current = lines[int(number) - 1]
+    if current.strip() != old:
+        return f"GONE     {ident} {path}:{number}"
+    lines[int(number) - 1] = current[:len(current) - len(current.lstrip())] + new
+    source.write_text("\n".join(lines))
+
+    # build and run the catching test; only a failed check or the cycle watchdog kills
+    if name == "aes":
+        make(copy, log, "test-aes", f"AES_TEST_BUILDS={build}")
+        text = log.read_text()
+        if "build failed" in text:
+            verdict = "NOBUILD"
+        elif f"{build} did not finish" in text and "timed out" in text:
+            verdict = "TIMEOUT"
+        elif "0 failed" in text.splitlines()[-1]:
+            verdict = "SURVIVED"
+        else:
+            verdict = "KILLED"
+    elif make(copy, log, f"tb-build-{build}", "TB_BUILD_JOBS=2") != 0:
+        verdict = "NOBUILD"
+    else:
+        make(copy, log, "test-one", f"BUILD={build}", f"TEST={name}")
+        results = list((copy / "build/tb" / build / "one").glob(f"{name}.*.result"))
+        result = results[0].read_text() if results else ""
+        if result.startswith("PASS"):
+            verdict = "SURVIVED"
+        elif "timed out" in result:
+            verdict = "TIMEOUT"
+        elif result.startswith("FAIL"):
+            verdict = "KILLED"
+        else:
+            verdict = "NORESULT"
+    if verdict == "KILLED":
+        shutil.rmtree(copy, ignore_errors=True)
+    return f"{verdict:8} {ident} {operator} {path}:{number} {test}"
+
+
+def main():
+    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    todo = list(rows())
+    print(f"mutants: {len(todo)} deliberate test bugs, {jobs} at a time", flush=True)
+    WORK.mkdir(parents=True, exist_ok=True)
+    verdicts = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for verdict in pool.map(run_one, todo):
+            print(verdict, flush=True)
+            verdicts.append(verdict)
+    killed = sum(v.startswith("KILLED") for v in verdicts)
+    (WORK / "summary.txt").write_text("\n".join(verdicts) + "\n")
+    print(f"mutants: {killed} of {len(verdicts)} killed")
+    return 0 if killed == len(verdicts) else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
