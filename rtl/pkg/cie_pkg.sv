@@ -55,6 +55,11 @@ package cie_pkg;
   localparam int unsigned TAG_AREA_LOG2 = PAGES_LOG2 + 9;
   localparam int unsigned TREE_AREA_LOG2 = PAGES_LOG2 + 4;
 
+  // masking and randomness
+  localparam int unsigned SHARES = MASK_ORDER + 1;
+  localparam int unsigned RAND_W = 64 * DRBG_INSTANCES;
+  localparam int unsigned MDU_TAG_W = 16;
+
   // region lookup latency in cycles, fixed
   localparam int unsigned LOOKUP_STAGES = 2;
 
@@ -220,6 +225,27 @@ package cie_pkg;
     mem_id_t id;
     logic error;
   } mem_bresp_t;
+
+  // masked derivation unit job: AES-256 of up to four public blocks under a shared key
+  typedef enum logic {
+    MDU_OP_ACTIVATE = 1'b0,
+    MDU_OP_DERIVE = 1'b1
+  } mdu_op_e;
+
+  typedef logic [127:0] block_t;
+  typedef logic [255:0] key256_t;
+
+  typedef struct packed {
+    mdu_op_e op;
+    logic [1:0] blocks_m1;
+    block_t [3:0] block;
+    logic [MDU_TAG_W-1:0] tag;
+  } mdu_req_t;
+
+  typedef struct packed {
+    logic [MDU_TAG_W-1:0] tag;
+    block_t [3:0] key;
+  } mdu_session_t;
 
   // region table entry, base and limit are inclusive page numbers
   typedef struct packed {
