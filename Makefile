@@ -8,7 +8,7 @@ SLANG ?= slang
 YOSYS ?= yosys
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
-.PHONY: all lint elab test ci
+.PHONY: all lint elab test test-model ci
 
 all: lint elab test
 
@@ -46,7 +46,11 @@ include dv/tb.mk
 include dv/aes/aes.mk
 include syn/aes_stage/aes_stage.mk
 
-# unit testbenches first, then the top-level suite
-test: test-aes test-top
+# reference model self-test and its cross-check against Python's cryptography package
+test-model:
+	$(MAKE) --no-print-directory -C dv/model test vectors
+
+# model and unit testbenches first, then the top-level suite
+test: test-model test-aes test-top
 
 ci: lint elab test

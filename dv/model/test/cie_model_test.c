@@ -328,7 +328,9 @@ static void test_registers(void)
   errors += cie_model_apb(tick(), 1, 0x000, 1, 0xf, 0, 1);
   errors += cie_model_apb(tick(), 0, 0x40c, 0, 0, 0, 1);
   errors += cie_model_apb(tick(), 0, 0x0c4, 0, 0, 41, 0);
-  errors += cie_model_apb(tick(), 1, 0x010, 0x00000200u, 0x3, 0, 1);
+  errors += cie_model_apb(tick(), 1, 0x010, 0x0000ff00u, 0x2, 0, 1);
+  errors += cie_model_apb(tick(), 1, 0x010, 0xffff0201u, 0x3, 0, 0);
+  errors += cie_model_apb(tick(), 0, 0x010, 0, 0, 0x0201u, 0);
   errors += cie_model_apb(tick(), 1, 0x408, 0x00000011u, 0xf, 0, 0);
   errors += cie_model_apb(tick(), 1, 0x400, 0x5u, 0xf, 0, 1);
   errors += cie_model_apb(tick(), 1, 0x408, 0x00000010u, 0xf, 0, 0);
