@@ -60,6 +60,16 @@ package cie_pkg;
   localparam int unsigned RAND_W = 64 * DRBG_INSTANCES;
   localparam int unsigned MDU_TAG_W = 16;
 
+  // key slots: data key IDs, then the tree key
+  localparam int unsigned SLOTS = KEY_IDS + 1;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned GEN_W = 8;
+  localparam int unsigned PKC_IDX_W = $clog2(PKC_ENTRIES);
+
+  // opaque op tags carried through the AES pipeline
+  localparam int unsigned AES_TAG_W = 16;
+  localparam int unsigned AES_SIDE_TAG_W = 16;
+
   // region lookup latency in cycles, fixed
   localparam int unsigned LOOKUP_STAGES = 2;
 
@@ -246,6 +256,69 @@ package cie_pkg;
     logic [MDU_TAG_W-1:0] tag;
     block_t [3:0] key;
   } mdu_session_t;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [GEN_W-1:0] gen_t;
+  typedef logic [PKC_IDX_W-1:0] pkc_idx_t;
+
+  // key command as accepted by the register file
+  typedef enum logic [1:0] {
+    KEY_CMD_NONE = 2'd0,
+    KEY_CMD_LOAD = 2'd1,
+    KEY_CMD_ZEROIZE = 2'd2,
+    KEY_CMD_RESERVED = 2'd3
+  } key_cmd_op_e;
+
+  typedef struct packed {
+    slot_t slot;
+    key_cmd_op_e op;
+  } key_cmd_t;
+
+  // key store state seen by software
+  typedef struct packed {
+    logic [KEY_IDS-1:0] key_valid;
+    logic [KEY_IDS-1:0] key_ctr_valid;
+    logic [KEY_IDS-1:0] key_locked;
+    logic [KEY_IDS-1:0] key_busy;
+    logic tree_key_valid;
+    logic tree_key_busy;
+    logic load_busy;
+    logic load_aborted;
+    slot_t load_slot;
+  } ks_status_t;
+
+  // derivation request from the page-key cache, under the slot's W_X or W_C
+  typedef struct packed {
+    slot_t slot;
+    logic xts;
+    gen_t gen;
+    mdu_req_t job;
+  } ks_derive_req_t;
+
+  // session key lookup by a tracker entry, XTS pair per key ID
+  typedef struct packed {
+    trk_idx_t idx;
+    key_id_t key_id;
+  } pkc_lookup_t;
+
+  typedef enum logic [1:0] {
+    PKC_READY = 2'd0,
+    PKC_NO_KEY = 2'd1,
+    PKC_TIMEOUT = 2'd2,
+    PKC_RESERVED = 2'd3
+  } pkc_status_e;
+
+  typedef struct packed {
+    trk_idx_t idx;
+    pkc_status_e status;
+    pkc_idx_t entry;
+  } pkc_answer_t;
+
+  // XTS data-bank contents: K1 and its final round key pair
+  typedef struct packed {
+    key256_t key;
+    key256_t final_pair;
+  } xts_data_key_t;
 
   // region table entry, base and limit are inclusive page numbers
   typedef struct packed {

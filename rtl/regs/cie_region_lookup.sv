@@ -23,12 +23,12 @@ module cie_region_lookup
   // setting is sampled in one cycle and stage 2 only chooses among groups.
   localparam int unsigned GROUP_SIZE = 4;
   localparam int unsigned GROUPS = (REGIONS + GROUP_SIZE - 1) / GROUP_SIZE;
-  localparam int unsigned SLOTS = GROUPS * GROUP_SIZE;
+  localparam int unsigned GROUP_SLOTS = GROUPS * GROUP_SIZE;
 
   page_addr_t request_page;
-  logic [SLOTS-1:0] region_hit;
-  logic [SLOTS-1:0] region_pick;
-  line_attr_t [SLOTS-1:0] region_attr;
+  logic [GROUP_SLOTS-1:0] region_hit;
+  logic [GROUP_SLOTS-1:0] region_pick;
+  line_attr_t [GROUP_SLOTS-1:0] region_attr;
   logic [GROUPS-1:0] group_hit_s1;
   line_attr_t [GROUPS-1:0] group_attr_s1;
   logic ctr_area_hit;
@@ -54,7 +54,7 @@ module cie_region_lookup
   // compare the page against every region
   assign request_page = fe_lkp_req_i.line_addr[LINE_ADDR_W-1-:PAGE_ADDR_W];
 
-  for (genvar r = 0; r < SLOTS; r++) begin : g_region
+  for (genvar r = 0; r < GROUP_SLOTS; r++) begin : g_region
     if (r < REGIONS) begin : g_used
       assign region_hit[r] = regs_lkp_region_i[r].enable
           && (request_page >= regs_lkp_region_i[r].base)
