@@ -30,7 +30,7 @@ def make(copy, log, *args):
 
 
 def run_one(fields):
-    ident, _kind, path, number, operator, old, new, test = fields
+    ident, _kind, path, number, operator, old, new, test = fields[:8]
     name, build = test.split(":")
     base = WORK / ident
     copy = base / "tree"
@@ -94,10 +94,13 @@ def main():
         for verdict in pool.map(run_one, todo):
             print(verdict, flush=True)
             verdicts.append(verdict)
+    # a waived survivor carries its reason in a ninth column
+    waived = {fields[0] for fields in todo if len(fields) > 8 and fields[8].startswith("waived:")}
     killed = sum(v.startswith("KILLED") for v in verdicts)
+    excused = sum(v.startswith("SURVIVED") and v.split()[1] in waived for v in verdicts)
     (WORK / "summary.txt").write_text("\n".join(verdicts) + "\n")
-    print(f"mutants: {killed} of {len(verdicts)} killed")
-    return 0 if killed == len(verdicts) else 1
+    print(f"mutants: {killed} of {len(verdicts)} killed, {excused} waived survivors")
+    return 0 if killed + excused == len(verdicts) else 1
 
 
 if __name__ == "__main__":
