@@ -4,6 +4,22 @@ rtl/lib/cie_reset_sync.sv
 rtl/lib/cie_ram_1r1w.sv
 rtl/lib/cie_ram_1p.sv
 rtl/lib/cie_fifo.sv
+rtl/rng/cie_rng_pkg.sv
+rtl/rng/cie_rng_health.sv
+rtl/rng/cie_rng_pool.sv
+rtl/rng/cie_rng_trivium.sv
+rtl/rng/cie_rng_drbg.sv
+rtl/rng/cie_rng.sv
+rtl/mdu/cie_mdu_pkg.sv
+rtl/mdu/cie_mdu_dom_mul.sv
+rtl/mdu/cie_mdu_sbox.sv
+rtl/mdu/cie_mdu.sv
+rtl/aes/cie_aes_pkg.sv
+rtl/aes/cie_aes_round.sv
+rtl/aes/cie_aes_key_step.sv
+rtl/aes/cie_aes_stage.sv
+rtl/aes/cie_aes_pipeline.sv
+rtl/aes/cie_aes_side_arb.sv
 rtl/front/cie_axi_front_pkg.sv
 rtl/front/cie_axi_front_split.sv
 rtl/front/cie_axi_front_wdata.sv
@@ -12,6 +28,8 @@ rtl/front/cie_axi_front_bresp.sv
 rtl/front/cie_axi_front.sv
 rtl/regs/cie_regfile.sv
 rtl/regs/cie_region_lookup.sv
+rtl/keys/cie_keystore.sv
+rtl/pkc/cie_pkc.sv
 rtl/tracker/cie_tracker_pkg.sv
 rtl/tracker/cie_tracker_arbiter.sv
 rtl/tracker/cie_tracker_alloc.sv

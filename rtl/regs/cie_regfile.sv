@@ -2,6 +2,7 @@
 
 module cie_regfile
   import cie_pkg::*;
+  import cie_rng_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -24,6 +25,28 @@ module cie_regfile
     // lookup settings
     output region_t     [REGIONS-1:0] regs_lkp_region_o,
     output lookup_cfg_t               regs_lkp_cfg_o,
+
+    // randomness settings and state
+    output logic        [  DIVIDER_W-1:0] regs_rng_divider_o,
+    output logic        [MIN_ENTROPY_W-1:0] regs_rng_min_entropy_o,
+    output logic        [  RCT_COUNT_W-1:0] regs_rng_rct_cutoff_o,
+    output logic        [  APT_COUNT_W-1:0] regs_rng_apt_cutoff_o,
+    output logic        [     RESEED_W-1:0] regs_rng_reseed_interval_o,
+    output logic                            regs_rng_alarm_clear_o,
+    input  rng_status_t                     rng_regs_status_i,
+    input  logic                            rng_regs_alarm_event_i,
+
+    // key store
+    output logic        regs_ks_share_we_o,
+    output logic [ 3:0] regs_ks_share_word_o,
+    output logic [31:0] regs_ks_share_data_o,
+    output logic        regs_ks_cmd_valid_o,
+    output key_cmd_t    regs_ks_cmd_o,
+    input  ks_status_t  ks_regs_status_i,
+    input  logic        ks_regs_load_done_i,
+
+    // page-key cache
+    output logic [31:0] regs_pkc_key_wait_limit_o,
 
     // interrupt
     output logic ime_irq_o

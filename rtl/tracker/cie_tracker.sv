@@ -38,7 +38,49 @@ module cie_tracker
     input  logic       mem_trk_rbeat_valid_i,
     input  mem_rbeat_t mem_trk_rbeat_i,
     input  logic       mem_trk_bresp_valid_i,
-    input  mem_bresp_t mem_trk_bresp_i
+    input  mem_bresp_t mem_trk_bresp_i,
+
+    // page-key cache
+    output logic          trk_pkc_lookup_valid_o,
+    input  logic          pkc_trk_lookup_ready_i,
+    output pkc_lookup_t   trk_pkc_lookup_o,
+    input  logic          pkc_trk_answer_valid_i,
+    input  pkc_answer_t   pkc_trk_answer_i,
+    output logic          trk_pkc_release_valid_o,
+    output pkc_idx_t      trk_pkc_release_entry_o,
+    output logic          trk_pkc_issue_rd_valid_o,
+    output pkc_idx_t      trk_pkc_issue_rd_entry_o,
+    input  key256_t       pkc_trk_issue_key_i,
+    output logic          trk_pkc_data_rd_valid_o,
+    output pkc_idx_t      trk_pkc_data_rd_entry_o,
+    input  xts_data_key_t pkc_trk_data_key_i,
+
+    // zeroize broadcast
+    input logic  ks_zeroize_valid_i,
+    input slot_t ks_zeroize_slot_i,
+
+    // AES data lanes
+    output logic                           trk_aes_valid_o,
+    output logic                           trk_aes_decrypt_o,
+    output key256_t                        trk_aes_key_o,
+    output block_t   [      AES_LANES-1:0] trk_aes_data_o,
+    output block_t   [      AES_LANES-1:0] trk_aes_pre_xor_o,
+    output logic     [      AES_TAG_W-1:0] trk_aes_tag_o,
+    input  logic                           aes_trk_post_valid_i,
+    input  logic     [      AES_TAG_W-1:0] aes_trk_post_tag_i,
+    output block_t   [      AES_LANES-1:0] trk_aes_post_xor_o,
+    input  logic                           aes_trk_valid_i,
+    input  block_t   [      AES_LANES-1:0] aes_trk_data_i,
+    input  logic     [      AES_TAG_W-1:0] aes_trk_tag_i,
+
+    // AES side lane through the side arbiter
+    output logic                      trk_side_valid_o,
+    output key256_t                   trk_side_key_o,
+    output block_t                    trk_side_data_o,
+    output logic [AES_SIDE_TAG_W-1:0] trk_side_tag_o,
+    input  logic                      side_trk_valid_i,
+    input  block_t                    side_trk_data_i,
+    input  logic [AES_SIDE_TAG_W-1:0] side_trk_tag_i
 );
 
   logic reserve;

@@ -1,0 +1,38 @@
+// AES side lane arbiter
+
+module cie_aes_side_arb
+  import cie_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // tracker tweaks, always granted
+    input  logic                         trk_side_valid_i,
+    input  key256_t                      trk_side_key_i,
+    input  block_t                       trk_side_data_i,
+    input  logic    [AES_SIDE_TAG_W-1:0] trk_side_tag_i,
+    output logic                         side_trk_valid_o,
+    output block_t                       side_trk_data_o,
+    output logic    [AES_SIDE_TAG_W-1:0] side_trk_tag_o,
+
+    // page-key cache installs, in free cycles
+    input  logic    pkc_aes_side_valid_i,
+    output logic    aes_pkc_side_ready_o,
+    input  key256_t pkc_aes_side_key_i,
+    output logic    aes_pkc_side_done_o,
+    output key256_t aes_pkc_side_final_pair_o,
+
+    // pipeline side lane, one more tag bit for the client
+    output logic                       arb_aes_side_valid_o,
+    output key256_t                    arb_aes_side_key_o,
+    output block_t                     arb_aes_side_data_o,
+    output logic                       arb_aes_side_final_key_o,
+    output logic    [AES_SIDE_TAG_W:0] arb_aes_side_tag_o,
+    input  logic                       aes_arb_side_valid_i,
+    input  block_t                     aes_arb_side_data_i,
+    input  logic    [AES_SIDE_TAG_W:0] aes_arb_side_tag_i,
+    input  logic                       aes_arb_side_final_key_valid_i,
+    input  key256_t                    aes_arb_side_final_key_i
+);
+
+endmodule
