@@ -18,7 +18,13 @@ module cie_regfile_checker
     input logic        [APB_DATA_W-1:0] ime_apb_prdata_o,
     input logic                         ime_apb_pslverr_o,
     input region_t     [   REGIONS-1:0] regs_lkp_region_o,
-    input lookup_cfg_t                  regs_lkp_cfg_o
+    input lookup_cfg_t                  regs_lkp_cfg_o,
+    input logic                         regs_ks_share_we_o,
+    input logic                         regs_ks_cmd_valid_o,
+    input key_cmd_t                     regs_ks_cmd_o,
+    input logic                         ks_regs_load_busy_i,
+    input logic                         regs_rng_alarm_clear_o,
+    input logic                         rng_regs_alarm_i
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -67,6 +73,26 @@ module cie_regfile_checker
       regs_lkp_cfg_o
   ));
 
+  // key store and health commands come only from accepted writes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_ks_share_we_o || regs_ks_cmd_valid_o || regs_rng_alarm_clear_o |->
+        ime_apb_pready_o && apb_ime_pwrite_i && !ime_apb_pslverr_o);
+
+  assert property (@(posedge clk_i) !rst_ni && reset_held_q |->
+      !regs_ks_share_we_o && !regs_ks_cmd_valid_o && !regs_rng_alarm_clear_o);
+
+  // accepted commands are well formed, and a LOAD never overlaps another
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_ks_cmd_valid_o |-> regs_ks_cmd_o.op inside {KEY_CMD_LOAD, KEY_CMD_ZEROIZE}
+        && regs_ks_cmd_o.slot <= slot_t'(KEY_IDS));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_ks_cmd_valid_o && (regs_ks_cmd_o.op == KEY_CMD_LOAD) |-> !ks_regs_load_busy_i);
+
+  // the alarm clear only while an alarm is set
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    regs_rng_alarm_clear_o |-> rng_regs_alarm_i);
+
   // enabled regions change only by a write that disables them
   for (genvar r = 0; r < REGIONS; r++) begin : g_region
     assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
@@ -79,17 +105,23 @@ module cie_regfile_checker
 endmodule
 
 bind cie_regfile cie_regfile_checker u_regfile_checker (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .apb_ime_psel_i   (apb_ime_psel_i),
-    .apb_ime_penable_i(apb_ime_penable_i),
-    .apb_ime_pwrite_i (apb_ime_pwrite_i),
-    .apb_ime_paddr_i  (apb_ime_paddr_i),
-    .apb_ime_pwdata_i (apb_ime_pwdata_i),
-    .apb_ime_pstrb_i  (apb_ime_pstrb_i),
-    .ime_apb_pready_o (ime_apb_pready_o),
-    .ime_apb_prdata_o (ime_apb_prdata_o),
-    .ime_apb_pslverr_o(ime_apb_pslverr_o),
-    .regs_lkp_region_o(regs_lkp_region_o),
-    .regs_lkp_cfg_o   (regs_lkp_cfg_o)
+    .clk_i                 (clk_i),
+    .rst_ni                (rst_ni),
+    .apb_ime_psel_i        (apb_ime_psel_i),
+    .apb_ime_penable_i     (apb_ime_penable_i),
+    .apb_ime_pwrite_i      (apb_ime_pwrite_i),
+    .apb_ime_paddr_i       (apb_ime_paddr_i),
+    .apb_ime_pwdata_i      (apb_ime_pwdata_i),
+    .apb_ime_pstrb_i       (apb_ime_pstrb_i),
+    .ime_apb_pready_o      (ime_apb_pready_o),
+    .ime_apb_prdata_o      (ime_apb_prdata_o),
+    .ime_apb_pslverr_o     (ime_apb_pslverr_o),
+    .regs_lkp_region_o     (regs_lkp_region_o),
+    .regs_lkp_cfg_o        (regs_lkp_cfg_o),
+    .regs_ks_share_we_o    (regs_ks_share_we_o),
+    .regs_ks_cmd_valid_o   (regs_ks_cmd_valid_o),
+    .regs_ks_cmd_o         (regs_ks_cmd_o),
+    .ks_regs_load_busy_i   (ks_regs_status_i.load_busy),
+    .regs_rng_alarm_clear_o(regs_rng_alarm_clear_o),
+    .rng_regs_alarm_i      (rng_regs_status_i.alarm)
 );

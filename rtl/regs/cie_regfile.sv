@@ -27,7 +27,7 @@ module cie_regfile
     output lookup_cfg_t               regs_lkp_cfg_o,
 
     // randomness settings and state
-    output logic        [  DIVIDER_W-1:0] regs_rng_divider_o,
+    output logic        [    DIVIDER_W-1:0] regs_rng_divider_o,
     output logic        [MIN_ENTROPY_W-1:0] regs_rng_min_entropy_o,
     output logic        [  RCT_COUNT_W-1:0] regs_rng_rct_cutoff_o,
     output logic        [  APT_COUNT_W-1:0] regs_rng_apt_cutoff_o,
@@ -37,13 +37,13 @@ module cie_regfile
     input  logic                            rng_regs_alarm_event_i,
 
     // key store
-    output logic        regs_ks_share_we_o,
-    output logic [ 3:0] regs_ks_share_word_o,
-    output logic [31:0] regs_ks_share_data_o,
-    output logic        regs_ks_cmd_valid_o,
-    output key_cmd_t    regs_ks_cmd_o,
-    input  ks_status_t  ks_regs_status_i,
-    input  logic        ks_regs_load_done_i,
+    output logic              regs_ks_share_we_o,
+    output logic       [ 3:0] regs_ks_share_word_o,
+    output logic       [31:0] regs_ks_share_data_o,
+    output logic              regs_ks_cmd_valid_o,
+    output key_cmd_t          regs_ks_cmd_o,
+    input  ks_status_t        ks_regs_status_i,
+    input  logic              ks_regs_load_done_i,
 
     // page-key cache
     output logic [31:0] regs_pkc_key_wait_limit_o,
@@ -70,9 +70,14 @@ module cie_regfile
 
   // STATUS bits
   localparam int unsigned STATUS_TREE_READY = 0;
+  localparam int unsigned STATUS_HEALTH_ALARM = 2;
   localparam int unsigned STATUS_STARTUP_DONE = 3;
   localparam int unsigned STATUS_KEY_BUSY = 4;
   localparam int unsigned STATUS_TREE_INIT_BUSY = 5;
+
+  // IRQ_STATUS bits
+  localparam int unsigned IRQ_HEALTH_ALARM = 0;
+  localparam int unsigned IRQ_KEY_DONE = 3;
 
   // KEY_CMD operations
   localparam logic [1:0] KEY_OP_LOAD = 2'd1;
@@ -118,7 +123,7 @@ module cie_regfile
     REGION_FIELD_RESERVED = 2'd3
   } region_field_e;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     SEL_NONE,
     SEL_DEFAULT_POLICY,
     SEL_IRQ_STATUS,
@@ -132,7 +137,10 @@ module cie_regfile
     SEL_RCT_CUTOFF,
     SEL_APT_CUTOFF,
     SEL_RESEED_INTERVAL,
-    SEL_REGION
+    SEL_REGION,
+    SEL_KEY_CMD,
+    SEL_KEY_SHARE,
+    SEL_HEALTH_CTRL
   } reg_sel_e;
 
   // transfer decoded in the setup phase
@@ -170,7 +178,7 @@ module cie_regfile
   logic ready_q;
   word_t strobe_mask;
 
-  // engine state from later units
+  // engine state
   logic [IRQ_W-1:0] irq_event;
   logic [STATUS_W-1:0] status;
   logic areas_enabled;
@@ -191,6 +199,13 @@ module cie_regfile
   region_t region_write;
   page_addr_t page_pwdata;
   page_addr_t page_strobe_mask;
+  word_t masked_pwdata;
+  word_t key_status_word;
+  word_t health_status_word;
+  logic [LOCKDOWN_W-1:0] key_valid_word;
+  logic [LOCKDOWN_W-1:0] key_ctr_valid_word;
+  logic [LOCKDOWN_W-1:0] key_locked_word;
+  logic [LOCKDOWN_W-1:0] key_busy_word;
 
   // writable bits of each base, which is aligned to its own area size
   function automatic addr_t area_mask(area_e area);
@@ -218,6 +233,7 @@ module cie_regfile
     assign strobe_mask[b*8+:8] = {8{apb_ime_pstrb_i[b]}};
   end
 
+  assign masked_pwdata = apb_ime_pwdata_i & strobe_mask;
   assign page_pwdata = apb_ime_pwdata_i[PAGE_ADDR_W-1:0];
   assign page_strobe_mask = strobe_mask[PAGE_ADDR_W-1:0];
 
@@ -230,6 +246,23 @@ module cie_regfile
   end
 
   assign lockdown_word = LOCKDOWN_W'(lockdown_en_q);
+  assign key_valid_word = LOCKDOWN_W'(ks_regs_status_i.key_valid);
+  assign key_ctr_valid_word = LOCKDOWN_W'(ks_regs_status_i.key_ctr_valid);
+  assign key_locked_word = LOCKDOWN_W'(ks_regs_status_i.key_locked);
+  assign key_busy_word = LOCKDOWN_W'(ks_regs_status_i.key_busy);
+  assign key_status_word = word_t'({
+    8'(ks_regs_status_i.load_slot),
+    5'b0,
+    ks_regs_status_i.load_aborted,
+    ks_regs_status_i.tree_key_busy,
+    ks_regs_status_i.tree_key_valid
+  });
+  assign health_status_word = word_t'({
+    rng_regs_status_i.seeded,
+    rng_regs_status_i.startup_busy,
+    rng_regs_status_i.apt_fail,
+    rng_regs_status_i.rct_fail
+  });
   assign lockdown_write_mask = LOCKDOWN_MASK & ((decode_q.sel == SEL_LOCKDOWN_EN_HI)
       ? {strobe_mask, word_t'(0)} : {word_t'(0), strobe_mask});
 
@@ -250,6 +283,8 @@ module cie_regfile
     logic  refused;
     logic  key_command;
     logic  tree_command;
+    logic  key_load;
+    logic  tree_slot;
     logic  counter_slot;
     word_t write_value;
 
@@ -258,6 +293,8 @@ module cie_regfile
     decode.field = region_field_e'(apb_ime_paddr_i[3:2]);
     read_only = 1'b0;
     key_command = 1'b0;
+    key_load = 1'b0;
+    tree_slot = 1'b0;
     tree_command = 1'b0;
     counter_slot = (apb_ime_paddr_i[7:2] < 6'(COUNTERS));
 
@@ -329,20 +366,51 @@ module cie_regfile
         decode.rdata = reseed_interval_q;
       end
 
-      // commands checked here, carried out by units not built yet
+      // key store and health
       REG_KEY_CMD: begin
+        decode.sel  = SEL_KEY_CMD;
         key_command = 1'b1;
       end
+      12'b0000_011?_??00, 12'b0000_100?_??00: begin
+        decode.sel = SEL_KEY_SHARE;
+      end
+      REG_HEALTH_CTRL: begin
+        decode.sel = SEL_HEALTH_CTRL;
+      end
+      REG_KEY_STATUS: begin
+        decode.rdata = key_status_word;
+        read_only = 1'b1;
+      end
+      REG_KEY_VALID_LO, REG_KEY_VALID_HI: begin
+        decode.rdata = key_valid_word[APB_DATA_W*apb_ime_paddr_i[2]+:APB_DATA_W];
+        read_only = 1'b1;
+      end
+      REG_KEY_LOCKED_LO, REG_KEY_LOCKED_HI: begin
+        decode.rdata = key_locked_word[APB_DATA_W*apb_ime_paddr_i[2]+:APB_DATA_W];
+        read_only = 1'b1;
+      end
+      REG_KEY_BUSY_LO, REG_KEY_BUSY_HI: begin
+        decode.rdata = key_busy_word[APB_DATA_W*apb_ime_paddr_i[2]+:APB_DATA_W];
+        read_only = 1'b1;
+      end
+      REG_KEY_CTR_VALID_LO, REG_KEY_CTR_VALID_HI: begin
+        decode.rdata = key_ctr_valid_word[APB_DATA_W*apb_ime_paddr_i[2]+:APB_DATA_W];
+        read_only = 1'b1;
+      end
+      REG_HEALTH_STATUS: begin
+        decode.rdata = health_status_word;
+        read_only = 1'b1;
+      end
+
+      // commands checked here, carried out by units not built yet
       REG_TREE_CMD: begin
         tree_command = 1'b1;
       end
-      REG_HEALTH_CTRL, REG_FAULT_POP, 12'b0000_011?_??00, 12'b0000_100?_??00: begin
+      REG_FAULT_POP: begin
       end
 
       // state of units not built yet reads zero
-      REG_KEY_STATUS, REG_KEY_VALID_LO, REG_KEY_VALID_HI, REG_KEY_LOCKED_LO, REG_KEY_LOCKED_HI,
-          REG_KEY_BUSY_LO, REG_KEY_BUSY_HI, REG_KEY_CTR_VALID_LO, REG_KEY_CTR_VALID_HI,
-          REG_HEALTH_STATUS, REG_FAULT_COUNT, REG_FAULT_DATA0, REG_FAULT_DATA1: begin
+      REG_FAULT_COUNT, REG_FAULT_DATA0, REG_FAULT_DATA1: begin
         read_only = 1'b1;
       end
       12'b0001_????_??00: begin
@@ -403,10 +471,14 @@ module cie_regfile
       end
     endcase
     if (key_command) begin
+      key_load = (write_value[KEY_CMD_OP_LSB+:2] == KEY_OP_LOAD);
+      tree_slot = (write_value[7:0] == 8'(KEY_IDS));
       refused = (write_value[7:0] > 8'(KEY_IDS))
           || !(write_value[KEY_CMD_OP_LSB+:2] inside {KEY_OP_LOAD, KEY_OP_ZEROIZE})
-          || ((write_value[KEY_CMD_OP_LSB+:2] == KEY_OP_LOAD)
-              && (status[STATUS_KEY_BUSY] || status[STATUS_TREE_INIT_BUSY]));
+          || (key_load && (status[STATUS_KEY_BUSY] || status[STATUS_TREE_INIT_BUSY]))
+          || (key_load && tree_slot && !status[STATUS_TREE_READY])
+          || (key_load && !tree_slot
+              && ks_regs_status_i.key_locked[write_value[KEY_ID_W-1:0]]);
     end
     if (tree_command) begin
       refused = write_value[0] && (!status[STATUS_STARTUP_DONE] || status[STATUS_KEY_BUSY]
@@ -567,9 +639,20 @@ module cie_regfile
     end
   end
 
-  // No unit raises an interrupt or reports status yet.
-  assign irq_event = '0;
-  assign status = '0;
+  // engine status and interrupt events
+  always_comb begin
+    irq_event = '0;
+    irq_event[IRQ_HEALTH_ALARM] = rng_regs_alarm_event_i;
+    irq_event[IRQ_KEY_DONE] = ks_regs_load_done_i;
+  end
+
+  always_comb begin
+    status = '0;
+    status[STATUS_HEALTH_ALARM] = rng_regs_status_i.alarm;
+    status[STATUS_STARTUP_DONE] = rng_regs_status_i.startup_done;
+    status[STATUS_KEY_BUSY] = ks_regs_status_i.load_busy;
+  end
+
   assign areas_enabled = area_base_q[AREA_CTR][0] && area_base_q[AREA_TAG][0]
       && area_base_q[AREA_TREE][0] && area_base_q[AREA_PROT][0];
 
@@ -590,6 +673,28 @@ module cie_regfile
   end
 
   assign ime_irq_o = irq_q;
+
+  // key store commands, a byte without its strobe is taken as zero
+  assign regs_ks_share_we_o = write_done && (decode_q.sel == SEL_KEY_SHARE);
+  assign regs_ks_share_word_o = {apb_ime_paddr_i[7], apb_ime_paddr_i[4:2]};
+  assign regs_ks_share_data_o = masked_pwdata;
+  assign regs_ks_cmd_valid_o = write_done && (decode_q.sel == SEL_KEY_CMD);
+  assign regs_ks_cmd_o = '{
+          slot: masked_pwdata[SLOT_W-1:0],
+          op: key_cmd_op_e'(masked_pwdata[KEY_CMD_OP_LSB+:2])
+      };
+
+  // A clear while no alarm is set has no effect.
+  assign regs_rng_alarm_clear_o = write_done && (decode_q.sel == SEL_HEALTH_CTRL)
+      && masked_pwdata[0] && rng_regs_status_i.alarm;
+
+  // randomness and cache settings
+  assign regs_rng_divider_o = entropy_divider_q;
+  assign regs_rng_min_entropy_o = entropy_min_q;
+  assign regs_rng_rct_cutoff_o = rct_cutoff_q;
+  assign regs_rng_apt_cutoff_o = apt_cutoff_q;
+  assign regs_rng_reseed_interval_o = reseed_interval_q;
+  assign regs_pkc_key_wait_limit_o = key_wait_limit_q;
 
   // lookup settings
   assign regs_lkp_region_o = region_q;
