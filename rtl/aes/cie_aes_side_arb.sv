@@ -35,4 +35,41 @@ module cie_aes_side_arb
     input  key256_t                    aes_arb_side_final_key_i
 );
 
+  localparam logic CLIENT_TRACKER = 1'b0;
+  localparam logic CLIENT_PKC = 1'b1;
+
+  logic grant_running_q;
+  logic pkc_grant;
+  logic result_pkc;
+
+  // grant nothing to the cache until the cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_running_q <= 1'b0;
+    end else begin
+      grant_running_q <= 1'b1;
+    end
+  end
+
+  assign aes_pkc_side_ready_o = grant_running_q && !trk_side_valid_i;
+  assign pkc_grant = pkc_aes_side_valid_i && aes_pkc_side_ready_o;
+
+  // issue mux, the tracker wins
+  assign arb_aes_side_valid_o = trk_side_valid_i || pkc_grant;
+  assign arb_aes_side_key_o = trk_side_valid_i ? trk_side_key_i : pkc_aes_side_key_i;
+  assign arb_aes_side_data_o = trk_side_valid_i ? trk_side_data_i : '0;
+  assign arb_aes_side_final_key_o = !trk_side_valid_i;
+  assign arb_aes_side_tag_o = trk_side_valid_i ? {CLIENT_TRACKER, trk_side_tag_i}
+                                               : {CLIENT_PKC, {AES_SIDE_TAG_W{1'b0}}};
+
+  // route results by the client bit
+  assign result_pkc = aes_arb_side_tag_i[AES_SIDE_TAG_W] == CLIENT_PKC;
+
+  assign side_trk_valid_o = aes_arb_side_valid_i && !result_pkc;
+  assign side_trk_data_o = aes_arb_side_data_i;
+  assign side_trk_tag_o = aes_arb_side_tag_i[AES_SIDE_TAG_W-1:0];
+
+  assign aes_pkc_side_done_o = aes_arb_side_final_key_valid_i && result_pkc;
+  assign aes_pkc_side_final_pair_o = aes_arb_side_final_key_i;
+
 endmodule

@@ -1,0 +1,148 @@
+// Page-key cache checker
+
+// verilator lint_off SYNCASYNCNET
+// The checker samples the reset synchronously to disable its properties.
+
+module cie_pkc_checker
+  import cie_pkg::*;
+#(
+    parameter int unsigned ENTRIES = PKC_ENTRIES
+) (
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         trk_pkc_lookup_valid_i,
+    input logic                         pkc_trk_lookup_ready_o,
+    input trk_idx_t                     trk_pkc_lookup_idx_i,
+    input logic                         pkc_trk_answer_valid_o,
+    input pkc_answer_t                  pkc_trk_answer_o,
+    input logic                         trk_pkc_release_valid_i,
+    input pkc_idx_t                     trk_pkc_release_entry_i,
+    input logic                         pkc_ks_derive_valid_o,
+    input logic                         ks_pkc_derive_ready_i,
+    input ks_derive_req_t               pkc_ks_derive_o,
+    input logic                         pkc_aes_side_valid_o,
+    input logic                         aes_pkc_side_ready_i,
+    input logic           [ENTRIES-1:0] entry_valid_q,
+    input logic           [ENTRIES-1:0] entry_ready_q,
+    input logic           [ENTRIES-1:0] entry_pinned,
+    input logic           [ENTRIES-1:0] free_vec,
+    input logic           [ENTRIES-1:0] evict_vec,
+    input logic                         alloc_s2,
+    input pkc_idx_t                     victim_entry
+);
+
+  // Simulation starts flops at random values and an asynchronous reset held from
+  // time zero takes effect only at the first edge, so reset checks start one edge in.
+  bit reset_held_q = 1'b0;
+
+  logic lookup_accept;
+  logic [TRACKERS-1:0] asked_q;
+  logic answer_ready;
+
+  always @(posedge clk_i) begin
+    reset_held_q <= !rst_ni;
+  end
+
+  assign lookup_accept = trk_pkc_lookup_valid_i && pkc_trk_lookup_ready_o;
+  assign answer_ready  = pkc_trk_answer_valid_o && pkc_trk_answer_o.status == PKC_READY;
+
+  // lookups waiting for their answer, per tracker index
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      asked_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (lookup_accept && trk_pkc_lookup_idx_i == trk_idx_t'(i)) begin
+          asked_q[i] <= 1'b1;
+        end else if (pkc_trk_answer_valid_o && pkc_trk_answer_o.idx == trk_idx_t'(i)) begin
+          asked_q[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // quiet in reset
+  assert property (@(posedge clk_i) reset_held_q && !rst_ni |-> !pkc_trk_lookup_ready_o
+      && !pkc_trk_answer_valid_o && !pkc_ks_derive_valid_o && !pkc_aes_side_valid_o)
+  else $error("ready or valid high in reset");
+
+  // one answer per lookup
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lookup_accept |-> !asked_q[trk_pkc_lookup_idx_i])
+  else $error("second lookup of a tracker index before its answer");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pkc_trk_answer_valid_o |-> asked_q[pkc_trk_answer_o.idx])
+  else $error("answer without a lookup");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pkc_trk_answer_valid_o |-> pkc_trk_answer_o.status != PKC_RESERVED)
+  else $error("answer with the reserved status");
+
+  // a READY answer pins a live, installed entry
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_ready |-> int'(pkc_trk_answer_o.entry) < ENTRIES
+      && entry_pinned[pkc_trk_answer_o.entry])
+  else $error("READY answer for an entry without a pin");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      answer_ready |-> entry_valid_q[pkc_trk_answer_o.entry]
+      && entry_ready_q[pkc_trk_answer_o.entry])
+  else $error("READY answer for an invalidated or uninstalled entry");
+
+  // release only what is pinned
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_pkc_release_valid_i |-> int'(trk_pkc_release_entry_i) < ENTRIES
+      && entry_pinned[trk_pkc_release_entry_i])
+  else $error("release of an entry without a pin");
+
+  // replacement finds an unpinned victim
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_s2 |-> (free_vec | evict_vec) != '0
+      && (free_vec[victim_entry] || evict_vec[victim_entry]))
+  else $error("allocation without an unpinned victim");
+
+  // requests hold until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pkc_ks_derive_valid_o && !ks_pkc_derive_ready_i |=> pkc_ks_derive_valid_o
+      && $stable(
+      pkc_ks_derive_o
+  ))
+  else $error("derivation request changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pkc_ks_derive_valid_o |-> pkc_ks_derive_o.xts && pkc_ks_derive_o.job.op == MDU_OP_DERIVE
+      && pkc_ks_derive_o.job.blocks_m1 == 2'd3)
+  else $error("derivation request that is not a four-block XTS pair");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pkc_aes_side_valid_o && !aes_pkc_side_ready_i |=> pkc_aes_side_valid_o)
+  else $error("side-lane install dropped before it was granted");
+
+endmodule
+
+bind cie_pkc cie_pkc_checker #(
+    .ENTRIES(ENTRIES)
+) u_pkc_checker (
+    .clk_i                  (clk_i),
+    .rst_ni                 (rst_ni),
+    .trk_pkc_lookup_valid_i (trk_pkc_lookup_valid_i),
+    .pkc_trk_lookup_ready_o (pkc_trk_lookup_ready_o),
+    .trk_pkc_lookup_idx_i   (trk_pkc_lookup_i.idx),
+    .pkc_trk_answer_valid_o (pkc_trk_answer_valid_o),
+    .pkc_trk_answer_o       (pkc_trk_answer_o),
+    .trk_pkc_release_valid_i(trk_pkc_release_valid_i),
+    .trk_pkc_release_entry_i(trk_pkc_release_entry_i),
+    .pkc_ks_derive_valid_o  (pkc_ks_derive_valid_o),
+    .ks_pkc_derive_ready_i  (ks_pkc_derive_ready_i),
+    .pkc_ks_derive_o        (pkc_ks_derive_o),
+    .pkc_aes_side_valid_o   (pkc_aes_side_valid_o),
+    .aes_pkc_side_ready_i   (aes_pkc_side_ready_i),
+    .entry_valid_q          (entry_valid_q),
+    .entry_ready_q          (entry_ready_q),
+    .entry_pinned           (entry_pinned),
+    .free_vec               (free_vec),
+    .evict_vec              (evict_vec),
+    .alloc_s2               (alloc_s2),
+    .victim_entry           (victim_entry)
+);
