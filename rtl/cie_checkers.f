@@ -1,5 +1,6 @@
 rtl/checkers/cie_axi_front_checker.sv
 rtl/checkers/cie_mem_port_checker.sv
+rtl/checkers/cie_keystore_checker.sv
 rtl/checkers/cie_regfile_checker.sv
 rtl/checkers/cie_region_lookup_checker.sv
 rtl/checkers/cie_tracker_checker.sv

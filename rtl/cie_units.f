@@ -28,13 +28,17 @@ rtl/front/cie_axi_front_bresp.sv
 rtl/front/cie_axi_front.sv
 rtl/regs/cie_regfile.sv
 rtl/regs/cie_region_lookup.sv
+rtl/keys/cie_keystore_shares.sv
 rtl/keys/cie_keystore.sv
+rtl/pkc/cie_pkc_pkg.sv
+rtl/pkc/cie_pkc_waiters.sv
 rtl/pkc/cie_pkc.sv
 rtl/tracker/cie_tracker_pkg.sv
 rtl/tracker/cie_tracker_arbiter.sv
 rtl/tracker/cie_tracker_alloc.sv
 rtl/tracker/cie_tracker_stream.sv
 rtl/tracker/cie_tracker_entries.sv
+rtl/tracker/cie_tracker_xts.sv
 rtl/tracker/cie_tracker.sv
 rtl/mem/cie_mem_port.sv
 rtl/top/cie_top.sv

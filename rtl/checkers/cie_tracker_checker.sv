@@ -10,29 +10,32 @@ module cie_tracker_checker
     input logic rst_ni,
 
     // ports
-    input logic       trk_fe_alloc_ready_o,
-    input trk_idx_t   trk_fe_alloc_idx_o,
-    input logic       lkp_trk_req_valid_i,
-    input trk_req_t   lkp_trk_req_i,
-    input logic       trk_fe_rbeat_valid_o,
-    input trk_rbeat_t trk_fe_rbeat_o,
-    input logic       fe_trk_rbeat_ready_i,
-    input logic       trk_fe_bline_valid_o,
-    input trk_bline_t trk_fe_bline_o,
-    input logic       fe_trk_bline_ready_i,
-    input logic       trk_mem_req_valid_o,
-    input mem_req_t   trk_mem_req_o,
-    input logic       mem_trk_req_ready_i,
-    input logic       trk_mem_wbeat_valid_o,
-    input mem_wbeat_t trk_mem_wbeat_o,
-    input logic       mem_trk_wbeat_ready_i,
+    input logic                       trk_fe_alloc_ready_o,
+    input trk_idx_t                   trk_fe_alloc_idx_o,
+    input logic                       lkp_trk_req_valid_i,
+    input trk_req_t                   lkp_trk_req_i,
+    input logic                       trk_fe_rbeat_valid_o,
+    input trk_rbeat_t                 trk_fe_rbeat_o,
+    input logic                       fe_trk_rbeat_ready_i,
+    input logic                       trk_fe_bline_valid_o,
+    input trk_bline_t                 trk_fe_bline_o,
+    input logic                       fe_trk_bline_ready_i,
+    input logic                       trk_mem_req_valid_o,
+    input mem_req_t                   trk_mem_req_o,
+    input logic                       mem_trk_req_ready_i,
+    input logic                       trk_mem_wbeat_valid_o,
+    input mem_wbeat_t                 trk_mem_wbeat_o,
+    input logic                       mem_trk_wbeat_ready_i,
     // Only the ID and beat of memory returns are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic       mem_trk_rbeat_valid_i,
-    input mem_rbeat_t mem_trk_rbeat_i,
-    input logic       mem_trk_bresp_valid_i,
-    input mem_bresp_t mem_trk_bresp_i,
+    input logic                       mem_trk_rbeat_valid_i,
+    input mem_rbeat_t                 mem_trk_rbeat_i,
+    input logic                       mem_trk_bresp_valid_i,
+    input mem_bresp_t                 mem_trk_bresp_i,
+    input pkc_answer_t                pkc_trk_answer_i,
+    input entry_ctl_t  [TRACKERS-1:0] entry_ctl,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       pkc_trk_answer_valid_i,
 
     // scheduling events
     input logic     reserve,
@@ -41,7 +44,10 @@ module cie_tracker_checker
     input trk_vec_t rresp_grant,
     input logic     rresp_done,
     input trk_idx_t rresp_done_idx,
-    input trk_vec_t bresp_grant
+    input trk_vec_t bresp_grant,
+    input logic     mem_grant_write,
+    input trk_vec_t lookup_grant,
+    input trk_vec_t unpin_grant
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -63,6 +69,14 @@ module cie_tracker_checker
   trk_vec_t inserted_q;
   trk_vec_t write_q;
   trk_vec_t no_mem_q;
+  trk_vec_t xts_q;
+  trk_vec_t rmw_q;
+  trk_vec_t written_q;
+  trk_vec_t looked_up_q;
+  trk_vec_t key_ready_q;
+  trk_vec_t pinned_q;
+  trk_vec_t entry_no_mem;
+  trk_vec_t answer_sel;
   trk_vec_t started_q;
   trk_vec_t mem_done_q;
   trk_vec_t picked_q;
@@ -90,7 +104,16 @@ module cie_tracker_checker
   assign insert = lkp_trk_req_valid_i;
   assign insert_idx = lkp_trk_req_i.req.idx;
   assign insert_no_mem = lkp_trk_req_i.req.desc.burst_error || lkp_trk_req_i.attr.access_fault ||
-                         (lkp_trk_req_i.attr.policy != POLICY_BYPASS);
+                         !((lkp_trk_req_i.attr.policy == POLICY_BYPASS) ||
+                           (lkp_trk_req_i.attr.policy == POLICY_XTS));
+  assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
+
+  // lines that will make no further memory access, as the tracker sees them
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      entry_no_mem[i] = entry_ctl[i].no_mem;
+    end
+  end
 
   // decode memory returns and write completions
   always_comb begin
@@ -127,6 +150,11 @@ module cie_tracker_checker
     if (!rst_ni) begin
       busy_q <= '0;
       inserted_q <= '0;
+      rmw_q <= '0;
+      written_q <= '0;
+      looked_up_q <= '0;
+      pinned_q <= '0;
+      key_ready_q <= '0;
       started_q <= '0;
       mem_done_q <= '0;
       picked_q <= '0;
@@ -140,7 +168,13 @@ module cie_tracker_checker
       busy_q <= busy_q & ~entry_free;
       inserted_q <= inserted_q & ~entry_free;
       started_q <= started_q | mem_grant;
-      mem_done_q <= mem_done_q | mem_rdone | mem_bdone;
+      mem_done_q <= mem_done_q | (mem_rdone & ~write_q) | mem_bdone;
+      rmw_q <= rmw_q | (mem_grant_write ? '0 : mem_grant & write_q);
+      written_q <= written_q | (mem_grant_write ? mem_grant : '0);
+      looked_up_q <= (looked_up_q | lookup_grant) & ~answer_sel;
+      pinned_q <= (pinned_q & ~unpin_grant) |
+                  ((pkc_trk_answer_i.status == PKC_READY) ? answer_sel : '0);
+      key_ready_q <= key_ready_q | ((pkc_trk_answer_i.status == PKC_READY) ? answer_sel : '0);
       picked_q <= picked_q | rresp_grant | bresp_grant;
       for (int unsigned i = 0; i < TRACKERS; i++) begin
         if (resp_event[i]) begin
@@ -154,6 +188,9 @@ module cie_tracker_checker
         busy_q[trk_fe_alloc_idx_o] <= 1'b1;
         started_q[trk_fe_alloc_idx_o] <= 1'b0;
         mem_done_q[trk_fe_alloc_idx_o] <= 1'b0;
+        rmw_q[trk_fe_alloc_idx_o] <= 1'b0;
+        written_q[trk_fe_alloc_idx_o] <= 1'b0;
+        key_ready_q[trk_fe_alloc_idx_o] <= 1'b0;
         picked_q[trk_fe_alloc_idx_o] <= 1'b0;
         resp_count_q[trk_fe_alloc_idx_o] <= '0;
         age_q[trk_fe_alloc_idx_o] <= '0;
@@ -172,6 +209,7 @@ module cie_tracker_checker
     if (insert) begin
       write_q[insert_idx] <= lkp_trk_req_i.req.write;
       no_mem_q[insert_idx] <= insert_no_mem;
+      xts_q[insert_idx] <= !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS);
       id_q[insert_idx] <= lkp_trk_req_i.req.id;
       line_q[insert_idx] <= lkp_trk_req_i.req.line_addr;
       seq_q[insert_idx] <= seq_next_q;
@@ -198,7 +236,7 @@ module cie_tracker_checker
     line_order_bad = 1'b0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       for (int unsigned j = 0; j < TRACKERS; j++) begin
-        if (inserted_q[i] && inserted_q[j] && !no_mem_q[i] && !no_mem_q[j] &&
+        if (inserted_q[i] && inserted_q[j] && !no_mem_q[i] && !no_mem_q[j] && !entry_no_mem[i] &&
             (write_q[i] || write_q[j]) && (seq_q[i] < seq_q[j]) && (line_q[i] == line_q[j]) &&
             started_q[j] && !mem_done_q[i]) begin
           line_order_bad = 1'b1;
@@ -240,10 +278,32 @@ module cie_tracker_checker
   a_free_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_free & ~inserted_q) == '0);
 
-  // ordering
-  a_memory_only_bypass :
+  // A partial XTS write reads its line once before it writes it.
+  a_memory_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (mem_grant & (no_mem_q | ~inserted_q | started_q)) == '0);
+    (mem_grant & (no_mem_q | ~inserted_q | (started_q & ~write_q) | written_q)) == '0);
+
+  a_memory_rmw_then_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((mem_grant & rmw_q) != '0) |-> mem_grant_write);
+
+  // keys and pins
+  a_memory_after_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mem_grant & xts_q & ~key_ready_q) == '0);
+
+  a_answer_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (answer_sel & ~looked_up_q) == '0);
+
+  a_lookup_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lookup_grant & (looked_up_q | ~xts_q)) == '0);
+
+  a_unpin_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (unpin_grant & ~pinned_q) == '0);
+
+  a_free_unpinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (entry_free & pinned_q) == '0);
+
+  // ordering
 
   a_rresp_from_head :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !rresp_order_bad);

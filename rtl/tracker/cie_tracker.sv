@@ -60,27 +60,27 @@ module cie_tracker
     input slot_t ks_zeroize_slot_i,
 
     // AES data lanes
-    output logic                           trk_aes_valid_o,
-    output logic                           trk_aes_decrypt_o,
-    output key256_t                        trk_aes_key_o,
-    output block_t   [      AES_LANES-1:0] trk_aes_data_o,
-    output block_t   [      AES_LANES-1:0] trk_aes_pre_xor_o,
-    output logic     [      AES_TAG_W-1:0] trk_aes_tag_o,
-    input  logic                           aes_trk_post_valid_i,
-    input  logic     [      AES_TAG_W-1:0] aes_trk_post_tag_i,
-    output block_t   [      AES_LANES-1:0] trk_aes_post_xor_o,
-    input  logic                           aes_trk_valid_i,
-    input  block_t   [      AES_LANES-1:0] aes_trk_data_i,
-    input  logic     [      AES_TAG_W-1:0] aes_trk_tag_i,
+    output logic                    trk_aes_valid_o,
+    output logic                    trk_aes_decrypt_o,
+    output key256_t                 trk_aes_key_o,
+    output block_t  [AES_LANES-1:0] trk_aes_data_o,
+    output block_t  [AES_LANES-1:0] trk_aes_pre_xor_o,
+    output logic    [AES_TAG_W-1:0] trk_aes_tag_o,
+    input  logic                    aes_trk_post_valid_i,
+    input  logic    [AES_TAG_W-1:0] aes_trk_post_tag_i,
+    output block_t  [AES_LANES-1:0] trk_aes_post_xor_o,
+    input  logic                    aes_trk_valid_i,
+    input  block_t  [AES_LANES-1:0] aes_trk_data_i,
+    input  logic    [AES_TAG_W-1:0] aes_trk_tag_i,
 
     // AES side lane through the side arbiter
-    output logic                      trk_side_valid_o,
-    output key256_t                   trk_side_key_o,
-    output block_t                    trk_side_data_o,
-    output logic [AES_SIDE_TAG_W-1:0] trk_side_tag_o,
-    input  logic                      side_trk_valid_i,
-    input  block_t                    side_trk_data_i,
-    input  logic [AES_SIDE_TAG_W-1:0] side_trk_tag_i
+    output logic                         trk_side_valid_o,
+    output key256_t                      trk_side_key_o,
+    output block_t                       trk_side_data_o,
+    output logic    [AES_SIDE_TAG_W-1:0] trk_side_tag_o,
+    input  logic                         side_trk_valid_i,
+    input  block_t                       side_trk_data_i,
+    input  logic    [AES_SIDE_TAG_W-1:0] side_trk_tag_i
 );
 
   logic reserve;
@@ -101,21 +101,59 @@ module cie_tracker
   logic mem_req_valid_q;
   mem_req_t mem_req_q;
 
+  trk_vec_t mem_write;
+  logic mem_grant_xts;
+
   logic write_queue_in_ready;
   logic write_queue_out_valid;
   logic write_queue_out_ready;
-  trk_idx_t write_queue_out_idx;
+  logic [TRK_IDX_W:0] write_queue_out;
+  logic wstream_enable;
+  logic wstream_rd_en;
+  buf_addr_t wstream_rd_addr;
+  logic [DATA_W+STRB_W-1:0] wstream_rd_data;
+  logic wline_xts_q;
+  logic wread_xts_q;
 
   logic in_buf_rd_en;
   buf_addr_t in_buf_rd_addr;
   logic [DATA_W+STRB_W-1:0] in_buf_rd_data;
   logic [DATA_W+STRB_W-1:0] mem_wbeat_word;
+  logic wbeat_partial;
 
   logic mem_rbeat;
   trk_idx_t mem_rbeat_idx;
-  logic mem_rbeat_last;
   logic mem_bresp;
   trk_idx_t mem_bresp_idx;
+
+  trk_vec_t lookup_cand;
+  trk_vec_t lookup_grant;
+  logic lookup_grant_valid;
+  logic lookup_issue_en;
+  logic lookup_valid_q;
+  pkc_lookup_t lookup_q;
+  trk_vec_t unpin_cand;
+  trk_vec_t unpin_grant;
+  logic unpin_grant_valid;
+  logic release_valid_q;
+  pkc_idx_t release_entry_q;
+  logic [PKC_IDX_W-1:0] unpin_entry;
+
+  trk_vec_t tweak_cand;
+  trk_vec_t tweak_grant;
+  logic tweak_done;
+  trk_idx_t tweak_done_idx;
+  trk_vec_t enc_cand;
+  trk_vec_t enc_grant;
+  logic op_last;
+  trk_idx_t op_last_idx;
+  logic op_last_encrypt;
+  logic enc_in_rd_en;
+  buf_addr_t enc_in_rd_addr;
+  logic merge_rd_en;
+  buf_addr_t merge_rd_addr;
+  land_t land;
+  data_t land_data;
 
   logic out_buf_wr_en;
   buf_addr_t out_buf_wr_addr;
@@ -129,6 +167,9 @@ module cie_tracker
   logic rresp_grant_valid;
   trk_idx_t rresp_grant_idx;
   logic rresp_start_ready;
+  logic rresp_enable;
+  logic rresp_rd_en;
+  buf_addr_t rresp_rd_addr;
   rresp_side_t rresp_grant_side;
   logic rresp_grant_blank;
   logic rresp_done;
@@ -162,19 +203,37 @@ module cie_tracker
       .insert_req_i     (lkp_trk_req_i),
       .wdata_done_i     (wdata_done),
       .wdata_done_idx_i (fe_trk_wbeat_i.idx),
+      .wbeat_i          (fe_trk_wbeat_valid_i),
+      .wbeat_idx_i      (fe_trk_wbeat_i.idx),
+      .wbeat_partial_i  (wbeat_partial),
       .mem_grant_i      (mem_grant),
-      .mem_rbeat_i      (mem_rbeat),
-      .mem_rbeat_idx_i  (mem_rbeat_idx),
-      .mem_rbeat_last_i (mem_rbeat_last),
-      .mem_rbeat_error_i(mem_trk_rbeat_i.error),
+      .land_i           (land),
       .mem_bresp_i      (mem_bresp),
       .mem_bresp_idx_i  (mem_bresp_idx),
       .mem_bresp_error_i(mem_trk_bresp_i.error),
+      .lookup_grant_i   (lookup_grant),
+      .answer_i         (pkc_trk_answer_valid_i),
+      .answer_data_i    (pkc_trk_answer_i),
+      .unpin_grant_i    (unpin_grant),
+      .zeroize_i        (ks_zeroize_valid_i),
+      .zeroize_slot_i   (ks_zeroize_slot_i),
+      .tweak_grant_i    (tweak_grant),
+      .tweak_done_i     (tweak_done),
+      .tweak_done_idx_i (tweak_done_idx),
+      .enc_grant_i      (enc_grant),
+      .op_last_i        (op_last),
+      .op_last_idx_i    (op_last_idx),
+      .op_last_encrypt_i(op_last_encrypt),
       .rresp_grant_i    (rresp_grant),
       .rresp_done_i     (rresp_done),
       .rresp_done_idx_i (rresp_done_idx),
       .bresp_grant_i    (bresp_grant),
       .mem_ready_o      (mem_ready),
+      .mem_write_o      (mem_write),
+      .lookup_cand_o    (lookup_cand),
+      .unpin_cand_o     (unpin_cand),
+      .tweak_cand_o     (tweak_cand),
+      .enc_cand_o       (enc_cand),
       .rresp_cand_o     (rresp_cand),
       .bresp_cand_o     (bresp_cand),
       .entry_free_o     (entry_free),
@@ -184,9 +243,13 @@ module cie_tracker
 
   // write data into the input buffer
   assign wdata_done = fe_trk_wbeat_valid_i && (fe_trk_wbeat_i.beat == beat_idx_t'(BEATS - 1));
+  assign wbeat_partial = (fe_trk_wbeat_i.strb != '1);
 
-  // Encrypted writes will read this port into the AES data lanes and send
-  // the ciphertext from the output buffer, so each buffer is still read once per line.
+  // Encrypted writes read this port into the AES data lanes and send the
+  // ciphertext from the output buffer, so each buffer is still read once per line.
+  assign in_buf_rd_en = enc_in_rd_en || (wstream_rd_en && !wline_xts_q);
+  assign in_buf_rd_addr = enc_in_rd_en ? enc_in_rd_addr : wstream_rd_addr;
+
   cie_ram_1r1w #(
       .WIDTH(DATA_W + STRB_W),
       .DEPTH(BUF_DEPTH)
@@ -201,12 +264,7 @@ module cie_tracker
   );
 
   // pick one memory access per cycle
-  always_comb begin
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      write_vec[i] = entry_ctl[i].write;
-    end
-  end
-
+  assign write_vec = mem_write;
   assign mem_req = mem_ready & ~(write_queue_in_ready ? '0 : write_vec);
   assign mem_issue_en = !mem_req_valid_q || mem_trk_req_ready_i;
 
@@ -223,10 +281,12 @@ module cie_tracker
 
   always_comb begin
     mem_grant_write = 1'b0;
+    mem_grant_xts   = 1'b0;
     mem_grant_line  = '0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (mem_grant[i]) begin
-        mem_grant_write = mem_grant_write | entry_ctl[i].write;
+        mem_grant_write = mem_grant_write | mem_write[i];
+        mem_grant_xts   = mem_grant_xts | entry_ctl[i].xts;
         mem_grant_line  = mem_grant_line | entry_info[i].line_addr;
       end
     end
@@ -256,22 +316,39 @@ module cie_tracker
   // The fill level is not needed because writes are granted only on in_ready.
   /* verilator lint_off PINCONNECTEMPTY */
   cie_fifo #(
-      .WIDTH(TRK_IDX_W),
+      .WIDTH(TRK_IDX_W + 1),
       .DEPTH(WRITE_QUEUE_DEPTH)
   ) u_write_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .in_valid_i (mem_grant_valid && mem_grant_write),
       .in_ready_o (write_queue_in_ready),
-      .in_data_i  (mem_grant_idx),
+      .in_data_i  ({mem_grant_xts, mem_grant_idx}),
       .out_valid_o(write_queue_out_valid),
       .out_ready_i(write_queue_out_ready),
-      .out_data_o (write_queue_out_idx),
+      .out_data_o (write_queue_out),
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // stream memory write beats from the input buffer
+  // track the buffer that holds the streamed line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wline_xts_q <= 1'b0;
+      wread_xts_q <= 1'b0;
+    end else begin
+      if (write_queue_out_valid && write_queue_out_ready) begin
+        wline_xts_q <= write_queue_out[TRK_IDX_W];
+      end
+      wread_xts_q <= wline_xts_q;
+    end
+  end
+
+  // XTS lines send their ciphertext from the output buffer with every strobe set
+  assign wstream_enable  = wline_xts_q ? !merge_rd_en : !enc_in_rd_en;
+  assign wstream_rd_data = wread_xts_q ? {out_buf_rd_data, {STRB_W{1'b1}}} : in_buf_rd_data;
+
+  // stream memory write beats from the line buffers
   // Memory beats carry no sideband and need no completion event, so those outputs stay open.
   /* verilator lint_off PINCONNECTEMPTY */
   cie_tracker_stream #(
@@ -282,12 +359,13 @@ module cie_tracker
       .rst_ni       (rst_ni),
       .start_valid_i(write_queue_out_valid),
       .start_ready_o(write_queue_out_ready),
-      .start_idx_i  (write_queue_out_idx),
+      .start_idx_i  (write_queue_out[TRK_IDX_W-1:0]),
       .start_blank_i(1'b0),
       .start_side_i (1'b0),
-      .buf_rd_en_o  (in_buf_rd_en),
-      .buf_rd_addr_o(in_buf_rd_addr),
-      .buf_rd_data_i(in_buf_rd_data),
+      .enable_i     (wstream_enable),
+      .buf_rd_en_o  (wstream_rd_en),
+      .buf_rd_addr_o(wstream_rd_addr),
+      .buf_rd_data_i(wstream_rd_data),
       .done_o       (),
       .done_idx_o   (),
       .out_valid_o  (trk_mem_wbeat_valid_o),
@@ -304,16 +382,142 @@ module cie_tracker
   // route memory returns to their entries
   assign mem_rbeat = mem_trk_rbeat_valid_i && (mem_trk_rbeat_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
   assign mem_rbeat_idx = trk_idx_t'(mem_trk_rbeat_i.id[MEM_ID_INDEX_W-1:0]);
-  assign mem_rbeat_last = (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1));
   assign mem_bresp = mem_trk_bresp_valid_i && (mem_trk_bresp_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
   assign mem_bresp_idx = trk_idx_t'(mem_trk_bresp_i.id[MEM_ID_INDEX_W-1:0]);
 
-  // The AES result path will own this write port. Memory beats of
-  // decrypted lines then enter it through the data lanes, and bypass beats
-  // are delayed to the same latency, so one beat is written per cycle.
-  assign out_buf_wr_en = mem_rbeat;
-  assign out_buf_wr_addr = buf_addr(mem_rbeat_idx, mem_trk_rbeat_i.beat);
-  assign out_buf_wr_data = mem_trk_rbeat_i.data;
+  // send key lookups, one per cycle
+  assign lookup_issue_en = !lookup_valid_q || pkc_trk_lookup_ready_i;
+
+  cie_tracker_arbiter u_lookup_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (lookup_cand),
+      .enable_i     (lookup_issue_en),
+      .grant_o      (lookup_grant),
+      .grant_valid_o(lookup_grant_valid)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_valid_q <= 1'b0;
+    end else if (lookup_issue_en) begin
+      lookup_valid_q <= lookup_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_issue_en && lookup_grant_valid) begin
+      lookup_q.idx <= encode(lookup_grant);
+      lookup_q.key_id <= entry_info[encode(lookup_grant)].key_id;
+    end
+  end
+
+  assign trk_pkc_lookup_valid_o = lookup_valid_q;
+  assign trk_pkc_lookup_o = lookup_q;
+
+  // release pins, one per cycle
+  cie_tracker_arbiter u_unpin_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (unpin_cand),
+      .enable_i     (1'b1),
+      .grant_o      (unpin_grant),
+      .grant_valid_o(unpin_grant_valid)
+  );
+
+  assign unpin_entry = entry_info[encode(unpin_grant)].pkc_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else begin
+      release_valid_q <= unpin_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (unpin_grant_valid) begin
+      release_entry_q <= unpin_entry;
+    end
+  end
+
+  assign trk_pkc_release_valid_o = release_valid_q;
+  assign trk_pkc_release_entry_o = release_entry_q;
+
+  // tweaks, data lanes and the landing of read beats
+  cie_tracker_xts u_xts (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .entry_ctl_i             (entry_ctl),
+      .entry_info_i            (entry_info),
+      .tweak_cand_i            (tweak_cand),
+      .tweak_grant_o           (tweak_grant),
+      .tweak_done_o            (tweak_done),
+      .tweak_done_idx_o        (tweak_done_idx),
+      .enc_cand_i              (enc_cand),
+      .enc_grant_o             (enc_grant),
+      .op_last_o               (op_last),
+      .op_last_idx_o           (op_last_idx),
+      .op_last_encrypt_o       (op_last_encrypt),
+      .mem_rbeat_i             (mem_rbeat),
+      .mem_rbeat_idx_i         (mem_rbeat_idx),
+      .mem_rbeat_beat_i        (mem_trk_rbeat_i.beat),
+      .mem_rbeat_data_i        (mem_trk_rbeat_i.data),
+      .mem_rbeat_error_i       (mem_trk_rbeat_i.error),
+      .in_rd_en_o              (enc_in_rd_en),
+      .in_rd_addr_o            (enc_in_rd_addr),
+      .in_rd_data_i            (in_buf_rd_data),
+      .merge_rd_en_o           (merge_rd_en),
+      .merge_rd_addr_o         (merge_rd_addr),
+      .out_rd_data_i           (out_buf_rd_data),
+      .land_o                  (land),
+      .land_data_o             (land_data),
+      .trk_pkc_issue_rd_valid_o(trk_pkc_issue_rd_valid_o),
+      .trk_pkc_issue_rd_entry_o(trk_pkc_issue_rd_entry_o),
+      .pkc_trk_issue_key_i     (pkc_trk_issue_key_i),
+      .trk_pkc_data_rd_valid_o (trk_pkc_data_rd_valid_o),
+      .trk_pkc_data_rd_entry_o (trk_pkc_data_rd_entry_o),
+      .pkc_trk_data_key_i      (pkc_trk_data_key_i),
+      .trk_aes_valid_o         (trk_aes_valid_o),
+      .trk_aes_decrypt_o       (trk_aes_decrypt_o),
+      .trk_aes_key_o           (trk_aes_key_o),
+      .trk_aes_data_o          (trk_aes_data_o),
+      .trk_aes_pre_xor_o       (trk_aes_pre_xor_o),
+      .trk_aes_tag_o           (trk_aes_tag_o),
+      .aes_trk_post_valid_i    (aes_trk_post_valid_i),
+      .aes_trk_post_tag_i      (aes_trk_post_tag_i),
+      .trk_aes_post_xor_o      (trk_aes_post_xor_o),
+      .aes_trk_valid_i         (aes_trk_valid_i),
+      .aes_trk_data_i          (aes_trk_data_i),
+      .aes_trk_tag_i           (aes_trk_tag_i),
+      .trk_side_valid_o        (trk_side_valid_o),
+      .trk_side_key_o          (trk_side_key_o),
+      .trk_side_data_o         (trk_side_data_o),
+      .trk_side_tag_o          (trk_side_tag_o),
+      .side_trk_valid_i        (side_trk_valid_i),
+      .side_trk_data_i         (side_trk_data_i),
+      .side_trk_tag_i          (side_trk_tag_i)
+  );
+
+  // Every memory read beat lands here a fixed number of cycles after it
+  // arrives, and encryption issues only into the free slots, so the one
+  // write port is never contended.
+  assign out_buf_wr_en = land.valid;
+  assign out_buf_wr_addr = buf_addr(land.idx, land.beat);
+  assign out_buf_wr_data = land_data;
+
+  // share the read port: merge reads, then XTS memory writes, then responses
+  assign rresp_enable = !merge_rd_en && !(wstream_rd_en && wline_xts_q);
+  assign out_buf_rd_en = merge_rd_en || (wstream_rd_en && wline_xts_q) || rresp_rd_en;
+  always_comb begin
+    if (merge_rd_en) begin
+      out_buf_rd_addr = merge_rd_addr;
+    end else if (wstream_rd_en && wline_xts_q) begin
+      out_buf_rd_addr = wstream_rd_addr;
+    end else begin
+      out_buf_rd_addr = rresp_rd_addr;
+    end
+  end
 
   cie_ram_1r1w #(
       .WIDTH(DATA_W),
@@ -366,8 +570,9 @@ module cie_tracker
       .start_idx_i  (rresp_grant_idx),
       .start_blank_i(rresp_grant_blank),
       .start_side_i (rresp_grant_side),
-      .buf_rd_en_o  (out_buf_rd_en),
-      .buf_rd_addr_o(out_buf_rd_addr),
+      .enable_i     (rresp_enable),
+      .buf_rd_en_o  (rresp_rd_en),
+      .buf_rd_addr_o(rresp_rd_addr),
       .buf_rd_data_i(out_buf_rd_data),
       .done_o       (rresp_done),
       .done_idx_o   (rresp_done_idx),

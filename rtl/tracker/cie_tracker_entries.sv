@@ -17,15 +17,34 @@ module cie_tracker_entries
     input logic     wdata_done_i,
     input trk_idx_t wdata_done_idx_i,
 
+    // write strobes from the front end
+    input logic     wbeat_i,
+    input trk_idx_t wbeat_idx_i,
+    input logic     wbeat_partial_i,
+
     // memory steps
     input trk_vec_t mem_grant_i,
-    input logic     mem_rbeat_i,
-    input trk_idx_t mem_rbeat_idx_i,
-    input logic     mem_rbeat_last_i,
-    input logic     mem_rbeat_error_i,
+    input land_t    land_i,
     input logic     mem_bresp_i,
     input trk_idx_t mem_bresp_idx_i,
     input logic     mem_bresp_error_i,
+
+    // key steps
+    input trk_vec_t    lookup_grant_i,
+    input logic        answer_i,
+    input pkc_answer_t answer_data_i,
+    input trk_vec_t    unpin_grant_i,
+    input logic        zeroize_i,
+    input slot_t       zeroize_slot_i,
+
+    // crypto steps
+    input trk_vec_t tweak_grant_i,
+    input logic     tweak_done_i,
+    input trk_idx_t tweak_done_idx_i,
+    input trk_vec_t enc_grant_i,
+    input logic     op_last_i,
+    input trk_idx_t op_last_idx_i,
+    input logic     op_last_encrypt_i,
 
     // response steps
     input trk_vec_t rresp_grant_i,
@@ -35,6 +54,11 @@ module cie_tracker_entries
 
     // schedule and state
     output trk_vec_t                   mem_ready_o,
+    output trk_vec_t                   mem_write_o,
+    output trk_vec_t                   lookup_cand_o,
+    output trk_vec_t                   unpin_cand_o,
+    output trk_vec_t                   tweak_cand_o,
+    output trk_vec_t                   enc_cand_o,
     output trk_vec_t                   rresp_cand_o,
     output trk_vec_t                   bresp_cand_o,
     output trk_vec_t                   entry_free_o,
@@ -50,6 +74,7 @@ module cie_tracker_entries
 
   line_req_t insert_req;
   logic insert_no_mem;
+  logic insert_xts;
   logic insert_mem_ready;
   trk_vec_t insert_sel;
 
@@ -66,6 +91,15 @@ module cie_tracker_entries
   trk_vec_t pred_released;
   trk_vec_t mem_eligible;
 
+  trk_vec_t rmw_phase;
+  trk_vec_t busy;
+  trk_vec_t finished;
+  trk_vec_t zeroize_hit;
+  trk_vec_t answer_sel;
+  trk_vec_t land_sel;
+  logic land_last;
+  trk_vec_t op_last_sel;
+
   logic pass_r_valid;
   trk_idx_t pass_r_idx;
   logic pass_b_valid;
@@ -76,12 +110,17 @@ module cie_tracker_entries
   assign entry_info_o = info_q;
   assign mem_ready_o = mem_ready_q;
 
-  // Only bypass lines reach memory until the key store exists, so every
-  // other policy is answered like a line whose key ID is not loaded.
+  // Counter mode is not built yet, so its lines are answered like lines whose
+  // key ID is not loaded. XTS lines learn their key state after insert.
   assign insert_req = insert_req_i.req;
+  assign insert_xts = (insert_req_i.attr.policy == POLICY_XTS);
   assign insert_no_mem = insert_req.desc.burst_error || insert_req_i.attr.access_fault ||
-                         (insert_req_i.attr.policy != POLICY_BYPASS);
+                         !((insert_req_i.attr.policy == POLICY_BYPASS) || insert_xts);
   assign insert_sel = insert_i ? decode(insert_req.idx) : '0;
+  assign answer_sel = answer_i ? decode(answer_data_i.idx) : '0;
+  assign land_sel = land_i.valid ? decode(land_i.idx) : '0;
+  assign land_last = (land_i.beat == beat_idx_t'(BEATS - 1));
+  assign op_last_sel = op_last_i ? decode(op_last_idx_i) : '0;
 
   // gather flag vectors
   always_comb begin
@@ -118,29 +157,86 @@ module cie_tracker_entries
 
   // Reads to one line may overlap, so a read starts behind a read that has
   // started. A write starts only when its line has nothing older in flight.
+  // An XTS read waits for its tweak, because memory beats cannot be held.
+  // A partial XTS write first reads its line, then writes the merged ciphertext.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      mem_eligible[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && !ctl_q[i].started &&
-                        (!ctl_q[i].write || ctl_q[i].wdata_done) &&
-                        (!ctl_q[i].line_pred_valid ||
-                         (!ctl_q[i].write && ctl_q[i].line_pred_read && pred_started[i]));
+      rmw_phase[i]   = ctl_q[i].xts && ctl_q[i].write && ctl_q[i].partial && !ctl_q[i].rmw_started;
+      mem_write_o[i] = ctl_q[i].write && !rmw_phase[i];
+      if (!ctl_q[i].write) begin
+        mem_eligible[i] = !ctl_q[i].started && (!ctl_q[i].xts || ctl_q[i].tweak_done) &&
+                          (!ctl_q[i].line_pred_valid || (ctl_q[i].line_pred_read && pred_started[i]));
+      end else if (rmw_phase[i]) begin
+        mem_eligible[i] = ctl_q[i].wdata_done && ctl_q[i].tweak_done && !ctl_q[i].line_pred_valid;
+      end else begin
+        mem_eligible[i] = !ctl_q[i].started && !ctl_q[i].line_pred_valid &&
+                          (ctl_q[i].xts ? ctl_q[i].cipher_done : ctl_q[i].wdata_done);
+      end
+      mem_eligible[i] = mem_eligible[i] && ctl_q[i].inserted && !ctl_q[i].no_mem;
     end
   end
 
   // An entry with nothing to wait for is ready in the cycle after insert.
-  assign insert_mem_ready = insert_i && !insert_no_mem && (line_match == '0) &&
+  assign insert_mem_ready = insert_i && !insert_no_mem && !insert_xts && (line_match == '0) &&
                             (!insert_req.write || wdata_done_vec[insert_req.idx] ||
                              (wdata_done_i && (wdata_done_idx_i == insert_req.idx)));
-  assign mem_ready_d = (mem_eligible & ~mem_grant_i) | (insert_mem_ready ? insert_sel : '0);
+  assign mem_ready_d = (mem_eligible & ~mem_grant_i & ~zeroize_hit) |
+                       (insert_mem_ready ? insert_sel : '0);
+
+  // key and crypto candidates
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      lookup_cand_o[i] = ctl_q[i].inserted && ctl_q[i].xts && !ctl_q[i].lookup_sent;
+      unpin_cand_o[i] = ctl_q[i].pinned && (ctl_q[i].ops_done || finished[i]);
+      tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].key_ready &&
+                        !ctl_q[i].tweak_issued;
+      enc_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].xts && ctl_q[i].write &&
+                      !ctl_q[i].enc_started && ctl_q[i].wdata_done && ctl_q[i].tweak_done &&
+                      (!ctl_q[i].partial || ctl_q[i].rmw_done);
+    end
+  end
+
+  // An entry that gives up its memory access still waits for every answer,
+  // op and memory return in flight, so that none of them reaches a later user.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      busy[i] = (ctl_q[i].started && !ctl_q[i].mem_done) ||
+                (ctl_q[i].rmw_started && !ctl_q[i].rmw_done) ||
+                (ctl_q[i].xts && !ctl_q[i].key_answered) ||
+                (ctl_q[i].tweak_issued && !ctl_q[i].tweak_done) ||
+                (ctl_q[i].enc_started && !ctl_q[i].cipher_done);
+      finished[i] = ctl_q[i].mem_done || (ctl_q[i].no_mem && !busy[i]);
+    end
+  end
 
   // response candidates and free entries
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       rresp_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
-                        (ctl_q[i].no_mem || ctl_q[i].mem_done);
+                        finished[i];
       bresp_cand_o[i] = ctl_q[i].inserted && ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
-                        ctl_q[i].wdata_done && (ctl_q[i].no_mem || ctl_q[i].mem_done);
-      entry_free_o[i] = ctl_q[i].inserted && ctl_q[i].responded && ctl_q[i].released;
+                        ctl_q[i].wdata_done && finished[i];
+      entry_free_o[i] = ctl_q[i].inserted && ctl_q[i].responded && ctl_q[i].released &&
+                        !ctl_q[i].pinned;
+    end
+  end
+
+  // Zeroize fails reads whose data has not been released and writes whose
+  // encryption has not started. A memory access already issued still runs out.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (insert_sel[i]) begin
+        zeroize_hit[i] = zeroize_i && insert_xts && !insert_no_mem &&
+                         (slot_t'(insert_req_i.attr.key_id) == zeroize_slot_i);
+      end else begin
+        zeroize_hit[i] = zeroize_i && ctl_q[i].inserted && ctl_q[i].xts &&
+                         (slot_t'(info_q[i].key_id) == zeroize_slot_i);
+      end
+      if (ctl_q[i].write) begin
+        zeroize_hit[i] = zeroize_hit[i] && !ctl_q[i].enc_started && !enc_grant_i[i];
+      end else begin
+        zeroize_hit[i] = zeroize_hit[i] && !ctl_q[i].picked && !rresp_grant_i[i];
+      end
     end
   end
 
@@ -176,6 +272,7 @@ module cie_tracker_entries
       if (insert_sel[i]) begin
         ctl_d[i].inserted = 1'b1;
         ctl_d[i].write = insert_req.write;
+        ctl_d[i].xts = insert_xts && !insert_no_mem;
         ctl_d[i].no_mem = insert_no_mem;
         ctl_d[i].error = insert_no_mem;
         ctl_d[i].released = insert_no_mem;
@@ -187,6 +284,9 @@ module cie_tracker_entries
       end
 
       // write data may complete before or after insert
+      if (wbeat_i && wbeat_partial_i && (wbeat_idx_i == trk_idx_t'(i))) begin
+        ctl_d[i].partial = 1'b1;
+      end
       if (wdata_done_i && (wdata_done_idx_i == trk_idx_t'(i))) begin
         ctl_d[i].wdata_done = 1'b1;
       end
@@ -200,13 +300,57 @@ module cie_tracker_entries
         ctl_d[i].line_tail = 1'b0;
       end
 
+      // key steps
+      if (lookup_grant_i[i]) begin
+        ctl_d[i].lookup_sent = 1'b1;
+      end
+      if (answer_sel[i]) begin
+        ctl_d[i].key_answered = 1'b1;
+        if (answer_data_i.status == PKC_READY) begin
+          ctl_d[i].key_ready = 1'b1;
+          ctl_d[i].pinned = 1'b1;
+        end else begin
+          ctl_d[i].error  = 1'b1;
+          ctl_d[i].no_mem = 1'b1;
+        end
+      end
+      if (unpin_grant_i[i]) begin
+        ctl_d[i].pinned = 1'b0;
+      end
+
+      // crypto steps
+      if (tweak_grant_i[i]) begin
+        ctl_d[i].tweak_issued = 1'b1;
+      end
+      if (tweak_done_i && (tweak_done_idx_i == trk_idx_t'(i)) && ctl_q[i].tweak_issued) begin
+        ctl_d[i].tweak_done = 1'b1;
+      end
+      if (enc_grant_i[i]) begin
+        ctl_d[i].enc_started = 1'b1;
+      end
+      if (op_last_sel[i] && (op_last_encrypt_i || !ctl_q[i].write)) begin
+        ctl_d[i].ops_done = 1'b1;
+      end
+
       // memory steps
       if (mem_grant_i[i]) begin
-        ctl_d[i].started = 1'b1;
+        if (rmw_phase[i]) begin
+          ctl_d[i].rmw_started = 1'b1;
+        end else begin
+          ctl_d[i].started = 1'b1;
+        end
       end
-      if (mem_rbeat_i && (mem_rbeat_idx_i == trk_idx_t'(i))) begin
-        ctl_d[i].error = ctl_q[i].error || mem_rbeat_error_i;
-        ctl_d[i].mem_done = ctl_q[i].mem_done || mem_rbeat_last_i;
+      if (land_sel[i] && !land_i.encrypt) begin
+        ctl_d[i].error = ctl_q[i].error || land_i.error;
+        if (ctl_q[i].write) begin
+          ctl_d[i].no_mem   = ctl_q[i].no_mem || land_i.error;
+          ctl_d[i].rmw_done = ctl_q[i].rmw_done || land_last;
+        end else begin
+          ctl_d[i].mem_done = ctl_q[i].mem_done || land_last;
+        end
+      end
+      if (land_sel[i] && land_i.encrypt && land_last) begin
+        ctl_d[i].cipher_done = 1'b1;
       end
       if (mem_bresp_i && (mem_bresp_idx_i == trk_idx_t'(i))) begin
         ctl_d[i].error = ctl_q[i].error || mem_bresp_error_i;
@@ -218,8 +362,14 @@ module cie_tracker_entries
       if (ctl_q[i].line_pred_valid && pred_released[i]) begin
         ctl_d[i].line_pred_valid = 1'b0;
       end
-      if (ctl_q[i].inserted && ctl_q[i].mem_done && !ctl_q[i].line_pred_valid) begin
+      if (ctl_q[i].inserted && finished[i] && !ctl_q[i].line_pred_valid) begin
         ctl_d[i].released = 1'b1;
+      end
+
+      // zeroize
+      if (zeroize_hit[i]) begin
+        ctl_d[i].error  = 1'b1;
+        ctl_d[i].no_mem = 1'b1;
       end
 
       // response steps
@@ -261,11 +411,15 @@ module cie_tracker_entries
       if (insert_sel[i]) begin
         info_q[i].line_addr <= insert_req.line_addr;
         info_q[i].id <= insert_req.id;
+        info_q[i].key_id <= insert_req_i.attr.key_id;
         info_q[i].desc <= insert_req.desc;
         info_q[i].line_pred <= line_pred_idx;
       end
       if (id_match[i]) begin
         info_q[i].id_succ <= insert_req.idx;
+      end
+      if (answer_sel[i]) begin
+        info_q[i].pkc_entry <= answer_data_i.entry;
       end
     end
   end

@@ -15,13 +15,21 @@ package cie_tracker_pkg;
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
 
+  // XTS blocks of one line, in order
+  localparam int unsigned LINE_BLOCKS = LINE_W / 128;
+
+  // delay from the data lane issue register to the output buffer write
+  localparam int unsigned LAND_DELAY = cie_aes_pkg::AES_LATENCY;
+
   // control flags of one entry, reset
   typedef struct packed {
     logic inserted;
     logic write;
+    logic xts;
     logic no_mem;
     logic error;
     logic wdata_done;
+    logic partial;
     logic started;
     logic mem_done;
     logic released;
@@ -33,16 +41,46 @@ package cie_tracker_pkg;
     logic line_tail;
     logic line_pred_valid;
     logic line_pred_read;
+    logic lookup_sent;
+    logic key_answered;
+    logic key_ready;
+    logic pinned;
+    logic tweak_issued;
+    logic tweak_done;
+    logic rmw_started;
+    logic rmw_done;
+    logic enc_started;
+    logic cipher_done;
+    logic ops_done;
   } entry_ctl_t;
 
   // request fields and links of one entry, qualified by the flags
   typedef struct packed {
     line_addr_t line_addr;
     axi_id_t id;
+    key_id_t key_id;
+    pkc_idx_t pkc_entry;
     run_desc_t desc;
     trk_idx_t id_succ;
     trk_idx_t line_pred;
   } entry_info_t;
+
+  // op carried through the data lanes
+  typedef struct packed {
+    logic encrypt;
+    logic error;
+    beat_idx_t beat;
+    trk_idx_t idx;
+  } lane_tag_t;
+
+  // beat written into the output buffer
+  typedef struct packed {
+    logic valid;
+    logic encrypt;
+    logic error;
+    beat_idx_t beat;
+    trk_idx_t idx;
+  } land_t;
 
   // read response fields carried beside the line data
   typedef struct packed {
@@ -58,6 +96,28 @@ package cie_tracker_pkg;
       addr = addr | buf_addr_t'(beat);
     end
     return addr;
+  endfunction
+
+  // Swap the bytes of a block. Pipeline blocks hold byte 0 in the top bits,
+  // while bus words and the XTS tweak arithmetic hold byte 0 in the low bits.
+  function automatic block_t swap_bytes(block_t value);
+    block_t swapped;
+    for (int unsigned b = 0; b < 16; b++) begin
+      swapped[8*b+:8] = value[8*(15-b)+:8];
+    end
+    return swapped;
+  endfunction
+
+  // multiply a tweak by alpha^power, IEEE 1619 byte order
+  function automatic block_t tweak_power(block_t tweak, int unsigned power);
+    block_t value;
+    value = tweak;
+    for (int unsigned k = 0; k < LINE_BLOCKS - 1; k++) begin
+      if (k < power) begin
+        value = {value[126:0], 1'b0} ^ (value[127] ? 128'h87 : 128'h0);
+      end
+    end
+    return value;
   endfunction
 
   function automatic trk_vec_t first_one(trk_vec_t vec);

@@ -20,7 +20,8 @@ module cie_tracker_stream
     input  logic                  start_blank_i,
     input  logic     [SIDE_W-1:0] start_side_i,
 
-    // line buffer read port
+    // line buffer read port, shared when enable_i is used
+    input  logic                  enable_i,
     output logic                  buf_rd_en_o,
     output buf_addr_t             buf_rd_addr_o,
     input  logic      [WIDTH-1:0] buf_rd_data_i,
@@ -59,7 +60,7 @@ module cie_tracker_stream
   // read a beat only when the FIFO will have room for it
   assign pop = out_valid_o && out_ready_i;
   assign credit = (int'(fifo_count) + int'(read_valid_q)) < (FIFO_DEPTH + int'(pop));
-  assign issue = line_valid_q && credit;
+  assign issue = line_valid_q && credit && enable_i;
   assign last = (line_beat_q == beat_idx_t'(BEATS - 1));
   assign start_ready_o = !line_valid_q || (issue && last);
 

@@ -1,0 +1,364 @@
+// Tracker XTS datapath
+
+module cie_tracker_xts
+  import cie_pkg::*;
+  import cie_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // entry state
+    input entry_ctl_t  [TRACKERS-1:0] entry_ctl_i,
+    input entry_info_t [TRACKERS-1:0] entry_info_i,
+
+    // tweak and encryption scheduling
+    input  trk_vec_t tweak_cand_i,
+    output trk_vec_t tweak_grant_o,
+    output logic     tweak_done_o,
+    output trk_idx_t tweak_done_idx_o,
+    input  trk_vec_t enc_cand_i,
+    output trk_vec_t enc_grant_o,
+    output logic     op_last_o,
+    output trk_idx_t op_last_idx_o,
+    output logic     op_last_encrypt_o,
+
+    // memory read beats of data lines
+    input logic      mem_rbeat_i,
+    input trk_idx_t  mem_rbeat_idx_i,
+    input beat_idx_t mem_rbeat_beat_i,
+    input data_t     mem_rbeat_data_i,
+    input logic      mem_rbeat_error_i,
+
+    // line buffers
+    output logic                          in_rd_en_o,
+    output buf_addr_t                     in_rd_addr_o,
+    input  logic      [DATA_W+STRB_W-1:0] in_rd_data_i,
+    output logic                          merge_rd_en_o,
+    output buf_addr_t                     merge_rd_addr_o,
+    input  data_t                         out_rd_data_i,
+    output land_t                         land_o,
+    output data_t                         land_data_o,
+
+    // page-key cache banks
+    output logic          trk_pkc_issue_rd_valid_o,
+    output pkc_idx_t      trk_pkc_issue_rd_entry_o,
+    input  key256_t       pkc_trk_issue_key_i,
+    output logic          trk_pkc_data_rd_valid_o,
+    output pkc_idx_t      trk_pkc_data_rd_entry_o,
+    input  xts_data_key_t pkc_trk_data_key_i,
+
+    // AES data lanes
+    // Tags are wider than the op fields, so their top bits are not read back.
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic                    trk_aes_valid_o,
+    output logic                    trk_aes_decrypt_o,
+    output key256_t                 trk_aes_key_o,
+    output block_t  [AES_LANES-1:0] trk_aes_data_o,
+    output block_t  [AES_LANES-1:0] trk_aes_pre_xor_o,
+    output logic    [AES_TAG_W-1:0] trk_aes_tag_o,
+    input  logic                    aes_trk_post_valid_i,
+    input  logic    [AES_TAG_W-1:0] aes_trk_post_tag_i,
+    output block_t  [AES_LANES-1:0] trk_aes_post_xor_o,
+    input  logic                    aes_trk_valid_i,
+    input  block_t  [AES_LANES-1:0] aes_trk_data_i,
+    input  logic    [AES_TAG_W-1:0] aes_trk_tag_i,
+
+    // AES side lane
+    output logic                         trk_side_valid_o,
+    output key256_t                      trk_side_key_o,
+    output block_t                       trk_side_data_o,
+    output logic    [AES_SIDE_TAG_W-1:0] trk_side_tag_o,
+    input  logic                         side_trk_valid_i,
+    input  block_t                       side_trk_data_i,
+    input  logic    [AES_SIDE_TAG_W-1:0] side_trk_tag_i
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam beat_idx_t LAST_BEAT = beat_idx_t'(BEATS - 1);
+
+  // every line holds exactly BEATS x AES_LANES blocks
+  if (DATA_W != AES_LANES * 128) begin : gen_lane_check
+    $error("each data beat must fill the AES data lanes");
+  end
+
+  logic tweak_grant_valid;
+  trk_idx_t tweak_grant_idx;
+  logic side_valid_q;
+  trk_idx_t side_idx_q;
+  line_addr_t side_line_q;
+  block_t tweak_in;
+
+  logic enc_busy_q;
+  trk_idx_t enc_idx_q;
+  beat_idx_t enc_beat_q;
+  logic enc_partial_q;
+  logic enc_go;
+  logic enc_last;
+  logic enc_pick_en;
+  logic enc_grant_valid;
+  trk_idx_t enc_grant_idx;
+
+  logic rbeat_xts;
+  logic pre_valid;
+  trk_idx_t pre_idx;
+
+  logic iss_valid_q;
+  logic iss_encrypt_q;
+  logic iss_xts_q;
+  trk_idx_t iss_idx_q;
+  beat_idx_t iss_beat_q;
+  logic iss_error_q;
+  data_t iss_data_q;
+  data_t plain;
+  data_t lane_source;
+  block_t tweak_pre;
+  block_t tweak_post;
+  lane_tag_t iss_tag;
+
+  trk_idx_t post_idx;
+  beat_idx_t post_beat_q;
+
+  logic [LAND_DELAY-1:0] bypass_valid_q;
+  lane_tag_t bypass_tag_q[LAND_DELAY];
+  data_t bypass_data_q[LAND_DELAY];
+  lane_tag_t land_tag;
+
+  // pick one tweak per cycle
+  cie_tracker_arbiter u_tweak_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (tweak_cand_i),
+      .enable_i     (1'b1),
+      .grant_o      (tweak_grant_o),
+      .grant_valid_o(tweak_grant_valid)
+  );
+
+  assign tweak_grant_idx = encode(tweak_grant_o);
+
+  // read K2 for the granted entry
+  assign trk_pkc_issue_rd_valid_o = tweak_grant_valid;
+  assign trk_pkc_issue_rd_entry_o = entry_info_i[tweak_grant_idx].pkc_entry;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_valid_q <= 1'b0;
+    end else begin
+      side_valid_q <= tweak_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tweak_grant_valid) begin
+      side_idx_q  <= tweak_grant_idx;
+      side_line_q <= entry_info_i[tweak_grant_idx].line_addr;
+    end
+  end
+
+  // encrypt the line number under K2
+  assign trk_side_valid_o = side_valid_q;
+  assign trk_side_key_o = pkc_trk_issue_key_i;
+  assign trk_side_data_o = swap_bytes(block_t'(side_line_q));
+  assign trk_side_tag_o = AES_SIDE_TAG_W'(side_idx_q);
+
+  // store the tweak twice, for the pre and post whitening reads
+  assign tweak_in = swap_bytes(side_trk_data_i);
+  assign tweak_done_o = side_trk_valid_i;
+  assign tweak_done_idx_o = trk_idx_t'(side_trk_tag_i);
+
+  cie_ram_1r1w #(
+      .WIDTH(128),
+      .DEPTH(TRACKERS)
+  ) u_tweak_pre_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (side_trk_valid_i),
+      .wr_addr_i(tweak_done_idx_o),
+      .wr_data_i(tweak_in),
+      .rd_en_i  (pre_valid),
+      .rd_addr_i(pre_idx),
+      .rd_data_o(tweak_pre)
+  );
+
+  cie_ram_1r1w #(
+      .WIDTH(128),
+      .DEPTH(TRACKERS)
+  ) u_tweak_post_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (side_trk_valid_i),
+      .wr_addr_i(tweak_done_idx_o),
+      .wr_data_i(tweak_in),
+      .rd_en_i  (aes_trk_post_valid_i),
+      .rd_addr_i(post_idx),
+      .rd_data_o(tweak_post)
+  );
+
+  // Encryption takes the lanes only in cycles without a memory read beat,
+  // because that beat owns the lanes and the output buffer slot behind them.
+  assign enc_go = enc_busy_q && !mem_rbeat_i;
+  assign enc_last = (enc_beat_q == LAST_BEAT);
+  assign enc_pick_en = !enc_busy_q || (enc_go && enc_last);
+
+  cie_tracker_arbiter u_enc_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (enc_cand_i),
+      .enable_i     (enc_pick_en),
+      .grant_o      (enc_grant_o),
+      .grant_valid_o(enc_grant_valid)
+  );
+
+  assign enc_grant_idx = encode(enc_grant_o);
+
+  // step through the beats of the line being encrypted
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enc_busy_q <= 1'b0;
+      enc_beat_q <= '0;
+    end else if (enc_pick_en) begin
+      enc_busy_q <= enc_grant_valid;
+      enc_beat_q <= '0;
+    end else if (enc_go) begin
+      enc_beat_q <= enc_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (enc_grant_valid) begin
+      enc_idx_q <= enc_grant_idx;
+      enc_partial_q <= entry_ctl_i[enc_grant_idx].partial;
+    end
+  end
+
+  // read keys, tweak and data one cycle ahead of the issue
+  assign rbeat_xts = entry_ctl_i[mem_rbeat_idx_i].xts;
+  assign pre_valid = (mem_rbeat_i && rbeat_xts) || enc_go;
+  assign pre_idx = mem_rbeat_i ? mem_rbeat_idx_i : enc_idx_q;
+
+  assign trk_pkc_data_rd_valid_o = pre_valid;
+  assign trk_pkc_data_rd_entry_o = entry_info_i[pre_idx].pkc_entry;
+
+  assign in_rd_en_o = enc_go;
+  assign in_rd_addr_o = buf_addr(enc_idx_q, enc_beat_q);
+  assign merge_rd_en_o = enc_go && enc_partial_q;
+  assign merge_rd_addr_o = buf_addr(enc_idx_q, enc_beat_q);
+
+  // issue register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_valid_q <= 1'b0;
+    end else begin
+      iss_valid_q <= mem_rbeat_i || enc_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_rbeat_i) begin
+      iss_encrypt_q <= 1'b0;
+      iss_xts_q <= rbeat_xts;
+      iss_idx_q <= mem_rbeat_idx_i;
+      iss_beat_q <= mem_rbeat_beat_i;
+      iss_error_q <= mem_rbeat_error_i;
+      iss_data_q <= mem_rbeat_data_i;
+    end else if (enc_go) begin
+      iss_encrypt_q <= 1'b1;
+      iss_xts_q <= 1'b1;
+      iss_idx_q <= enc_idx_q;
+      iss_beat_q <= enc_beat_q;
+      iss_error_q <= 1'b0;
+    end
+  end
+
+  // merge new bytes over the decrypted line
+  always_comb begin
+    for (int unsigned b = 0; b < STRB_W; b++) begin
+      plain[8*b+:8] = in_rd_data_i[b] ? in_rd_data_i[STRB_W+8*b+:8] : out_rd_data_i[8*b+:8];
+    end
+  end
+
+  assign lane_source = iss_encrypt_q ? plain : iss_data_q;
+
+  // issue to the data lanes with the tweaks as whitening
+  always_comb begin
+    for (int unsigned lane = 0; lane < AES_LANES; lane++) begin
+      trk_aes_data_o[lane] = swap_bytes(lane_source[128*lane+:128]);
+      trk_aes_pre_xor_o[lane] =
+          swap_bytes(tweak_power(tweak_pre, int'(iss_beat_q) * AES_LANES + lane));
+    end
+  end
+
+  assign iss_tag = '{
+          encrypt: iss_encrypt_q,
+          error: iss_error_q,
+          beat: iss_beat_q,
+          idx: iss_idx_q
+      };
+
+  assign trk_aes_valid_o = iss_valid_q && iss_xts_q;
+  assign trk_aes_decrypt_o = !iss_encrypt_q;
+  assign trk_aes_key_o = iss_encrypt_q ? pkc_trk_data_key_i.key : pkc_trk_data_key_i.final_pair;
+  assign trk_aes_tag_o = AES_TAG_W'(iss_tag);
+
+  assign op_last_o = trk_aes_valid_o && (iss_beat_q == LAST_BEAT);
+  assign op_last_idx_o = iss_idx_q;
+  assign op_last_encrypt_o = iss_encrypt_q;
+
+  // post whitening, read one cycle ahead
+  assign post_idx = aes_trk_post_tag_i[TRK_IDX_W-1:0];
+
+  always_ff @(posedge clk_i) begin
+    if (aes_trk_post_valid_i) begin
+      post_beat_q <= aes_trk_post_tag_i[TRK_IDX_W+:BEAT_IDX_W];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < AES_LANES; lane++) begin
+      trk_aes_post_xor_o[lane] =
+          swap_bytes(tweak_power(tweak_post, int'(post_beat_q) * AES_LANES + lane));
+    end
+  end
+
+  // Delay bypass beats by the pipeline latency, so that every memory read
+  // beat lands in the output buffer exactly LAND_DELAY cycles after issue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bypass_valid_q <= '0;
+    end else begin
+      bypass_valid_q <= {bypass_valid_q[LAND_DELAY-2:0], iss_valid_q && !iss_xts_q};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iss_valid_q && !iss_xts_q) begin
+      bypass_tag_q[0]  <= iss_tag;
+      bypass_data_q[0] <= iss_data_q;
+    end
+    for (int unsigned s = 1; s < LAND_DELAY; s++) begin
+      if (bypass_valid_q[s-1]) begin
+        bypass_tag_q[s]  <= bypass_tag_q[s-1];
+        bypass_data_q[s] <= bypass_data_q[s-1];
+      end
+    end
+  end
+
+  // land data lane results or delayed bypass beats
+  always_comb begin
+    if (aes_trk_valid_i) begin
+      land_tag = lane_tag_t'(aes_trk_tag_i[$bits(lane_tag_t)-1:0]);
+      for (int unsigned lane = 0; lane < AES_LANES; lane++) begin
+        land_data_o[128*lane+:128] = swap_bytes(aes_trk_data_i[lane]);
+      end
+    end else begin
+      land_tag = bypass_tag_q[LAND_DELAY-1];
+      land_data_o = bypass_data_q[LAND_DELAY-1];
+    end
+  end
+
+  assign land_o = '{
+          valid: aes_trk_valid_i || bypass_valid_q[LAND_DELAY-1],
+          encrypt: land_tag.encrypt,
+          error: land_tag.error,
+          beat: land_tag.beat,
+          idx: land_tag.idx
+      };
+
+endmodule
