@@ -1,6 +1,7 @@
 /* Caen-IME transaction-level model */
 
 #include "cie_model.h"
+#include "cie_crypto.h"
 #include "cie_regs.h"
 
 #include <inttypes.h>
@@ -25,6 +26,8 @@
 #define BURST_WRAP 2
 
 #define MAX_STRB 64
+#define FULL_LINE (~0ull)
+#define BLOCK_BYTES 16
 
 typedef struct run run_t;
 typedef struct burst burst_t;
@@ -54,6 +57,25 @@ struct run {
   uint64_t mask;
   uint64_t known;
   uint64_t lanes;
+
+  /* XTS key at lookup, and a lookup or key drop that leaves the outcome open */
+  int either;
+  int either_error;
+  unsigned either_beats;
+  unsigned key_generation;
+  uint8_t key1[CIE_KEY_BYTES];
+  uint8_t key2[CIE_KEY_BYTES];
+
+  /* XTS write: DRAM image it leaves, the image before it, and its read of a partial line */
+  uint8_t image[LINE_BYTES];
+  uint64_t image_known;
+  uint64_t image_blocks;
+  uint8_t previous[LINE_BYTES];
+  uint64_t previous_known;
+  int applied;
+  int unresolved;
+  int read_assigned;
+  mem_access_t *read_mem;
   line_entry_t *line;
   run_t *line_prev;
   run_t *line_next;
@@ -82,6 +104,8 @@ struct line_entry {
   uint64_t known;
   unsigned mem_reads;
   unsigned mem_writes;
+  unsigned uncertain;
+  uint64_t uncertain_bytes;
   run_t *head;
   run_t *tail;
 };
@@ -498,6 +522,9 @@ static void burst_free(burst_t *burst)
     if (burst->runs[i].mem != NULL) {
       burst->runs[i].mem->run = NULL;
     }
+    if (burst->runs[i].read_mem != NULL) {
+      burst->runs[i].read_mem->run = NULL;
+    }
   }
   free(burst->runs);
   free(burst);
@@ -514,11 +541,15 @@ static void run_attach(run_t *run)
   run->access_fault = attr.access_fault;
   run->fault = attr.access_fault || attr.key_fault;
   run->needs_mem = !run->fault;
+  run->either = !run->fault && attr.key_either;
+  run->key_generation = attr.key_generation;
+  memcpy(run->key1, attr.key1, CIE_KEY_BYTES);
+  memcpy(run->key2, attr.key2, CIE_KEY_BYTES);
 
   /* a read sees every write accepted before it, including those still waiting for data */
   if (!run->burst->write) {
     memcpy(run->data, entry->raw, LINE_BYTES);
-    run->known = entry->known;
+    run->known = entry->known & ~entry->uncertain_bytes;
     for (other = entry->head; other != NULL; other = other->line_next) {
       if (other->burst->write && (!other->fault || other->unchecked) && !other->data_complete) {
         run->pending_writes++;
@@ -595,6 +626,243 @@ static void mark_unknown(run_t *run, uint64_t bytes)
   }
 }
 
+/* XTS lines */
+
+static uint64_t block_expand(uint64_t bytes)
+{
+  uint64_t blocks = 0;
+  unsigned block;
+
+  for (block = 0; block < LINE_BYTES / BLOCK_BYTES; block++) {
+    if ((bytes >> (BLOCK_BYTES * block)) & 0xffffull) {
+      blocks |= 0xffffull << (BLOCK_BYTES * block);
+    }
+  }
+  return blocks;
+}
+
+/* blocks whose 16 bytes are all known */
+static uint64_t block_whole(uint64_t bytes)
+{
+  uint64_t blocks = 0;
+  unsigned block;
+
+  for (block = 0; block < LINE_BYTES / BLOCK_BYTES; block++) {
+    if (((bytes >> (BLOCK_BYTES * block)) & 0xffffull) == 0xffffull) {
+      blocks |= 0xffffull << (BLOCK_BYTES * block);
+    }
+  }
+  return blocks;
+}
+
+static void xts_crypt(const run_t *run, int encrypt, const uint8_t *in, uint8_t *out)
+{
+  if (cie_xts_line(encrypt, run->key1, run->key2, run->line_addr, in, out) != 0) {
+    printf("cie_scoreboard: ERROR XTS model failed on line 0x%010" PRIx64 "\n",
+           run->line_addr << LINE_SHIFT);
+    memset(out, 0, LINE_BYTES);
+  }
+}
+
+/* Only the blocks a write touches change, because decrypting and encrypting again under the
+ * same key and tweak gives back the same ciphertext. */
+static void xts_write_image(run_t *run, const uint8_t *old, uint64_t old_known)
+{
+  uint8_t plain[LINE_BYTES];
+  uint8_t cipher[LINE_BYTES];
+  uint64_t merged_known;
+  unsigned byte;
+
+  xts_crypt(run, 0, old, plain);
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if ((run->mask >> byte) & 1) {
+      plain[byte] = run->data[byte];
+    }
+  }
+  merged_known = block_whole(run->mask | block_whole(old_known));
+  xts_crypt(run, 1, plain, cipher);
+
+  run->image_blocks = block_expand(run->mask);
+  memcpy(run->image, old, LINE_BYTES);
+  run->image_known = old_known & ~run->image_blocks;
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if ((run->image_blocks >> byte) & 1) {
+      run->image[byte] = cipher[byte];
+    }
+  }
+  run->image_known |= merged_known & run->image_blocks;
+}
+
+static void image_apply(uint8_t *raw, uint64_t *known, const run_t *run)
+{
+  unsigned byte;
+
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if ((run->image_blocks >> byte) & 1) {
+      raw[byte] = run->image[byte];
+    }
+  }
+  *known = (*known & ~run->image_blocks) | (run->image_known & run->image_blocks);
+}
+
+static int later_write_applied(const run_t *run)
+{
+  const run_t *later;
+
+  for (later = run->line_next; later != NULL; later = later->line_next) {
+    if (later->burst->write && later->applied) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static void later_reads_unknown(run_t *run, uint64_t bytes)
+{
+  run_t *later;
+
+  for (later = run->line_next; later != NULL; later = later->line_next) {
+    if (!later->burst->write) {
+      later->known &= ~bytes;
+    }
+  }
+}
+
+static void uncertain_open(run_t *run)
+{
+  run->line->uncertain++;
+  run->line->uncertain_bytes |= run->image_blocks;
+  run->unresolved = 1;
+  later_reads_unknown(run, run->image_blocks);
+}
+
+/* An open write either reached memory or was dropped, and the DRAM image follows. */
+static void uncertain_close(run_t *run, int written)
+{
+  line_entry_t *entry = run->line;
+
+  if (!run->unresolved || entry == NULL) {
+    return;
+  }
+  run->unresolved = 0;
+  if (written) {
+    if (later_write_applied(run)) {
+      entry->known &= ~run->image_blocks;
+    } else {
+      image_apply(entry->raw, &entry->known, run);
+    }
+  }
+  entry->uncertain--;
+  if (entry->uncertain == 0) {
+    entry->uncertain_bytes = 0;
+  }
+}
+
+static void xts_data_complete(run_t *run)
+{
+  line_entry_t *entry = run->line;
+  run_t *later;
+
+  xts_write_image(run, entry->raw, entry->known & ~entry->uncertain_bytes);
+  if (run->either) {
+    count(CIE_CNT_WRITE, 0, 1);
+    count(CIE_CNT_ERROR, 0, 1);
+    count_policy(run, 0, 1);
+    uncertain_open(run);
+  } else {
+    memcpy(run->previous, entry->raw, LINE_BYTES);
+    run->previous_known = entry->known;
+    image_apply(entry->raw, &entry->known, run);
+    run->applied = 1;
+  }
+  for (later = run->line_next; later != NULL; later = later->line_next) {
+    if (later->burst->write) {
+      continue;
+    }
+    if (!run->either) {
+      image_apply(later->data, &later->known, run);
+    }
+    later->pending_writes--;
+  }
+}
+
+/* A key slot went away. Requests of it in flight may now complete or fail, and a write that
+ * has not reached memory may still be dropped, so the image it left is taken back. */
+static void key_drop_run(run_t *run)
+{
+  if (run->burst->write) {
+    if (run->mem_assigned) {
+      return;
+    }
+    run->either = 1;
+    count(CIE_CNT_WRITE, 0, 1);
+    count(CIE_CNT_ERROR, 0, 1);
+    count_policy(run, 0, 1);
+    if (run->applied && run->line != NULL) {
+      run->applied = 0;
+      if (later_write_applied(run)) {
+        mark_unknown(run, run->image_blocks);
+      } else {
+        line_entry_t *entry = run->line;
+        unsigned byte;
+
+        for (byte = 0; byte < LINE_BYTES; byte++) {
+          if ((run->image_blocks >> byte) & 1) {
+            entry->raw[byte] = run->previous[byte];
+          }
+        }
+        entry->known =
+            (entry->known & ~run->image_blocks) | (run->previous_known & run->image_blocks);
+        uncertain_open(run);
+      }
+    }
+    return;
+  }
+  run->either = 1;
+}
+
+static unsigned key_drop_queue(burst_queue_t *queue, unsigned key_id)
+{
+  unsigned dropped = 0;
+  burst_t *burst;
+  unsigned i;
+
+  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
+    for (i = 0; i < burst->run_count; i++) {
+      run_t *run = &burst->runs[i];
+
+      if (run->fault || run->unchecked || run->either || run->key_id != key_id ||
+          run->policy == CIE_POLICY_BYPASS) {
+        continue;
+      }
+      key_drop_run(run);
+      dropped++;
+    }
+  }
+  return dropped;
+}
+
+void cie_model_key_dropped(uint64_t time, unsigned key_id)
+{
+  unsigned dropped = 0;
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    dropped += key_drop_queue(&read_queue[i], key_id);
+    dropped += key_drop_queue(&write_queue[i], key_id);
+  }
+  if (dropped) {
+    printf("cie_scoreboard: note t=%" PRIu64 " key ID %u dropped under %u lines in flight,"
+           " each may complete or fail\n",
+           time, key_id, dropped);
+  }
+}
+
+void cie_model_entropy(int raw_bit)
+{
+  cie_regs_entropy(raw_bit);
+}
+
 static void run_data_complete(run_t *run)
 {
   line_entry_t *entry = run->line;
@@ -616,6 +884,10 @@ static void run_data_complete(run_t *run)
   if (entry == NULL) {
     return;
   }
+  if (run->policy == CIE_POLICY_XTS && !run->unchecked) {
+    xts_data_complete(run);
+    return;
+  }
   if (!run->unchecked) {
     for (byte = 0; byte < LINE_BYTES; byte++) {
       if ((run->mask >> byte) & 1) {
@@ -623,6 +895,7 @@ static void run_data_complete(run_t *run)
       }
     }
     entry->known |= run->mask;
+    run->applied = 1;
   }
 
   for (later = run->line_next; later != NULL; later = later->line_next) {
@@ -638,7 +911,7 @@ static void run_data_complete(run_t *run)
     later->pending_writes--;
   }
   if (run->unchecked) {
-    mark_unknown(run, run->lanes);
+    mark_unknown(run, block_expand(run->lanes));
   }
 }
 
@@ -772,22 +1045,38 @@ unsigned cie_model_r(uint64_t time, unsigned id, const uint8_t *data, unsigned r
     unsigned offset = chunk_offset(addr);
 
     run = burst_run(burst, beat);
+    if (run->either && beat == run->first_beat) {
+      run->either_error = resp >= RESP_ERROR_MIN;
+    }
     if (run->unchecked) {
       check_resp = 0;
       compare = 0;
-    } else if (!run->fault) {
-      if (!run->mem_done) {
+    } else if (!run->fault && !(run->either && run->either_error)) {
+      if (!run->mem_done && !run->either) {
         errors += report(time, "R", id, addr, "data before its memory read completed", "memory R",
                          "none");
       }
-      if (run->pending_writes) {
+      if (run->pending_writes && !run->either) {
         errors += report_value(time, "R", id, addr, "data before earlier writes to the line",
                                0, run->pending_writes);
+      }
+      if (run->pending_writes) {
+        compare = 0;
+      }
+      if (run->policy == CIE_POLICY_XTS && beat == run->first_beat) {
+        uint8_t plain[LINE_BYTES];
+
+        xts_crypt(run, 0, run->data, plain);
+        memcpy(run->data, plain, LINE_BYTES);
+        run->known = block_whole(run->known);
       }
       if (!run->mem_error) {
         expected_resp = RESP_OKAY;
         memcpy(expected, run->data + offset, strb_w);
         compare &= run->known >> offset;
+        if (run->policy == CIE_POLICY_XTS && resp == RESP_OKAY) {
+          cie_regs_key_used(run->key_id, run->key_generation);
+        }
       }
     }
     if (beat + 1 < run->first_beat + run->beats) {
@@ -851,6 +1140,12 @@ unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
       check_resp = 0;
       continue;
     }
+
+    /* an open write that never reached memory was dropped */
+    if (run->either && !run->fault && !run->mem_assigned) {
+      error = 1;
+      uncertain_close(run, 0);
+    }
     if (error) {
       expected_resp = RESP_SLVERR;
       count(CIE_CNT_ERROR, 1, 0);
@@ -913,7 +1208,7 @@ static unsigned recheck_bursts(burst_queue_t *queue)
       run->unchecked = 1;
       changed++;
       if (burst->write && run->data_complete) {
-        mark_unknown(run, run->lanes);
+        mark_unknown(run, block_expand(run->lanes));
       }
     }
   }
@@ -998,12 +1293,27 @@ static void mem_queue_pop(mem_queue_t *queue)
   }
 }
 
+/* A partial XTS write reads its line first, a whole-line write never does. */
+static int write_may_read(const run_t *run)
+{
+  if (run->read_assigned || (!run->needs_mem && !run->unchecked)) {
+    return 0;
+  }
+  if (run->unchecked) {
+    return 1;
+  }
+  return run->policy == CIE_POLICY_XTS && !(run->data_complete && run->mask == FULL_LINE);
+}
+
 static run_t *mem_match(line_entry_t *entry, int write)
 {
   run_t *run;
 
   for (run = entry->head; run != NULL; run = run->line_next) {
     if (run->burst->write == write && (run->needs_mem || run->unchecked) && !run->mem_assigned) {
+      return run;
+    }
+    if (!write && run->burst->write && !run->mem_assigned && write_may_read(run)) {
       return run;
     }
   }
@@ -1025,13 +1335,21 @@ unsigned cie_model_mem_ar(uint64_t time, unsigned id, uint64_t addr, unsigned le
   unsigned errors = mem_shape(time, "memory AR", id, addr, len, size, burst_type, lock, cache, prot);
   mem_access_t *access = mem_create(0, id, addr);
   line_entry_t *entry = line_find(access->line_addr, 1);
+  run_t *run;
 
   if (entry->mem_writes) {
     errors += report_value(time, "memory AR", id, addr, "read while a write is outstanding", 0,
                            entry->mem_writes);
   }
   entry->mem_reads++;
-  mem_assign(access, mem_match(entry, 0));
+  run = mem_match(entry, 0);
+  if (run != NULL && run->burst->write) {
+    access->run = run;
+    run->read_mem = access;
+    run->read_assigned = 1;
+  } else {
+    mem_assign(access, run);
+  }
   if (access->run == NULL) {
     errors += report(time, "memory AR", id, addr, "read with no request that needs it", "none",
                      "read");
@@ -1060,7 +1378,19 @@ unsigned cie_model_mem_r(uint64_t time, unsigned id, const uint8_t *data, unsign
 
   entry = line_find(access->line_addr, 1);
   entry->mem_reads--;
-  if (access->run != NULL) {
+  if (access->run != NULL && access->run->burst->write) {
+    run_t *run = access->run;
+
+    /* a partial write whose read fails is answered SLVERR and never written */
+    run->read_mem = NULL;
+    if (access->error && !run->unchecked) {
+      run->mem_error = 1;
+      run->needs_mem = 0;
+      count(CIE_CNT_WRITE, 0, 1);
+      count(CIE_CNT_ERROR, 0, 1);
+      count_policy(run, 0, 1);
+    }
+  } else if (access->run != NULL) {
     access->run->mem_done = 1;
     access->run->mem_error = access->error;
     access->run->mem = NULL;
@@ -1124,6 +1454,28 @@ static unsigned mem_write_check(uint64_t time, mem_access_t *access)
                      "LLC W", "none");
   }
   if (run->unchecked) {
+    return errors;
+  }
+  if (run->policy == CIE_POLICY_XTS) {
+    if (access->strb != FULL_LINE) {
+      errors += report_value(time, "memory W", access->id, addr, "WSTRB of an XTS line", FULL_LINE,
+                             access->strb);
+    }
+    if (run->data_complete && !bytes_match(access->data, run->image, run->image_known)) {
+      char expected_text[2 * LINE_BYTES + 1];
+      char actual_text[2 * LINE_BYTES + 1];
+
+      hex_bytes(expected_text, run->image, run->image_known, LINE_BYTES);
+      hex_bytes(actual_text, access->data, access->strb, LINE_BYTES);
+      errors += report(time, "memory W", access->id, addr, "XTS ciphertext", expected_text,
+                       actual_text);
+    }
+    if (run->data_complete && run->mask != FULL_LINE && (!run->read_assigned || run->read_mem)) {
+      errors += report(time, "memory W", access->id, addr, "partial XTS line written unread",
+                       "memory R first", "none");
+    }
+    uncertain_close(run, 1);
+    cie_regs_key_used(run->key_id, run->key_generation);
     return errors;
   }
   if (access->strb != run->mask || !bytes_match(access->data, run->data, run->mask)) {
@@ -1287,7 +1639,9 @@ static void drop_bursts(burst_queue_t *queue, int write)
       run_t *run = &burst->runs[i];
 
       if ((!run->fault || run->unchecked) && !run->mem_done && run->line != NULL) {
-        run->line->known &= ~run->lanes;
+        run->line->known &= ~(run->policy == CIE_POLICY_BYPASS && !run->unchecked
+                                  ? run->lanes
+                                  : block_expand(run->lanes));
       }
     }
     burst_queue_pop(queue);
@@ -1339,8 +1693,11 @@ void cie_model_reset(uint64_t time)
   }
   for (slot = 0; slot < line_capacity; slot++) {
     if (lines[slot] != NULL) {
+      lines[slot]->known &= ~lines[slot]->uncertain_bytes;
       lines[slot]->mem_reads = 0;
       lines[slot]->mem_writes = 0;
+      lines[slot]->uncertain = 0;
+      lines[slot]->uncertain_bytes = 0;
     }
   }
 

@@ -51,6 +51,8 @@ unsigned cie_model_final(uint64_t time);
 uint64_t cie_model_response_count(void);
 unsigned cie_model_outstanding(void);
 
+void cie_model_entropy(int raw_bit);
+
 uint64_t cie_model_splitmix64(uint64_t addr);
 void cie_model_plain_line(uint64_t line_addr, uint8_t line[64], uint64_t *known);
 

@@ -140,6 +140,64 @@ unsigned cie_dpi_outstanding(void)
   return cie_model_outstanding();
 }
 
+void cie_dpi_entropy(int raw_bit)
+{
+  cie_model_entropy(raw_bit);
+}
+
+/* XTS helpers for the testbench's own shadow, independent of the model's state */
+static void unpack_bytes(const svBitVecVal *words, uint8_t *bytes, unsigned count)
+{
+  unsigned i;
+
+  for (i = 0; i < count; i++) {
+    bytes[i] = (uint8_t)(words[i / 4] >> (8 * (i % 4)));
+  }
+}
+
+static void pack_bytes(const uint8_t *bytes, svBitVecVal *words, unsigned count)
+{
+  unsigned i;
+
+  for (i = 0; i < count / 4; i++) {
+    words[i] = (svBitVecVal)bytes[4 * i] | ((svBitVecVal)bytes[4 * i + 1] << 8) |
+               ((svBitVecVal)bytes[4 * i + 2] << 16) | ((svBitVecVal)bytes[4 * i + 3] << 24);
+  }
+}
+
+int cie_dpi_xts_key_pair(const svBitVecVal *master, svBitVecVal *key1, svBitVecVal *key2)
+{
+  uint8_t master_bytes[CIE_KEY_BYTES];
+  uint8_t working[CIE_KEY_BYTES];
+  uint8_t key1_bytes[CIE_KEY_BYTES];
+  uint8_t key2_bytes[CIE_KEY_BYTES];
+  int status;
+
+  unpack_bytes(master, master_bytes, CIE_KEY_BYTES);
+  status = cie_activate_xts(master_bytes, working);
+  status |= cie_xts_key_pair(working, key1_bytes, key2_bytes);
+  pack_bytes(key1_bytes, key1, CIE_KEY_BYTES);
+  pack_bytes(key2_bytes, key2, CIE_KEY_BYTES);
+  return status;
+}
+
+int cie_dpi_xts_line(int encrypt, const svBitVecVal *key1, const svBitVecVal *key2,
+                     uint64_t line_addr, const svBitVecVal *in, svBitVecVal *out)
+{
+  uint8_t key1_bytes[CIE_KEY_BYTES];
+  uint8_t key2_bytes[CIE_KEY_BYTES];
+  uint8_t in_bytes[CIE_LINE_BYTES];
+  uint8_t out_bytes[CIE_LINE_BYTES];
+  int status;
+
+  unpack_bytes(key1, key1_bytes, CIE_KEY_BYTES);
+  unpack_bytes(key2, key2_bytes, CIE_KEY_BYTES);
+  unpack_bytes(in, in_bytes, CIE_LINE_BYTES);
+  status = cie_xts_line(encrypt, key1_bytes, key2_bytes, line_addr, in_bytes, out_bytes);
+  pack_bytes(out_bytes, out, CIE_LINE_BYTES);
+  return status;
+}
+
 uint64_t cie_dpi_dram_word(uint64_t addr)
 {
   return cie_model_splitmix64(addr);

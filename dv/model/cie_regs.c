@@ -2,12 +2,16 @@
 
 #include "cie_regs.h"
 
+#include "cie_crypto.h"
+
 #include <inttypes.h>
 #include <stdio.h>
 #include <string.h>
 
 #define PAGE_SHIFT 12
 #define MAX_REGIONS 64
+#define MAX_KEY_IDS 64
+#define SHARE_WORDS 8
 
 #define REG_CAP0 0x000u
 #define REG_CAP1 0x004u
@@ -25,8 +29,10 @@
 #define REG_LOCKDOWN_EN_LO 0x058u
 #define REG_LOCKDOWN_EN_HI 0x05Cu
 #define REG_KEY_SHARE0 0x060u
+#define REG_KEY_SHARE1 0x080u
 #define REG_KEY_SHARE1_LAST 0x09Cu
 #define REG_KEY_VALID_LO 0x0A0u
+#define REG_KEY_VALID_HI 0x0A4u
 #define REG_KEY_LOCKED_LO 0x0A8u
 #define REG_KEY_BUSY_LO 0x0B0u
 #define REG_KEY_CTR_VALID_HI 0x0BCu
@@ -48,6 +54,14 @@
 
 #define KEY_OP_LOAD 1u
 #define KEY_OP_ZEROIZE 2u
+
+#define STATUS_HEALTH_ALARM 0x04u
+#define STATUS_STARTUP_DONE 0x08u
+#define STATUS_KEY_BUSY 0x10u
+#define IRQ_KEY_DONE 0x08u
+
+/* A healthy raw bit never holds one value this long, a stuck one trips the repetition test. */
+#define STUCK_ENTROPY_CYCLES 40
 
 enum { AREA_CTR, AREA_TAG, AREA_TREE, AREA_PROT, AREAS };
 
@@ -76,11 +90,37 @@ typedef struct {
   int load_started;
   int zeroize_started;
   int memory_errors;
+  int health_alarm;
 } history_t;
+
+/* A key slot as far as the ports have shown it. A lookup during LOADING may find the key or not. */
+enum { KEY_EMPTY, KEY_LOADING, KEY_READY };
+
+typedef struct {
+  int state;
+  unsigned generation;
+  int pair_used;
+  uint8_t key1[CIE_KEY_BYTES];
+  uint8_t key2[CIE_KEY_BYTES];
+} key_slot_t;
+
+typedef struct {
+  uint32_t shares[2][SHARE_WORDS];
+  key_slot_t slots[MAX_KEY_IDS];
+  int load_running;
+  unsigned load_slot;
+  int last_load_known;
+  int irq_done_clear;
+  int alarm_possible;
+  int alarm_cleared;
+  unsigned stuck_cycles;
+  int last_raw_bit;
+} keys_t;
 
 static cie_model_config_t config;
 static regs_t regs;
 static history_t history;
+static keys_t keys;
 static uint32_t counter_setup[CIE_CNT_TRAFFIC];
 
 static unsigned report_value(uint64_t time, const char *channel, unsigned addr, const char *what,
@@ -99,8 +139,26 @@ void cie_regs_init(const cie_model_config_t *new_config)
   cie_regs_reset();
 }
 
+static void keys_reset(void)
+{
+  unsigned generations[MAX_KEY_IDS];
+  unsigned slot;
+
+  /* generations survive, so that a key seen before the reset never counts as cached after it */
+  for (slot = 0; slot < MAX_KEY_IDS; slot++) {
+    generations[slot] = keys.slots[slot].generation + 1;
+  }
+  memset(&keys, 0, sizeof keys);
+  for (slot = 0; slot < MAX_KEY_IDS; slot++) {
+    keys.slots[slot].generation = generations[slot];
+  }
+  keys.irq_done_clear = 1;
+  keys.last_raw_bit = -1;
+}
+
 void cie_regs_reset(void)
 {
+  keys_reset();
   memset(&regs, 0, sizeof regs);
   memset(&history, 0, sizeof history);
   memset(counter_setup, 0, sizeof counter_setup);
@@ -114,6 +172,137 @@ void cie_regs_reset(void)
 void cie_regs_note_memory_error(void)
 {
   history.memory_errors++;
+}
+
+void cie_regs_key_used(unsigned key_id, unsigned generation)
+{
+  if (key_id < MAX_KEY_IDS && keys.slots[key_id].generation == generation) {
+    keys.slots[key_id].pair_used = 1;
+  }
+}
+
+void cie_regs_entropy(int raw_bit)
+{
+  if (raw_bit == keys.last_raw_bit) {
+    keys.stuck_cycles++;
+  } else {
+    keys.stuck_cycles = 1;
+    keys.last_raw_bit = raw_bit;
+  }
+  if (keys.stuck_cycles >= STUCK_ENTROPY_CYCLES) {
+    keys.alarm_possible = 1;
+    keys.alarm_cleared = 0;
+    history.health_alarm = 1;
+  }
+}
+
+/* Key slots */
+
+static void master_key(uint8_t key[CIE_KEY_BYTES])
+{
+  unsigned byte;
+
+  for (byte = 0; byte < CIE_KEY_BYTES; byte++) {
+    uint32_t word = keys.shares[0][byte / 4] ^ keys.shares[1][byte / 4];
+
+    key[byte] = (uint8_t)(word >> (8 * (byte % 4)));
+  }
+}
+
+/* Requests in flight on a key that goes away may complete or fail. */
+static void slot_drop(uint64_t time, unsigned slot)
+{
+  key_slot_t *key = &keys.slots[slot];
+
+  if (key->state != KEY_EMPTY) {
+    cie_model_key_dropped(time, slot);
+  }
+  key->state = KEY_EMPTY;
+  key->generation++;
+  key->pair_used = 0;
+}
+
+static void load_start(uint64_t time, unsigned slot)
+{
+  uint8_t master[CIE_KEY_BYTES];
+  uint8_t working[CIE_KEY_BYTES];
+
+  keys.load_running = 1;
+  keys.load_slot = slot;
+  keys.last_load_known = 1;
+  if (slot < config.key_ids) {
+    key_slot_t *key = &keys.slots[slot];
+
+    slot_drop(time, slot);
+    master_key(master);
+    if (cie_activate_xts(master, working) != 0 ||
+        cie_xts_key_pair(working, key->key1, key->key2) != 0) {
+      printf("cie_scoreboard: ERROR t=%" PRIu64 " key slot %u: XTS key pair not computed\n", time,
+             slot);
+    }
+    key->state = KEY_LOADING;
+  }
+  memset(keys.shares, 0, sizeof keys.shares);
+}
+
+static void load_finished(void)
+{
+  keys.load_running = 0;
+  keys.irq_done_clear = 0;
+  if (keys.load_slot < config.key_ids && keys.slots[keys.load_slot].state == KEY_LOADING) {
+    keys.slots[keys.load_slot].state = KEY_READY;
+  }
+}
+
+static void zeroize(uint64_t time, unsigned slot)
+{
+  if (keys.load_running && (keys.load_slot == slot || slot == config.key_ids)) {
+    keys.last_load_known = 0;
+  }
+  if (slot < config.key_ids) {
+    slot_drop(time, slot);
+  }
+}
+
+/* Learn what a register read shows about a LOAD in flight and the health alarm. */
+static void observe_read(unsigned addr, uint32_t prdata)
+{
+  unsigned slot;
+
+  if (addr == REG_STATUS) {
+    if (keys.load_running && !(prdata & STATUS_KEY_BUSY)) {
+      load_finished();
+    }
+    if (keys.alarm_cleared && (prdata & STATUS_STARTUP_DONE) && !(prdata & STATUS_HEALTH_ALARM) &&
+        keys.stuck_cycles < STUCK_ENTROPY_CYCLES) {
+      keys.alarm_possible = 0;
+      keys.alarm_cleared = 0;
+    }
+  }
+  if (addr == REG_IRQ_STATUS && (prdata & IRQ_KEY_DONE)) {
+    if (keys.load_running && keys.irq_done_clear) {
+      load_finished();
+    }
+    keys.irq_done_clear = 0;
+  }
+  if (addr == REG_KEY_VALID_LO || addr == REG_KEY_VALID_HI) {
+    for (slot = 0; slot < 32; slot++) {
+      unsigned key_id = slot + (addr == REG_KEY_VALID_HI ? 32 : 0);
+      key_slot_t *key = &keys.slots[key_id];
+
+      if (key_id >= config.key_ids || key->state != KEY_LOADING) {
+        continue;
+      }
+      if ((prdata >> slot) & 1) {
+        if (keys.load_running && keys.load_slot == key_id) {
+          load_finished();
+        }
+        key->state = KEY_READY;
+      } else if (!keys.load_running) {
+        key->state = KEY_EMPTY;
+      }
+    }
+  }
 }
 
 void cie_regs_apb_setup(void)
@@ -156,6 +345,8 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
   attr.key_id = (regs.default_policy >> 8) & 0xff;
   attr.access_fault = 0;
   attr.key_fault = 0;
+  attr.key_either = 0;
+  attr.key_generation = 0;
 
   if (area_hit(AREA_CTR, addr) || area_hit(AREA_TAG, addr) || area_hit(AREA_TREE, addr)) {
     attr.access_fault = 1;
@@ -175,8 +366,17 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
 
   if (attr.policy == 3 || (attr.policy == CIE_POLICY_CTR && !area_hit(AREA_PROT, addr))) {
     attr.access_fault = 1;
-  } else if (attr.policy != CIE_POLICY_BYPASS) {
-    /* Key activation is not modelled, so every XTS or counter-mode line lacks its key. */
+  } else if (attr.policy == CIE_POLICY_XTS) {
+    key_slot_t *key = &keys.slots[attr.key_id % MAX_KEY_IDS];
+
+    /* A key pair never used before may be waiting for a derivation stopped by an alarm. */
+    attr.key_fault = key->state == KEY_EMPTY;
+    attr.key_either = key->state == KEY_LOADING || (keys.alarm_possible && !key->pair_used);
+    attr.key_generation = key->generation;
+    memcpy(attr.key1, key->key1, CIE_KEY_BYTES);
+    memcpy(attr.key2, key->key2, CIE_KEY_BYTES);
+  } else if (attr.policy == CIE_POLICY_CTR) {
+    /* Counter mode is not modelled yet, so its lines are expected to lack their key. */
     attr.key_fault = 1;
   }
   return attr;
@@ -214,18 +414,22 @@ static void status_register(reg_info_t *info, unsigned addr)
       if (history.tree_started) {
         info->compare_mask &= ~0x21u;
       }
-      if (history.load_started) {
-        info->compare_mask &= ~0x10u;
+      if (keys.load_running) {
+        info->compare_mask &= ~STATUS_KEY_BUSY;
       }
       break;
     case REG_IRQ_STATUS:
-      info->compare_mask = history.memory_errors ? ~0x7u : ~0x1u;
+      info->compare_mask = (history.memory_errors || history.health_alarm) ? ~0x7u : ~0x1u;
       if (history.load_started) {
         info->compare_mask &= ~0x8u;
       }
       break;
     case REG_KEY_STATUS:
       info->compare_mask = history.load_started ? ~0xff07u : ~0u;
+      if (history.load_started && !keys.load_running && keys.last_load_known) {
+        info->value = keys.load_slot << 8;
+        info->compare_mask |= 0xff04u;
+      }
       if (history.zeroize_started) {
         info->compare_mask &= ~0x2u;
       }
@@ -234,13 +438,13 @@ static void status_register(reg_info_t *info, unsigned addr)
       info->compare_mask = ~0xfu;
       break;
     case REG_FAULT_COUNT:
-      info->compare_mask = history.memory_errors ? ~0xffff001fu : ~0u;
+      info->compare_mask = (history.memory_errors || history.health_alarm) ? ~0xffff001fu : ~0u;
       break;
     case REG_FAULT_DATA0:
-      info->compare_mask = history.memory_errors ? 0x3fu : ~0u;
+      info->compare_mask = (history.memory_errors || history.health_alarm) ? 0x3fu : ~0u;
       break;
     case REG_FAULT_DATA1:
-      info->compare_mask = history.memory_errors ? 0x30000000u : ~0u;
+      info->compare_mask = (history.memory_errors || history.health_alarm) ? 0x30000000u : ~0u;
       break;
     default:
       break;
@@ -255,9 +459,26 @@ static void key_vector_register(reg_info_t *info, unsigned addr)
 
   info->value = 0;
   info->compare_mask = ~0u;
-  if ((base == REG_KEY_VALID_LO || base == REG_KEY_CTR_VALID_HI - 4 || base == REG_KEY_LOCKED_LO) &&
-      history.load_started) {
+  if ((base == REG_KEY_CTR_VALID_HI - 4 || base == REG_KEY_LOCKED_LO) && history.load_started) {
     info->compare_mask = ~valid_bits;
+  }
+
+  /* KEY_VALID is known for every slot that is not loading */
+  if (base == REG_KEY_VALID_LO) {
+    unsigned slot;
+
+    for (slot = 0; slot < 32; slot++) {
+      unsigned key_id = slot + (high ? 32 : 0);
+
+      if (key_id >= config.key_ids) {
+        continue;
+      }
+      if (keys.slots[key_id].state == KEY_READY) {
+        info->value |= 1u << slot;
+      } else if (keys.slots[key_id].state == KEY_LOADING) {
+        info->compare_mask &= ~(1u << slot);
+      }
+    }
   }
   if (base == REG_KEY_BUSY_LO && history.zeroize_started) {
     info->compare_mask = ~valid_bits;
@@ -457,26 +678,45 @@ static int write_expectation(unsigned addr, uint32_t wdata)
       if (slot == config.key_ids && !history.tree_started) {
         return EXPECT_ERROR;
       }
-      return history.load_started || history.tree_started ? EXPECT_EITHER : EXPECT_OKAY;
+      return keys.load_running || history.tree_started ? EXPECT_EITHER : EXPECT_OKAY;
     }
     default:
       return EXPECT_OKAY;
   }
 }
 
-static void write_side_effects(unsigned addr, uint32_t wdata)
+static void write_side_effects(uint64_t time, unsigned addr, uint32_t wdata)
 {
   if (addr == REG_TREE_CMD && (wdata & 1)) {
+    if (keys.load_running) {
+      load_finished();
+    }
     history.tree_started = 1;
+  }
+  if (addr >= REG_KEY_SHARE0 && addr <= REG_KEY_SHARE1_LAST) {
+    keys.shares[addr >= REG_KEY_SHARE1][(addr & 0x1f) / 4] = wdata;
+  }
+  if (addr == REG_IRQ_STATUS && (wdata & IRQ_KEY_DONE)) {
+    keys.irq_done_clear = 1;
+  }
+  if (addr == REG_HEALTH_CTRL && (wdata & 1) && keys.alarm_possible) {
+    keys.alarm_cleared = 1;
   }
   if (addr == REG_KEY_CMD) {
     unsigned operation = (wdata >> 8) & 3;
+    unsigned slot = wdata & 0xff;
 
     if (operation == KEY_OP_LOAD) {
+      /* an accepted LOAD shows that the one before it has ended */
+      if (keys.load_running) {
+        load_finished();
+      }
       history.load_started = 1;
+      load_start(time, slot);
     } else {
       history.zeroize_started = 1;
-      if ((wdata & 0xff) == config.key_ids) {
+      zeroize(time, slot);
+      if (slot == config.key_ids) {
         history.tree_started = 1;
       }
     }
@@ -528,7 +768,7 @@ unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, u
         }
       }
     }
-    write_side_effects(addr, wdata);
+    write_side_effects(time, addr, wdata);
     return errors;
   }
 
@@ -554,5 +794,6 @@ unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, u
     errors += report_value(time, channel, addr, "PRDATA", info.value & info.compare_mask,
                            prdata & info.compare_mask);
   }
+  observe_read(addr & 0xffcu, prdata);
   return errors;
 }

@@ -31,6 +31,10 @@ typedef struct {
   unsigned key_id;
   int access_fault;
   int key_fault;
+  int key_either;
+  unsigned key_generation;
+  uint8_t key1[32];
+  uint8_t key2[32];
 } cie_line_attr_t;
 
 void cie_regs_init(const cie_model_config_t *config);
@@ -40,11 +44,14 @@ unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, u
                       uint32_t prdata, int pslverr);
 void cie_regs_apb_setup(void);
 void cie_regs_note_memory_error(void);
+void cie_regs_key_used(unsigned key_id, unsigned generation);
+void cie_regs_entropy(int raw_bit);
 
 /* provided by the transaction model */
 void cie_model_counter_bounds(int counter, uint32_t *lower, uint32_t *upper);
 void cie_model_counter_snapshot(uint32_t lower[CIE_CNT_TRAFFIC]);
 unsigned cie_model_settings_changed(uint64_t time);
+void cie_model_key_dropped(uint64_t time, unsigned key_id);
 
 #ifdef __cplusplus
 }

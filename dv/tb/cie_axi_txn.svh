@@ -20,7 +20,8 @@ class cie_axi_txn;
   addr_t beat_addr[];
   strb_t beat_lanes[];
 
-  // expected outcome, fixed when the address is accepted
+  // expected outcome, fixed when the address is accepted, or open to an error after a key change
+  bit either;
   bit [1:0] exp_bresp;
   data_t exp_rdata[];
   data_t exp_rmask[];

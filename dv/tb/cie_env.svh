@@ -2,6 +2,9 @@
 
 class cie_env;
 
+  localparam bit [1:0] KEY_OP_LOAD = 2'd1;
+  localparam bit [1:0] KEY_OP_ZEROIZE = 2'd2;
+
   virtual cie_reset_if sys;
   cie_reg_model regs;
   cie_dram_model dram;
@@ -164,6 +167,74 @@ class cie_env;
   static function bit [31:0] region_cfg(bit [1:0] policy, bit [7:0] key_id, bit enable);
     return {16'd0, key_id, 2'b00, policy, 3'b000, enable};
   endfunction
+
+  // Poll a register until the masked bits read as expected
+  task poll(bit [APB_ADDR_W-1:0] address, bit [31:0] mask, bit [31:0] expected, string what,
+            int unsigned timeout = 100_000, output bit [31:0] data);
+    longint unsigned start = now_cycle();
+    do begin
+      reg_read(address, data);
+      if ((data & mask) == expected) break;
+      wait_cycles(32);
+    end while (now_cycle() < start + timeout);
+    cie_report::check((data & mask) == expected, $sformatf(
+                      "%s: register %03h reads %08h after %0d cycles", what, address, data, timeout
+                      ));
+  endtask
+
+  // Sample the raw bit every cycle and wait for the DRBG seed
+  task start_entropy();
+    bit [31:0] status;
+    cie_entropy::stuck = 1'b0;
+    reg_write(REG_ENTROPY_CFG, 32'h0000_0801);
+    poll(REG_STATUS, 32'h8, 32'h8, "startup test and seeding", 100_000, status);
+    cie_report::info($sformatf("DRBG seeded after %0d cycles", now_cycle() - release_cycle));
+  endtask
+
+  static function key_t random_key();
+    key_t value;
+    for (int word = 0; word < 8; word++) value[word*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  // Load a key as two random shares
+  task load_key(int unsigned slot, key_t master, bit wait_done = 1'b1, bit expect_error = 1'b0);
+    key_t share0 = random_key();
+    key_t share1 = share0 ^ master;
+    for (int word = 0; word < 8; word++) begin
+      reg_write(REG_KEY_SHARE0 + APB_ADDR_W'(4 * word), share0[word*32+:32]);
+    end
+    for (int word = 0; word < 8; word++) begin
+      reg_write(REG_KEY_SHARE1 + APB_ADDR_W'(4 * word), share1[word*32+:32]);
+    end
+    if (!expect_error && slot < KEY_IDS) begin
+      regs.set_key(slot, master);
+      regs.key_state[slot] = cie_reg_model::KEY_EITHER;
+    end
+    reg_write(REG_KEY_CMD, {22'd0, KEY_OP_LOAD, 8'(slot)}, expect_error);
+    if (wait_done && !expect_error) wait_key(slot);
+  endtask
+
+  // Wait for the LOAD to end, then check that it installed the key
+  task wait_key(int unsigned slot, int unsigned timeout = 100_000);
+    bit [31:0] data;
+    poll(REG_STATUS, 32'h10, 32'h0, $sformatf("LOAD of slot %0d", slot), timeout, data);
+    reg_expect(REG_KEY_STATUS, {16'd0, 8'(slot), 8'd0}, 32'h0000_FF04);
+    reg_expect((slot < 32) ? REG_KEY_VALID_LO : REG_KEY_VALID_HI, 32'd1 << (slot % 32),
+               32'd1 << (slot % 32));
+    if (slot < KEY_IDS) regs.key_state[slot] = cie_reg_model::KEY_READY;
+  endtask
+
+  // Zeroize a key slot. Requests in flight may complete or fail, later ones must fail.
+  task zeroize_key(int unsigned slot);
+    regs.key_state[slot] = cie_reg_model::KEY_EITHER;
+    llc.key_dropped(8'(slot));
+    reg_write(REG_KEY_CMD, {22'd0, KEY_OP_ZEROIZE, 8'(slot)});
+
+    // a request accepted in the cycle of the APB write may count as in flight
+    wait_cycles(1);
+    regs.key_state[slot] = cie_reg_model::KEY_NONE;
+  endtask
 
   task set_area(bit [APB_ADDR_W-1:0] low_register, bit [ADDR_W-1:0] base, bit enable);
     reg_write(low_register + 4, 32'(base[ADDR_W-1:32]));

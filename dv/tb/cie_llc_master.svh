@@ -90,9 +90,20 @@ class cie_llc_master;
            writes_outstanding + ((ar_current != null) ? 1 : 0) + ((aw_current != null) ? 1 : 0);
   endfunction
 
+  // Plaintext of a line as the LLC sees it, with the bytes that are known
+  function line_t plain_line(line_addr_t line, output line_mask_t known);
+    bit [7:0] key_id = regs.key_id(line);
+    known = ~unknown_bytes(line);
+    if (!regs.xts(line)) return shadow_line(line);
+    known = block_whole(known);
+    return xts_crypt(1'b0, regs.key1[key_id], regs.key2[key_id], line, shadow_line(line));
+  endfunction
+
   // Fix the expected read data when AR is accepted
   function void accept_read(cie_axi_txn txn);
     int unsigned count = txn.beats();
+    line_t plain[line_addr_t];
+    line_mask_t plain_known[line_addr_t];
     txn.accept_cycle = now_cycle();
     txn.exp_rdata = new[count];
     txn.exp_rmask = new[count];
@@ -105,9 +116,15 @@ class cie_llc_master;
         txn.exp_rdata[beat] = '0;
         txn.exp_rmask[beat] = '1;
       end else begin
-        line_mask_t known = ~unknown_bytes(line);
+        line_mask_t known;
+        if (!plain.exists(line)) begin
+          plain[line] = plain_line(line, known);
+          plain_known[line] = known;
+        end
+        known = plain_known[line];
+        if (regs.either(line)) txn.either = 1'b1;
         txn.exp_rresp[beat] = AXI_RESP_OKAY;
-        txn.exp_rdata[beat] = shadow_line(line) [chunk*DATA_W+:DATA_W];
+        txn.exp_rdata[beat] = plain[line][chunk*DATA_W+:DATA_W];
         txn.exp_rmask[beat] = expand_strobes(known[chunk*STRB_W+:STRB_W]);
       end
     end
@@ -119,6 +136,9 @@ class cie_llc_master;
   function void accept_write(cie_axi_txn txn);
     line_addr_t touched[$];
     bit failed = txn.illegal;
+    line_t plain[line_addr_t];
+    line_mask_t plain_known[line_addr_t];
+    line_mask_t plain_written[line_addr_t];
     txn.accept_cycle = now_cycle();
     txn.lines(touched);
     foreach (touched[index]) begin
@@ -132,6 +152,29 @@ class cie_llc_master;
         line_t value;
         line_mask_t unsure;
         if (regs.refused(line)) continue;
+
+        // XTS lines merge into their plaintext and are encrypted once the burst is walked
+        if (regs.xts(line)) begin
+          if (regs.either(line)) begin
+            txn.either = 1'b1;
+            unknown[line] = unknown_bytes(line) |
+                block_expand(line_mask_t'(written) << (chunk * STRB_W));
+            continue;
+          end
+          if (!plain.exists(line)) begin
+            line_mask_t known;
+            plain[line] = plain_line(line, known);
+            plain_known[line] = known;
+            plain_written[line] = '0;
+          end
+          for (int lane = 0; lane < STRB_W; lane++) begin
+            if (!written[lane]) continue;
+            plain[line][(chunk*STRB_W+lane)*8+:8]  = txn.wdata[beat][lane*8+:8];
+            plain_written[line][chunk*STRB_W+lane] = 1'b1;
+          end
+          continue;
+        end
+
         value  = shadow_line(line);
         unsure = unknown_bytes(line);
         for (int lane = 0; lane < STRB_W; lane++) begin
@@ -146,6 +189,25 @@ class cie_llc_master;
         shadow[line]  = value;
         unknown[line] = unsure;
       end
+    end
+    foreach (plain[line]) begin
+      bit [7:0] key_id = regs.key_id(line);
+      line_mask_t blocks = block_expand(plain_written[line]);
+      line_mask_t sure = block_whole(plain_known[line] | plain_written[line]);
+      line_t cipher = xts_crypt(1'b1, regs.key1[key_id], regs.key2[key_id], line, plain[line]);
+      line_t value = shadow_line(line);
+      line_mask_t unsure = unknown_bytes(line);
+      for (int index = 0; index < LINE_BYTES; index++) begin
+        if (!blocks[index]) continue;
+        if (dram.write_error.exists(line)) begin
+          unsure[index] = 1'b1;
+        end else begin
+          value[index*8+:8] = cipher[index*8+:8];
+          unsure[index] = !sure[index];
+        end
+      end
+      shadow[line]  = value;
+      unknown[line] = unsure;
     end
     txn.exp_bresp = failed ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
     writes_out[txn.id].push_back(txn);
@@ -163,7 +225,8 @@ class cie_llc_master;
       for (int lane = 0; lane < STRB_W; lane++) begin
         if (written[lane]) unsure[chunk*STRB_W+lane] = 1'b1;
       end
-      unknown[line] = unsure;
+      // an XTS write changes whole blocks, and the region may already be gone after a reset
+      unknown[line] = unknown_bytes(line) | block_expand(unsure & ~unknown_bytes(line));
     end
   endfunction
 
@@ -187,21 +250,31 @@ class cie_llc_master;
       run_open = 1'b0;
     end
     run_id = vif.rid;
-    cie_report::check(vif.rresp == txn.exp_rresp[beat], $sformatf(
-                      "%s beat %0d: RRESP %s, expected %s",
-                      txn.describe(),
-                      beat,
-                      resp_name(
-                          vif.rresp
-                      ),
-                      resp_name(
-                          txn.exp_rresp[beat]
-                      )
-                      ));
-    cie_report::check(
-        (vif.rdata & txn.exp_rmask[beat]) == (txn.exp_rdata[beat] & txn.exp_rmask[beat]), $sformatf(
-        "%s beat %0d: RDATA %0h, expected %0h", txn.describe(), beat, vif.rdata, txn.exp_rdata[beat]
-        ));
+    if (txn.either && vif.rresp == AXI_RESP_SLVERR) begin
+      cie_report::check(vif.rdata == '0, $sformatf(
+                        "%s beat %0d: SLVERR with data %0h", txn.describe(), beat, vif.rdata));
+    end else
+      cie_report::check(vif.rresp == txn.exp_rresp[beat], $sformatf(
+                        "%s beat %0d: RRESP %s, expected %s",
+                        txn.describe(),
+                        beat,
+                        resp_name(
+                            vif.rresp
+                        ),
+                        resp_name(
+                            txn.exp_rresp[beat]
+                        )
+                        ));
+    if (!(txn.either && vif.rresp == AXI_RESP_SLVERR))
+      cie_report::check(
+          (vif.rdata & txn.exp_rmask[beat]) == (txn.exp_rdata[beat] & txn.exp_rmask[beat]),
+          $sformatf(
+          "%s beat %0d: RDATA %0h, expected %0h",
+          txn.describe(),
+          beat,
+          vif.rdata,
+          txn.exp_rdata[beat]
+          ));
     cie_report::check(vif.rlast == (beat == int'(txn.len)), $sformatf(
                       "%s beat %0d: RLAST %0d", txn.describe(), beat, vif.rlast));
     txn.beats_done++;
@@ -225,7 +298,7 @@ class cie_llc_master;
     cie_report::check(txn.wbeats_sent == txn.beats(), $sformatf(
                       "%s: B before its last W beat", txn.describe()));
     cie_report::check(
-        vif.bresp == txn.exp_bresp, $sformatf(
+        vif.bresp == txn.exp_bresp || (txn.either && vif.bresp == AXI_RESP_SLVERR), $sformatf(
         "%s: BRESP %s, expected %s", txn.describe(), resp_name(vif.bresp), resp_name(txn.exp_bresp)
         ));
     txn.done_cycle = now_cycle();
@@ -233,6 +306,31 @@ class cie_llc_master;
     writes_done++;
     last_b_cycle = now_cycle();
     if (keep_finished) finished.push_back(txn);
+  endfunction
+
+  // A key slot goes away: accepted requests on it may complete or fail
+  function void key_dropped(bit [7:0] key_id);
+    for (int id = 0; id < 2 ** AXI_ID_W; id++) begin
+      foreach (reads_out[id][index]) begin
+        if (touches_key(reads_out[id][index], key_id)) reads_out[id][index].either = 1'b1;
+      end
+      foreach (writes_out[id][index]) begin
+        cie_axi_txn txn = writes_out[id][index];
+        if (!touches_key(txn, key_id)) continue;
+        txn.either = 1'b1;
+        forget_write(txn);
+      end
+    end
+  endfunction
+
+  function bit touches_key(cie_axi_txn txn, bit [7:0] key_id);
+    line_addr_t touched[$];
+    if (txn.illegal) return 1'b0;
+    txn.lines(touched);
+    foreach (touched[index]) begin
+      if (regs.xts(touched[index]) && regs.key_id(touched[index]) == key_id) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function void drop_queued();

@@ -12,6 +12,16 @@ class cie_reg_model;
   bit [ADDR_W-1:0] tree_base;
   bit [ADDR_W-1:0] prot_base;
 
+  // XTS keys as the test has loaded them, either while a load or a zeroize is undecided
+  typedef enum bit [1:0] {
+    KEY_NONE,
+    KEY_EITHER,
+    KEY_READY
+  } key_state_e;
+  key_state_e key_state[KEY_IDS];
+  key_t key1[KEY_IDS];
+  key_t key2[KEY_IDS];
+
   function new();
     reset();
   endfunction
@@ -28,6 +38,14 @@ class cie_reg_model;
     tag_base  = '0;
     tree_base = '0;
     prot_base = '0;
+    foreach (key_state[index]) key_state[index] = KEY_NONE;
+  endfunction
+
+  // Derive the XTS pair of a master key and hold it for the slot
+  function void set_key(int unsigned slot, key_t master);
+    if (cie_dpi_xts_key_pair(master, key1[slot], key2[slot]) != 0) begin
+      $display("ERROR  XTS key pair of slot %0d not computed", slot);
+    end
   endfunction
 
   // Track a register write that the engine accepted
@@ -90,9 +108,34 @@ class cie_reg_model;
     return default_policy;
   endfunction
 
-  // No key can be loaded yet, so only bypass lines reach memory
+  function bit [7:0] key_id(line_addr_t line);
+    bit [31:0] page;
+    page = 32'(line >> (PAGE_OFFSET_W - LINE_OFFSET_W));
+    for (int index = 0; index < REGIONS; index++) begin
+      if (region_cfg[index][0] && page >= region_base[index] && page <= region_limit[index]) begin
+        return region_cfg[index][15:8];
+      end
+    end
+    return default_key_id;
+  endfunction
+
+  function bit xts(line_addr_t line);
+    return !in_metadata(line) && policy(line) == POLICY_XTS;
+  endfunction
+
+  function bit xts_ready(line_addr_t line);
+    return xts(line) && key_state[key_id(line)] == KEY_READY;
+  endfunction
+
+  function bit either(line_addr_t line);
+    return xts(line) && key_state[key_id(line)] == KEY_EITHER;
+  endfunction
+
+  // Counter mode is not modelled, so only bypass lines and XTS lines with a key reach memory
   function bit refused(line_addr_t line);
-    return in_metadata(line) || (policy(line) != POLICY_BYPASS);
+    if (in_metadata(line)) return 1'b1;
+    if (policy(line) == POLICY_XTS) return key_state[key_id(line)] == KEY_NONE;
+    return policy(line) != POLICY_BYPASS;
   endfunction
 
 endclass

@@ -208,6 +208,7 @@ module cie_scoreboard
     input int unsigned resp
   );
   import "DPI-C" function void cie_dpi_apb_setup();
+  import "DPI-C" function void cie_dpi_entropy(input int raw_bit);
   import "DPI-C" function int unsigned cie_dpi_final(input longint unsigned time_now);
   import "DPI-C" function longint unsigned cie_dpi_response_count();
   import "DPI-C" function int unsigned cie_dpi_outstanding();
@@ -241,15 +242,14 @@ module cie_scoreboard
 
   assign error_count_o = errors_q;
 
-  // cache, protection, interrupt and entropy are not checked here
+  // cache, protection and interrupt are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_inputs = ^{
     llc_ime_awcache_i,
     llc_ime_awprot_i,
     llc_ime_arcache_i,
     llc_ime_arprot_i,
-    apb_ime_pprot_i,
-    trng_ime_bit_i
+    apb_ime_pprot_i
   };
   /* verilator lint_on UNUSEDSIGNAL */
   assign resp_count_o = response_count_q;
@@ -328,6 +328,11 @@ module cie_scoreboard
   // drop everything in flight
   always @(negedge rst_ni) begin
     cie_dpi_reset(now());
+  end
+
+  // A raw bit stuck long enough can raise a health alarm, which the model must allow for
+  always @(posedge clk_i) begin
+    cie_dpi_entropy(int'(trng_ime_bit_i));
   end
 
   always @(posedge clk_i) begin

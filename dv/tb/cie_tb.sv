@@ -216,8 +216,10 @@ module cie_tb;
   initial clk_i = 1'b0;
   always #(CLOCK_PERIOD_NS / 2.0) clk_i = ~clk_i;
 
-  // Raw entropy bit
-  always @(posedge clk_i) trng_ime_bit_i <= 1'($urandom());
+  // Raw entropy bit, a fresh fair coin every cycle
+  always @(posedge clk_i) begin
+    trng_ime_bit_i <= cie_entropy::stuck ? cie_entropy::stuck_value : 1'($urandom());
+  end
 
   // Nothing handshakes while the engine is in reset
   logic [10:0] reset_handshakes;

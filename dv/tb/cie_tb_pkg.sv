@@ -22,6 +22,28 @@ package cie_tb_pkg;
 
   typedef bit [LINE_W-1:0] line_t;
   typedef bit [LINE_BYTES-1:0] line_mask_t;
+  typedef bit [255:0] key_t;
+
+  // XTS from the C model's OpenSSL code, for the testbench's own expectations
+  import "DPI-C" function int cie_dpi_xts_key_pair(
+    input  key_t master,
+    output key_t key1,
+    output key_t key2
+  );
+  import "DPI-C" function int cie_dpi_xts_line(
+    input int encrypt,
+    input key_t key1,
+    input key_t key2,
+    input longint unsigned line_addr,
+    input line_t in_line,
+    output line_t out_line
+  );
+
+  // Raw entropy bit, random unless a test holds it stuck
+  class cie_entropy;
+    static bit stuck;
+    static bit stuck_value;
+  endclass
 
   `include "cie_tb_util.svh"
   `include "cie_axi_txn.svh"

@@ -56,6 +56,33 @@ function automatic data_t expand_strobes(strb_t strb);
   return mask;
 endfunction
 
+// Whole 16-byte blocks that hold any of the bytes
+function automatic line_mask_t block_expand(line_mask_t bytes);
+  line_mask_t blocks = '0;
+  for (int block = 0; block < LINE_BYTES / 16; block++) begin
+    if (bytes[block*16+:16] != '0) blocks[block*16+:16] = '1;
+  end
+  return blocks;
+endfunction
+
+// Whole 16-byte blocks all of whose bytes are set
+function automatic line_mask_t block_whole(line_mask_t bytes);
+  line_mask_t blocks = '0;
+  for (int block = 0; block < LINE_BYTES / 16; block++) begin
+    if (bytes[block*16+:16] == '1) blocks[block*16+:16] = '1;
+  end
+  return blocks;
+endfunction
+
+function automatic line_t xts_crypt(bit encrypt, key_t key1, key_t key2, line_addr_t line,
+                                    line_t value);
+  line_t result;
+  if (cie_dpi_xts_line(int'(encrypt), key1, key2, 64'(line), value, result) != 0) begin
+    $display("ERROR  XTS helper failed on line %09h", line);
+  end
+  return result;
+endfunction
+
 function automatic string resp_name(logic [1:0] resp);
   case (resp)
     2'd0: return "OKAY";

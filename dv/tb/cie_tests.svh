@@ -15,6 +15,9 @@ class cie_tests;
   localparam addr_t TREE_AREA = 40'hC0_0000_0000;
   localparam addr_t PROT_WINDOW = 40'h10_0000_0000;
 
+  // XTS master keys by slot, kept so that they can be loaded again
+  key_t masters[KEY_IDS];
+
   int unsigned bad_wrap_lengths[5] = '{3, 5, 6, 12, 32};
 
   function new(cie_env env);
@@ -47,6 +50,14 @@ class cie_tests;
       "tb_self_check": tb_self_check();
       "perf_latency": perf_latency();
       "perf_bandwidth": perf_bandwidth();
+      "key_load": key_load();
+      "xts_smoke": xts_smoke();
+      "xts_traffic": xts_traffic();
+      "xts_zeroize_under_load": xts_zeroize_under_load();
+      "xts_reset": xts_reset();
+      "health_alarm": health_alarm();
+      "perf_xts_bandwidth": perf_xts_bandwidth();
+      "perf_xts_latency": perf_xts_latency();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -880,6 +891,408 @@ class cie_tests;
           100.0 * per_cycle / CHANNEL_LINES_PER_CYCLE, per_cycle * LINE_BYTES / CLOCK_PERIOD_NS);
     end
     expect_counts(30_000, 30_000);
+  endtask
+
+  // XTS set-up
+
+  // Start the entropy source and load fresh keys into the first slots
+  task xts_keys(int unsigned count);
+    env.start_entropy();
+    for (int slot = 0; slot < int'(count); slot++) begin
+      masters[slot] = cie_env::random_key();
+      env.load_key(slot, masters[slot]);
+    end
+  endtask
+
+  task xts_reload(int unsigned count);
+    env.start_entropy();
+    for (int slot = 0; slot < int'(count); slot++) env.load_key(slot, masters[slot]);
+  endtask
+
+  // Pairs of pages from TEST_BASE, XTS under key n for even n and bypass for odd n
+  task xts_regions(int unsigned count, int unsigned keys, bit with_bypass = 1'b1);
+    bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+    for (int region = 0; region < int'(count); region++) begin
+      bit bypass = with_bypass && (region % 2 == 1);
+      env.set_region(region, page + 2 * region, page + 2 * region + 1,
+                     bypass ? POLICY_BYPASS : POLICY_XTS, 8'(region % keys));
+    end
+  endtask
+
+  function line_t line_pattern(line_addr_t line);
+    line_t value;
+    for (int word = 0; word < LINE_BYTES / 8; word++) begin
+      value[word*64+:64] = splitmix64({24'h5A5A5A, line, 6'(word)});
+    end
+    return value;
+  endfunction
+
+  // Write every line of a footprint with whole-line writes
+  task fill_lines(addr_t base, int unsigned lines);
+    for (int line = 0; line < int'(lines); line++) begin
+      cie_axi_txn txn = llc.write(random_id(16), line_address(base, line));
+      line_t value = line_pattern(line_of(line_address(base, line)));
+      for (int beat = 0; beat < BEATS; beat++) txn.wdata[beat] = value[beat*DATA_W+:DATA_W];
+    end
+    env.wait_idle();
+  endtask
+
+  task read_lines(addr_t base, int unsigned lines);
+    for (int line = 0; line < int'(lines); line++) begin
+      void'(llc.read(random_id(16), line_address(base, line)));
+    end
+    env.wait_idle();
+  endtask
+
+  // DRAM holds the ciphertext the testbench predicts for a line it wrote whole
+  task check_ciphertext(addr_t address, int unsigned slot);
+    line_addr_t line = line_of(address);
+    line_t expected = xts_crypt(
+        1'b1, env.regs.key1[slot], env.regs.key2[slot], line, line_pattern(line)
+    );
+    cie_report::check(
+        dram.peek(line) == expected, $sformatf(
+        "line %09h holds %0h in DRAM, expected XTS ciphertext %0h", line, dram.peek(line), expected
+        ));
+  endtask
+
+  // XTS tests
+
+  // Load shares, poll completion, and check the key status registers and refusals
+  task key_load();
+    bit [31:0] data;
+    key_t master = cie_env::random_key();
+    int unsigned last = KEY_IDS - 1;
+
+    cie_report::info("no key before startup");
+    env.reg_expect(REG_KEY_VALID_LO, 32'd0);
+    env.reg_expect(REG_STATUS, 32'd0, 32'h10);
+    env.start_entropy();
+    env.reg_write(REG_IRQ_ENABLE, 32'h8);
+
+    cie_report::info("load slot 3");
+    masters[3] = master;
+    env.load_key(3, master, 1'b0);
+    env.reg_expect(REG_KEY_SHARE0, 32'd0);
+    env.reg_expect(REG_KEY_SHARE1 + 28, 32'd0);
+    env.reg_expect(REG_STATUS, 32'h10, 32'h10);
+    env.wait_key(3);
+    env.reg_expect(REG_IRQ_STATUS, 32'h8, 32'h8);
+    env.reg_expect(REG_KEY_CTR_VALID_LO, 32'd0);
+    env.reg_expect(REG_KEY_BUSY_LO, 32'd0);
+    env.reg_write(REG_IRQ_STATUS, 32'h8);
+    env.reg_expect(REG_IRQ_STATUS, 32'h0, 32'h8);
+
+    cie_report::info("load the last data slot");
+    masters[last] = cie_env::random_key();
+    env.load_key(last, masters[last]);
+    env.reg_expect((last < 32) ? REG_KEY_VALID_HI : REG_KEY_VALID_LO, 32'd0,
+                   (last < 32) ? 32'hFFFF_FFFF : 32'h7FFF_FFF7);
+
+    cie_report::info("refused key commands");
+    masters[5] = cie_env::random_key();
+    env.load_key(5, masters[5], 1'b0);
+    env.load_key(6, cie_env::random_key(), 1'b0, 1'b1);
+    env.wait_key(5);
+    env.load_key(KEY_IDS, cie_env::random_key(), 1'b0, 1'b1);
+    env.reg_write(REG_KEY_CMD, {22'd0, 2'd1, 8'(KEY_IDS + 1)}, 1'b1);
+    env.reg_write(REG_KEY_CMD, {22'd0, 2'd3, 8'd3}, 1'b1);
+    env.reg_write(REG_KEY_CMD, {22'd0, 2'd0, 8'd3}, 1'b1);
+    env.reg_expect(REG_KEY_VALID_LO, 32'h28, 32'h6F);
+
+    cie_report::info("XTS lines on the loaded keys");
+    xts_regions(2, 1, 1'b0);
+    env.set_region(0, 32'(TEST_BASE >> PAGE_OFFSET_W), 32'(TEST_BASE >> PAGE_OFFSET_W) + 1,
+                   POLICY_XTS, 8'(last));
+    env.set_region(1, 32'(TEST_BASE >> PAGE_OFFSET_W) + 2, 32'(TEST_BASE >> PAGE_OFFSET_W) + 3,
+                   POLICY_XTS, 8'd3);
+    fill_lines(TEST_BASE, 256);
+    read_lines(TEST_BASE, 256);
+    check_ciphertext(TEST_BASE, last);
+    check_ciphertext(TEST_BASE + 2 * PAGE_BYTES, 3);
+
+    cie_report::info("zeroize slot 3");
+    env.zeroize_key(3);
+    env.reg_expect(REG_KEY_VALID_LO, 32'h20, 32'h28);
+    env.poll(REG_KEY_BUSY_LO, 32'h8, 32'h0, "KEY_BUSY of slot 3", 20_000, data);
+    read_lines(TEST_BASE + 2 * PAGE_BYTES, 16);
+    env.load_key(3, master);
+    read_lines(TEST_BASE + 2 * PAGE_BYTES, 128);
+  endtask
+
+  // Whole, narrow and partial XTS writes read back, and DRAM holds the ciphertext
+  task xts_smoke();
+    cie_axi_txn txn;
+    xts_keys(1);
+    xts_regions(1, 1);
+    cie_report::info("unwritten lines decrypt the initial DRAM contents");
+    read_lines(TEST_BASE, 8);
+    cie_report::info("whole-line writes");
+    fill_lines(TEST_BASE, 8);
+    read_lines(TEST_BASE, 8);
+    for (int line = 0; line < 8; line++) check_ciphertext(line_address(TEST_BASE, line), 0);
+    cie_report::info("partial and narrow writes");
+    txn = llc.write(random_id(), line_address(TEST_BASE, 2));
+    random_strobes(txn, 50);
+    void'(llc.write(random_id(), line_address(TEST_BASE, 3) + 8, 4, 2));
+    void'(llc.write(random_id(), line_address(TEST_BASE, 4) + 40, 2 * BEATS));
+    env.wait_idle();
+    read_lines(TEST_BASE, 8);
+    expect_counts(24, 11);
+  endtask
+
+  // Random XTS and bypass traffic over many key IDs with backpressure
+  task xts_traffic();
+    int unsigned keys = (KEY_IDS < 8) ? KEY_IDS : 8;
+    env.cycle_budget = 600_000;
+    xts_keys(keys);
+    xts_regions(2 * keys, keys);
+    backpressure_on();
+    cie_report::info($sformatf("random traffic over %0d pages, %0d keys", 4 * keys, keys));
+    random_phase(1500, TEST_BASE, 128 * keys, 256, 50, 64);
+    cie_report::info("same-line races on four XTS lines");
+    random_phase(500, TEST_BASE, 4, 64, 50, 8);
+    cie_report::info("one XTS line, whole and narrow accesses");
+    random_phase(300, TEST_BASE + 40'h40, 1, 256, 60, 4);
+    cie_report::info("read back");
+    llc.set_backpressure(100, 100);
+    read_lines(TEST_BASE, 128 * keys);
+    cie_report::info($sformatf("%0d reads and %0d writes completed", llc.reads_done, llc.writes_done
+                     ));
+  endtask
+
+  // Zeroize a key under traffic, then reload it and read everything back
+  task xts_zeroize_under_load();
+    int unsigned lines = 4 * 64;
+    env.cycle_budget = 600_000;
+    xts_keys(2);
+    xts_regions(4, 2, 1'b0);
+    fill_lines(TEST_BASE, 2 * lines);
+    for (int round = 0; round < 3; round++) begin
+      int unsigned delay = $urandom_range(300, 30);
+      cie_report::info($sformatf("round %0d, zeroize of key 0 after %0d cycles", round, delay));
+      if (round > 0) backpressure_on();
+      for (int count = 0; count < 150; count++) begin
+        void'(random_burst($urandom_range(1), TEST_BASE, 2 * lines, 64, 8));
+      end
+      env.wait_cycles(delay);
+      env.zeroize_key(0);
+      cie_report::info("traffic after the zeroize");
+      for (int count = 0; count < 60; count++) begin
+        void'(random_burst($urandom_range(1), TEST_BASE, 2 * lines, 64, 8));
+      end
+      env.wait_idle();
+      llc.set_backpressure(100, 100);
+      dram.set_backpressure(100, 100);
+      cie_report::info("reload key 0 and read back");
+      env.load_key(0, masters[0]);
+      read_lines(TEST_BASE, 2 * lines);
+    end
+  endtask
+
+  // Reset under XTS traffic, first-cycle access, then reload the keys and read back
+  task xts_reset();
+    int unsigned lines = 2 * 64;
+    cie_axi_txn  first;
+    env.cycle_budget = 600_000;
+    xts_keys(2);
+    xts_regions(4, 2);
+    fill_lines(TEST_BASE, 4 * lines);
+    for (int round = 0; round < 3; round++) begin
+      int unsigned delay = $urandom_range(300, 20);
+      cie_report::info($sformatf("round %0d, reset after %0d cycles", round, delay));
+      if (round % 2) backpressure_on();
+      for (int count = 0; count < 150; count++) begin
+        void'(random_burst($urandom_range(1), TEST_BASE, 4 * lines, 64, 16));
+      end
+      env.wait_cycles(delay);
+      env.assert_reset();
+      env.wait_cycles($urandom_range(10, 1));
+
+      // drop what the reset pushed back to the queues, so that this read comes first
+      llc.drop_queued();
+      first = llc.read(random_id(), line_address(TEST_BASE, $urandom_range(lines - 1)));
+      env.release_reset();
+      llc.set_backpressure(100, 100);
+      dram.set_backpressure(100, 100);
+      dram.jitter = 8;
+      env.wait_idle();
+      cie_report::check(first.accept_cycle == env.release_cycle + 2, $sformatf(
+                        "first-cycle AR accepted %0d cycles after the first edge with rst_ni high, expected 2",
+                        first.accept_cycle - env.release_cycle
+                        ));
+      cie_report::info("keys are gone after reset");
+      env.reg_expect(REG_KEY_VALID_LO, 32'd0);
+      cie_report::info("reload the keys and read back");
+      xts_reload(2);
+      xts_regions(4, 2);
+      read_lines(TEST_BASE, 4 * lines);
+    end
+  endtask
+
+  // A stuck raw bit during a derivation: cached keys work, new ones wait, then resume
+  task health_alarm();
+    int unsigned wait_limit = 600;
+    bit [31:0] data;
+    cie_axi_txn waiting[$];
+    int unsigned refused = 0;
+    env.cycle_budget = 600_000;
+    xts_keys(2);
+    env.set_region(0, 32'(TEST_BASE >> PAGE_OFFSET_W), 32'(TEST_BASE >> PAGE_OFFSET_W), POLICY_XTS,
+                   8'd0);
+    env.set_region(1, 32'(TEST_BASE >> PAGE_OFFSET_W) + 1, 32'(TEST_BASE >> PAGE_OFFSET_W) + 1,
+                   POLICY_XTS, 8'd1);
+    env.set_region(2, 32'(TEST_BASE >> PAGE_OFFSET_W) + 2, 32'(TEST_BASE >> PAGE_OFFSET_W) + 2,
+                   POLICY_XTS, 8'd2);
+    env.reg_write(REG_KEY_WAIT_LIMIT, wait_limit);
+    env.reg_write(REG_IRQ_ENABLE, 32'h1);
+    cie_report::info("key 0 in use before the alarm");
+    fill_lines(TEST_BASE, 64);
+
+    cie_report::info("stuck raw bit during the activation of key 2");
+    masters[2] = cie_env::random_key();
+    env.load_key(2, masters[2], 1'b0);
+    cie_entropy::stuck_value = $urandom_range(1);
+    cie_entropy::stuck = 1'b1;
+    env.poll(REG_STATUS, 32'h4, 32'h4, "health alarm", 20_000, data);
+    env.reg_expect(REG_HEALTH_STATUS, 32'h1, 32'h1);
+    env.reg_expect(REG_IRQ_STATUS, 32'h1, 32'h1);
+    env.reg_expect(REG_STATUS, 32'h18, 32'h18 & ~32'h8);
+
+    cie_report::info("cached key 0 keeps working");
+    read_lines(TEST_BASE, 64);
+    fill_lines(TEST_BASE, 16);
+
+    cie_report::info("key 1 was never used, so its lines may wait and fail");
+    env.regs.key_state[1] = cie_reg_model::KEY_EITHER;
+    llc.keep_finished = 1'b1;
+    for (int line = 0; line < 8; line++) begin
+      void'(llc.read(random_id(16), line_address(TEST_BASE + PAGE_BYTES, line)));
+    end
+    env.wait_idle();
+    foreach (llc.finished[index]) begin
+      cie_axi_txn txn = llc.finished[index];
+      if (txn.exp_rresp.size() == 0) continue;
+      waiting.push_back(txn);
+    end
+    llc.finished.delete();
+    llc.keep_finished = 1'b0;
+    env.wait_cycles(2 * wait_limit);
+    env.reg_expect(REG_STATUS, 32'h10, 32'h10);
+    env.reg_read(REG_FAULT_COUNT, data);
+    cie_report::info(
+        $sformatf("%0d key-1 reads done, fault log holds %0d entries", waiting.size(), data[4:0]));
+    foreach (waiting[index]) begin
+      cie_report::check(waiting[index].done_cycle > waiting[index].accept_cycle, "read not timed");
+    end
+    while (data[4:0] != 0) begin
+      bit [31:0] details;
+      env.reg_read(REG_FAULT_DATA1, details);
+      cie_report::check(details[27:24] == 4'd8 && details[31], $sformatf(
+                        "fault log entry %08h during the alarm, expected type 8", details));
+      if (details[27:24] == 4'd8) refused++;
+      env.reg_write(REG_FAULT_POP, 32'h1);
+      env.reg_read(REG_FAULT_COUNT, data);
+    end
+    cie_report::info($sformatf("%0d reads of key 1 refused at the key-wait limit", refused));
+
+    cie_report::info("clear the alarm and reseed");
+    cie_entropy::stuck = 1'b0;
+    env.reg_write(REG_HEALTH_CTRL, 32'h1);
+    env.reg_write(REG_IRQ_STATUS, 32'h1);
+    env.poll(REG_STATUS, 32'hC, 32'h8, "reseed after the alarm clear", 50_000, data);
+    env.wait_key(2);
+    env.regs.key_state[1] = cie_reg_model::KEY_READY;
+    read_lines(TEST_BASE + PAGE_BYTES, 64);
+    read_lines(TEST_BASE + 2 * PAGE_BYTES, 64);
+    read_lines(TEST_BASE, 64);
+  endtask
+
+  // Measurements
+
+  // Streaming bandwidth of one policy: reads, writes and an even mix over distinct lines
+  task stream_phases(string policy, addr_t base, int unsigned lines, output real rate[3]);
+    string names[3] = '{"reads", "writes", "mix"};
+    for (int phase = 0; phase < 3; phase++) begin
+      addr_t start_addr = base + addr_t'(phase) * 40'h100_0000;
+      longint unsigned start;
+      longint unsigned stop;
+      for (int line = 0; line < int'(lines); line++) begin
+        bit write = (phase == 1) || (phase == 2 && line % 2 == 1);
+        bit [AXI_ID_W-1:0] id = AXI_ID_W'(line % 64);
+        if (write) void'(llc.write(id, line_address(start_addr, line)));
+        else void'(llc.read(id, line_address(start_addr, line)));
+      end
+      start = now_cycle();
+      env.wait_idle();
+      stop = (llc.last_r_cycle > llc.last_b_cycle) ? llc.last_r_cycle : llc.last_b_cycle;
+      rate[phase] = real'(lines) / real'(stop - start);
+      $display("PERF %s %-6s %-6s %0d lines in %0d cycles: %0.3f lines/cycle, %0.2f GB/s",
+               BUILD_NAME, policy, names[phase], lines, stop - start, rate[phase],
+               rate[phase] * LINE_BYTES / CLOCK_PERIOD_NS);
+    end
+  endtask
+
+  // XTS against bypass on the same footprint shape, 20,000 distinct lines per phase
+  task perf_xts_bandwidth();
+    int unsigned lines = 20_000;
+    string names[3] = '{"reads", "writes", "mix"};
+    real bypass_rate[3];
+    real xts_rate[3];
+    addr_t xts_base = TEST_BASE + 40'h1000_0000;
+    bit [31:0] first_page = 32'(xts_base >> PAGE_OFFSET_W);
+    env.cycle_budget = 3_000_000;
+    env.stall_limit = 20_000;
+    dram.jitter = 0;
+    xts_keys(1);
+    env.set_region(0, first_page, first_page + 32'h3FFF, POLICY_XTS, 8'd0);
+    stream_phases("bypass", TEST_BASE, lines, bypass_rate);
+    stream_phases("XTS", xts_base, lines, xts_rate);
+    for (int phase = 0; phase < 3; phase++) begin
+      real share = 100.0 * xts_rate[phase] / bypass_rate[phase];
+      $display("PERF %s XTS %-6s bandwidth %0.1f%% of bypass (target at least 90%%)", BUILD_NAME,
+               names[phase], share);
+      cie_report::check(
+          share >= 90.0, $sformatf(
+          "XTS %s bandwidth %0.1f%% of bypass, below the 90%% target", names[phase], share));
+    end
+    expect_counts(60_000, 60_000);
+  endtask
+
+  // Unloaded read latency, last memory R beat to last LLC R beat, XTS over bypass
+  task perf_xts_latency();
+    int unsigned samples = 64;
+    real mean[2];
+    longint unsigned worst[2];
+    string names[2] = '{"bypass", "XTS"};
+    xts_keys(1);
+    xts_regions(1, 1, 1'b0);
+    dram.jitter = 0;
+    llc.keep_finished = 1'b1;
+    for (int policy = 0; policy < 2; policy++) begin
+      longint unsigned total = 0;
+      addr_t base = (policy == 0) ? TEST_BASE + 40'h10_0000 : TEST_BASE;
+      worst[policy] = 0;
+      for (int index = 0; index < int'(samples); index++) begin
+        cie_axi_txn txn = llc.read(random_id(), line_address(base, (index * 7) % 128));
+        longint unsigned latency;
+        env.wait_idle();
+        latency = txn.done_cycle - dram.last_rbeat_cycle[line_of(txn.addr)];
+        total += latency;
+        if (latency > worst[policy]) worst[policy] = latency;
+      end
+      mean[policy] = real'(total) / samples;
+      $display(
+          "PERF %s %-6s read latency, last memory R beat to last LLC R beat: mean %0.1f, max %0d cycles",
+          BUILD_NAME, names[policy], mean[policy], worst[policy]);
+    end
+    $display("PERF %s XTS added read latency: mean %0.1f, max %0d cycles (target at most 16)",
+             BUILD_NAME, mean[1] - mean[0], worst[1] - worst[0]);
+    cie_report::check(
+        worst[1] <= worst[0] + 16, $sformatf(
+        "XTS adds up to %0d cycles of read latency, above the 16-cycle target", worst[1] - worst[0]
+        ));
+    expect_counts(2 * samples, 0);
   endtask
 
 endclass

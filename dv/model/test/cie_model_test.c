@@ -358,6 +358,143 @@ static void test_nonce_set_reset(void)
   expect("pair repeated across a reset is flagged", (unsigned)repeats, 1);
 }
 
+static unsigned apb_write(unsigned addr, uint32_t data, int pslverr)
+{
+  return cie_model_apb(tick(), 1, addr, data, 0xf, 0, pslverr);
+}
+
+static unsigned apb_read(unsigned addr, uint32_t data)
+{
+  return cie_model_apb(tick(), 0, addr, 0, 0, data, 0);
+}
+
+/* load a key as two shares and show its completion through STATUS */
+static unsigned load_xts_key(unsigned slot, const uint8_t master[32], uint8_t key1[32],
+                             uint8_t key2[32], int show_done)
+{
+  uint8_t working[32];
+  unsigned errors = 0;
+  unsigned word;
+
+  for (word = 0; word < 8; word++) {
+    uint32_t value = (uint32_t)master[4 * word] | ((uint32_t)master[4 * word + 1] << 8) |
+                     ((uint32_t)master[4 * word + 2] << 16) | ((uint32_t)master[4 * word + 3] << 24);
+
+    errors += apb_write(0x060 + 4 * word, 0x5a5a5a5au, 0);
+    errors += apb_write(0x080 + 4 * word, value ^ 0x5a5a5a5au, 0);
+  }
+  errors += apb_write(0x050, 0x100 | slot, 0);
+  if (show_done) {
+    errors += apb_read(0x014, 0);
+  }
+  cie_activate_xts(master, working);
+  cie_xts_key_pair(working, key1, key2);
+  return errors;
+}
+
+static unsigned xts_read(unsigned id, uint64_t addr, const uint8_t key1[32], const uint8_t key2[32],
+                         int flip)
+{
+  uint8_t cipher[64];
+  uint8_t plain[64];
+  unsigned errors;
+
+  errors = cie_model_ar(tick(), id, addr, beats - 1, bus_size, INCR, 0);
+  errors += memory_read(0x07, addr, OKAY);
+  line_of(addr, cipher);
+  cie_xts_line(0, key1, key2, addr >> 6, cipher, plain);
+  plain[5] ^= (uint8_t)flip;
+  for (unsigned beat = 0; beat < beats; beat++) {
+    errors += read_beat(id, addr + beat * bus_bytes, plain, OKAY, beat == beats - 1);
+  }
+  return errors;
+}
+
+static void test_xts(void)
+{
+  uint8_t master[32];
+  uint8_t key1[32];
+  uint8_t key2[32];
+  uint8_t plain[64];
+  uint8_t cipher[64];
+  uint8_t zero[64];
+  uint64_t addr = 0x10040;
+  unsigned errors;
+  unsigned beat;
+
+  for (unsigned byte = 0; byte < 32; byte++) {
+    master[byte] = (uint8_t)(0x30 + 7 * byte);
+  }
+  memset(zero, 0, sizeof zero);
+  errors = apb_write(0x400, 0x10, 0) + apb_write(0x404, 0x10, 0) + apb_write(0x408, 0x211, 0);
+  errors += load_xts_key(2, master, key1, key2, 0);
+
+  /* a line looked up while its key loads may fail */
+  errors += cie_model_ar(tick(), 4, addr, beats - 1, bus_size, INCR, 0);
+  for (beat = 0; beat < beats; beat++) {
+    errors += cie_model_r(tick(), 4, zero, SLVERR, beat == beats - 1);
+  }
+  errors += apb_read(0x014, 0);
+  expect("XTS line during a LOAD may fail", errors + cie_model_final(tick()), 0);
+
+  errors = xts_read(4, addr, key1, key2, 0);
+  expect("XTS read decrypts the DRAM image", errors + cie_model_final(tick()), 0);
+  expect("wrong XTS plaintext is caught", xts_read(4, addr, key1, key2, 1), 1);
+
+  /* whole-line write goes to memory as ciphertext */
+  for (unsigned byte = 0; byte < 64; byte++) {
+    plain[byte] = (uint8_t)(byte * 3 + 1);
+  }
+  cie_xts_line(1, key1, key2, addr >> 6, plain, cipher);
+  errors = cie_model_aw(tick(), 5, addr, beats - 1, bus_size, INCR, 0);
+  for (beat = 0; beat < beats; beat++) {
+    errors += cie_model_w(tick(), plain + beat * bus_bytes, ~0ull >> (64 - bus_bytes),
+                          beat == beats - 1);
+  }
+  cipher[9] ^= 0x40;
+  errors += memory_write(0x08, addr, cipher, ~0ull, OKAY);
+  errors += cie_model_b(tick(), 5, OKAY);
+  expect("wrong XTS ciphertext is caught", errors, 1);
+  cipher[9] ^= 0x40;
+
+  /* partial write reads, merges and writes the whole line */
+  errors = cie_model_aw(tick(), 5, addr + 16, 0, 2, INCR, 0);
+  memset(zero, 0xee, sizeof zero);
+  errors += cie_model_w(tick(), zero, bus_bytes == 64 ? 0xfull << 16 : 0xf, 1);
+  errors += memory_read(0x09, addr, OKAY);
+  line_of(addr, cipher);
+  cie_xts_line(0, key1, key2, addr >> 6, cipher, plain);
+  memset(plain + 16, 0xee, 4);
+  cie_xts_line(1, key1, key2, addr >> 6, plain, cipher);
+  errors += memory_write(0x09, addr, cipher, ~0ull, OKAY);
+  errors += cie_model_b(tick(), 5, OKAY);
+  errors += xts_read(6, addr, key1, key2, 0);
+  expect("partial XTS write reads, merges and reads back", errors + cie_model_final(tick()), 0);
+
+  /* a write dropped by a zeroize leaves memory unchanged */
+  memset(zero, 0, sizeof zero);
+  errors = cie_model_aw(tick(), 5, addr, beats - 1, bus_size, INCR, 0);
+  errors += apb_write(0x050, 0x200 | 2, 0);
+  for (beat = 0; beat < beats; beat++) {
+    errors += cie_model_w(tick(), plain + beat * bus_bytes, ~0ull >> (64 - bus_bytes),
+                          beat == beats - 1);
+  }
+  errors += cie_model_b(tick(), 5, SLVERR);
+  errors += cie_model_ar(tick(), 6, addr, 0, bus_size, INCR, 0);
+  errors += cie_model_r(tick(), 6, zero, SLVERR, 1);
+  errors += apb_read(0x0a0, 0);
+  errors += load_xts_key(2, master, key1, key2, 1);
+  errors += xts_read(6, addr, key1, key2, 0);
+  expect("zeroize drops a write, later lines fail, reload reads back",
+         errors + cie_model_final(tick()), 0);
+
+  errors = apb_write(0x410, 0x11, 0) + apb_write(0x414, 0x11, 0) + apb_write(0x418, 0x311, 0);
+  errors += cie_model_ar(tick(), 6, addr + 0x1000, 0, bus_size, INCR, 0);
+  errors += cie_model_r(tick(), 6, zero, OKAY, 1);
+  expect("XTS line of an unloaded key must fail", errors, 1);
+  cie_model_reset(tick());
+}
+
 int main(void)
 {
   static const unsigned widths[2] = {512, 128};
@@ -380,6 +517,8 @@ int main(void)
     test_memory_hazard();
     test_wrap_runs();
     test_registers();
+    cie_model_reset(tick());
+    test_xts();
   }
   test_initial_contents();
   test_nonce_set_reset();
