@@ -28,7 +28,7 @@ specification.
      - Only requests that already hold a counter value drain. Every other
        request on the page, a second write at 127 included, waits like a
        new request and takes its counter after the job.
-     - planned: dv/tests/cases/ctr_overflow_two_writes, and the Murphi
+     - planned: ctr_overflow_two_writes, and the Murphi
        message model
    * - 2
      - A counter block leaves the cache with its tag already computed. A
@@ -41,7 +41,7 @@ specification.
      - An eviction buffer entry is sealed once its tag is computed and then
        serves reads only. An increment or slot update that finds its target
        sealed waits for the entry to retire and walks again.
-     - planned: dv/tests/cases/ctr_write_during_writeback, the nonce
+     - planned: ctr_write_during_writeback, the nonce
        scoreboard, and the Murphi pipeline model
    * - 3
      - A walk fetches L1 node N while the eviction of its dirty sibling
@@ -52,7 +52,7 @@ specification.
      - Walks and write-back chains share one pending-fetch table keyed by
        metadata line. A second fetch of a line joins the first, and a line
        in the eviction buffer is read from there.
-     - planned: dv/tests/cases/walk_vs_sibling_eviction, and the Murphi
+     - planned: walk_vs_sibling_eviction, and the Murphi
        message model
    * - 4
      - Dirty counter blocks with uncached parents fill the eviction buffer
@@ -64,8 +64,8 @@ specification.
        chain can be reserved, and parent fetches win arbitration. A chain
        whose parent fetch fails is discarded and its entries freed, and a
        write-back that returns an error retires.
-     - planned: dv/tests/cases/writeback_stress_scattered,
-       dv/tests/cases/tree_flip_under_writeback, and the formal progress
+     - planned: writeback_stress_scattered,
+       tree_flip_under_writeback, and the formal progress
        property
    * - 5
      - Key ID k is zeroized while a derivation for it runs. The derivation
@@ -75,8 +75,9 @@ specification.
      - Each key slot has a generation number that a zeroize advances.
        Activations and derivations carry their generation, and a stale
        result is discarded.
-     - planned: dv/tests/cases/zeroize_during_derivation,
-       dv/tests/cases/zeroize_during_activation
+     - ``make test-mdu`` aborts a job at random points on a zeroize and
+       checks that nothing is output. Planned at the top level:
+       zeroize_during_derivation, zeroize_during_activation
    * - 6
      - A re-encryption job commits the new major, then a health alarm or a
        zeroize stops the derivation of its new key. The page hangs, or 63
@@ -86,9 +87,9 @@ specification.
      - The job derives and pins both new keys before it commits, and needs
        no derivation afterwards. A write takes its counter only when its key
        is pinned and its encryption can start, and then completes.
-     - planned: dv/tests/cases/alarm_during_overflow,
-       dv/tests/cases/zeroize_during_overflow,
-       dv/tests/cases/zeroize_under_write_load
+     - planned: alarm_during_overflow,
+       zeroize_during_overflow,
+       zeroize_under_write_load
    * - 7
      - Two tower-field AES rounds per pipeline stage take about 2.85 ns,
        above the 2.22 ns clock. The planned fallback of fourteen one-round
@@ -98,8 +99,10 @@ specification.
        with one stage timed first. The fourteen-stage fallback folds the
        first AddRoundKey and the tweak XORs into existing registers, which
        keeps XTS within 16 cycles.
-     - planned: timing of one AES stage at the slow corner (make synth), and
-       dv/tests/cases/xts_read_latency
+     - ``make synth-aes-stage``: one two-round stage with its key path, both
+       directions, meets 2222 ps at the ASAP7 slow corner after synthesis
+       with +605 ps worst slack, so the fallback is not needed. Planned:
+       xts_read_latency
    * - 8
      - A counter-mode write reads and rewrites its counter block and then
        reads and rewrites a tag line. On one single-port array that is about
@@ -108,7 +111,7 @@ specification.
      - Separate arrays for counter blocks and nodes and for tag lines, each
        sliced into 64-bit macros with a read and a write per cycle, so a
        minor or a tag update touches one slice.
-     - planned: dv/tests/cases/ctr_write_bandwidth, and a check of the macro
+     - planned: ctr_write_bandwidth, and a check of the macro
        mapping in make synth
    * - 9
      - Each tracker's three line buffers are each written and read once per
@@ -117,8 +120,9 @@ specification.
      - High
      - 1R1W register-file macros, or single-port macros banked by tracker
        index. The small build gathers its beats in flops.
-     - planned: the bandwidth tests in every mode, and the macro mapping
-       check
+     - ``make perf``: bypass reaches 99.7% (large) and 99.9% (small) of the
+       channel through the 1R1W line buffers. Planned: the XTS and
+       counter-mode bandwidth tests, and the macro mapping check
    * - 10
      - With a key per page, an XTS stream of 20,000 lines touches 313 pages,
        misses the page-key cache on each, and becomes bound by derivation at
@@ -126,7 +130,7 @@ specification.
      - High
      - One XTS key pair per key ID, derived once. A page key gave XTS no
        benefit, because XTS has no counter whose use it would bound.
-     - planned: dv/tests/cases/xts_bandwidth_distinct on both builds
+     - planned: xts_bandwidth_distinct on both builds
    * - 11
      - On distinct lines, counter mode needs a tag line per eight data lines,
        which caps it at 88.9% of bypass, and a derivation per page, which
@@ -143,8 +147,9 @@ specification.
        bits per cycle at d = 2, and one Trivium gives 64.
      - High
      - Two Trivium instances in the large build.
-     - planned: dv/tests/cases/derive_mask_rate_d2, which checks that the
-       masked unit never waits for masks and counts the bits it uses
+     - ``make test-mdu``: the masked unit takes fresh masks in every busy
+       cycle and uses 108 of the 128 bits per cycle of two Trivium
+       instances in the large build (54 of 64 in the small build)
    * - 13
      - A write-back chain is discarded after its parent fetch fails. A
        counter block that had already reached DRAM can then be replaced by
@@ -153,7 +158,7 @@ specification.
      - High
      - The engine enters a sticky tree-failed state (STATUS bit 1) in which
        every counter-mode request gets SLVERR until the tree is initialized.
-     - planned: dv/tests/cases/tree_chain_discard_replay
+     - planned: tree_chain_discard_replay
    * - 14
      - A tree initialization restarts the counters while a page key of the
        old epoch is still cached or a request still holds an old counter, so
@@ -162,7 +167,7 @@ specification.
      - The initialization first drains requests that hold a counter value,
        then advances the generation of every key slot, the tree key
        included, and invalidates every page key.
-     - planned: dv/tests/cases/tree_init_under_traffic, with the nonce
+     - planned: tree_init_under_traffic, with the nonce
        scoreboard kept across the initialization
    * - 15
      - Two partial writes at minor 127 on one page. Each has read its line
@@ -172,7 +177,7 @@ specification.
      - Step 1 waits only for the memory access each counter value was taken
        for. A partial write keeps its merged data and takes its counter
        after the job.
-     - planned: dv/tests/cases/ctr_overflow_two_partial_writes
+     - planned: ctr_overflow_two_partial_writes
    * - 16
      - In the large build a working key stored as two shares between
        activation and derivation gives only first-order protection, below
@@ -180,7 +185,7 @@ specification.
      - High
      - Each working key is kept as three shares from activation through
        every refresh to every derivation. Software still loads two shares.
-     - planned: dv/tests/cases/derive_three_shares, and the second-order
+     - planned: derive_three_shares, and the second-order
        TVLA run on the large build
    * - 17
      - A tree initialization invalidates every working key. XTS keys derived
@@ -189,7 +194,7 @@ specification.
      - High
      - Activation also computes an XTS working key that does not depend on
        the tree epoch, and a tree initialization leaves it valid.
-     - planned: dv/tests/cases/xts_across_tree_init
+     - planned: xts_across_tree_init
    * - 18
      - An evicted tag line is dropped from lookups when its write is issued.
        A fetch of the same tag line before memory has taken the write reads
@@ -198,4 +203,4 @@ specification.
      - The evicted tag line stays visible to lookups until its write is
        acknowledged, and a fetch or second write-back of it waits until
        then.
-     - planned: dv/tests/cases/tag_line_evict_refetch
+     - planned: tag_line_evict_refetch

@@ -1,0 +1,212 @@
+=========
+Test plan
+=========
+
+Caen-IME is verified at the top level against one transaction-level
+reference model, and the hardest units also have testbenches of their own.
+The model and every top-level test are written from the interface
+specification and the top-level ports alone. Expected values come from the
+model, from OpenSSL libcrypto or from Python's cryptography package, never
+from the design.
+
+Testbench
+=========
+
+The top-level testbench (``dv/tb``) places ``cie_top`` between an LLC
+traffic model (AXI4 master) and a DRAM model (AXI4 slave), with an APB4
+master on the control port. The DRAM model has a latency of 100 ns (45
+cycles at 450 MHz) and the channel bandwidth of the build (25.6 GB/s or
+6.4 GB/s) shared by reads and writes. It answers out of order and
+interleaves read data across IDs, applies random backpressure on every
+channel when a test asks for it, injects SLVERR and DECERR, and can flip a
+stored bit, splice a line to another address and restore an earlier
+snapshot of a set of lines.
+
+The scoreboard (``dv/tb/cie_scoreboard.sv``) watches every port and calls
+the C reference model (``dv/model``) over DPI. It checks exactly one
+response per request, read data and response codes beat by beat, RLAST,
+per-ID order, the shape, address, strobes and data of every memory access,
+register reads, and the quiet ports during reset. The model keeps the set
+of every (session key, nonce) pair and fails on a repeat, across resets too.
+
+Every test starts from random initial state (Verilator
+``+verilator+rand+reset+2``) under a named seed from
+``dv/tests/cases/tests.txt``, runs on both builds, and is stopped by a
+cycle watchdog if it makes no progress. Bound checker modules in
+``rtl/checkers`` add concurrent assertions on every handshake, FIFO and
+unit invariant during every run.
+
+Top-level tests
+===============
+
+Each test below runs on the large and the small build (``make test-top``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it checks
+   * - bypass_smoke
+     - A few lines written and read back.
+   * - reg_access
+     - Capability and version values, reset values, PSLVERR for read-only,
+       unmapped and misaligned offsets, key-ID limits, byte strobes, the
+       region refusal rule, base alignment, then traffic.
+   * - bypass_incr
+     - INCR bursts of 1 to 256 beats, aligned and unaligned.
+   * - bypass_wrap
+     - WRAP bursts of 2, 4, 8 and 16 beats at every size, starting mid-line,
+       including a window that visits its first line twice.
+   * - bypass_narrow
+     - Narrow sizes with partial strobes, including strobes set on lanes
+       outside the transfer.
+   * - bypass_exclusive
+     - Exclusive accesses answered OKAY.
+   * - burst_errors
+     - FIXED, reserved type, too wide, bad WRAP length and unaligned WRAP
+       bursts answered SLVERR on every beat with no memory access, alone and
+       mixed with good traffic.
+   * - mem_errors
+     - Memory SLVERR and DECERR on chosen lines, and the good lines of a
+       failed burst still written.
+   * - metadata_area
+     - No memory access inside an enabled metadata area, normal access just
+       outside it and after disabling it.
+   * - keyless_lines
+     - XTS, counter-mode and reserved-policy lines answered SLVERR with zero
+       data and no memory access while no key can be loaded.
+   * - random_traffic
+     - Random bursts of every kind with backpressure on every channel and
+       many IDs (two seeds).
+   * - same_line_races
+     - Reads and writes to a few lines in flight together, with the outcome
+       fixed by acceptance order.
+   * - id_order
+     - Per-ID order with up to 256 IDs.
+   * - reset_mid_traffic
+     - Four resets during traffic, register values after each, traffic
+       afterwards.
+   * - first_cycle_access
+     - AW, AR and an APB read presented in the first cycle after reset.
+   * - random_init
+     - Random traffic from three further initial states.
+   * - dram_hooks
+     - Flip, splice and replay of DRAM lines seen through bypass reads.
+   * - tb_self_check
+     - A corrupted read that both the testbench and the scoreboard must
+       catch.
+
+Unit testbenches
+================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Testbench
+     - What it checks
+   * - ``make test-model``
+     - The reference model alone: FIPS 197 (Appendix C.3) AES-256, IEEE Std
+       1619-2007 XTS-AES-256 (Annex B), a GCM test case, line and metadata
+       tags against a bit-serial GHASH, the nonce set, and the model's
+       burst, ordering and register rules with planted faults. The sample
+       vectors in ``dv/tests/cases/crypto_vectors.txt`` are regenerated and
+       cross-checked with Python's cryptography package.
+   * - ``make test-aes``
+     - The AES pipeline against the FIPS 197 vector and OpenSSL in both
+       directions, a new key every cycle, the side lane busy together with
+       the data lanes, random gaps, the decryption key pair returned by the
+       side lane, exact latency, and reset in mid-traffic.
+
+Measurements
+============
+
+``make perf`` runs ``perf_bandwidth`` (streaming reads, streaming writes and
+an even mix of 20,000 distinct lines each, no backpressure) and
+``perf_latency`` (64 unloaded reads, from the last memory R beat to the last
+LLC R beat) on both builds. Bypass figures are the baseline for the XTS and
+counter-mode targets.
+
+Mutants
+=======
+
+``dv/mutants/mutants.tsv`` holds the deliberate test bugs: one-line RTL
+faults on lines drawn once with ``shuf`` by ``dv/mutants/draw.py``, half in
+control logic, each with the test expected to catch it. ``make mutants``
+applies each one to a copy of the tree and runs that test. Only a failed
+check, an assertion or the cycle watchdog counts as a kill. A build error or
+a wall-clock time-out does not.
+
+Cover points
+============
+
+The points below are measured once the coverage target runs. None is
+measured yet.
+
+* Every burst type and size, every WRAP length, INCR lengths 1, 2 to 16 and
+  over 64 beats, unaligned starts.
+* A read waiting behind a write on its line, a write waiting behind reads,
+  overlapping reads of one line, two runs of one WRAP burst on one line.
+* An ID chain of more than four lines, every tracker entry in use, the
+  write-run queue of the front end full.
+* Memory SLVERR and DECERR on reads and writes, R data interleaved across
+  IDs, B responses out of order.
+* Reset with requests in flight in every tracker state, a request in the
+  first cycle after reset.
+* Every refused register write, every register read.
+
+Planned tests
+=============
+
+These tests cover features that are specified but not built yet. The design
+review table names the case each one covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Planned test
+     - What it will check
+   * - xts_traffic, xts_read_latency, xts_bandwidth_distinct
+     - XTS reads and writes with backpressure, races, per-ID order and
+       partial writes against OpenSSL XTS through the model, the added read
+       latency, and streaming over 20,000 distinct lines.
+   * - ctr_first_write, ctr_traffic, ctr_write_bandwidth
+     - The zero-counter fast path, counter-mode traffic with tags, and the
+       counter-mode write bandwidth on a resident footprint.
+   * - ctr_overflow_two_writes
+     - Two writes at minor 127 on one page with reads in flight.
+   * - ctr_overflow_two_partial_writes
+     - Two partial writes at minor 127 on one page whose read halves are
+       done. The job must not deadlock.
+   * - ctr_write_during_writeback
+     - A write to a line whose counter block is in the write-back window.
+   * - walk_vs_sibling_eviction
+     - A walk on an L1 node while a dirty sibling is evicted.
+   * - writeback_stress_scattered, tree_flip_under_writeback
+     - Scattered pages under write-back load, with tree bits flipped. Every
+       request ends with a response, never a hang.
+   * - tree_chain_discard_replay
+     - A single error on a parent fetch of a write-back chain, then a replay
+       of the old counter block. The tree-failed state must answer SLVERR.
+   * - tree_init_under_traffic
+     - Counter-mode traffic, tree initialization, key reload and traffic to
+       the same lines. No (session key, nonce) pair may repeat.
+   * - xts_across_tree_init
+     - XTS data written, tree initialized. The data must read back
+       unchanged.
+   * - tag_line_evict_refetch
+     - A tag line evicted with its write held in a DRAM model that lets a
+       read pass an unacknowledged write. A clean read must not be flagged.
+   * - zeroize_under_write_load, zeroize_during_derivation,
+       zeroize_during_activation, zeroize_during_overflow
+     - Zeroize with traffic in flight, then reload and access the same
+       pages.
+   * - alarm_during_overflow, health_alarm_during_derivation
+     - Requests with cached keys continue, others fail at the key-wait
+       limit, derivation resumes after clear and reseed.
+   * - derive_three_shares
+     - In the large build the working key stays in three shares from
+       activation to derivation, checked with the second-order TVLA run
+       with varying keys.
