@@ -36,6 +36,8 @@ SKIP = re.compile(r"^\s*(//|module|endmodule|import|input|output|logic|typedef|l
 # first test tried per unit; builds alternate by row so both builds see faults
 UNIT_TESTS = [
     ("rtl/aes/", "aes"),
+    ("rtl/rng/", "rng"),
+    ("rtl/mdu/", "mdu"),
     ("rtl/regs/cie_regfile", "reg_access"),
     ("rtl/regs/cie_region_lookup", "metadata_area"),
     ("rtl/mem/", "mem_errors"),
@@ -104,7 +106,7 @@ def main():
     drawn = shuf(control, half, args.seed + "-control") + shuf(other, args.count - half, args.seed + "-data")
 
     existing = TABLE.read_text().splitlines() if TABLE.exists() else []
-    next_id = sum(1 for line in existing if line.startswith("M"))
+    next_id = max((int(line.split("\t")[0][1:]) for line in existing if line.startswith("M")), default=0)
     with TABLE.open("a") as table:
         if not existing:
             table.write("# Deliberate test bugs: one-line RTL faults, each applied to a copy of the tree, never to the product.\n")

@@ -11,6 +11,9 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants"
 
+# unit testbenches and the make variable that picks their build
+UNIT_BENCHES = {"aes": "AES_TEST_BUILDS", "rng": "RNG_TEST_BUILDS", "mdu": "MDU_BUILDS"}
+
 
 def rows():
     wanted = os.environ.get("MUTANTS", "").split()
@@ -54,8 +57,8 @@ def run_one(fields):
     source.write_text("\n".join(lines))
 
     # build and run the catching test; only a failed check or the cycle watchdog kills
-    if name == "aes":
-        make(copy, log, "test-aes", f"AES_TEST_BUILDS={build}")
+    if name in UNIT_BENCHES:
+        make(copy, log, f"test-{name}", f"{UNIT_BENCHES[name]}={build}")
         text = log.read_text()
         if "build failed" in text:
             verdict = "NOBUILD"
