@@ -1795,8 +1795,8 @@ zero and ignore writes. Access types are RO (read-only), RW (read and write), WO
    * - 0x0D0
      - HEALTH_STATUS
      - RO
-     - 0
-     - Health test state
+     - 0x4
+     - Health test state (the startup test runs from reset)
    * - 0x0D4
      - HEALTH_CTRL
      - WO
