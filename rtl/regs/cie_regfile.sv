@@ -383,7 +383,8 @@ module cie_regfile
       refused = (write_value[7:0] > 8'(KEY_IDS))
           || !(write_value[KEY_CMD_OP_LSB+:2] inside {KEY_OP_LOAD, KEY_OP_ZEROIZE})
           || ((write_value[KEY_CMD_OP_LSB+:2] == KEY_OP_LOAD)
-              && (status[STATUS_KEY_BUSY] || status[STATUS_TREE_INIT_BUSY]));
+              && (status[STATUS_KEY_BUSY] || status[STATUS_TREE_INIT_BUSY]
+                  || ((write_value[7:0] == 8'(KEY_IDS)) && !status[STATUS_TREE_READY])));
     end
     if (tree_command) begin
       refused = write_value[0] && (!status[STATUS_STARTUP_DONE] || status[STATUS_KEY_BUSY]
