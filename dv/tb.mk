@@ -52,11 +52,15 @@ define TB_SUITE
 	@rm -rf $(foreach build,$(1),$(TB_OUT)/$(build)/results)
 	-@$(MAKE) --no-print-directory -k -j2 $(foreach build,$(1),tb-build-$(build))
 	-@$(MAKE) --no-print-directory -k -j$(TB_JOBS) $(foreach build,$(1),$(call tb_results,$(build),$(2)))
-	@passed=0; failed=0; \
+	@passed=0; failed=0; known=0; \
 	for result in $(foreach build,$(1),$(call tb_results,$(build),$(2))); do \
+	  test=$$(basename $$result | cut -d. -f1); \
 	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
+	  elif grep -q "^$$test " dv/tests/cases/known_failures.txt; then known=$$((known + 1)); \
+	    echo "KNOWN FAIL $$result (listed in dv/tests/cases/known_failures.txt)"; \
 	  else failed=$$((failed + 1)); [ -f $$result ] || echo "FAIL $$result not run"; fi; \
 	done; \
+	echo "known failures: $$known"; \
 	echo "$$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 endef

@@ -47,6 +47,9 @@ class cie_tests;
       "tb_self_check": tb_self_check();
       "perf_latency": perf_latency();
       "perf_bandwidth": perf_bandwidth();
+      "region_lookup": region_lookup();
+      "key_cmd_refusals": key_cmd_refusals();
+      "tree_slot_zeroize_starts_init": tree_slot_zeroize_starts_init();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -880,6 +883,449 @@ class cie_tests;
           100.0 * per_cycle / CHANNEL_LINES_PER_CYCLE, per_cycle * LINE_BYTES / CLOCK_PERIOD_NS);
     end
     expect_counts(30_000, 30_000);
+  endtask
+
+  // Region lookup
+
+  line_addr_t probe_lines[$];
+  bit probe_reaches[$];
+  int unsigned probe_before[$];
+  cie_axi_txn probe_txns[$];
+
+  function addr_t page_address(bit [31:0] page);
+    return addr_t'(page) << PAGE_OFFSET_W;
+  endfunction
+
+  // Queue a read and a full-line write of one line, noting whether memory must see them
+  function void probe_line(addr_t address, bit reaches);
+    line_addr_t line = line_of(address);
+    probe_lines.push_back(line);
+    probe_reaches.push_back(reaches);
+    probe_before.push_back(dram.accesses(line));
+    probe_txns.push_back(llc.read(random_id(), address));
+    probe_txns.push_back(llc.write(random_id(), address));
+  endfunction
+
+  function void probe_page(bit [31:0] page, bit reaches);
+    probe_line(page_address(page), reaches);
+    probe_line(page_address(page) + PAGE_BYTES - LINE_BYTES, reaches);
+  endfunction
+
+  // Wait for the probes, then check memory traffic and the expected responses
+  task check_probes(string step);
+    bit [1:0] intended;
+    int unsigned reaching = 0;
+    env.wait_idle();
+    foreach (probe_reaches[index]) reaching += probe_reaches[index];
+    cie_report::info(
+        $sformatf("%s: %0d of %0d probed lines reach memory", step, reaching, probe_lines.size()));
+    foreach (probe_lines[index]) begin
+      bit touched = dram.accesses(probe_lines[index]) != probe_before[index];
+      cie_report::check(touched == probe_reaches[index], $sformatf(
+                        "%s: line %010h %s memory",
+                        step,
+                        addr_t'(probe_lines[index]) << LINE_OFFSET_W,
+                        probe_reaches[index] ? "never reached" : "reached"
+                        ));
+    end
+    foreach (probe_txns[index]) begin
+      cie_axi_txn txn = probe_txns[index];
+      intended = probe_reaches[index/2] ? AXI_RESP_OKAY : AXI_RESP_SLVERR;
+      cie_report::check((txn.write ? txn.exp_bresp : txn.exp_rresp[0]) == intended, $sformatf(
+                        "%s: %s expected %s by the register shadow",
+                        step,
+                        txn.describe(),
+                        resp_name(
+                            txn.write ? txn.exp_bresp : txn.exp_rresp[0]
+                        )
+                        ));
+    end
+    probe_lines.delete();
+    probe_reaches.delete();
+    probe_before.delete();
+    probe_txns.delete();
+  endtask
+
+  task region_lookup();
+    bit [31:0] base = 32'(TEST_BASE >> PAGE_OFFSET_W);
+    bit [31:0] window = base + 128;
+    int unsigned middle = REGIONS / 2;
+    longint unsigned reads_before;
+    longint unsigned writes_before;
+    bit [1:0] defaults[3] = '{POLICY_XTS, POLICY_CTR, POLICY_RESERVED};
+    bit [APB_ADDR_W-1:0] region_six_cfg = REG_REGION_BASE + 6 * REG_REGION_STRIDE + 8;
+    bit [31:0] edges[$];
+
+    cie_report::info("unmatched lines under default policy XTS");
+    env.reg_write(REG_DEFAULT_POLICY, {16'd0, 8'(KEY_IDS - 1), 6'd0, POLICY_XTS});
+    reads_before  = dram.read_count;
+    writes_before = dram.write_count;
+    for (int page = 0; page < 3; page++) probe_page(base + page, 1'b0);
+    void'(llc.read(random_id(), page_address(base) + 40'h88, 24, 2));
+    void'(llc.write(random_id(), page_address(base + 1) - 2 * LINE_BYTES, 4 * BEATS));
+    check_probes("default XTS");
+    cie_report::check(dram.read_count == reads_before && dram.write_count == writes_before,
+                      $sformatf(
+                      "unmatched lines made %0d memory reads and %0d writes",
+                      dram.read_count - reads_before,
+                      dram.write_count - writes_before
+                      ));
+
+    cie_report::info("first and last page of bypass regions");
+    env.set_region(0, base + 4, base + 7, POLICY_BYPASS, 8'd0);
+    env.set_region(REGIONS - 1, base + 12, base + 12, POLICY_BYPASS, 8'd1);
+    env.set_region(1, base + 21, base + 20, POLICY_BYPASS, 8'd2);
+    env.set_region(middle, 32'h7FF_FFFE, 32'h800_0001, POLICY_BYPASS, 8'd3);
+    env.set_region(middle + 1, 32'hFFF_FFF0, 32'hFFF_FFFF, POLICY_BYPASS, 8'd4);
+    probe_page(base + 3, 1'b0);
+    probe_page(base + 4, 1'b1);
+    probe_page(base + 5, 1'b1);
+    probe_page(base + 7, 1'b1);
+    probe_page(base + 8, 1'b0);
+    probe_page(base + 11, 1'b0);
+    probe_page(base + 12, 1'b1);
+    probe_page(base + 13, 1'b0);
+    probe_page(base + 20, 1'b0);
+    probe_page(base + 21, 1'b0);
+    probe_page(32'h7FF_FFFD, 1'b0);
+    probe_page(32'h7FF_FFFE, 1'b1);
+    probe_page(32'h800_0001, 1'b1);
+    probe_page(32'h800_0002, 1'b0);
+    probe_page(32'hFFF_FFEF, 1'b0);
+    probe_page(32'hFFF_FFF0, 1'b1);
+    probe_page(32'hFFF_FFFF, 1'b1);
+    check_probes("region bounds");
+
+    cie_report::info("bursts across region bounds");
+    void'(llc.read(random_id(), page_address(base + 4) - 2 * LINE_BYTES, 4 * BEATS));
+    void'(llc.write(random_id(), page_address(base + 4) - 2 * LINE_BYTES, 4 * BEATS));
+    void'(llc.write(random_id(), page_address(base + 8) - 2 * LINE_BYTES, 4 * BEATS));
+    void'(llc.read(random_id(), page_address(base + 8) - 2 * LINE_BYTES, 4 * BEATS));
+    void'(llc.read(random_id(), page_address(base + 8) - 40'h30, 40, 2));
+    env.wait_idle();
+
+    cie_report::info("overlapping regions, the lowest number decides");
+    env.set_region(2, base + 32, base + 39, POLICY_BYPASS, 8'd0);
+    env.set_region(5, base + 36, base + 43, POLICY_XTS, 8'd0);
+    env.set_region(3, base + 50, base + 53, POLICY_XTS, 8'd0);
+    env.set_region(6, base + 48, base + 57, POLICY_BYPASS, 8'd0);
+    env.set_region(4, base + 80, base + 83, POLICY_XTS, 8'd0);
+    env.set_region(REGIONS - 2, base + 78, base + 85, POLICY_BYPASS, 8'd0);
+    probe_page(base + 36, 1'b1);
+    probe_page(base + 39, 1'b1);
+    probe_page(base + 40, 1'b0);
+    probe_page(base + 43, 1'b0);
+    probe_page(base + 44, 1'b0);
+    probe_page(base + 49, 1'b1);
+    probe_page(base + 50, 1'b0);
+    probe_page(base + 53, 1'b0);
+    probe_page(base + 54, 1'b1);
+    probe_page(base + 57, 1'b1);
+    probe_page(base + 58, 1'b0);
+    probe_page(base + 79, 1'b1);
+    probe_page(base + 80, 1'b0);
+    probe_page(base + 83, 1'b0);
+    probe_page(base + 84, 1'b1);
+    check_probes("overlapping regions");
+
+    cie_report::info("disabled regions are ignored");
+    env.set_region(1, base + 48, base + 57, POLICY_XTS, 8'd0, 1'b0);
+    env.set_region(7, base + 64, base + 67, POLICY_BYPASS, 8'd0, 1'b0);
+    probe_page(base + 48, 1'b1);
+    probe_page(base + 57, 1'b1);
+    probe_page(base + 64, 1'b0);
+    probe_page(base + 67, 1'b0);
+    check_probes("disabled regions");
+
+    cie_report::info("an enabled region refuses changes");
+    env.reg_write(REG_REGION_BASE, base + 5, 1'b1);
+    env.reg_write(REG_REGION_BASE + 4, base + 9, 1'b1);
+    env.reg_write(REG_REGION_BASE + 8, cie_env::region_cfg(POLICY_XTS, 8'd0, 1'b1), 1'b1);
+    env.reg_expect(REG_REGION_BASE, base + 4);
+    env.reg_expect(REG_REGION_BASE + 4, base + 7);
+    probe_page(base + 4, 1'b1);
+    probe_page(base + 7, 1'b1);
+    probe_page(base + 8, 1'b0);
+    probe_page(base + 9, 1'b0);
+    check_probes("refused region writes");
+
+    cie_report::info("regions rewritten after disabling");
+    env.reg_write(REG_REGION_BASE + 8, cie_env::region_cfg(POLICY_BYPASS, 8'd0, 1'b0));
+    probe_page(base + 4, 1'b0);
+    check_probes("region 0 disabled");
+    env.reg_write(REG_REGION_BASE, base + 70);
+    env.reg_write(REG_REGION_BASE + 4, base + 71);
+    env.reg_write(REG_REGION_BASE + 8, cie_env::region_cfg(POLICY_BYPASS, 8'd0, 1'b1));
+    probe_page(base + 4, 1'b0);
+    probe_page(base + 7, 1'b0);
+    probe_page(base + 69, 1'b0);
+    probe_page(base + 70, 1'b1);
+    probe_page(base + 71, 1'b1);
+    probe_page(base + 72, 1'b0);
+    check_probes("region 0 moved");
+    env.reg_write(region_six_cfg, cie_env::region_cfg(POLICY_XTS, 8'd2, 1'b0));
+    env.reg_expect(region_six_cfg, cie_env::region_cfg(POLICY_XTS, 8'd2, 1'b0));
+    env.reg_write(region_six_cfg, cie_env::region_cfg(POLICY_XTS, 8'd2, 1'b1));
+    probe_page(base + 48, 1'b0);
+    probe_page(base + 57, 1'b0);
+    check_probes("region 6 turned to XTS");
+    env.set_region(6, base + 48, base + 57, POLICY_BYPASS, 8'd0);
+    env.set_region(3, base + 50, base + 53, POLICY_BYPASS, 8'd0);
+    probe_page(base + 47, 1'b0);
+    probe_page(base + 48, 1'b1);
+    probe_page(base + 51, 1'b1);
+    probe_page(base + 57, 1'b1);
+    check_probes("regions 3 and 6 back to bypass");
+
+    cie_report::info("default policy counter mode and reserved");
+    env.reg_write(REG_DEFAULT_POLICY, {16'd0, 8'd0, 6'd0, POLICY_CTR});
+    probe_page(base + 69, 1'b0);
+    probe_page(base + 70, 1'b1);
+    probe_page(base + 72, 1'b0);
+    check_probes("default counter mode, window disabled");
+    env.set_area(REG_PROT_BASE_LO, TEST_BASE & ~((addr_t'(1) << PROT_WINDOW_LOG2) - 1), 1'b1);
+    probe_page(base + 69, 1'b0);
+    probe_page(base + 71, 1'b1);
+    probe_page(base + 72, 1'b0);
+    check_probes("default counter mode, window enabled");
+    env.reg_write(REG_DEFAULT_POLICY, {16'd0, 8'd1, 6'd0, POLICY_RESERVED});
+    probe_page(base + 69, 1'b0);
+    probe_page(base + 70, 1'b1);
+    probe_page(base + 72, 1'b0);
+    check_probes("default reserved");
+
+    // Random tables reuse every region on a small page window, so most pages see overlaps
+    for (int round = 0; round < 4; round++) begin
+      bit [1:0] fallback = defaults[$urandom_range(2)];
+      cie_report::info($sformatf("random region table %0d, default policy %0d", round, fallback));
+      env.reg_write(REG_DEFAULT_POLICY, {16'd0, 8'(KEY_IDS - 1), 6'd0, fallback});
+      for (int region = 0; region < REGIONS; region++) begin
+        bit [31:0] first = window + $urandom_range(23);
+        bit [31:0] last = first + $urandom_range(6) - 1;
+        bit [ 1:0] policy = ($urandom_range(1) == 0) ? POLICY_BYPASS : 2'($urandom_range(3));
+        env.set_region(region, first, last, policy, 8'($urandom_range(KEY_IDS - 1)),
+                       ($urandom_range(9) < 7));
+      end
+      for (int page = -1; page <= 24; page++) begin
+        line_addr_t first_line = line_of(page_address(window + page));
+        line_addr_t last_line = line_of(page_address(window + page) + PAGE_BYTES - LINE_BYTES);
+        probe_line(page_address(window + page), !regs_refused(first_line));
+        probe_line(page_address(window + page) + PAGE_BYTES - LINE_BYTES, !regs_refused(last_line));
+      end
+      check_probes($sformatf("random table %0d", round));
+    end
+
+    // Bounds that differ from their neighbours in high or low page bits alone
+    for (int round = 0; round < 3; round++) begin
+      bit [31:0] anchor = 32'h100 + $urandom_range(32'hFFF_FC00);
+      cie_report::info($sformatf("region bounds spread around page %07h", anchor));
+      if (round == 2) backpressure_on();
+      for (int region = 0; region < REGIONS; region++) begin
+        bit [31:0] first = anchor + $urandom_range(255) - 128;
+        bit [31:0] last = first + (32'd1 << $urandom_range(4)) - 1;
+        if ($urandom_range(1)) begin
+          first = anchor ^ (32'd1 << $urandom_range(27));
+          last  = first | ((32'd1 << $urandom_range(20)) - 1);
+        end
+        first &= 32'hFFF_FFFF;
+        last &= 32'hFFF_FFFF;
+        env.set_region(region, first, last, ($urandom_range(2) == 0) ? POLICY_XTS : POLICY_BYPASS,
+                       8'd0, ($urandom_range(9) < 8));
+        edges.push_back((first - 1) & 32'hFFF_FFFF);
+        edges.push_back(first);
+        edges.push_back(last);
+        edges.push_back((last + 1) & 32'hFFF_FFFF);
+      end
+      foreach (edges[index]) begin
+        probe_line(page_address(edges[index]), !regs_refused(line_of(page_address(edges[index]))));
+      end
+      edges.delete();
+      check_probes($sformatf("spread bounds round %0d", round));
+    end
+    llc.set_backpressure(100, 100);
+    dram.set_backpressure(100, 100);
+
+    cie_report::info("a metadata area under a bypass region");
+    env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b1);
+    env.set_region($urandom_range(REGIONS - 1), 32'(CTR_AREA >> PAGE_OFFSET_W) - 2,
+                   32'(CTR_AREA >> PAGE_OFFSET_W) + 2, POLICY_BYPASS, 8'd0);
+    probe_page(32'(CTR_AREA >> PAGE_OFFSET_W) - 2, 1'b1);
+    probe_page(32'(CTR_AREA >> PAGE_OFFSET_W) - 1, 1'b1);
+    probe_page(32'(CTR_AREA >> PAGE_OFFSET_W), 1'b0);
+    probe_page(32'(CTR_AREA >> PAGE_OFFSET_W) + 2, 1'b0);
+    check_probes("metadata area under a bypass region");
+
+    // A reset clears the table and the default policy, so the first requests pass
+    cie_report::info("lookups right after a reset");
+    env.set_region(0, base, base + 3, POLICY_XTS, 8'd0);
+    env.assert_reset();
+    env.wait_cycles(3);
+    probe_page(base, 1'b1);
+    probe_page(base + 3, 1'b1);
+    probe_page(base + 200, 1'b1);
+    env.release_reset();
+    check_probes("after reset");
+  endtask
+
+  function bit regs_refused(line_addr_t line);
+    return env.regs.refused(line);
+  endfunction
+
+  // Key commands
+
+  localparam bit [1:0] KEY_OP_LOAD = 2'd1;
+  localparam bit [1:0] KEY_OP_ZEROIZE = 2'd2;
+  localparam bit [31:0] STATUS_TREE_READY = 32'h01;
+  localparam bit [31:0] STATUS_TREE_FAILED = 32'h02;
+  localparam bit [31:0] STATUS_STARTUP_DONE = 32'h08;
+  localparam bit [31:0] STATUS_KEY_BUSY = 32'h10;
+  localparam bit [31:0] STATUS_TREE_INIT_BUSY = 32'h20;
+
+  function bit [31:0] key_command(bit [1:0] operation, int unsigned slot);
+    return {22'd0, operation, 8'(slot)};
+  endfunction
+
+  // Poll a register until the masked value appears or the cycles run out
+  task expect_within(bit [APB_ADDR_W-1:0] address, bit [31:0] expected, bit [31:0] mask,
+                     int unsigned cycles);
+    bit [31:0] data;
+    longint unsigned deadline = now_cycle() + cycles;
+    do
+      env.reg_read(address, data);
+    while ((data & mask) != (expected & mask) && now_cycle() < deadline);
+    cie_report::check((data & mask) == (expected & mask), $sformatf(
+                      "register %03h reads %08h after %0d cycles, expected %08h (mask %08h)",
+                      address,
+                      data,
+                      cycles,
+                      expected,
+                      mask
+                      ));
+  endtask
+
+  task expect_no_keys();
+    env.reg_expect(REG_KEY_VALID_LO, 32'd0);
+    env.reg_expect(REG_KEY_VALID_HI, 32'd0);
+    env.reg_expect(REG_KEY_CTR_VALID_LO, 32'd0);
+    env.reg_expect(REG_KEY_CTR_VALID_HI, 32'd0);
+    env.reg_expect(REG_KEY_LOCKED_LO, 32'd0);
+    env.reg_expect(REG_KEY_LOCKED_HI, 32'd0);
+  endtask
+
+  task key_cmd_refusals();
+    int unsigned slot_width = $clog2(KEY_IDS + 1);
+    int unsigned edge_slots[3] = '{0, KEY_IDS - 1, KEY_IDS};
+    int unsigned bad_slots[$];
+    int unsigned data_slots[$];
+    bit [31:0] status;
+    bit [31:0] quiet_status = STATUS_TREE_READY | STATUS_TREE_FAILED | STATUS_STARTUP_DONE |
+        STATUS_KEY_BUSY | STATUS_TREE_INIT_BUSY;
+
+    // Slow the sampling so that the DRBG stays unseeded and no tree initialization can end
+    cie_report::info("reset state of the key registers");
+    env.reg_write(REG_ENTROPY_CFG, 32'h0000_08FF);
+    env.reg_expect(REG_KEY_STATUS, 32'd0);
+    env.reg_expect(REG_STATUS, 32'd0, quiet_status);
+    expect_no_keys();
+    env.reg_expect(REG_KEY_BUSY_LO, 32'd0);
+    env.reg_expect(REG_KEY_BUSY_HI, 32'd0);
+
+    cie_report::info("operations 0 and 3 are refused");
+    foreach (edge_slots[index]) begin
+      env.reg_write(REG_KEY_CMD, key_command(2'd0, edge_slots[index]), 1'b1);
+      env.reg_write(REG_KEY_CMD, key_command(2'd3, edge_slots[index]), 1'b1);
+    end
+
+    // Slots that alias a data slot or the tree slot when cut to the slot width are included
+    cie_report::info("slots above the tree key slot are refused");
+    bad_slots = '{KEY_IDS + 1, KEY_IDS + 2, 2 * KEY_IDS, 2 * KEY_IDS + 1, 255};
+    bad_slots.push_back(1 << slot_width);
+    bad_slots.push_back((1 << slot_width) + KEY_IDS);
+    foreach (bad_slots[index]) begin
+      env.reg_write(REG_KEY_CMD, key_command(KEY_OP_LOAD, bad_slots[index]), 1'b1);
+      env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, bad_slots[index]), 1'b1);
+    end
+
+    cie_report::info("tree key LOAD before the tree is ready is refused");
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_LOAD, KEY_IDS), 1'b1);
+
+    // A command byte without its strobe is taken as zero
+    cie_report::info("command bytes without strobes");
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, 0), 1'b1, 4'b0001);
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS - 1), 1'b1, 4'b1101);
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_LOAD, KEY_IDS), 1'b1, 4'b0000);
+
+    cie_report::info("nothing changed after the refusals");
+    env.reg_expect(REG_KEY_STATUS, 32'd0);
+    env.reg_expect(REG_STATUS, 32'd0, quiet_status);
+    env.reg_expect(REG_KEY_CMD, 32'd0);
+    env.reg_expect(REG_IRQ_STATUS, 32'd0, 32'h1E);
+    env.reg_expect(REG_FAULT_COUNT, 32'd0);
+    expect_no_keys();
+
+    cie_report::info("data slot zeroize is accepted");
+    data_slots = '{0, KEY_IDS - 1, $urandom_range(KEY_IDS - 2, 1)};
+    foreach (data_slots[index]) begin
+      env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, data_slots[index]));
+    end
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, 255), 1'b0, 4'b0010);
+    env.reg_write(REG_KEY_CMD, 32'hFFFF_FE00 | 32'(KEY_IDS - 1));
+    expect_within(REG_KEY_BUSY_LO, 32'd0, '1, 2000);
+    expect_within(REG_KEY_BUSY_HI, 32'd0, '1, 2000);
+    expect_no_keys();
+    env.reg_expect(REG_KEY_STATUS, 32'd0);
+    env.reg_expect(REG_STATUS, 32'd0, quiet_status);
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_LOAD, KEY_IDS), 1'b1);
+    env.reg_write(REG_KEY_CMD, key_command(2'd3, 0), 1'b1);
+
+    cie_report::info("tree key LOAD with the metadata areas set is still refused");
+    env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b1);
+    env.set_area(REG_TAG_BASE_LO, TAG_AREA, 1'b1);
+    env.set_area(REG_TREE_BASE_LO, TREE_AREA, 1'b1);
+    env.set_area(REG_PROT_BASE_LO, PROT_WINDOW, 1'b1);
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_LOAD, KEY_IDS), 1'b1);
+    env.reg_expect(REG_STATUS, 32'd0, quiet_status);
+
+    cie_report::info("tree slot zeroize is accepted");
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS));
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_LOAD, KEY_IDS), 1'b1);
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_LOAD, KEY_IDS + 1), 1'b1);
+    expect_within(REG_KEY_STATUS, 32'd0, '1, 2000);
+    expect_no_keys();
+
+    cie_report::info("bypass traffic during the tree initialization");
+    bypass_smoke_repeat();
+
+    cie_report::info("tree slot zeroize again");
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS));
+    expect_within(REG_KEY_STATUS, 32'd0, '1, 2000);
+    env.reg_expect(REG_IRQ_STATUS, 32'd0, 32'h1E);
+    env.reg_expect(REG_FAULT_COUNT, 32'd0);
+
+  endtask
+
+  // A tree slot zeroize starts a tree initialization, which waits for its epoch while the DRBG is unseeded
+  task tree_slot_zeroize_starts_init();
+    bit [31:0] status;
+
+    cie_report::info("tree slot zeroize with the DRBG held unseeded");
+    env.reg_write(REG_ENTROPY_CFG, 32'h0000_08FF);
+    env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b1);
+    env.set_area(REG_TAG_BASE_LO, TAG_AREA, 1'b1);
+    env.set_area(REG_TREE_BASE_LO, TREE_AREA, 1'b1);
+    env.set_area(REG_PROT_BASE_LO, PROT_WINDOW, 1'b1);
+    env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS));
+    expect_within(REG_KEY_STATUS, 32'd0, '1, 2000);
+
+    cie_report::info("tree initialization waits for its epoch");
+    env.reg_read(REG_STATUS, status);
+    cie_report::check((status & (STATUS_STARTUP_DONE | STATUS_TREE_READY)) == 0, $sformatf(
+                      "STATUS %08h: startup_done or tree_ready set with the DRBG unseeded", status
+                      ));
+    cie_report::check((status & (STATUS_KEY_BUSY | STATUS_TREE_FAILED)) == 0, $sformatf(
+                      "STATUS %08h: key_busy or tree_failed set with no LOAD run", status));
+    cie_report::check((status & STATUS_TREE_INIT_BUSY) != 0, $sformatf(
+                      "STATUS %08h: tree_init_busy clear after a tree slot zeroize", status));
   endtask
 
 endclass
