@@ -1,0 +1,463 @@
+=================
+Metadata protocol
+=================
+
+Counter mode keeps three kinds of metadata for every protected page: a
+counter block (one major and 64 minors), the data tags in tag lines, and the
+nodes of the counter tree above the counter blocks. The metadata engine moves
+them between DRAM, the metadata cache, the eviction buffer and the tracker
+entries. Every move is a chance to lose an increment, to trust an old copy or
+to wait forever, so the protocol was model-checked in Murphi before its RTL
+was written.
+
+The models are ``dv/murphi/cie_metadata_msg.m`` (messages between the units)
+and ``dv/murphi/cie_counter_pipe.m`` (the counter pipeline, cycle by cycle).
+They are run with rumur, and the generated C is compiled with ``-O2 -mcx16``.
+
+
+Message model
+=============
+
+The message model is an asynchronous model. Each rule is one unit taking one
+message, and any enabled rule can fire next. A message that its receiver does
+not expect (a fetch return with no waiter, an acknowledge for an entry that
+does not wait for one, a tag fill with nobody to serve) is an error.
+
+It is built at the smallest sizes at which requests collide.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Size in the model
+   * - Pages, lines per page
+     - 2 pages under one L1 node, 2 lines per page
+   * - Tree
+     - Counter blocks and one L1 node, with the root on chip
+   * - Minor, major
+     - 1 bit (overflow at the second write of a line), major 0 to 2
+   * - Tracker entries, AXI IDs
+     - 2 entries, 1 or 2 IDs
+   * - Metadata cache
+     - 2 lines for counter blocks and the node
+   * - Eviction buffer
+     - 2 entries, so one counter-block chain (block and node) fits
+   * - Tag array
+     - 1 tag line with a valid and dirty bit per tag, and 1 tag eviction
+       entry
+   * - Memory write queue
+     - 3 writes, performed in any order
+   * - DRAM history
+     - The previous image of every metadata line, data line and tag
+
+The units and messages in the model are:
+
+- LLC reads, full writes and partial writes, with the same-line hazard and
+  the release of responses in per-ID order.
+- Walks that stop at the first cached or pristine level, fetch the missing
+  levels and verify them top-down against the root.
+- The pending-fetch table, shared by walks and write-back chains.
+- Dirty evictions into the eviction buffer, with the chain reserved at entry,
+  the parent updated in the cache or fetched into the buffer, the write-back,
+  its acknowledge and the retirement of the entry.
+- The tag array, its eviction entry and tag line fetches and fills.
+- The overflow job with its drain, key and commit steps and its line
+  re-encryption.
+- Zeroize and reload of the data key ID, and tree initialization.
+- A DRAM that performs reads and writes in any order, returns an error on a
+  fetch or a write-back (once per run), and an adversary that replays the
+  previous image of any metadata, data or tag line (once per run).
+
+Counters are kept as one value per counter block, and a data line or tag
+holds the counter it was produced under (epoch, major, minor). A tag verifies
+exactly when its counter, the line's counter and the epoch match. A parent
+slot holds the content of the child it authenticates, so an old child image
+verifies only if the parent holds the same old content.
+
+
+Pipeline model
+==============
+
+The pipeline model is synchronous. Environment rules set input latches
+between clock edges (a request, a fill, a write-back acknowledge, a data
+completion, a finished derivation, a key-wait timeout, side traffic on the
+AES slot, a victim choice), and one clock rule moves every table from its
+state before the edge. It has one page of two lines, two tracker entries, a
+2-bit minor held in one 64-bit slice, one page-key cache entry with a pin
+count, one derivation unit, the key slot with its generation, a health
+alarm, zeroize, reload and tree initialization.
+
+A write passes through these stages:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Stage
+     - Action at the clock edge
+   * - Lookup
+     - Reads the counter array, the eviction buffer and the pending-fetch
+       table. A miss joins or starts the fetch of the block.
+   * - Fill wait, sealed wait
+     - Waits for the fill, or for a sealed entry to retire, then looks up
+       again.
+   * - Key
+     - Pins the page key if it is valid with the current generation,
+       otherwise asks for a derivation.
+   * - Minor read
+     - Reads the counter slice and reserves the AES slot of the next cycle.
+   * - Minor write
+     - Writes the slice with the minor incremented and issues the keystream
+       op in the same edge.
+   * - Data
+     - Writes the ciphertext and tag when memory completes, then unpins.
+
+A read stops at the key stage with the zero-counter fast path or issues its
+keystream op when the AES slot is free, and verifies when its data arrives.
+
+
+Invariants
+==========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Invariant
+     - Model
+     - How it is checked
+   * - No stale or tampered data is released as OKAY
+     - Message
+     - A verified read, a zero-counter read and a re-encryption read must
+       match the last write of the line in the current epoch.
+   * - Clean reads are never flagged
+     - Both
+     - A failed verification is an error unless the adversary, a memory error
+       or a key change has touched the run.
+   * - No (key, nonce) pair is used twice
+     - Both
+     - Each use of a data nonce, a counter-block tag nonce (major and sum of
+       minors) and a node version must be greater than the last one in the
+       epoch. The pipeline model also rejects a keystream op under a
+       zeroized or replaced key.
+   * - Counters never decrease
+     - Both
+     - Every on-chip copy of a counter (and in the pipeline model the copy in
+       DRAM) is at least the last minor used for its line.
+   * - At most one copy of a metadata line on chip
+     - Message
+     - A counter block or node is held in at most one of the cache and the
+       eviction buffer.
+   * - Reservations are backed
+     - Message
+     - The count of reserved eviction buffer entries never exceeds the free
+       entries.
+   * - Pins are exact
+     - Pipeline
+     - The pin count of the page key equals the entries that hold it.
+   * - Per-ID order holds
+     - Message
+     - A response is released only when no older request of its ID is in
+       flight. The configuration with two IDs checks that this never blocks
+       progress.
+   * - Nothing deadlocks
+     - Both
+     - A state with a request in flight and no enabled rule is an error.
+       Where the run is small enough, every state must also be able to reach
+       a state with no request in flight.
+
+
+Decisions
+=========
+
+The architecture leaves some choices open. The models fix them as follows.
+The last column names the constant that switches the rule off. With it off
+the model produces a counterexample, which is kept as a directed test case.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 35 20
+
+   * - Decision
+     - Reason
+     - Faulty variant
+   * - The overflow job waits only for the memory access each counter value
+       was taken for. A merged partial write keeps its data and takes its
+       write counter after the job.
+     - A job that waits for responses deadlocks on per-ID order and on two
+       partial writes at minor max.
+     - ``RULE_DRAIN``
+   * - A write never changes a sealed eviction buffer entry. It waits for the
+       entry to retire and walks again. Reads may use the sealed entry.
+     - The change would leave with the retiring entry.
+     - ``RULE_SEALED_WAIT``
+   * - A chain's parent fetch joins the pending-fetch table. When a walk and
+       a chain share a node fetch, the node goes into the chain's reserved
+       entry, and the walk reads it there.
+     - Two fetches of one node give two copies and a lost slot update.
+     - ``RULE_SHARED_FETCH``
+   * - A dirty counter block enters the eviction buffer only with a second
+       entry reserved for its parent.
+     - Chains without a reservation fill the buffer and wait for each other.
+     - ``RULE_CHAIN_RESERVE``
+   * - A discarded chain sets a sticky tree-failed state. Every counter-mode
+       request then gets SLVERR until the tree is initialized.
+     - Without it a transient parent fetch error rolls a counter block back,
+       and its line reads as stale zeros with OKAY.
+     - ``RULE_TREE_FAILED``
+   * - An eviction buffer entry retires only after its write is
+       acknowledged and its parent updated.
+     - A fetch in between reads the old image from a reordering DRAM.
+     - ``RULE_META_HOLD``
+   * - An evicted tag line serves lookups until its write is acknowledged. A
+       fetch or a second write-back of it waits.
+     - As above, for tags.
+     - ``RULE_TAG_HOLD``
+   * - A tag line write-back is not issued while a fetch of that tag line is
+       outstanding, and a fill gives each waiting request the on-chip tag
+       where there is one.
+     - Found by the model. A request that joins a fetch performed before the
+       write-back gets the old tag.
+     - ``RULE_TAG_FETCH_ORDER``
+   * - A minor write checks its target again. If the block has left the
+       cache, the write does not happen and the request waits for the entry
+       to retire.
+     - The increment would land in a line that is no longer there.
+     - ``RULE_SEALED_CHECK``
+   * - The metadata cache does not evict a block in the cycle of a minor
+       write to it.
+     - Found by the model. The evicted copy and its tag would miss the new
+       minor.
+     - ``RULE_EVICT_STALL``
+   * - A minor write forwards its slice to a minor read of the same slice in
+       the same cycle.
+     - Found by the model. Increments in consecutive cycles would overwrite
+       each other.
+     - ``RULE_SLICE_FORWARD``
+   * - A lookup in the cycle of a fill of its block takes the fill as a hit.
+     - Found by the model. The lookup would join a fetch that is being freed
+       and wait forever.
+     - ``RULE_FILL_BYPASS``
+   * - A write increments its minor only with its page key pinned and the AES
+       slot of the next cycle reserved.
+     - A write dropped after the increment leaves a line that fails later.
+     - ``RULE_KEY_BEFORE_INCREMENT``
+   * - A derivation carries the generation it started with, and its result is
+       installed with that generation or discarded.
+     - A result installed with the current generation serves the zeroized
+       key.
+     - ``RULE_GENERATION``
+   * - A tree initialization drains the requests that hold a counter value,
+       then increments every generation and invalidates the page keys.
+     - A derivation that spans the initialization installs a key of the old
+       epoch.
+     - ``RULE_INIT_GENERATION``
+   * - The job ends only after its triggering write has been encrypted under
+       the new major.
+     - A second overflow could otherwise start while the trigger still waits.
+     - none (model fix)
+   * - A walk installs the counter block and keeps the verified node only if
+       a cache line is free, otherwise it drops the node clean.
+     - Pinning the node for the walk deadlocks a two-line cache while the
+       job pins a block.
+     - none
+
+Only one overflow job runs at a time, and a job is abandoned only before its
+commit. A write dropped by a zeroize or the key-wait limit has not advanced
+its minor, so the line keeps its previous data.
+
+
+Design review coverage
+======================
+
+Findings 1 to 6 of the design review, and the four decisions taken after it,
+are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Finding or rule
+     - Covered by
+   * - 1, second overflow on one page
+     - Configuration ``msg_overflow`` with ``RULE_DRAIN=0`` deadlocks and
+       with the drain rule passes the progress check.
+   * - 2, update merged into a sealed entry
+     - ``RULE_SEALED_WAIT=false`` breaks "counters never decrease" in the
+       message model, and ``RULE_SEALED_CHECK=false`` and
+       ``RULE_EVICT_STALL=false`` break it in the pipeline model.
+   * - 3, walk and chain fetch one node
+     - ``RULE_SHARED_FETCH=false`` breaks "at most one copy of a metadata
+       line on chip".
+   * - 4, eviction buffer full of waiting chains
+     - ``RULE_CHAIN_RESERVE=false`` reaches a stuck state. Chain discard on
+       a failed parent is exercised by the fetch error of ``msg_tree``.
+   * - 5, zeroize during a derivation
+     - ``RULE_GENERATION=false`` issues a keystream op under the zeroized
+       key.
+   * - 6, committed job stalls or a write advances too early
+     - The job commits only after its keys, and ``RULE_KEY_BEFORE_INCREMENT``
+       set to false flags a clean read after a key-wait timeout.
+   * - Sticky tree-failed state
+     - ``RULE_TREE_FAILED=false`` releases stale zeros as OKAY after a
+       transient parent fetch error.
+   * - Tree initialization drains, then bumps generations
+     - ``msg_keys`` runs an initialization under traffic, and
+       ``RULE_INIT_GENERATION=false`` uses a key of the old epoch.
+   * - Overflow waits for memory accesses only
+     - ``RULE_DRAIN=1`` deadlocks with two partial writes at minor max.
+   * - Evicted tag line visible until acknowledged
+     - ``RULE_TAG_HOLD=false`` flags a clean read in ``msg_tags``.
+
+
+Running the models
+==================
+
+You run every configuration with::
+
+   make -f dv/murphi/murphi.mk model
+
+It prints a line for each configuration and fails if any of them finds an
+error or runs out of its time limit. The variants with a rule switched off
+run with ``make -f dv/murphi/murphi.mk model-variants``, which fails if a
+variant does not produce its counterexample. Generated files and logs go to
+``build/murphi/``, and the error trace of a run is in its ``.log`` file.
+The environment variables ``MODEL_THREADS`` (default 4) and
+``MODEL_TIMEOUT`` (default 300 seconds) set the threads and the limit.
+
+Each configuration is a set of constants applied to the model file. The
+states and times below are those printed by ``make -f dv/murphi/murphi.mk
+model`` with 4 threads on a shared 8-core host. The times are for the
+exploration alone, and the whole target took 6 minutes 54 seconds with its
+five compiles. With other jobs loading the host (load average about 8 to
+16), the same runs found the same state counts but ``msg_tree`` took 244
+seconds, and in one run it reached the 300-second limit at 7.4 million
+states. On a busy host you can raise ``MODEL_TIMEOUT``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 15 15
+
+   * - Configuration
+     - Contents
+     - States
+     - Time
+   * - ``msg_tree``
+     - Both pages, three reads or full writes, one ID, evictions and
+       chains, one replay and one memory error, ideal tag store
+     - 8,484,595
+     - 109 s
+   * - ``msg_overflow``
+     - One page preset at minor max, reads, writes and partial writes, two
+       IDs, no evictions, progress check
+     - 47,401
+     - 2 s
+   * - ``msg_tags``
+     - One page, reads and writes, tag array and tag eviction, one replay,
+       four requests, progress check
+     - 706,752
+     - 23 s
+   * - ``msg_keys``
+     - One page, one zeroize and reload, one tree initialization, progress
+       check
+     - 1,634,485
+     - 69 s
+   * - ``pipe``
+     - The counter pipeline with one zeroize, one health alarm and one tree
+       initialization, four requests, progress check
+     - 6,439,364
+     - 61 s
+
+
+Counterexamples
+===============
+
+Every counterexample is kept as a directed test case in ``dv/tests/cases/``,
+to be run against the RTL once counter mode exists. The steps in each file
+come from the error trace in ``build/murphi/<variant>.log``, written as
+stimulus at the ports and the DRAM model. All sixteen variants reproduced
+their counterexample in a run of ``make -j4 -f dv/murphi/murphi.mk
+model-variants MODEL_THREADS=1``, which took 7 minutes 43 seconds. The
+largest variant explored 10,664,137 states.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 38 30 32
+
+   * - Test case
+     - Variant
+     - Failure in the model
+   * - ``murphi_overflow_second_write.txt``
+     - ``msg_drain_all`` (``msg_overflow`` with ``RULE_DRAIN=0``)
+     - Deadlock
+   * - ``murphi_overflow_partial_pair.txt``
+     - ``msg_drain_response`` (``msg_overflow`` with ``RULE_DRAIN=1``)
+     - Deadlock
+   * - ``murphi_sealed_increment.txt``
+     - ``msg_sealed_merge`` (``msg_tree`` with ``RULE_SEALED_WAIT=false``)
+     - Counters never decrease
+   * - ``murphi_shared_node_fetch.txt``
+     - ``msg_private_fetch`` (``msg_tree`` with ``RULE_SHARED_FETCH=false``)
+     - At most one copy on chip
+   * - ``murphi_chain_reservation.txt``
+     - ``msg_no_reservation`` (``msg_tree`` with ``RULE_CHAIN_RESERVE=false``)
+     - Deadlock
+   * - ``murphi_tree_failed.txt``
+     - ``msg_no_tree_failed`` (``msg_tree`` with ``RULE_TREE_FAILED=false`` and ``CHECK_ROLLBACK=false``)
+     - Stale data released as OKAY
+   * - ``murphi_entry_retire_ack.txt``
+     - ``msg_early_retire`` (``msg_tree`` with ``RULE_META_HOLD=false``)
+     - Clean access flagged
+   * - ``murphi_tag_retire_ack.txt``
+     - ``msg_tag_early_retire`` (``msg_tags`` with ``RULE_TAG_HOLD=false``)
+     - Clean access flagged
+   * - ``murphi_tag_fetch_order.txt``
+     - ``msg_tag_fetch_order`` (``msg_tags`` with ``RULE_TAG_FETCH_ORDER=false``)
+     - Clean access flagged
+   * - ``murphi_pipe_sealed_write.txt``
+     - ``pipe_sealed_write`` (``pipe`` with ``RULE_SEALED_CHECK=false``)
+     - Counters never decrease
+   * - ``murphi_pipe_evict_race.txt``
+     - ``pipe_evict_race`` (``pipe`` with ``RULE_EVICT_STALL=false``)
+     - Counters never decrease
+   * - ``murphi_pipe_slice_forward.txt``
+     - ``pipe_slice_forward`` (``pipe`` with ``RULE_SLICE_FORWARD=false``)
+     - Counters never decrease
+   * - ``murphi_pipe_fill_bypass.txt``
+     - ``pipe_fill_bypass`` (``pipe`` with ``RULE_FILL_BYPASS=false``)
+     - Every request completes
+   * - ``murphi_pipe_early_increment.txt``
+     - ``pipe_early_increment`` (``pipe`` with ``RULE_KEY_BEFORE_INCREMENT=false``)
+     - Clean read flagged
+   * - ``murphi_pipe_install_generation.txt``
+     - ``pipe_install_generation`` (``pipe`` with ``RULE_GENERATION=false``)
+     - Keystream op under a zeroized key
+   * - ``murphi_pipe_init_generation.txt``
+     - ``pipe_init_generation`` (``pipe`` with ``RULE_INIT_GENERATION=false``)
+     - Keystream op under a replaced key
+
+
+What the models leave out
+=========================
+
+- Each message configuration leaves out part of the model to stay under five
+  minutes. ``msg_tree`` has an ideal tag store and no partial writes,
+  ``msg_overflow`` and ``msg_tags`` have one page and no metadata evictions,
+  and ``msg_keys`` has no replay and no memory error.
+- Only one L1 node lies under the root, so chains are at most two entries
+  long and no chain climbs through a second cached level.
+- The walk slot count and the priority of chain fetches over walk fetches
+  are not modelled, and the key-wait limit is a timeout that can fire at any
+  time. Starvation is not checked, only that a state without requests in
+  flight stays reachable.
+- Key derivation in the message model is abstract (it succeeds while the key
+  ID is loaded, or the job is abandoned). Masking, the DRBG and the health
+  tests are left out.
+- The pipeline model has a single counter block and a single page key, no
+  tree above the block and no overflow. The metadata in its DRAM is trusted.
+- Per-ID order is enforced by the release rule and not checked separately
+  against a ghost order.
+- Counters, versions and epochs are bounded (major 2, node version 7, one
+  initialization). A run that would pass a bound stops with a model-bound
+  error, and none of the runs above reached one.
