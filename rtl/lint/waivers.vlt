@@ -8,11 +8,11 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*llc_ime_arlock_i
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*llc_ime_arcache_i*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*llc_ime_arprot_i*"
 
-// The raw entropy bit has no consumer until the randomness unit is built.
-lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*trng_ime_bit_i*"
-
 // The package holds the sizes and ID classes of units that are not built yet.
 lint_off -rule UNUSEDPARAM -file "rtl/pkg/cie_pkg.sv"
 
 // Checkers are simulation-only; their reset-window flag must start known, so it has an initial value.
 lint_off -rule PROCASSINIT -file "rtl/checkers/*" -match "*reset_held_q*"
+
+// The key store follows masked-unit jobs through ready and the results; busy serves the unit's own testbench.
+lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*mdu_busy*"

@@ -503,11 +503,9 @@ module cie_pkc
   // slots with a withdrawn entry still pinned
   always_comb begin
     pkc_ks_slot_pinned_o = '0;
-    for (int unsigned s = 0; s < SLOTS; s++) begin
-      for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (!entry_valid_q[e] && entry_pinned[e] && entry_tag_q[e].slot == slot_t'(s)) begin
-          pkc_ks_slot_pinned_o[s] = 1'b1;
-        end
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      if (!entry_valid_q[e] && entry_pinned[e]) begin
+        pkc_ks_slot_pinned_o[entry_tag_q[e].slot] = 1'b1;
       end
     end
   end
