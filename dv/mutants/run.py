@@ -48,13 +48,30 @@ def run_one(fields):
         target = copy / rel
         target.parent.mkdir(parents=True, exist_ok=True)
         shutil.copy2(ROOT / rel, target)
+    # a line that moved is found again by its text, when it is there exactly once
     source = copy / path
-    lines = source.read_text().split("\n")
-    current = lines[int(number) - 1]
-    if current.strip() != old:
-        return f"GONE     {ident} {path}:{number}"
-    lines[int(number) - 1] = current[:len(current) - len(current.lstrip())] + new
+    lines = source.read_text().split("\n") if source.exists() else []
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return f"GONE     {ident} {path}:{number}"
+        index = matches[0]
+        number = str(index + 1)
+    current = lines[index]
+    lines[index] = current[:len(current) - len(current.lstrip())] + new
     source.write_text("\n".join(lines))
+
+    # an equivalent mutant is proved with its eqy script instead of a test
+    proof = ROOT / "dv/mutants/eqy" / f"{ident}.eqy"
+    if proof.exists():
+        script = base / f"{ident}.eqy"
+        script.write_text(proof.read_text().replace("{root}", str(ROOT)).replace("{copy}", str(copy)))
+        with open(log, "a") as out:
+            status = subprocess.run(["eqy", "-f", str(script), "-d", str(base / "eqy")], cwd=base,
+                                    stdout=out, stderr=subprocess.STDOUT).returncode
+        verdict = "PROVED" if status == 0 else "UNPROVED"
+        return f"{verdict:8} {ident} {operator} {path}:{number} eqy"
 
     # build and run the catching test; only a failed check or the cycle watchdog kills
     if name in UNIT_BENCHES:
@@ -97,13 +114,18 @@ def main():
         for verdict in pool.map(run_one, todo):
             print(verdict, flush=True)
             verdicts.append(verdict)
-    # a waived survivor carries its reason in a ninth column
+    # a waived survivor carries its reason in a ninth column; at most two may be waived
     waived = {fields[0] for fields in todo if len(fields) > 8 and fields[8].startswith("waived:")}
     killed = sum(v.startswith("KILLED") for v in verdicts)
+    proved = sum(v.startswith("PROVED") for v in verdicts)
     excused = sum(v.startswith("SURVIVED") and v.split()[1] in waived for v in verdicts)
     (WORK / "summary.txt").write_text("\n".join(verdicts) + "\n")
-    print(f"mutants: {killed} of {len(verdicts)} killed, {excused} waived survivors")
-    return 0 if killed + excused == len(verdicts) else 1
+    print(f"mutants: {killed} of {len(verdicts)} killed, {proved} proved equivalent, "
+          f"{excused} waived survivors")
+    if len(waived) > 2:
+        print(f"mutants: {len(waived)} rows are waived, at most two may be")
+        return 1
+    return 0 if killed + proved + excused == len(verdicts) else 1
 
 
 if __name__ == "__main__":
