@@ -1,0 +1,102 @@
+# Caen-IME
+
+Caen-IME is an inline memory encryption and integrity engine that sits between a last-level cache (AXI4 slave port) and an LPDDR memory controller (AXI4 master port), with an APB4 control port, one interrupt and a raw entropy input. Every 64-byte line is looked up in a region table and handled under one of three policies: bypass, AES-256-XTS, or AES-256 counter mode with 64-bit tags and a counter tree. The whole engine runs on one clock, 450 MHz on the ASAP7 reference flow.
+
+Two builds are shipped from one RTL source, selected by the build package in `rtl/build/<build>/cie_build_pkg.sv`:
+
+| | large build | small build |
+|---|---|---|
+| data path and AXI data width | 512 bits | 128 bits |
+| memory channel | LPDDR5 x32, 25.6 GB/s | LPDDR4X x16, 6.4 GB/s |
+| trackers (lines in flight) | 64 | 24 |
+| key IDs / regions | 64 / 64 | 16 / 16 |
+| protected window | 64 GiB | 1 GiB |
+| masking order | 2 | 1 |
+
+The interface (ports, registers, bursts, ordering, every error case and the cryptographic constructions of the whole first release) is specified in `doc/interface.rst`. The register header for software is `sw/cie_regs.h`.
+
+## Block diagram
+
+```
+                 +------------------------------ cie_top ------------------------------+
+ LLC  AXI4  ---->| AXI front end --> region lookup --> transaction tracker --> memory   |----> memory
+ slave           | split bursts,     policy, key ID,   order per ID,           port     |      AXI4
+                 | W gather, R, B    fault checks      line hazards,           AXI4     |      master
+                 |       ^                 ^           line buffers            master   |
+ APB4  --------->| register file ----------+                                            |
+ interrupt <-----|                                                                      |
+ entropy bit --->| (randomness unit, not built yet)                                     |
+                 +----------------------------------------------------------------------+
+                   built, not yet in the top: AES pipeline (7 stages, two rounds each)
+```
+
+## Status
+
+This release carries every line through the real top level in bypass. XTS and counter mode are specified but not built: until the key store exists no key can be loaded, so every XTS or counter-mode line is answered as "key ID not loaded" (SLVERR, zero data, no memory access), as the specification requires for that case.
+
+Built and tested:
+
+- AXI front end: INCR and WRAP bursts of every length, narrow sizes, partial strobes, FIXED and other error bursts answered SLVERR on every beat, exclusive accesses answered OKAY, write data gathered per line, R and B in per-ID order.
+- Transaction tracker: 64 or 24 entries, per-ID order links with no head-of-line blocking across IDs, the same-line hazard rules, line buffers behind 1R1W RAM wrappers, the bypass path.
+- Region lookup (64 or 16 regions, default policy, metadata areas, protected window) and the APB register file with the region refusal rule and the capability registers.
+- Memory port: full-line AXI4 accesses with tracker-indexed IDs, RREADY and BREADY held high, read data interleaved across IDs, memory errors returned as SLVERR.
+- AES pipeline (`rtl/aes`), with its own testbench: AES-256 encryption and decryption on 4 or 1 data lanes plus a side lane, on-the-fly key expansion in both directions, 8 cycles from issue to result. It is not yet connected to the tracker.
+- Randomness unit (`rtl/rng`), with its own testbench: the raw bit through a synchronizer, the SP 800-90B repetition count and adaptive proportion tests with register cutoffs, the 1,024-sample startup test, a seed pool, one or two Trivium instances (64 or 128 bits per cycle), reseeding and the sticky alarm. It is not yet connected.
+- Masked derivation unit (`rtl/mdu`), with its own testbench: byte-serial AES-256 with 3 shares (large build) or 2 (small build) under domain-oriented masking, a four-stage tower-field S-box with DOM-dep multipliers, a masked key schedule, activation results kept as shares and derivation results recombined in one place. It is not yet connected.
+- Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples are kept as directed test cases for counter mode.
+
+## Measured results
+
+| Figure | Large build | Small build | Measured by |
+|---|---|---|---|
+| Bypass streaming reads, 20,000 lines | 25.53 GB/s, 99.7% of the channel | 6.40 GB/s, 99.9% | `make perf` |
+| Bypass streaming writes, 20,000 lines | 25.53 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
+| Bypass even mix, 20,000 lines | 25.52 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
+| Read latency, last memory beat to last response beat | 7 cycles | 10 cycles | `make perf` |
+| AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
+| Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
+| Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
+| Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
+
+The bandwidth figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The read latency is the bypass baseline for the XTS (16 added cycles at most) and counter-mode (8 at most) targets. The stage timing is a post-synthesis figure without placement or wiring.
+
+## Build and test
+
+You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with `venv`, and the OpenSSL headers (Debian package `libssl-dev`). `.ci/run` installs the Debian packages and runs the same targets as CI.
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both builds and on the AES pipeline; every waiver in `rtl/lint/waivers.vlt` or inline states its reason |
+| `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
+| `make test` | the reference model self-test and vector cross-check, the AES pipeline, randomness unit and masked derivation unit testbenches, and every top-level test on both builds |
+| `make perf` | the bandwidth and latency measurements above |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
+| `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
+| `make synth-aes-stage` | synthesis and timing of one AES stage with the OpenROAD flow (outside CI) |
+| `make model` | the Murphi models (outside CI; needs the Debian package `rumur`) |
+
+The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants`.
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | SystemVerilog RTL, one module per file; `cie_large.f` and `cie_small.f` list each build, `cie_checkers.f` the bound checker modules, `cie_aes.f` the AES pipeline |
+| `dv/` | top-level testbench (`tb`), C reference model (`model`), AES pipeline testbench (`aes`), metadata protocol models (`murphi`), mutant table and scripts (`mutants`), test inputs (`tests/cases`) |
+| `doc/` | interface specification, design review, metadata protocol, test plan |
+| `syn/` | elaboration check and AES stage synthesis scripts |
+| `sw/` | C register header |
+
+## Known issues
+
+- Not built yet: key store, page-key cache, XTS, counter mode with tags and the counter tree, tree initialization, GHASH unit, metadata engine and cache, fault log, traffic counters, interrupt sources, lockdown. Their registers read zero, and every XTS or counter-mode line gets SLVERR.
+- The AES pipeline, the randomness unit and the masked derivation unit are tested on their own and not yet connected; the XTS latency and bandwidth targets are not measured.
+- Known failing test: `tree_slot_zeroize_starts_init` (both builds) fails because tree initialization is not built. It runs in `make test` and is reported as a known failure (`dv/tests/cases/known_failures.txt`).
+- The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
+- None of the units has been timed except the AES stage.
+- Not run yet: coverage, formal proofs, `make synth` per unit, `make pnr`, the gate-level run from X, and the TVLA leakage check.
+- The cover points of `doc/test_plan.rst` are listed but not measured.
+- The six cases of the second plan review (`doc/design_review.rst`) concern units that are not built. Their rules are in the specification and their tests in the test plan.
+- AWREADY and ARREADY depend combinationally on the other channel's valid through the round-robin choice, so the LLC port needs an input-to-output delay budget.
+- The AES pipeline's issue register carries the first AddRoundKey and the inverse affine step ahead of stage 1; that path has not been timed.
+- Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint`.
