@@ -23,15 +23,23 @@ module cie_aes_checker
     input logic                  aes_trk_side_final_key_valid_o
 );
 
+  // Simulation starts flops at random values and an asynchronous reset held from
+  // time zero takes effect only at the first edge, so reset checks start one edge in.
+  bit reset_held_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    reset_held_q <= !rst_ni;
+  end
+
   localparam int unsigned POST_DELAY = AES_LATENCY - 1 - POST_LEAD;
 
   // Sample the reset as data to check the outputs during reset. The checker
   // has no flops, so the mixed use of rst_ni is waived here.
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk_i) !rst_ni |-> !aes_trk_valid_o && !aes_trk_post_valid_o)
+  assert property (@(posedge clk_i) !rst_ni && reset_held_q |-> !aes_trk_valid_o && !aes_trk_post_valid_o)
   else $error("data lane valid high in reset");
 
-  assert property (@(posedge clk_i) !rst_ni |-> !aes_trk_side_valid_o
+  assert property (@(posedge clk_i) !rst_ni && reset_held_q |-> !aes_trk_side_valid_o
       && !aes_trk_side_final_key_valid_o)
   else $error("side lane valid high in reset");
   /* verilator lint_on SYNCASYNCNET */

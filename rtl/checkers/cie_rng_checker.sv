@@ -14,10 +14,18 @@ module cie_rng_checker
     input logic        kst_rng_take_i
 );
 
+  // Simulation starts flops at random values and an asynchronous reset held from
+  // time zero takes effect only at the first edge, so reset checks start one edge in.
+  bit reset_held_q = 1'b0;
+
+  always @(posedge clk_i) begin
+    reset_held_q <= !rst_ni;
+  end
+
   // Check the outputs in reset by sampling rst_ni as data. SYNCASYNCNET is
   // waived for these lines because the checker has no flops of its own.
   /* verilator lint_off SYNCASYNCNET */
-  assert property (@(posedge clk_i) !rst_ni |-> !rng_mdu_valid_o && !rng_kst_valid_o
+  assert property (@(posedge clk_i) !rst_ni && reset_held_q |-> !rng_mdu_valid_o && !rng_kst_valid_o
       && !rng_regs_alarm_event_o)
   else $error("valid or alarm event high in reset");
   /* verilator lint_on SYNCASYNCNET */

@@ -18,31 +18,37 @@ The interface (ports, registers, bursts, ordering, every error case and the cryp
 ## Block diagram
 
 ```
-                 +------------------------------ cie_top ------------------------------+
- LLC  AXI4  ---->| AXI front end --> region lookup --> transaction tracker --> memory   |----> memory
- slave           | split bursts,     policy, key ID,   order per ID,           port     |      AXI4
-                 | W gather, R, B    fault checks      line hazards,           AXI4     |      master
-                 |       ^                 ^           line buffers            master   |
- APB4  --------->| register file ----------+                                            |
- interrupt <-----|                                                                      |
- entropy bit --->| (randomness unit, not built yet)                                     |
-                 +----------------------------------------------------------------------+
-                   built, not yet in the top: AES pipeline (7 stages, two rounds each)
+                 +------------------------------------ cie_top ------------------------------------+
+ LLC  AXI4  ---->| AXI front end --> region lookup --> transaction tracker ------------> memory port |----> memory
+ slave           | split bursts,     policy, key ID   order per ID, hazards,           AXI4 master  |      AXI4
+                 | W gather, R, B    fault checks     line and tweak buffers                        |      master
+                 |                                      |  ^ data lanes   | key lookup              |
+                 |                                      v  |              v                         |
+                 |                              AES pipeline <-- side --> page-key cache            |
+                 |                              (7 stages)       lane     (XTS pair per key ID)     |
+                 |                                                          | derivations           |
+                 |                                                          v                       |
+ APB4  --------->| register file -----------------------------------> key store <--> masked        |
+ interrupt <-----|      ^ status, settings                             (shares)      derivation    |
+ entropy bit --->| randomness unit (health tests, Trivium DRBG) --- masks -----------> unit (DOM)  |
+                 +---------------------------------------------------------------------------------+
 ```
 
 ## Status
 
-This release carries every line through the real top level in bypass. XTS and counter mode are specified but not built: until the key store exists no key can be loaded, so every XTS or counter-mode line is answered as "key ID not loaded" (SLVERR, zero data, no memory access), as the specification requires for that case.
+This release carries bypass and XTS lines through the real top level. Software loads a key into a key ID as two shares, the key store activates it through the masked derivation unit, the page-key cache derives the XTS key pair once per key ID, and the tracker encrypts and decrypts lines on the AES pipeline. Counter mode with tags and the counter tree is specified but not built: the tree never becomes ready, so every counter-mode line is answered SLVERR with no memory access, as the specification requires while the tree is not initialized.
 
 Built and tested:
 
 - AXI front end: INCR and WRAP bursts of every length, narrow sizes, partial strobes, FIXED and other error bursts answered SLVERR on every beat, exclusive accesses answered OKAY, write data gathered per line, R and B in per-ID order.
-- Transaction tracker: 64 or 24 entries, per-ID order links with no head-of-line blocking across IDs, the same-line hazard rules, line buffers behind 1R1W RAM wrappers, the bypass path.
-- Region lookup (64 or 16 regions, default policy, metadata areas, protected window) and the APB register file with the region refusal rule and the capability registers.
+- Transaction tracker: 64 or 24 entries, per-ID order links with no head-of-line blocking across IDs, the same-line hazard rules, line and tweak buffers behind RAM wrappers, the bypass path and the XTS path (tweak on the side lane, decryption on arrival, encryption once write data is complete, partial writes by read-modify-write, zeroize outcomes).
+- Region lookup (64 or 16 regions, default policy, metadata areas, protected window) and the APB register file with the region refusal rule, the capability, key, health and interrupt registers.
 - Memory port: full-line AXI4 accesses with tracker-indexed IDs, RREADY and BREADY held high, read data interleaved across IDs, memory errors returned as SLVERR.
-- AES pipeline (`rtl/aes`), with its own testbench: AES-256 encryption and decryption on 4 or 1 data lanes plus a side lane, on-the-fly key expansion in both directions, 8 cycles from issue to result. It is not yet connected to the tracker.
-- Randomness unit (`rtl/rng`), with its own testbench: the raw bit through a synchronizer, the SP 800-90B repetition count and adaptive proportion tests with register cutoffs, the 1,024-sample startup test, a seed pool, one or two Trivium instances (64 or 128 bits per cycle), reseeding and the sticky alarm. It is not yet connected.
-- Masked derivation unit (`rtl/mdu`), with its own testbench: byte-serial AES-256 with 3 shares (large build) or 2 (small build) under domain-oriented masking, a four-stage tower-field S-box with DOM-dep multipliers, a masked key schedule, activation results kept as shares and derivation results recombined in one place. It is not yet connected.
+- AES pipeline: AES-256 encryption and decryption on 4 or 1 data lanes plus a side lane, on-the-fly key expansion in both directions, 8 cycles from issue to result, with its own testbench.
+- Randomness unit: the raw bit through a synchronizer, the SP 800-90B repetition count and adaptive proportion tests with register cutoffs, the 1,024-sample startup test, a seed pool, one or two Trivium instances (64 or 128 bits per cycle), reseeding and the sticky alarm, with its own testbench.
+- Masked derivation unit: byte-serial AES-256 with 3 shares (large build) or 2 (small build) under domain-oriented masking, a four-stage tower-field S-box with DOM-dep multipliers, a masked key schedule, activation results kept as shares and derivation results recombined in one place, with its own testbench.
+- Key store: two-share loading, activation of the XTS working key, working keys kept as d + 1 shares in one RAM per share, background share refresh, zeroize with generations under traffic.
+- Page-key cache: 128 or 48 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, the key-wait limit.
 - Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples are kept as directed test cases for counter mode.
 
 ## Measured results
