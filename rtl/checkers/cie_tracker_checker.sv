@@ -100,6 +100,7 @@ module cie_tracker_checker
   logic resp_twice;
   logic free_unanswered;
   logic age_over;
+  logic raw_released;
 
   assign insert = lkp_trk_req_valid_i;
   assign insert_idx = lkp_trk_req_i.req.idx;
@@ -257,6 +258,15 @@ module cie_tracker_checker
     end
   end
 
+  // a line held raw leaves only after its late decryption, or as an error
+  always_comb begin
+    raw_released = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      raw_released = raw_released || (rresp_grant[i] && entry_ctl[i].raw_held &&
+                                      !entry_ctl[i].mem_done && !entry_ctl[i].error);
+    end
+  end
+
   // reservation and insert
   a_insert_in_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -313,6 +323,9 @@ module cie_tracker_checker
 
   a_line_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_order_bad);
+
+  a_raw_decrypted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !raw_released);
 
   a_rbeat_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -123,6 +123,8 @@ module cie_tracker
 
   logic mem_rbeat;
   trk_idx_t mem_rbeat_idx;
+  logic raw_beat;
+  trk_idx_t raw_beat_idx;
   logic mem_bresp;
   trk_idx_t mem_bresp_idx;
 
@@ -207,6 +209,8 @@ module cie_tracker
       .wbeat_idx_i      (fe_trk_wbeat_i.idx),
       .wbeat_partial_i  (wbeat_partial),
       .mem_grant_i      (mem_grant),
+      .raw_beat_i       (raw_beat),
+      .raw_beat_idx_i   (raw_beat_idx),
       .land_i           (land),
       .mem_bresp_i      (mem_bresp),
       .mem_bresp_idx_i  (mem_bresp_idx),
@@ -464,6 +468,8 @@ module cie_tracker
       .mem_rbeat_beat_i        (mem_trk_rbeat_i.beat),
       .mem_rbeat_data_i        (mem_trk_rbeat_i.data),
       .mem_rbeat_error_i       (mem_trk_rbeat_i.error),
+      .raw_beat_o              (raw_beat),
+      .raw_beat_idx_o          (raw_beat_idx),
       .in_rd_en_o              (enc_in_rd_en),
       .in_rd_addr_o            (enc_in_rd_addr),
       .in_rd_data_i            (in_buf_rd_data),

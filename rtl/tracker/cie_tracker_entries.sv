@@ -24,6 +24,8 @@ module cie_tracker_entries
 
     // memory steps
     input trk_vec_t mem_grant_i,
+    input logic     raw_beat_i,
+    input trk_idx_t raw_beat_idx_i,
     input land_t    land_i,
     input logic     mem_bresp_i,
     input trk_idx_t mem_bresp_idx_i,
@@ -96,6 +98,8 @@ module cie_tracker_entries
   trk_vec_t finished;
   trk_vec_t zeroize_hit;
   trk_vec_t answer_sel;
+  trk_vec_t answer_ready;
+  trk_vec_t late_cand;
   trk_vec_t land_sel;
   logic land_last;
   trk_vec_t op_last_sel;
@@ -118,6 +122,7 @@ module cie_tracker_entries
                          !((insert_req_i.attr.policy == POLICY_BYPASS) || insert_xts);
   assign insert_sel = insert_i ? decode(insert_req.idx) : '0;
   assign answer_sel = answer_i ? decode(answer_data_i.idx) : '0;
+  assign answer_ready = (answer_data_i.status == PKC_READY) ? answer_sel : '0;
   assign land_sel = land_i.valid ? decode(land_i.idx) : '0;
   assign land_last = (land_i.beat == beat_idx_t'(BEATS - 1));
   assign op_last_sel = op_last_i ? decode(op_last_idx_i) : '0;
@@ -157,14 +162,16 @@ module cie_tracker_entries
 
   // Reads to one line may overlap, so a read starts behind a read that has
   // started. A write starts only when its line has nothing older in flight.
-  // An XTS read waits for its tweak, because memory beats cannot be held.
-  // A partial XTS write first reads its line, then writes the merged ciphertext.
+  // An XTS read starts in the cycle its key answer arrives and computes its
+  // tweak during the fetch. A partial XTS write first reads its line, then
+  // writes the merged ciphertext.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       rmw_phase[i]   = ctl_q[i].xts && ctl_q[i].write && ctl_q[i].partial && !ctl_q[i].rmw_started;
       mem_write_o[i] = ctl_q[i].write && !rmw_phase[i];
       if (!ctl_q[i].write) begin
-        mem_eligible[i] = !ctl_q[i].started && (!ctl_q[i].xts || ctl_q[i].tweak_done) &&
+        mem_eligible[i] = !ctl_q[i].started &&
+                          (!ctl_q[i].xts || ctl_q[i].key_ready || answer_ready[i]) &&
                           (!ctl_q[i].line_pred_valid || (ctl_q[i].line_pred_read && pred_started[i]));
       end else if (rmw_phase[i]) begin
         mem_eligible[i] = ctl_q[i].wdata_done && ctl_q[i].tweak_done && !ctl_q[i].line_pred_valid;
@@ -190,17 +197,22 @@ module cie_tracker_entries
       unpin_cand_o[i] = ctl_q[i].pinned && (ctl_q[i].ops_done || finished[i]);
       tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].key_ready &&
                         !ctl_q[i].tweak_issued;
-      enc_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].xts && ctl_q[i].write &&
-                      !ctl_q[i].enc_started && ctl_q[i].wdata_done && ctl_q[i].tweak_done &&
-                      (!ctl_q[i].partial || ctl_q[i].rmw_done);
+      late_cand[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && !ctl_q[i].write &&
+                     ctl_q[i].raw_held && ctl_q[i].tweak_done && !ctl_q[i].late_started;
+      enc_cand_o[i] = late_cand[i] ||
+                      (ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].xts && ctl_q[i].write &&
+                       !ctl_q[i].enc_started && ctl_q[i].wdata_done && ctl_q[i].tweak_done &&
+                       (!ctl_q[i].partial || ctl_q[i].rmw_done));
     end
   end
 
   // An entry that gives up its memory access still waits for every answer,
   // op and memory return in flight, so that none of them reaches a later user.
+  // A raw line that is failed before its late decryption starts is never decrypted.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      busy[i] = (ctl_q[i].started && !ctl_q[i].mem_done) ||
+      busy[i] = (ctl_q[i].started && !ctl_q[i].mem_done &&
+                 !(ctl_q[i].no_mem && ctl_q[i].raw_held && !ctl_q[i].late_started)) ||
                 (ctl_q[i].rmw_started && !ctl_q[i].rmw_done) ||
                 (ctl_q[i].xts && !ctl_q[i].key_answered) ||
                 (ctl_q[i].tweak_issued && !ctl_q[i].tweak_done) ||
@@ -326,7 +338,11 @@ module cie_tracker_entries
         ctl_d[i].tweak_done = 1'b1;
       end
       if (enc_grant_i[i]) begin
-        ctl_d[i].enc_started = 1'b1;
+        if (ctl_q[i].write) begin
+          ctl_d[i].enc_started = 1'b1;
+        end else begin
+          ctl_d[i].late_started = 1'b1;
+        end
       end
       if (op_last_sel[i] && (op_last_encrypt_i || !ctl_q[i].write)) begin
         ctl_d[i].ops_done = 1'b1;
@@ -340,7 +356,14 @@ module cie_tracker_entries
           ctl_d[i].started = 1'b1;
         end
       end
-      if (land_sel[i] && !land_i.encrypt) begin
+      if (raw_beat_i && (raw_beat_idx_i == trk_idx_t'(i))) begin
+        ctl_d[i].raw = 1'b1;
+      end
+      if (land_sel[i] && land_i.raw) begin
+        ctl_d[i].error = ctl_q[i].error || land_i.error;
+        ctl_d[i].raw_held = ctl_q[i].raw_held || land_last;
+      end
+      if (land_sel[i] && !land_i.raw && !land_i.encrypt) begin
         ctl_d[i].error = ctl_q[i].error || land_i.error;
         if (ctl_q[i].write) begin
           ctl_d[i].no_mem   = ctl_q[i].no_mem || land_i.error;

@@ -47,6 +47,9 @@ package cie_tracker_pkg;
     logic pinned;
     logic tweak_issued;
     logic tweak_done;
+    logic raw;
+    logic raw_held;
+    logic late_started;
     logic rmw_started;
     logic rmw_done;
     logic enc_started;
@@ -67,6 +70,7 @@ package cie_tracker_pkg;
 
   // op carried through the data lanes
   typedef struct packed {
+    logic raw;
     logic encrypt;
     logic error;
     beat_idx_t beat;
@@ -76,6 +80,7 @@ package cie_tracker_pkg;
   // beat written into the output buffer
   typedef struct packed {
     logic valid;
+    logic raw;
     logic encrypt;
     logic error;
     beat_idx_t beat;

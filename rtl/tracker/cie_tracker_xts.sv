@@ -29,6 +29,10 @@ module cie_tracker_xts
     input data_t     mem_rbeat_data_i,
     input logic      mem_rbeat_error_i,
 
+    // read beats that arrive ahead of their tweak
+    output logic     raw_beat_o,
+    output trk_idx_t raw_beat_idx_o,
+
     // line buffers
     output logic                          in_rd_en_o,
     output buf_addr_t                     in_rd_addr_o,
@@ -92,6 +96,7 @@ module cie_tracker_xts
   trk_idx_t enc_idx_q;
   beat_idx_t enc_beat_q;
   logic enc_partial_q;
+  logic enc_decrypt_q;
   logic enc_go;
   logic enc_last;
   logic enc_pick_en;
@@ -99,6 +104,8 @@ module cie_tracker_xts
   trk_idx_t enc_grant_idx;
 
   logic rbeat_xts;
+  logic rbeat_raw;
+  logic rbeat_decrypt;
   logic pre_valid;
   trk_idx_t pre_idx;
 
@@ -108,6 +115,8 @@ module cie_tracker_xts
   trk_idx_t iss_idx_q;
   beat_idx_t iss_beat_q;
   logic iss_error_q;
+  logic iss_late_q;
+  logic iss_raw_q;
   data_t iss_data_q;
   data_t plain;
   data_t lane_source;
@@ -191,8 +200,9 @@ module cie_tracker_xts
       .rd_data_o(tweak_post)
   );
 
-  // Encryption takes the lanes only in cycles without a memory read beat,
-  // because that beat owns the lanes and the output buffer slot behind them.
+  // Encryption and late decryption take the lanes only in cycles without a
+  // memory read beat, because that beat owns the lanes and the output buffer
+  // slot behind them.
   assign enc_go = enc_busy_q && !mem_rbeat_i;
   assign enc_last = (enc_beat_q == LAST_BEAT);
   assign enc_pick_en = !enc_busy_q || (enc_go && enc_last);
@@ -225,20 +235,31 @@ module cie_tracker_xts
     if (enc_grant_valid) begin
       enc_idx_q <= enc_grant_idx;
       enc_partial_q <= entry_ctl_i[enc_grant_idx].partial;
+      enc_decrypt_q <= !entry_ctl_i[enc_grant_idx].write;
     end
   end
 
-  // read keys, tweak and data one cycle ahead of the issue
+  // A read beat that arrives before its tweak, or after its line was failed,
+  // lands raw in the output buffer. The rest of that line follows it raw and
+  // the whole line is decrypted later from the buffer.
   assign rbeat_xts = entry_ctl_i[mem_rbeat_idx_i].xts;
-  assign pre_valid = (mem_rbeat_i && rbeat_xts) || enc_go;
+  assign rbeat_raw = rbeat_xts && !entry_ctl_i[mem_rbeat_idx_i].write &&
+                     (!entry_ctl_i[mem_rbeat_idx_i].tweak_done || entry_ctl_i[mem_rbeat_idx_i].raw ||
+                      entry_ctl_i[mem_rbeat_idx_i].no_mem);
+  assign rbeat_decrypt = rbeat_xts && !rbeat_raw;
+  assign raw_beat_o = mem_rbeat_i && rbeat_raw;
+  assign raw_beat_idx_o = mem_rbeat_idx_i;
+
+  // read keys, tweak and data one cycle ahead of the issue
+  assign pre_valid = (mem_rbeat_i && rbeat_decrypt) || enc_go;
   assign pre_idx = mem_rbeat_i ? mem_rbeat_idx_i : enc_idx_q;
 
   assign trk_pkc_data_rd_valid_o = pre_valid;
   assign trk_pkc_data_rd_entry_o = entry_info_i[pre_idx].pkc_entry;
 
-  assign in_rd_en_o = enc_go;
+  assign in_rd_en_o = enc_go && !enc_decrypt_q;
   assign in_rd_addr_o = buf_addr(enc_idx_q, enc_beat_q);
-  assign merge_rd_en_o = enc_go && enc_partial_q;
+  assign merge_rd_en_o = enc_go && (enc_partial_q || enc_decrypt_q);
   assign merge_rd_addr_o = buf_addr(enc_idx_q, enc_beat_q);
 
   // issue register
@@ -253,14 +274,18 @@ module cie_tracker_xts
   always_ff @(posedge clk_i) begin
     if (mem_rbeat_i) begin
       iss_encrypt_q <= 1'b0;
-      iss_xts_q <= rbeat_xts;
+      iss_xts_q <= rbeat_decrypt;
+      iss_late_q <= 1'b0;
+      iss_raw_q <= rbeat_raw;
       iss_idx_q <= mem_rbeat_idx_i;
       iss_beat_q <= mem_rbeat_beat_i;
       iss_error_q <= mem_rbeat_error_i;
       iss_data_q <= mem_rbeat_data_i;
     end else if (enc_go) begin
-      iss_encrypt_q <= 1'b1;
+      iss_encrypt_q <= !enc_decrypt_q;
       iss_xts_q <= 1'b1;
+      iss_late_q <= enc_decrypt_q;
+      iss_raw_q <= 1'b0;
       iss_idx_q <= enc_idx_q;
       iss_beat_q <= enc_beat_q;
       iss_error_q <= 1'b0;
@@ -274,7 +299,16 @@ module cie_tracker_xts
     end
   end
 
-  assign lane_source = iss_encrypt_q ? plain : iss_data_q;
+  // late decryption takes the raw line from the output buffer
+  always_comb begin
+    if (iss_encrypt_q) begin
+      lane_source = plain;
+    end else if (iss_late_q) begin
+      lane_source = out_rd_data_i;
+    end else begin
+      lane_source = iss_data_q;
+    end
+  end
 
   // issue to the data lanes with the tweaks as whitening
   always_comb begin
@@ -286,6 +320,7 @@ module cie_tracker_xts
   end
 
   assign iss_tag = '{
+          raw: iss_raw_q,
           encrypt: iss_encrypt_q,
           error: iss_error_q,
           beat: iss_beat_q,
@@ -355,6 +390,7 @@ module cie_tracker_xts
 
   assign land_o = '{
           valid: aes_trk_valid_i || bypass_valid_q[LAND_DELAY-1],
+          raw: land_tag.raw,
           encrypt: land_tag.encrypt,
           error: land_tag.error,
           beat: land_tag.beat,
