@@ -76,8 +76,9 @@ specification.
        Activations and derivations carry their generation, and a stale
        result is discarded.
      - ``make test-mdu`` aborts a job at random points on a zeroize and
-       checks that nothing is output. Planned at the top level:
-       zeroize_during_derivation, zeroize_during_activation
+       checks that nothing is output. At the top level,
+       xts_zeroize_under_load zeroizes key IDs under traffic and reloads
+       them. Planned: zeroize_during_derivation, zeroize_during_activation
    * - 6
      - A re-encryption job commits the new major, then a health alarm or a
        zeroize stops the derivation of its new key. The page hangs, or 63
@@ -101,8 +102,8 @@ specification.
        keeps XTS within 16 cycles.
      - ``make synth-aes-stage``: one two-round stage with its key path, both
        directions, meets 2222 ps at the ASAP7 slow corner after synthesis
-       with +605 ps worst slack, so the fallback is not needed. Planned:
-       xts_read_latency
+       with +605 ps worst slack, so the fallback is not needed. ``make perf``
+       (perf_xts_latency) measures the XTS read latency
    * - 8
      - A counter-mode write reads and rewrites its counter block and then
        reads and rewrites a tag line. On one single-port array that is about
@@ -130,7 +131,8 @@ specification.
      - High
      - One XTS key pair per key ID, derived once. A page key gave XTS no
        benefit, because XTS has no counter whose use it would bound.
-     - planned: xts_bandwidth_distinct on both builds
+     - ``make perf`` (perf_xts_bandwidth) streams 20,000 distinct XTS lines
+       on both builds
    * - 11
      - On distinct lines, counter mode needs a tag line per eight data lines,
        which caps it at 88.9% of bypass, and a derivation per page, which

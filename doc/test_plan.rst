@@ -96,6 +96,36 @@ Each test below runs on the large and the small build (``make test-top``).
    * - tb_self_check
      - A corrupted read that both the testbench and the scoreboard must
        catch.
+   * - region_lookup
+     - Default policy XTS, counter mode and reserved with bypass regions:
+       first and last page of a region, one page outside, overlapping
+       regions decided by the lowest index, disabled regions, rewrites after
+       disabling, random region tables under backpressure.
+   * - key_cmd_refusals
+     - KEY_CMD refusals (operations 0 and 3, slots above the tree slot, a
+       tree key LOAD before the tree is ready, bytes without strobes) and
+       accepted zeroizes, with the key registers unchanged.
+   * - tree_slot_zeroize_starts_init
+     - A tree slot zeroize starts a tree initialization that waits for its
+       epoch. This is a known failure while tree initialization is not
+       built.
+   * - key_load
+     - Share and command registers, completion shown on STATUS, KEY_STATUS,
+       KEY_VALID and IRQ_STATUS bit 3, zeroize and reload.
+   * - xts_smoke
+     - Whole, narrow and partial XTS writes read back, with DRAM holding the
+       expected ciphertext.
+   * - xts_traffic
+     - Eight keys mixed with bypass regions, backpressure, bursts across
+       lines, same-line races (two seeds).
+   * - xts_zeroize_under_load
+     - Three rounds of zeroize under XTS traffic, then reload and read back.
+   * - xts_reset
+     - Reset under XTS traffic, a read in the first cycle after reset, keys
+       loaded again and the XTS data read back.
+   * - health_alarm
+     - A stuck entropy bit during a LOAD: the cached key keeps working, the
+       LOAD waits until the alarm is cleared and the DRBG has reseeded.
 
 Unit testbenches
 ================
@@ -125,8 +155,10 @@ Measurements
 ``make perf`` runs ``perf_bandwidth`` (streaming reads, streaming writes and
 an even mix of 20,000 distinct lines each, no backpressure) and
 ``perf_latency`` (64 unloaded reads, from the last memory R beat to the last
-LLC R beat) on both builds. Bypass figures are the baseline for the XTS and
-counter-mode targets.
+LLC R beat) on both builds, and the same for XTS (``perf_xts_bandwidth``,
+``perf_xts_latency``), which fail when XTS falls below 90% of bypass
+bandwidth or adds more than 16 cycles of read latency. Bypass figures are the
+baseline for the XTS and counter-mode targets.
 
 Mutants
 =======
@@ -168,10 +200,6 @@ review table names the case each one covers.
 
    * - Planned test
      - What it will check
-   * - xts_traffic, xts_read_latency, xts_bandwidth_distinct
-     - XTS reads and writes with backpressure, races, per-ID order and
-       partial writes against OpenSSL XTS through the model, the added read
-       latency, and streaming over 20,000 distinct lines.
    * - ctr_first_write, ctr_traffic, ctr_write_bandwidth
      - The zero-counter fast path, counter-mode traffic with tags, and the
        counter-mode write bandwidth on a resident footprint.
@@ -199,13 +227,15 @@ review table names the case each one covers.
    * - tag_line_evict_refetch
      - A tag line evicted with its write held in a DRAM model that lets a
        read pass an unacknowledged write. A clean read must not be flagged.
-   * - zeroize_under_write_load, zeroize_during_derivation,
-       zeroize_during_activation, zeroize_during_overflow
+   * - zeroize_during_derivation, zeroize_during_activation,
+       zeroize_during_overflow
      - Zeroize with traffic in flight, then reload and access the same
        pages.
    * - alarm_during_overflow, health_alarm_during_derivation
      - Requests with cached keys continue, others fail at the key-wait
-       limit, derivation resumes after clear and reseed.
+       limit, derivation resumes after clear and reseed. With XTS alone the
+       key-wait limit is not reached, because each key ID needs one
+       derivation only.
    * - derive_three_shares
      - In the large build the working key stays in three shares from
        activation to derivation, checked with the second-order TVLA run

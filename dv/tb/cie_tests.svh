@@ -53,6 +53,7 @@ class cie_tests;
       "key_load": key_load();
       "xts_smoke": xts_smoke();
       "xts_traffic": xts_traffic();
+      "xts_fast_memory": xts_fast_memory();
       "xts_zeroize_under_load": xts_zeroize_under_load();
       "xts_reset": xts_reset();
       "health_alarm": health_alarm();
@@ -1045,6 +1046,12 @@ class cie_tests;
   endtask
 
   // Random XTS and bypass traffic over many key IDs with backpressure
+  // A memory faster than the tweak delivers beats before their tweak is ready
+  task xts_fast_memory();
+    env.dram.latency = 3;
+    xts_traffic();
+  endtask
+
   task xts_traffic();
     int unsigned keys = (KEY_IDS < 8) ? KEY_IDS : 8;
     env.cycle_budget = 600_000;

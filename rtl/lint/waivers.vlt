@@ -16,3 +16,6 @@ lint_off -rule PROCASSINIT -file "rtl/checkers/*" -match "*reset_held_q*"
 
 // The key store follows masked-unit jobs through ready and the results; busy serves the unit's own testbench.
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*mdu_busy*"
+
+// rst_ni is the synchronized reset: ready outputs are gated with it and the bound checkers sample it, both on purpose.
+lint_off -rule SYNCASYNCNET -match "*rst_ni*"
