@@ -18,4 +18,4 @@ lint_off -rule PROCASSINIT -file "rtl/checkers/*" -match "*reset_held_q*"
 lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*mdu_busy*"
 
 // rst_ni is the synchronized reset: ready outputs are gated with it and the bound checkers sample it, both on purpose.
-lint_off -rule SYNCASYNCNET -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "rtl/*" -match "*rst_ni*"
