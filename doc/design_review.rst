@@ -187,8 +187,9 @@ specification.
      - High
      - Each working key is kept as three shares from activation through
        every refresh to every derivation. Software still loads two shares.
-     - planned: derive_three_shares, and the second-order
-       TVLA run on the large build
+     - Built: the key store keeps each working key in one RAM per share,
+       three in the large build. Planned: derive_three_shares, and the
+       second-order TVLA run on the large build
    * - 17
      - A tree initialization invalidates every working key. XTS keys derived
        from them would change with the new epoch, so XTS data written before
@@ -196,7 +197,9 @@ specification.
      - High
      - Activation also computes an XTS working key that does not depend on
        the tree epoch, and a tree initialization leaves it valid.
-     - planned: xts_across_tree_init
+     - Built: activation computes the XTS working key without the epoch
+       (key_load and the XTS tests check the resulting data against
+       OpenSSL). Planned, with tree initialization: xts_across_tree_init
    * - 18
      - An evicted tag line is dropped from lookups when its write is issued.
        A fetch of the same tag line before memory has taken the write reads

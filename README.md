@@ -55,16 +55,20 @@ Built and tested:
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Bypass streaming reads, 20,000 lines | 25.53 GB/s, 99.7% of the channel | 6.40 GB/s, 99.9% | `make perf` |
+| Bypass streaming reads, 20,000 lines | 25.52 GB/s, 99.7% of the channel | 6.39 GB/s, 99.9% | `make perf` |
 | Bypass streaming writes, 20,000 lines | 25.53 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
-| Bypass even mix, 20,000 lines | 25.52 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
-| Read latency, last memory beat to last response beat | 7 cycles | 10 cycles | `make perf` |
+| Bypass even mix, 20,000 lines | 25.53 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
+| XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.9% | 98.9% | `make perf` |
+| XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 83.7%, target missed | 100.0% | `make perf` |
+| XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 90.5% | 100.0% | `make perf` |
+| Bypass read latency, last memory beat to last response beat | 16 cycles | 19 cycles | `make perf` |
+| XTS read latency added over bypass (target at most 16) | 0 cycles | 0 cycles | `make perf` |
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
 | Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The read latency is the bypass baseline for the XTS (16 added cycles at most) and counter-mode (8 at most) targets. The stage timing is a post-synthesis figure without placement or wiring.
+The bandwidth figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. Bypass read data passes through the same fixed delay as decrypted XTS data, so that one write port serves the output line buffer, which is why XTS adds no latency over bypass. The stage timing is a post-synthesis figure without placement or wiring. `make perf` exits with an error while the XTS write target is missed.
 
 ## Build and test
 
@@ -72,10 +76,10 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Python 3 with `venv`, 
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both builds and on the AES pipeline; every waiver in `rtl/lint/waivers.vlt` or inline states its reason |
+| `make lint` | Verilator `-Wall` and slang on both builds and on the AES pipeline, randomness unit and masked derivation unit; every waiver in `rtl/lint/waivers.vlt` or inline states its reason |
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | the reference model self-test and vector cross-check, the AES pipeline, randomness unit and masked derivation unit testbenches, and every top-level test on both builds |
-| `make perf` | the bandwidth and latency measurements above |
+| `make perf` | the bandwidth and latency measurements above; it fails while a target is missed |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree |
 | `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
 | `make synth-aes-stage` | synthesis and timing of one AES stage with the OpenROAD flow (outside CI) |
@@ -87,22 +91,26 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | SystemVerilog RTL, one module per file; `cie_large.f` and `cie_small.f` list each build, `cie_checkers.f` the bound checker modules, `cie_aes.f` the AES pipeline |
-| `dv/` | top-level testbench (`tb`), C reference model (`model`), AES pipeline testbench (`aes`), metadata protocol models (`murphi`), mutant table and scripts (`mutants`), test inputs (`tests/cases`) |
+| `rtl/` | SystemVerilog RTL, one module per file; `cie_large.f` and `cie_small.f` list each build, `cie_checkers.f` the bound checker modules, and `cie_aes.f`, `cie_rng.f` and `cie_mdu.f` the units that are also linted and tested on their own |
+| `dv/` | top-level testbench (`tb`), C reference model (`model`), unit testbenches (`aes`, `rng`, `mdu`), metadata protocol models (`murphi`), mutant table and scripts (`mutants`), test inputs (`tests/cases`) |
 | `doc/` | interface specification, design review, metadata protocol, test plan |
 | `syn/` | elaboration check and AES stage synthesis scripts |
 | `sw/` | C register header |
 
 ## Known issues
 
-- Not built yet: key store, page-key cache, XTS, counter mode with tags and the counter tree, tree initialization, GHASH unit, metadata engine and cache, fault log, traffic counters, interrupt sources, lockdown. Their registers read zero, and every XTS or counter-mode line gets SLVERR.
-- The AES pipeline, the randomness unit and the masked derivation unit are tested on their own and not yet connected; the XTS latency and bandwidth targets are not measured.
+- Not built yet: counter mode with tags and the counter tree, tree initialization, GHASH unit, metadata engine and cache, fault log, traffic counters, lockdown. Their registers read zero, and every counter-mode line gets SLVERR.
+- XTS streaming writes on the large build reach 83.7% of bypass bandwidth (`make perf`), below the 90% target, after two attempts. A write needs its key answer, its tweak (8 cycles) and its encryption (8 cycles) before memory is written, and 64 trackers do not cover that occupancy at the channel rate. Reads (95.9%) and the even mix (90.5%) meet the target.
+- Bypass read latency rose from 7 to 16 cycles (large) and from 10 to 19 (small) when XTS joined, because bypass read data now takes the same fixed delay as decrypted data into the output line buffer.
 - Known failing test: `tree_slot_zeroize_starts_init` (both builds) fails because tree initialization is not built. It runs in `make test` and is reported as a known failure (`dv/tests/cases/known_failures.txt`).
+- The key-wait limit is not reached by any test: with XTS alone a key ID needs one derivation, and `health_alarm` finds the key derived before the alarm. A request waiting for a key through an alarm is therefore not tested at the top level.
+- Zeroize during a derivation and during an activation is tested in the masked derivation unit's own testbench only; the top-level tests zeroize under XTS traffic.
+- The page-key cache withdraws the XTS pair of a slot on every generation change. A lookup waiting for that pair then gets SLVERR. Today only a zeroize changes a generation, so this matches the specification; once tree initialization exists, XTS lookups caught by it would fail, which the specification does not allow.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
-- None of the units has been timed except the AES stage.
-- Not run yet: coverage, formal proofs, `make synth` per unit, `make pnr`, the gate-level run from X, and the TVLA leakage check.
+- Mutants: the first draw covered the front end, tracker, region lookup, register file, memory port and AES pipeline, and a second draw the randomness and masked derivation units. No rows are drawn yet for the key store, the page-key cache and the tracker's XTS path. Rows whose line the XTS work removed left the table. Two rows (M03, M20) are waived with their reasons in the table, and two (M23, M26) are proved equivalent by eqy.
+- Only the AES stage has been timed. Not run yet: coverage, formal proofs, `make synth` per unit, `make pnr`, the gate-level run from X, and the TVLA leakage check.
 - The cover points of `doc/test_plan.rst` are listed but not measured.
-- The six cases of the second plan review (`doc/design_review.rst`) concern units that are not built. Their rules are in the specification and their tests in the test plan.
+- Of the six cases of the second plan review (`doc/design_review.rst`), the three-share working keys and the XTS working key without the tree epoch are built; the other four concern counter mode and tree initialization, which are not built. Their rules are in the specification and their tests in the test plan.
 - AWREADY and ARREADY depend combinationally on the other channel's valid through the round-robin choice, so the LLC port needs an input-to-output delay budget.
 - The AES pipeline's issue register carries the first AddRoundKey and the inverse affine step ahead of stage 1; that path has not been timed.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint`.
