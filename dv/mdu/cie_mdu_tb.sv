@@ -111,8 +111,28 @@ module cie_mdu_tb;
     forever #5 clk = ~clk;
   end
 
+  // Stop a run that keeps failing or never ends, with a FAIL line the make target counts
+  localparam int unsigned ERROR_LIMIT = 200;
+  localparam longint unsigned CYCLE_LIMIT = 50_000_000;
+
+  function automatic void stop_run(string reason);
+    $display("[mdu] ERROR cycle %0d: %s", cycle, reason);
+    $display("FAIL run stopped: %s", reason);
+    $display("[mdu] %0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  endfunction
+
+  always @(posedge clk) begin
+    if (cycle > CYCLE_LIMIT) begin
+      stop_run($sformatf("cycle watchdog, no end after %0d cycles", CYCLE_LIMIT));
+    end
+  end
+
   function automatic void fail(string message);
     errors++;
+    if (errors >= ERROR_LIMIT) begin
+      stop_run($sformatf("more than %0d errors", ERROR_LIMIT));
+    end
     if (errors <= 20) begin
       $display("[mdu] ERROR cycle %0d: %s", cycle, message);
     end

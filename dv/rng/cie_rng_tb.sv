@@ -182,8 +182,28 @@ module cie_rng_tb;
   int unsigned mdu_takes;
   int unsigned kst_takes;
 
+  // Stop a run that keeps failing or never ends, with a FAIL line the make target counts
+  localparam int unsigned ERROR_LIMIT = 200;
+  localparam longint unsigned CYCLE_LIMIT = 40_000_000;
+
+  function automatic void stop_run(string reason);
+    $display("[rng] ERROR cycle %0d: %s", cycle, reason);
+    $display("FAIL run stopped: %s", reason);
+    $display("[rng] %0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  endfunction
+
+  always @(posedge clk) begin
+    if (cycle > CYCLE_LIMIT) begin
+      stop_run($sformatf("cycle watchdog, no end after %0d cycles", CYCLE_LIMIT));
+    end
+  end
+
   task automatic fail(string message);
     errors++;
+    if (errors >= ERROR_LIMIT) begin
+      stop_run($sformatf("more than %0d errors", ERROR_LIMIT));
+    end
     $display("[rng] ERROR cycle %0d: %s", cycle, message);
   endtask
 

@@ -107,7 +107,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 - Zeroize during a derivation and during an activation is tested in the masked derivation unit's own testbench only; the top-level tests zeroize under XTS traffic.
 - The page-key cache withdraws the XTS pair of a slot on every generation change. A lookup waiting for that pair then gets SLVERR. Today only a zeroize changes a generation, so this matches the specification; once tree initialization exists, XTS lookups caught by it would fail, which the specification does not allow.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
-- Mutants: the first draw covered the front end, tracker, region lookup, register file, memory port and AES pipeline, and a second draw the randomness and masked derivation units. No rows are drawn yet for the key store, the page-key cache and the tracker's XTS path. Rows whose line the XTS work removed left the table. Two rows (M03, M20) are waived with their reasons in the table, and two (M23, M26) are proved equivalent by eqy.
+- Mutants: the first draw covered the front end, tracker, region lookup, register file, memory port and AES pipeline, and a second draw the randomness and masked derivation units. No rows are drawn yet for the key store, the page-key cache and the tracker's XTS path. Five rows (M01, M13, M20, M26, M30) left the table because the XTS work changed their lines. Two rows (M03, M33) are waived with their reasons in the table, and one (M23) is proved equivalent by eqy.
 - Only the AES stage has been timed. Not run yet: coverage, formal proofs, `make synth` per unit, `make pnr`, the gate-level run from X, and the TVLA leakage check.
 - The cover points of `doc/test_plan.rst` are listed but not measured.
 - Of the six cases of the second plan review (`doc/design_review.rst`), the three-share working keys and the XTS working key without the tree epoch are built; the other four concern counter mode and tree initialization, which are not built. Their rules are in the specification and their tests in the test plan.
