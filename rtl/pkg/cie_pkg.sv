@@ -320,6 +320,81 @@ package cie_pkg;
     key256_t final_pair;
   } xts_data_key_t;
 
+  // counter-mode metadata geometry
+  localparam int unsigned LINES_PER_PAGE = 64;
+  localparam int unsigned LINE_INDEX_W = 6;
+  localparam int unsigned MAJOR_W = 64;
+  localparam int unsigned MINOR_W = 7;
+  localparam int unsigned DATA_TAG_W = 64;
+  localparam int unsigned NODE_TAG_W = 56;
+  localparam int unsigned TREE_ARITY = 8;
+
+  typedef logic [PAGES_LOG2-1:0] page_idx_t;
+  typedef logic [LINE_INDEX_W-1:0] line_idx_t;
+  typedef logic [MAJOR_W-1:0] major_t;
+  typedef logic [MINOR_W-1:0] minor_t;
+  typedef logic [DATA_TAG_W-1:0] data_tag_t;
+
+  // counter lookup by a tracker entry
+  typedef struct packed {
+    trk_idx_t idx;
+    page_idx_t page;
+    line_idx_t line;
+    logic write;
+  } ctr_lookup_t;
+
+  typedef enum logic [1:0] {
+    CTR_OK = 2'd0,
+    CTR_FAULT = 2'd1,
+    CTR_UNAVAILABLE = 2'd2,
+    CTR_RESERVED = 2'd3
+  } ctr_status_e;
+
+  // Answer to a lookup: the verified counter and, for a read, the stored tag
+  // of the line. CTR_FAULT is a failed walk, CTR_UNAVAILABLE a tree that is
+  // not ready or has failed.
+  typedef struct packed {
+    trk_idx_t idx;
+    ctr_status_e status;
+    major_t major;
+    minor_t minor;
+    data_tag_t tag;
+  } ctr_answer_t;
+
+  // minor increment by a write whose key is pinned and keystream slot reserved
+  typedef struct packed {
+    trk_idx_t idx;
+    page_idx_t page;
+    line_idx_t line;
+    major_t major;
+  } ctr_incr_t;
+
+  typedef enum logic [1:0] {
+    CTR_INCR_OK = 2'd0,
+    CTR_INCR_RETRY = 2'd1,
+    CTR_INCR_OVERFLOW = 2'd2,
+    CTR_INCR_RESERVED = 2'd3
+  } ctr_incr_status_e;
+
+  // Increment answer, CTR_INCR_LATENCY cycles after the request. RETRY means
+  // the block is sealed, gone or at another major, so the entry looks up
+  // again. OVERFLOW means the minor was at its maximum and the page's job
+  // owns the write from here.
+  typedef struct packed {
+    trk_idx_t idx;
+    ctr_incr_status_e status;
+    minor_t minor;
+  } ctr_incr_answer_t;
+
+  localparam int unsigned CTR_INCR_LATENCY = 2;
+
+  // data tag into its tag line after a counter-mode write
+  typedef struct packed {
+    page_idx_t page;
+    line_idx_t line;
+    data_tag_t tag;
+  } ctr_tag_write_t;
+
   // region table entry, base and limit are inclusive page numbers
   typedef struct packed {
     logic enable;
