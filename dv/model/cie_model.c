@@ -79,6 +79,12 @@ struct run {
   line_entry_t *line;
   run_t *line_prev;
   run_t *line_next;
+
+  /* counter mode: the tree serial at lookup, a read that may take the zero-counter path, and
+   * a line read back unlike the engine wrote it */
+  unsigned ctr_serial;
+  int ctr_pristine;
+  int ctr_tamper;
 };
 
 struct burst {
@@ -108,11 +114,37 @@ struct line_entry {
   uint64_t uncertain_bytes;
   run_t *head;
   run_t *tail;
+
+  /* counter-mode plaintext and counter of a data line, valid for one tree serial */
+  unsigned ctr_serial;
+  uint8_t plain[LINE_BYTES];
+  uint64_t plain_known;
+  unsigned minor;
+  int ctr_written;
+  int tag_known;
+  uint8_t tag[CIE_TAG_BYTES];
+  int tag_pending;
+  uint8_t pending_tag[CIE_TAG_BYTES];
+
+  /* page state, kept in the entry of the page's first line */
+  uint64_t major;
+  int job;
+  uint64_t job_major;
+  uint64_t job_lines;
+  uint8_t job_minor[CIE_LINES_PER_PAGE];
+
+  /* metadata line: written in this serial, the tags of its last two images, and the tag that
+   * a parent written ahead of it expects */
+  int meta_written;
+  uint8_t meta_tag[2][CIE_META_TAG_BYTES];
+  int expect_pending;
+  uint8_t expect_tag[CIE_META_TAG_BYTES];
 };
 
 struct mem_access {
   int write;
   unsigned id;
+  unsigned mem_class;
   uint64_t line_addr;
   run_t *run;
   unsigned beats;
@@ -177,6 +209,12 @@ static int open_run_id = -1;
 /* traffic counters: lower counts what the engine must have counted, upper what it may have */
 static uint32_t counter_lower[CIE_CNT_TRAFFIC];
 static uint32_t counter_upper[CIE_CNT_TRAFFIC];
+
+/* counter mode: the page whose overflow job runs, and memory writes not checked because the
+ * tree epoch was not given */
+static line_entry_t *job_page;
+static uint64_t ctr_unchecked;
+static uint64_t ctr_writes;
 
 /* Error reporting */
 
@@ -346,6 +384,525 @@ void cie_model_plain_line(uint64_t line_addr, uint8_t line[LINE_BYTES], uint64_t
   }
   memcpy(line, entry->raw, LINE_BYTES);
   *known = entry->known;
+}
+
+/* Counter-mode lines */
+
+#define MEM_CLASS_TAG 1u
+#define MEM_CLASS_META 2u
+#define MEM_CLASS_REENC 3u
+
+static int bytes_match(const uint8_t *actual, const uint8_t *expected, uint64_t mask);
+
+/* A new tree starts every line at counter (0, 0), reading as zeros. */
+static line_entry_t *ctr_line(uint64_t line_addr)
+{
+  line_entry_t *entry = line_find(line_addr, 1);
+  unsigned serial = cie_regs_tree_serial();
+
+  if (entry->ctr_serial != serial) {
+    entry->ctr_serial = serial;
+    memset(entry->plain, 0, LINE_BYTES);
+    entry->plain_known = FULL_LINE;
+    entry->minor = 0;
+    entry->ctr_written = 0;
+    entry->tag_known = 0;
+    entry->tag_pending = 0;
+    entry->major = 0;
+    entry->job = 0;
+    entry->meta_written = 0;
+    entry->expect_pending = 0;
+  }
+  return entry;
+}
+
+static line_entry_t *ctr_page(uint64_t line_addr)
+{
+  return ctr_line(line_addr & ~(uint64_t)(CIE_LINES_PER_PAGE - 1));
+}
+
+static int ctr_session(const uint8_t data_key[CIE_KEY_BYTES], uint64_t line_addr, uint64_t major,
+                       uint8_t session[CIE_KEY_BYTES])
+{
+  return cie_ctr_line_key(data_key, line_addr >> (PAGE_SHIFT - LINE_SHIFT), major, session);
+}
+
+static unsigned nonce_check(uint64_t time, const char *channel, unsigned id, uint64_t addr,
+                            const uint8_t key[CIE_KEY_BYTES], const uint8_t iv[CIE_IV_BYTES])
+{
+  uint8_t nonce[CIE_BLOCK_BYTES];
+
+  cie_ctr_nonce(iv, nonce);
+  if (cie_nonce_set_add(key, nonce)) {
+    return report(time, channel, id, addr, "(session key, nonce) pair used again", "new pair",
+                  "repeat");
+  }
+  return 0;
+}
+
+/* Lines on the page move to the next major at minor 0. */
+static void ctr_overflow(line_entry_t *page, uint64_t line_addr)
+{
+  uint64_t first = line_addr & ~(uint64_t)(CIE_LINES_PER_PAGE - 1);
+  unsigned line;
+
+  if (job_page != NULL) {
+    job_page->job = 0;
+  }
+  page->job = 1;
+  page->job_major = page->major;
+  page->major++;
+  page->job_lines = 1ull << (line_addr & (CIE_LINES_PER_PAGE - 1));
+  for (line = 0; line < CIE_LINES_PER_PAGE; line++) {
+    line_entry_t *entry = ctr_line(first + line);
+
+    page->job_minor[line] = (uint8_t)entry->minor;
+    entry->minor = 0;
+    entry->ctr_written = 1;
+  }
+  job_page = page;
+}
+
+/* Lines in flight may now fail, so their outcome is left open. */
+static void ctr_doubt(void);
+
+/* Check a data line written under counter mode, by a request (run) or by the overflow job
+ * (run NULL), and move the line to the counter it used. A write that may have taken its counter
+ * before a running job is tried under both majors. */
+static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t *run)
+{
+  uint64_t addr = access->line_addr << LINE_SHIFT;
+  unsigned line = (unsigned)(access->line_addr & (CIE_LINES_PER_PAGE - 1));
+  line_entry_t *entry = ctr_line(access->line_addr);
+  line_entry_t *page = ctr_page(access->line_addr);
+  uint8_t data_key[CIE_KEY_BYTES];
+  uint8_t tree_key[CIE_KEY_BYTES];
+  uint64_t majors[2];
+  unsigned minors[2];
+  unsigned candidates = 0;
+  unsigned found = 0;
+  const uint8_t *plain;
+  uint64_t plain_known;
+  unsigned key_id;
+  unsigned generation;
+  unsigned errors = 0;
+
+  if (access->strb != FULL_LINE) {
+    errors += report_value(time, "memory W", access->id, addr, "WSTRB of a counter-mode line",
+                           FULL_LINE, access->strb);
+  }
+  if (run != NULL && run->ctr_serial != entry->ctr_serial) {
+    return errors;
+  }
+
+  /* counters the write may carry */
+  if (run != NULL) {
+    plain = run->image;
+    plain_known = run->image_known;
+    key_id = run->key_id;
+    generation = run->key_generation;
+    if (entry->minor == CIE_MINOR_MAX) {
+      ctr_overflow(page, access->line_addr);
+      majors[candidates] = page->major;
+      minors[candidates++] = 0;
+    } else {
+      majors[candidates] = page->major;
+      minors[candidates++] = entry->minor + 1;
+      if (page->job && !((page->job_lines >> line) & 1)) {
+        majors[candidates] = page->job_major;
+        minors[candidates++] = page->job_minor[line] + 1u;
+      }
+    }
+  } else {
+    cie_line_attr_t attr = cie_regs_lookup(access->line_addr);
+
+    if ((page != job_page || !page->job) && !cie_regs_ctr_in_doubt()) {
+      errors += report(time, "memory W", access->id, addr, "re-encryption write with no overflow job",
+                       "job", "none");
+    }
+    plain = entry->plain;
+    plain_known = entry->plain_known;
+    key_id = attr.key_id;
+    generation = attr.key_generation;
+    majors[candidates] = page->major;
+    minors[candidates++] = 0;
+    page->job_lines |= 1ull << line;
+  }
+
+  if (cie_regs_ctr_keys(key_id, generation, data_key, tree_key)) {
+    uint8_t session[CIE_KEY_BYTES];
+    uint8_t cipher[LINE_BYTES];
+    uint8_t tag[CIE_TAG_BYTES];
+    uint8_t iv[CIE_IV_BYTES];
+    unsigned candidate;
+
+    for (candidate = candidates; candidate-- > 0;) {
+      ctr_session(data_key, access->line_addr, majors[candidate], session);
+      cie_ctr_line_seal(session, line, minors[candidate], plain, cipher, tag);
+      if (bytes_match(access->data, cipher, plain_known)) {
+        found = candidate;
+        break;
+      }
+      if (candidate == 0) {
+        char expected_text[2 * LINE_BYTES + 1];
+        char actual_text[2 * LINE_BYTES + 1];
+
+        hex_bytes(expected_text, cipher, plain_known, LINE_BYTES);
+        hex_bytes(actual_text, access->data, FULL_LINE, LINE_BYTES);
+        errors += report(time, "memory W", access->id, addr, "counter-mode ciphertext",
+                         expected_text, actual_text);
+      }
+    }
+
+    /* the tag the engine must store for what it wrote */
+    ctr_session(data_key, access->line_addr, majors[found], session);
+    cie_iv_data_line(line, minors[found], iv);
+    cie_data_tag(session, iv, access->data, tag);
+    if (entry->tag_pending && memcmp(entry->pending_tag, tag, CIE_TAG_BYTES) != 0) {
+      char expected_text[2 * CIE_TAG_BYTES + 1];
+      char actual_text[2 * CIE_TAG_BYTES + 1];
+
+      hex_bytes(expected_text, tag, 0xff, CIE_TAG_BYTES);
+      hex_bytes(actual_text, entry->pending_tag, 0xff, CIE_TAG_BYTES);
+      errors += report(time, "memory W", access->id, addr, "tag written ahead of its data line",
+                       expected_text, actual_text);
+    }
+    entry->tag_pending = 0;
+    entry->tag_known = 1;
+    memcpy(entry->tag, tag, CIE_TAG_BYTES);
+    errors += nonce_check(time, "memory W", access->id, addr, session, iv);
+  } else {
+    ctr_unchecked++;
+    entry->tag_known = 0;
+    entry->tag_pending = 0;
+  }
+  ctr_writes++;
+
+  /* a write from before the job leaves its line at minor 0 for the job to re-encrypt */
+  entry->minor = found == 1 ? 0 : minors[found];
+  entry->ctr_written = 1;
+  memcpy(entry->raw, access->data, LINE_BYTES);
+  entry->known = FULL_LINE;
+  if (page->job && page->job_lines == FULL_LINE) {
+    page->job = 0;
+  }
+  if (run != NULL) {
+    cie_regs_ctr_used(run->key_id, run->key_generation);
+  }
+  return errors;
+}
+
+static void tag_line_target(const cie_ctr_layout_t *layout, uint64_t tag_line, unsigned slot,
+                            uint64_t *line_addr)
+{
+  uint64_t global = CIE_TAGS_PER_LINE * tag_line + slot;
+
+  *line_addr = (layout->prot_base >> LINE_SHIFT) + global;
+}
+
+/* Every strobed tag must be the tag of the last data write of its line, or of one still on
+ * its way to memory, which is then checked when it arrives. */
+static unsigned ctr_tag_write(uint64_t time, const mem_access_t *access,
+                              const cie_ctr_layout_t *layout, uint64_t tag_line)
+{
+  uint64_t addr = access->line_addr << LINE_SHIFT;
+  line_entry_t *tag_entry = line_find(access->line_addr, 1);
+  unsigned errors = 0;
+  unsigned slot;
+  unsigned byte;
+
+  for (slot = 0; slot < CIE_TAGS_PER_LINE; slot++) {
+    uint64_t strobes = (access->strb >> (CIE_TAG_BYTES * slot)) & 0xff;
+    const uint8_t *tag = access->data + CIE_TAG_BYTES * slot;
+    line_entry_t *entry;
+    uint64_t line_addr;
+
+    if (strobes == 0) {
+      continue;
+    }
+    if (strobes != 0xff) {
+      errors += report_value(time, "memory W", access->id, addr, "WSTRB of one tag", 0xff,
+                             strobes);
+    }
+    tag_line_target(layout, tag_line, slot, &line_addr);
+    entry = ctr_line(line_addr);
+    if (!cie_regs_tree_known()) {
+      ctr_unchecked++;
+      continue;
+    }
+    if (entry->tag_known && memcmp(entry->tag, tag, CIE_TAG_BYTES) == 0) {
+      continue;
+    }
+    entry->tag_pending = 1;
+    memcpy(entry->pending_tag, tag, CIE_TAG_BYTES);
+  }
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if ((access->strb >> byte) & 1) {
+      tag_entry->raw[byte] = access->data[byte];
+    }
+  }
+  tag_entry->known |= access->strb;
+  return errors;
+}
+
+/* A child's tag in a written parent must match the child's last image in DRAM, or an image
+ * still to be written, which is then checked when it arrives. */
+static void expect_child(const cie_ctr_layout_t *layout, unsigned level, uint64_t index,
+                         const uint8_t tag[CIE_META_TAG_BYTES])
+{
+  uint64_t addr = level == 0 ? cie_ctr_block_addr(layout, index)
+                             : cie_ctr_node_addr(layout, level, index);
+  line_entry_t *child = ctr_line(addr >> LINE_SHIFT);
+
+  if (child->meta_written && (memcmp(child->meta_tag[0], tag, CIE_META_TAG_BYTES) == 0 ||
+                              memcmp(child->meta_tag[1], tag, CIE_META_TAG_BYTES) == 0)) {
+    child->expect_pending = 0;
+    return;
+  }
+  child->expect_pending = 1;
+  memcpy(child->expect_tag, tag, CIE_META_TAG_BYTES);
+}
+
+static unsigned ctr_meta_write(uint64_t time, const mem_access_t *access,
+                               const cie_ctr_layout_t *layout, int kind, unsigned level,
+                               uint64_t index)
+{
+  uint64_t addr = access->line_addr << LINE_SHIFT;
+  line_entry_t *entry = ctr_line(access->line_addr);
+  uint8_t tree_key[CIE_KEY_BYTES];
+  uint8_t key[CIE_KEY_BYTES];
+  uint8_t tag[CIE_META_TAG_BYTES];
+  uint8_t iv[CIE_IV_BYTES];
+  int have_key = cie_regs_tree_key(tree_key);
+  int doubt = cie_regs_ctr_in_doubt();
+  unsigned errors = 0;
+
+  if (access->strb != FULL_LINE) {
+    errors += report_value(time, "memory W", access->id, addr, "WSTRB of a metadata line",
+                           FULL_LINE, access->strb);
+  }
+  if (kind == CIE_META_BLOCK) {
+    cie_ctr_block_t block;
+    line_entry_t *page = ctr_page((layout->prot_base >> LINE_SHIFT) + CIE_LINES_PER_PAGE * index);
+
+    cie_ctr_block_unpack(access->data, &block);
+    if (entry->meta_written) {
+      cie_ctr_block_t old;
+      unsigned line;
+
+      cie_ctr_block_unpack(entry->raw, &old);
+      if (block.major < old.major) {
+        errors += report_value(time, "memory W", access->id, addr, "counter block major fell",
+                               old.major, block.major);
+      }
+      for (line = 0; block.major == old.major && line < CIE_LINES_PER_PAGE; line++) {
+        if (block.minor[line] < old.minor[line]) {
+          errors += report_value(time, "memory W", access->id, addr, "counter block minor fell",
+                                 old.minor[line], block.minor[line]);
+          break;
+        }
+      }
+    }
+    if (block.major > page->major && !doubt) {
+      errors += report_value(time, "memory W", access->id, addr,
+                             "counter block major ahead of the page", page->major, block.major);
+    }
+    if (have_key) {
+      cie_ctr_block_tag(tree_key, index, access->data, tag);
+      cie_kdf(tree_key, CIE_DOMAIN_BLOCK, index, block.major, 2, key);
+      cie_iv_counter_block(cie_ctr_minor_sum(&block), iv);
+      errors += nonce_check(time, "memory W", access->id, addr, key, iv);
+    }
+  } else {
+    cie_ctr_node_t node;
+    unsigned slot;
+
+    cie_ctr_node_unpack(access->data, &node);
+    if (entry->meta_written) {
+      cie_ctr_node_t old;
+
+      cie_ctr_node_unpack(entry->raw, &old);
+      if (node.version <= old.version) {
+        errors += report_value(time, "memory W", access->id, addr, "node version did not rise",
+                               old.version + 1, node.version);
+      }
+    }
+    if (have_key) {
+      cie_ctr_node_tag(tree_key, level, index, access->data, tag);
+      cie_kdf(tree_key, CIE_DOMAIN_NODE, ((uint64_t)level << 40) | index, node.version >> 7, 2,
+              key);
+      cie_iv_tree_node(node.version, iv);
+      errors += nonce_check(time, "memory W", access->id, addr, key, iv);
+      for (slot = 0; slot < CIE_TREE_ARITY; slot++) {
+        if (!cie_ctr_tag_pristine(node.child[slot])) {
+          expect_child(layout, level - 1, CIE_TREE_ARITY * index + slot, node.child[slot]);
+        }
+      }
+    }
+  }
+
+  if (have_key) {
+    if (entry->expect_pending && memcmp(entry->expect_tag, tag, CIE_META_TAG_BYTES) == 0) {
+      entry->expect_pending = 0;
+    }
+    memcpy(entry->meta_tag[1], entry->meta_tag[0], CIE_META_TAG_BYTES);
+    memcpy(entry->meta_tag[0], tag, CIE_META_TAG_BYTES);
+  } else {
+    ctr_unchecked++;
+  }
+  entry->meta_written = 1;
+  memcpy(entry->raw, access->data, LINE_BYTES);
+  entry->known = FULL_LINE;
+  return errors;
+}
+
+/* Memory traffic of classes 1 to 3 serves no request, so it is checked by its address. */
+static unsigned ctr_side_kind(uint64_t time, const char *channel, unsigned id, uint64_t addr,
+                              cie_ctr_layout_t *layout, int *kind, unsigned *level,
+                              uint64_t *index)
+{
+  unsigned mem_class = id >> 6;
+  int allowed;
+
+  cie_regs_layout(layout);
+  *kind = cie_ctr_locate(layout, addr, level, index);
+  allowed = (mem_class == MEM_CLASS_TAG && *kind == CIE_META_TAG) ||
+            (mem_class == MEM_CLASS_META && (*kind == CIE_META_BLOCK || *kind == CIE_META_NODE)) ||
+            (mem_class == MEM_CLASS_REENC &&
+             (*kind == CIE_META_TAG || (*kind == CIE_META_NONE && cie_ctr_in_window(layout, addr))));
+  if (!allowed) {
+    return report_value(time, channel, id, addr, "access outside the area of its class", 0,
+                        mem_class);
+  }
+  return 0;
+}
+
+static unsigned ctr_side_write(uint64_t time, const mem_access_t *access)
+{
+  cie_ctr_layout_t layout;
+  unsigned level;
+  uint64_t index;
+  int kind;
+  unsigned errors = ctr_side_kind(time, "memory W", access->id, access->line_addr << LINE_SHIFT,
+                                  &layout, &kind, &level, &index);
+
+  if (errors) {
+    return errors;
+  }
+  if (kind == CIE_META_TAG) {
+    return ctr_tag_write(time, access, &layout, index);
+  }
+  if (kind == CIE_META_NONE) {
+    return ctr_data_write(time, access, NULL);
+  }
+  return ctr_meta_write(time, access, &layout, kind, level, index);
+}
+
+/* Metadata, tags and data read back unlike the engine wrote them mean tampering. */
+static void ctr_side_read(const mem_access_t *access)
+{
+  line_entry_t *entry = line_find(access->line_addr, 1);
+
+  if (access->error || !bytes_match(access->data, entry->raw, entry->known)) {
+    ctr_doubt();
+  }
+}
+
+/* merged plaintext of a counter-mode write, and what later reads of the line see */
+static void ctr_data_complete(run_t *run)
+{
+  line_entry_t *entry = ctr_line(run->line_addr);
+  run_t *later;
+  unsigned byte;
+
+  memcpy(run->image, entry->plain, LINE_BYTES);
+  run->image_known = entry->plain_known | run->mask;
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if ((run->mask >> byte) & 1) {
+      run->image[byte] = run->data[byte];
+    }
+  }
+  if (run->ctr_serial == entry->ctr_serial) {
+    memcpy(run->previous, entry->plain, LINE_BYTES);
+    run->previous_known = entry->plain_known;
+    memcpy(entry->plain, run->image, LINE_BYTES);
+    entry->plain_known = run->either ? entry->plain_known & ~run->mask : run->image_known;
+    run->applied = !run->either;
+  }
+  for (later = run->line_next; later != NULL; later = later->line_next) {
+    if (later->burst->write) {
+      continue;
+    }
+    for (byte = 0; byte < LINE_BYTES; byte++) {
+      if ((run->mask >> byte) & 1) {
+        later->data[byte] = run->data[byte];
+      }
+    }
+    later->known = run->either ? later->known & ~run->mask : later->known | run->mask;
+    later->pending_writes--;
+  }
+}
+
+static int later_write_applied(const run_t *run);
+static void later_reads_unknown(run_t *run, uint64_t bytes);
+
+/* A write dropped after its data merged gives the line back its old plaintext. */
+static void ctr_write_dropped(run_t *run)
+{
+  line_entry_t *entry = run->line;
+
+  if (!run->applied || entry == NULL) {
+    return;
+  }
+  run->applied = 0;
+  later_reads_unknown(run, run->mask);
+  if (later_write_applied(run)) {
+    entry->plain_known &= ~run->mask;
+    return;
+  }
+  memcpy(entry->plain, run->previous, LINE_BYTES);
+  entry->plain_known = run->previous_known;
+}
+
+/* An open write that reached memory decides the plaintext after all. */
+static void ctr_write_resolved(run_t *run)
+{
+  line_entry_t *entry = run->line;
+
+  if (!run->either || entry == NULL || run->ctr_serial != entry->ctr_serial ||
+      later_write_applied(run)) {
+    return;
+  }
+  memcpy(entry->plain, run->image, LINE_BYTES);
+  entry->plain_known = run->image_known;
+}
+
+/* the data line read for a request, against what the engine last wrote there */
+static void ctr_read_back(uint64_t time, const mem_access_t *access, run_t *run)
+{
+  line_entry_t *entry = run->line;
+
+  if (entry == NULL) {
+    return;
+  }
+  if (run->ctr_pristine) {
+    if (access->error) {
+      run->mem_error = 0;
+      run->either = 1;
+    }
+    return;
+  }
+  if (access->error) {
+    return;
+  }
+  if (entry->known != FULL_LINE) {
+    run->either = 1;
+    return;
+  }
+  if (!bytes_match(access->data, entry->raw, FULL_LINE)) {
+    run->ctr_tamper = 1;
+    cie_regs_tag_mismatch(time, run->key_id);
+  }
 }
 
 /* Beat queues */
@@ -547,9 +1104,16 @@ static void run_attach(run_t *run)
   memcpy(run->key2, attr.key2, CIE_KEY_BYTES);
 
   /* a read sees every write accepted before it, including those still waiting for data */
+  run->ctr_serial = cie_regs_tree_serial();
+  if (run->policy == CIE_POLICY_CTR && !run->fault) {
+    ctr_line(run->line_addr);
+    run->ctr_pristine = !entry->ctr_written;
+  }
   if (!run->burst->write) {
-    memcpy(run->data, entry->raw, LINE_BYTES);
-    run->known = entry->known & ~entry->uncertain_bytes;
+    int plain = run->policy == CIE_POLICY_CTR && !run->fault;
+
+    memcpy(run->data, plain ? entry->plain : entry->raw, LINE_BYTES);
+    run->known = plain ? entry->plain_known : entry->known & ~entry->uncertain_bytes;
     for (other = entry->head; other != NULL; other = other->line_next) {
       if (other->burst->write && (!other->fault || other->unchecked) && !other->data_complete) {
         run->pending_writes++;
@@ -798,6 +1362,14 @@ static void key_drop_run(run_t *run)
     count(CIE_CNT_WRITE, 0, 1);
     count(CIE_CNT_ERROR, 0, 1);
     count_policy(run, 0, 1);
+    if (run->policy == CIE_POLICY_CTR) {
+      if (run->applied && run->line != NULL) {
+        run->applied = 0;
+        run->line->plain_known &= ~run->mask;
+        later_reads_unknown(run, run->mask);
+      }
+      return;
+    }
     if (run->applied && run->line != NULL) {
       run->applied = 0;
       if (later_write_applied(run)) {
@@ -858,6 +1430,56 @@ void cie_model_key_dropped(uint64_t time, unsigned key_id)
   }
 }
 
+static unsigned ctr_drop_queue(burst_queue_t *queue)
+{
+  unsigned dropped = 0;
+  burst_t *burst;
+  unsigned i;
+
+  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
+    for (i = 0; i < burst->run_count; i++) {
+      run_t *run = &burst->runs[i];
+
+      if (run->fault || run->unchecked || run->either || run->policy != CIE_POLICY_CTR) {
+        continue;
+      }
+      key_drop_run(run);
+      dropped++;
+    }
+  }
+  return dropped;
+}
+
+static unsigned ctr_drop_all(void)
+{
+  unsigned dropped = 0;
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    dropped += ctr_drop_queue(&read_queue[i]);
+    dropped += ctr_drop_queue(&write_queue[i]);
+  }
+  return dropped;
+}
+
+void cie_model_tree_dropped(uint64_t time)
+{
+  unsigned dropped = ctr_drop_all();
+
+  job_page = NULL;
+  if (dropped) {
+    printf("cie_scoreboard: note t=%" PRIu64 " tree initialization under %u counter-mode lines"
+           " in flight, each may complete or fail\n",
+           time, dropped);
+  }
+}
+
+static void ctr_doubt(void)
+{
+  cie_regs_ctr_doubt();
+  ctr_drop_all();
+}
+
 void cie_model_entropy(int raw_bit)
 {
   cie_regs_entropy(raw_bit);
@@ -886,6 +1508,10 @@ static void run_data_complete(run_t *run)
   }
   if (run->policy == CIE_POLICY_XTS && !run->unchecked) {
     xts_data_complete(run);
+    return;
+  }
+  if (run->policy == CIE_POLICY_CTR && !run->unchecked) {
+    ctr_data_complete(run);
     return;
   }
   if (!run->unchecked) {
@@ -1052,7 +1678,8 @@ unsigned cie_model_r(uint64_t time, unsigned id, const uint8_t *data, unsigned r
       check_resp = 0;
       compare = 0;
     } else if (!run->fault && !(run->either && run->either_error)) {
-      if (!run->mem_done && !run->either) {
+      if (!run->mem_done && !run->either &&
+          !(run->policy == CIE_POLICY_CTR && run->ctr_pristine)) {
         errors += report(time, "R", id, addr, "data before its memory read completed", "memory R",
                          "none");
       }
@@ -1070,12 +1697,15 @@ unsigned cie_model_r(uint64_t time, unsigned id, const uint8_t *data, unsigned r
         memcpy(run->data, plain, LINE_BYTES);
         run->known = block_whole(run->known);
       }
-      if (!run->mem_error) {
+      if (!run->mem_error && !run->ctr_tamper) {
         expected_resp = RESP_OKAY;
         memcpy(expected, run->data + offset, strb_w);
         compare &= run->known >> offset;
         if (run->policy == CIE_POLICY_XTS && resp == RESP_OKAY) {
           cie_regs_key_used(run->key_id, run->key_generation);
+        }
+        if (run->policy == CIE_POLICY_CTR && resp == RESP_OKAY) {
+          cie_regs_ctr_used(run->key_id, run->key_generation);
         }
       }
     }
@@ -1270,6 +1900,7 @@ static mem_access_t *mem_create(int write, unsigned id, uint64_t addr)
   }
   access->write = write;
   access->id = id;
+  access->mem_class = id >> 6;
   access->line_addr = addr >> LINE_SHIFT;
   return access;
 }
@@ -1302,7 +1933,8 @@ static int write_may_read(const run_t *run)
   if (run->unchecked) {
     return 1;
   }
-  return run->policy == CIE_POLICY_XTS && !(run->data_complete && run->mask == FULL_LINE);
+  return (run->policy == CIE_POLICY_XTS || run->policy == CIE_POLICY_CTR) &&
+         !(run->data_complete && run->mask == FULL_LINE);
 }
 
 static run_t *mem_match(line_entry_t *entry, int write)
@@ -1342,6 +1974,16 @@ unsigned cie_model_mem_ar(uint64_t time, unsigned id, uint64_t addr, unsigned le
                            entry->mem_writes);
   }
   entry->mem_reads++;
+  if (access->mem_class != 0) {
+    cie_ctr_layout_t layout;
+    unsigned level;
+    uint64_t index;
+    int kind;
+
+    errors += ctr_side_kind(time, "memory AR", id, addr, &layout, &kind, &level, &index);
+    mem_queue_push(&mem_read_queue[id % MEM_IDS], access);
+    return errors;
+  }
   run = mem_match(entry, 0);
   if (run != NULL && run->burst->write) {
     access->run = run;
@@ -1365,11 +2007,11 @@ unsigned cie_model_mem_r(uint64_t time, unsigned id, const uint8_t *data, unsign
   line_entry_t *entry;
 
   /* RLAST is ignored, the beats are counted per ID */
-  (void)data;
   (void)last;
   if (access == NULL) {
     return report(time, "memory R", id, 0, "data without a read", "none", "beat");
   }
+  memcpy(access->data + access->beats * strb_w, data, strb_w);
   access->beats++;
   access->error |= resp >= RESP_ERROR_MIN;
   if (access->beats < beats_per_line) {
@@ -1378,22 +2020,47 @@ unsigned cie_model_mem_r(uint64_t time, unsigned id, const uint8_t *data, unsign
 
   entry = line_find(access->line_addr, 1);
   entry->mem_reads--;
-  if (access->run != NULL && access->run->burst->write) {
+  if (access->mem_class != 0) {
+    ctr_side_read(access);
+  } else if (access->run != NULL && access->run->burst->write) {
     run_t *run = access->run;
+    int failed = access->error;
+
+    /* a partial counter-mode write checks its line first, unless the line is at (0, 0) */
+    if (run->policy == CIE_POLICY_CTR && !run->unchecked && !run->fault) {
+      if (run->ctr_pristine) {
+        if (failed) {
+          run->either = 1;
+        }
+        failed = 0;
+      } else if (!failed && entry->known != FULL_LINE) {
+        run->either = 1;
+      } else if (!failed && !bytes_match(access->data, entry->raw, FULL_LINE)) {
+        failed = 1;
+        cie_regs_tag_mismatch(time, run->key_id);
+      }
+    }
 
     /* a partial write whose read fails is answered SLVERR and never written */
     run->read_mem = NULL;
-    if (access->error && !run->unchecked) {
+    if (failed && !run->unchecked) {
       run->mem_error = 1;
       run->needs_mem = 0;
       count(CIE_CNT_WRITE, 0, 1);
       count(CIE_CNT_ERROR, 0, 1);
       count_policy(run, 0, 1);
+      if (run->policy == CIE_POLICY_CTR) {
+        ctr_write_dropped(run);
+      }
     }
   } else if (access->run != NULL) {
     access->run->mem_done = 1;
     access->run->mem_error = access->error;
     access->run->mem = NULL;
+    if (access->run->policy == CIE_POLICY_CTR && !access->run->unchecked &&
+        !access->run->fault) {
+      ctr_read_back(time, access, access->run);
+    }
   }
   if (access->error) {
     cie_regs_note_memory_error();
@@ -1446,6 +2113,9 @@ static unsigned mem_write_check(uint64_t time, mem_access_t *access)
   int mismatch = 0;
 
   access->data_done = 1;
+  if (access->mem_class != 0) {
+    return ctr_side_write(time, access);
+  }
   if (run == NULL) {
     return 0;
   }
@@ -1454,6 +2124,18 @@ static unsigned mem_write_check(uint64_t time, mem_access_t *access)
                      "LLC W", "none");
   }
   if (run->unchecked) {
+    return errors;
+  }
+  if (run->policy == CIE_POLICY_CTR) {
+    if (run->data_complete) {
+      errors += ctr_data_write(time, access, run);
+      ctr_write_resolved(run);
+    }
+    if (run->data_complete && run->mask != FULL_LINE && !run->ctr_pristine &&
+        (!run->read_assigned || run->read_mem)) {
+      errors += report(time, "memory W", access->id, addr, "partial counter-mode line written unread",
+                       "memory R first", "none");
+    }
     return errors;
   }
   if (run->policy == CIE_POLICY_XTS) {
@@ -1545,8 +2227,17 @@ unsigned cie_model_mem_aw(uint64_t time, unsigned id, uint64_t addr, unsigned le
                            entry->mem_reads + entry->mem_writes);
   }
   entry->mem_writes++;
-  mem_assign(access, mem_match(entry, 1));
-  if (access->run == NULL) {
+  if (access->mem_class != 0) {
+    cie_ctr_layout_t layout;
+    unsigned level;
+    uint64_t index;
+    int kind;
+
+    errors += ctr_side_kind(time, "memory AW", id, addr, &layout, &kind, &level, &index);
+  } else {
+    mem_assign(access, mem_match(entry, 1));
+  }
+  if (access->run == NULL && access->mem_class == 0) {
     errors += report(time, "memory AW", id, addr, "write with no request that needs it", "none",
                      "write");
   }
@@ -1613,6 +2304,12 @@ unsigned cie_model_mem_b(uint64_t time, unsigned id, unsigned resp)
   }
   if (resp >= RESP_ERROR_MIN) {
     cie_regs_note_memory_error();
+  }
+
+  /* a metadata or tag line whose write failed holds unknown content */
+  if (access->mem_class != 0 && resp >= RESP_ERROR_MIN) {
+    entry->known = 0;
+    ctr_doubt();
   }
   mem_queue_pop(queue);
   access->in_b_queue = 0;
@@ -1703,6 +2400,7 @@ void cie_model_reset(uint64_t time)
 
   memset(counter_lower, 0, sizeof counter_lower);
   memset(counter_upper, 0, sizeof counter_upper);
+  job_page = NULL;
   cie_regs_reset();
 }
 
@@ -1745,6 +2443,36 @@ static unsigned final_bursts(uint64_t time, burst_queue_t *queue, const char *ch
   return errors;
 }
 
+/* Tags and parents written for images that never reached memory, and checks not run. */
+static unsigned ctr_final(uint64_t time)
+{
+  unsigned serial = cie_regs_tree_serial();
+  unsigned errors = 0;
+  size_t slot;
+
+  if (ctr_unchecked) {
+    errors += report_value(time, "memory W", 0, 0,
+                           "counter-mode writes not checked, tree epoch not given", 0,
+                           ctr_unchecked);
+  }
+  for (slot = 0; slot < line_capacity && !cie_regs_ctr_in_doubt(); slot++) {
+    line_entry_t *entry = lines[slot];
+
+    if (entry == NULL || entry->ctr_serial != serial) {
+      continue;
+    }
+    if (entry->tag_pending) {
+      errors += report(time, "memory W", 0, entry->line_addr << LINE_SHIFT,
+                       "tag stored for a data line never written with it", "data write", "none");
+    }
+    if (entry->expect_pending) {
+      errors += report(time, "memory W", 0, entry->line_addr << LINE_SHIFT,
+                       "parent holds a tag no image of this line matches", "image", "none");
+    }
+  }
+  return errors;
+}
+
 unsigned cie_model_final(uint64_t time)
 {
   unsigned errors = 0;
@@ -1757,6 +2485,7 @@ unsigned cie_model_final(uint64_t time)
   if (early_w.count) {
     errors += report_value(time, "W", 0, 0, "W beats without AW", 0, early_w.count);
   }
+  errors += ctr_final(time);
   if (early_mem_w.count) {
     errors += report_value(time, "memory W", 0, 0, "W beats without AW", 0, early_mem_w.count);
   }
@@ -1796,4 +2525,77 @@ unsigned cie_model_outstanding(void)
     }
   }
   return total;
+}
+
+/* Counter mode */
+
+void cie_model_tree_epoch(const uint8_t epoch[CIE_EPOCH_BYTES])
+{
+  cie_regs_tree_epoch(epoch);
+}
+
+int cie_model_ctr_counter(uint64_t line_addr, uint64_t *major, unsigned *minor)
+{
+  line_entry_t *entry = ctr_line(line_addr);
+
+  *major = ctr_page(line_addr)->major;
+  *minor = entry->minor;
+  return entry->ctr_written;
+}
+
+uint64_t cie_model_ctr_unchecked(void)
+{
+  return ctr_unchecked;
+}
+
+static int image_line(void *context, uint64_t addr, uint8_t line[LINE_BYTES])
+{
+  line_entry_t *entry = line_find(addr >> LINE_SHIFT, 0);
+
+  (void)context;
+  if (entry == NULL) {
+    initial_line(addr >> LINE_SHIFT, line);
+    return 0;
+  }
+  memcpy(line, entry->raw, LINE_BYTES);
+  return entry->known == FULL_LINE ? 0 : -1;
+}
+
+/* The metadata the engine has written, checked against the top-level nodes it last wrote.
+ * DRAM is consistent only where no dirty counter block or node is held on chip. */
+unsigned cie_model_ctr_image_check(uint64_t time)
+{
+  static const char *const outcome[3] = {"unreadable", "consistent", "tag mismatch"};
+  unsigned serial = cie_regs_tree_serial();
+  uint8_t tree_key[CIE_KEY_BYTES];
+  cie_ctr_layout_t layout;
+  cie_ctr_verify_t result;
+  cie_ctr_root_t root;
+  unsigned slot;
+  int status;
+
+  cie_regs_layout(&layout);
+  if (!cie_regs_tree_key(tree_key)) {
+    return report(time, "memory W", 0, layout.tree_base, "metadata image check not run",
+                  "tree key and epoch", "unknown");
+  }
+  memset(&root, 0, sizeof root);
+  for (slot = 0; slot < CIE_TREE_ARITY; slot++) {
+    line_entry_t *top = line_find(cie_ctr_node_addr(&layout, layout.levels, slot) >> LINE_SHIFT, 0);
+
+    if (top != NULL && top->ctr_serial == serial && top->meta_written) {
+      memcpy(root.slot[slot], top->meta_tag[0], CIE_META_TAG_BYTES);
+    }
+  }
+  status = cie_ctr_image_verify(&layout, tree_key, &root, image_line, NULL, &result);
+  printf("cie_scoreboard: note t=%" PRIu64 " metadata image: %" PRIu64 " counter blocks and %" PRIu64
+         " nodes verified\n",
+         time, result.blocks, result.nodes);
+  if (status != 0) {
+    char where[48];
+
+    snprintf(where, sizeof where, "level %u index %" PRIu64, result.level, result.index);
+    return report(time, "memory W", 0, result.addr, where, outcome[1], outcome[status < 0 ? 0 : 2]);
+  }
+  return 0;
 }

@@ -53,6 +53,11 @@ unsigned cie_model_outstanding(void);
 
 void cie_model_entropy(int raw_bit);
 
+void cie_model_tree_epoch(const uint8_t epoch[12]);
+int cie_model_ctr_counter(uint64_t line_addr, uint64_t *major, unsigned *minor);
+uint64_t cie_model_ctr_unchecked(void);
+unsigned cie_model_ctr_image_check(uint64_t time);
+
 uint64_t cie_model_splitmix64(uint64_t addr);
 void cie_model_plain_line(uint64_t line_addr, uint8_t line[64], uint64_t *known);
 

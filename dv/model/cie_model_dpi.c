@@ -1,9 +1,11 @@
 /* Caen-IME model DPI-C bindings */
 
 #include "cie_crypto.h"
+#include "cie_ctr.h"
 #include "cie_model.h"
 
 #include <svdpi.h>
+#include <string.h>
 
 #define MAX_BUS_BYTES 64
 
@@ -216,6 +218,123 @@ int cie_dpi_nonce_add(const svBitVecVal *key, const svBitVecVal *nonce)
     nonce_bytes[i] = (uint8_t)(nonce[i / 4] >> (8 * (i % 4)));
   }
   return cie_nonce_set_add(key_bytes, nonce_bytes);
+}
+
+/* Counter mode. The tree epoch is drawn inside the engine, so the testbench must hand it over
+ * after every tree initialization before counter-mode writes can be checked. */
+void cie_dpi_tree_epoch(const svBitVecVal *epoch)
+{
+  uint8_t bytes[CIE_EPOCH_BYTES];
+
+  unpack_bytes(epoch, bytes, CIE_EPOCH_BYTES);
+  cie_model_tree_epoch(bytes);
+}
+
+int cie_dpi_ctr_counter(uint64_t line_addr, uint64_t *major, int *minor)
+{
+  unsigned value;
+  int written = cie_model_ctr_counter(line_addr, major, &value);
+
+  *minor = (int)value;
+  return written;
+}
+
+uint64_t cie_dpi_ctr_unchecked(void)
+{
+  return cie_model_ctr_unchecked();
+}
+
+unsigned cie_dpi_ctr_image_check(uint64_t time)
+{
+  return cie_model_ctr_image_check(time);
+}
+
+/* helpers for DRAM attacks that must stay self-consistent */
+int cie_dpi_ctr_working_key(const svBitVecVal *master, const svBitVecVal *epoch,
+                            svBitVecVal *working)
+{
+  uint8_t master_bytes[CIE_KEY_BYTES];
+  uint8_t epoch_bytes[CIE_EPOCH_BYTES];
+  uint8_t working_bytes[CIE_KEY_BYTES];
+  int status;
+
+  unpack_bytes(master, master_bytes, CIE_KEY_BYTES);
+  unpack_bytes(epoch, epoch_bytes, CIE_EPOCH_BYTES);
+  status = cie_activate_ctr(master_bytes, epoch_bytes, working_bytes);
+  pack_bytes(working_bytes, working, CIE_KEY_BYTES);
+  return status;
+}
+
+int cie_dpi_ctr_line_seal(const svBitVecVal *data_key, uint64_t line_addr, uint64_t major,
+                          int minor, const svBitVecVal *plain, svBitVecVal *cipher,
+                          svBitVecVal *tag)
+{
+  uint8_t key_bytes[CIE_KEY_BYTES];
+  uint8_t session[CIE_KEY_BYTES];
+  uint8_t plain_bytes[CIE_LINE_BYTES];
+  uint8_t cipher_bytes[CIE_LINE_BYTES];
+  uint8_t tag_bytes[CIE_TAG_BYTES];
+  int status;
+
+  unpack_bytes(data_key, key_bytes, CIE_KEY_BYTES);
+  unpack_bytes(plain, plain_bytes, CIE_LINE_BYTES);
+  status = cie_ctr_line_key(key_bytes, line_addr >> 6, major, session);
+  status |= cie_ctr_line_seal(session, (unsigned)(line_addr & 63), (unsigned)minor, plain_bytes,
+                              cipher_bytes, tag_bytes);
+  pack_bytes(cipher_bytes, cipher, CIE_LINE_BYTES);
+  pack_bytes(tag_bytes, tag, CIE_TAG_BYTES);
+  return status;
+}
+
+static void pack_tag(const uint8_t tag[CIE_META_TAG_BYTES], svBitVecVal *words)
+{
+  uint8_t bytes[CIE_TAG_BYTES];
+
+  memcpy(bytes, tag, CIE_META_TAG_BYTES);
+  bytes[CIE_META_TAG_BYTES] = 0;
+  pack_bytes(bytes, words, CIE_TAG_BYTES);
+}
+
+int cie_dpi_ctr_block_tag(const svBitVecVal *tree_key, uint64_t page, const svBitVecVal *block,
+                          svBitVecVal *tag)
+{
+  uint8_t key_bytes[CIE_KEY_BYTES];
+  uint8_t block_bytes[CIE_LINE_BYTES];
+  uint8_t tag_bytes[CIE_META_TAG_BYTES];
+  int status;
+
+  unpack_bytes(tree_key, key_bytes, CIE_KEY_BYTES);
+  unpack_bytes(block, block_bytes, CIE_LINE_BYTES);
+  status = cie_ctr_block_tag(key_bytes, page, block_bytes, tag_bytes);
+  pack_tag(tag_bytes, tag);
+  return status;
+}
+
+int cie_dpi_ctr_node_tag(const svBitVecVal *tree_key, int level, uint64_t index,
+                         const svBitVecVal *node, svBitVecVal *tag)
+{
+  uint8_t key_bytes[CIE_KEY_BYTES];
+  uint8_t node_bytes[CIE_LINE_BYTES];
+  uint8_t tag_bytes[CIE_META_TAG_BYTES];
+  int status;
+
+  unpack_bytes(tree_key, key_bytes, CIE_KEY_BYTES);
+  unpack_bytes(node, node_bytes, CIE_LINE_BYTES);
+  status = cie_ctr_node_tag(key_bytes, (unsigned)level, index, node_bytes, tag_bytes);
+  pack_tag(tag_bytes, tag);
+  return status;
+}
+
+uint64_t cie_dpi_ctr_node_addr(uint64_t tree_base, int pages_log2, int levels, int level,
+                               uint64_t index)
+{
+  cie_ctr_layout_t layout;
+
+  memset(&layout, 0, sizeof layout);
+  layout.pages_log2 = (unsigned)pages_log2;
+  layout.levels = (unsigned)levels;
+  layout.tree_base = tree_base;
+  return cie_ctr_node_addr(&layout, (unsigned)level, index);
 }
 
 #ifdef __cplusplus

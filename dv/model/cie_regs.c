@@ -11,6 +11,7 @@
 #define PAGE_SHIFT 12
 #define MAX_REGIONS 64
 #define MAX_KEY_IDS 64
+#define MAX_SLOTS (MAX_KEY_IDS + 1)
 #define SHARE_WORDS 8
 
 #define REG_CAP0 0x000u
@@ -55,9 +56,13 @@
 #define KEY_OP_LOAD 1u
 #define KEY_OP_ZEROIZE 2u
 
+#define STATUS_TREE_READY 0x01u
+#define STATUS_TREE_FAILED 0x02u
 #define STATUS_HEALTH_ALARM 0x04u
 #define STATUS_STARTUP_DONE 0x08u
 #define STATUS_KEY_BUSY 0x10u
+#define STATUS_TREE_INIT_BUSY 0x20u
+#define KEY_STATUS_TREE_VALID 0x01u
 #define IRQ_KEY_DONE 0x08u
 
 /* A healthy raw bit never holds one value this long, a stuck one trips the repetition test. */
@@ -102,11 +107,32 @@ typedef struct {
   int pair_used;
   uint8_t key1[CIE_KEY_BYTES];
   uint8_t key2[CIE_KEY_BYTES];
+
+  /* counter-mode working key, computed once the tree epoch is known */
+  int ctr_state;
+  int ctr_doubt;
+  int ctr_used;
+  int locked;
+  unsigned ctr_generation;
+  uint8_t master[CIE_KEY_BYTES];
 } key_slot_t;
+
+/* The tree as far as the ports have shown it. INIT lasts until a STATUS read or an accepted
+ * tree key LOAD shows that the initialization has ended. */
+enum { TREE_NONE, TREE_INIT, TREE_READY };
+
+typedef struct {
+  int state;
+  int failed;
+  int doubt;
+  unsigned serial;
+  int epoch_known;
+  uint8_t epoch[CIE_EPOCH_BYTES];
+} tree_t;
 
 typedef struct {
   uint32_t shares[2][SHARE_WORDS];
-  key_slot_t slots[MAX_KEY_IDS];
+  key_slot_t slots[MAX_SLOTS];
   int load_running;
   unsigned load_slot;
   int last_load_known;
@@ -121,6 +147,7 @@ static cie_model_config_t config;
 static regs_t regs;
 static history_t history;
 static keys_t keys;
+static tree_t tree;
 static uint32_t counter_setup[CIE_CNT_TRAFFIC];
 
 static unsigned report_value(uint64_t time, const char *channel, unsigned addr, const char *what,
@@ -141,17 +168,25 @@ void cie_regs_init(const cie_model_config_t *new_config)
 
 static void keys_reset(void)
 {
-  unsigned generations[MAX_KEY_IDS];
+  unsigned generations[MAX_SLOTS];
+  unsigned ctr_generations[MAX_SLOTS];
+  unsigned serial = tree.serial;
   unsigned slot;
 
   /* generations survive, so that a key seen before the reset never counts as cached after it */
-  for (slot = 0; slot < MAX_KEY_IDS; slot++) {
+  for (slot = 0; slot < MAX_SLOTS; slot++) {
     generations[slot] = keys.slots[slot].generation + 1;
+    ctr_generations[slot] = keys.slots[slot].ctr_generation + 1;
   }
   memset(&keys, 0, sizeof keys);
-  for (slot = 0; slot < MAX_KEY_IDS; slot++) {
+  for (slot = 0; slot < MAX_SLOTS; slot++) {
     keys.slots[slot].generation = generations[slot];
+    keys.slots[slot].ctr_generation = ctr_generations[slot];
   }
+
+  /* the root is cleared, so the serial moves on as at a tree initialization */
+  memset(&tree, 0, sizeof tree);
+  tree.serial = serial + 1;
   keys.irq_done_clear = 1;
   keys.last_raw_bit = -1;
 }
@@ -220,6 +255,28 @@ static void slot_drop(uint64_t time, unsigned slot)
   key->state = KEY_EMPTY;
   key->generation++;
   key->pair_used = 0;
+  key->ctr_state = KEY_EMPTY;
+  key->ctr_generation++;
+  key->ctr_used = 0;
+}
+
+/* Every counter-mode working key goes, the root clears, and lines in flight may fail. */
+static void tree_init_start(uint64_t time)
+{
+  unsigned slot;
+
+  for (slot = 0; slot < MAX_SLOTS; slot++) {
+    keys.slots[slot].ctr_state = KEY_EMPTY;
+    keys.slots[slot].ctr_generation++;
+    keys.slots[slot].ctr_used = 0;
+  }
+  keys.slots[config.key_ids].state = KEY_EMPTY;
+  tree.state = TREE_INIT;
+  tree.failed = 0;
+  tree.doubt = 0;
+  tree.serial++;
+  tree.epoch_known = 0;
+  cie_model_tree_dropped(time);
 }
 
 static void load_start(uint64_t time, unsigned slot)
@@ -230,11 +287,30 @@ static void load_start(uint64_t time, unsigned slot)
   keys.load_running = 1;
   keys.load_slot = slot;
   keys.last_load_known = 1;
+  master_key(master);
+
+  /* a LOAD is refused while a tree initialization runs, so its acceptance shows the end */
+  if (tree.state == TREE_INIT) {
+    tree.state = TREE_READY;
+  }
+  if (slot == config.key_ids) {
+    key_slot_t *key = &keys.slots[slot];
+
+    if (key->state != KEY_EMPTY) {
+      tree.doubt = 1;
+    }
+    key->state = KEY_LOADING;
+    key->ctr_state = KEY_LOADING;
+    key->ctr_generation++;
+    memcpy(key->master, master, CIE_KEY_BYTES);
+  }
   if (slot < config.key_ids) {
     key_slot_t *key = &keys.slots[slot];
 
     slot_drop(time, slot);
-    master_key(master);
+    memcpy(key->master, master, CIE_KEY_BYTES);
+    key->ctr_state = tree.state == TREE_READY ? KEY_LOADING : KEY_EMPTY;
+    key->ctr_doubt = 0;
     if (cie_activate_xts(master, working) != 0 ||
         cie_xts_key_pair(working, key->key1, key->key2) != 0) {
       printf("cie_scoreboard: ERROR t=%" PRIu64 " key slot %u: XTS key pair not computed\n", time,
@@ -249,8 +325,11 @@ static void load_finished(void)
 {
   keys.load_running = 0;
   keys.irq_done_clear = 0;
-  if (keys.load_slot < config.key_ids && keys.slots[keys.load_slot].state == KEY_LOADING) {
+  if (keys.load_slot <= config.key_ids && keys.slots[keys.load_slot].state == KEY_LOADING) {
     keys.slots[keys.load_slot].state = KEY_READY;
+  }
+  if (keys.load_slot <= config.key_ids && keys.slots[keys.load_slot].ctr_state == KEY_LOADING) {
+    keys.slots[keys.load_slot].ctr_state = KEY_READY;
   }
 }
 
@@ -261,6 +340,9 @@ static void zeroize(uint64_t time, unsigned slot)
   }
   if (slot < config.key_ids) {
     slot_drop(time, slot);
+    keys.slots[slot].locked = 0;
+  } else {
+    tree_init_start(time);
   }
 }
 
@@ -273,6 +355,13 @@ static void observe_read(unsigned addr, uint32_t prdata)
     if (keys.load_running && !(prdata & STATUS_KEY_BUSY)) {
       load_finished();
     }
+    if (tree.state == TREE_INIT && (prdata & STATUS_TREE_READY) &&
+        !(prdata & STATUS_TREE_INIT_BUSY)) {
+      tree.state = TREE_READY;
+    }
+    if (prdata & STATUS_TREE_FAILED) {
+      tree.failed = 1;
+    }
     if (keys.alarm_cleared && (prdata & STATUS_STARTUP_DONE) && !(prdata & STATUS_HEALTH_ALARM) &&
         keys.stuck_cycles < STUCK_ENTROPY_CYCLES) {
       keys.alarm_possible = 0;
@@ -284,6 +373,30 @@ static void observe_read(unsigned addr, uint32_t prdata)
       load_finished();
     }
     keys.irq_done_clear = 0;
+  }
+  if (addr == REG_KEY_STATUS && (prdata & KEY_STATUS_TREE_VALID) &&
+      keys.slots[config.key_ids].ctr_state == KEY_LOADING) {
+    if (keys.load_running && keys.load_slot == config.key_ids) {
+      load_finished();
+    }
+    keys.slots[config.key_ids].state = KEY_READY;
+    keys.slots[config.key_ids].ctr_state = KEY_READY;
+  }
+  if (addr == REG_KEY_CTR_VALID_HI - 4 || addr == REG_KEY_CTR_VALID_HI) {
+    for (slot = 0; slot < 32; slot++) {
+      unsigned key_id = slot + (addr == REG_KEY_CTR_VALID_HI ? 32 : 0);
+      key_slot_t *key = &keys.slots[key_id];
+
+      if (key_id >= config.key_ids || key->ctr_state != KEY_LOADING) {
+        continue;
+      }
+      if ((prdata >> slot) & 1) {
+        key->ctr_state = KEY_READY;
+        key->ctr_doubt = 0;
+      } else if (!keys.load_running || keys.load_slot != key_id) {
+        key->ctr_state = KEY_EMPTY;
+      }
+    }
   }
   if (addr == REG_KEY_VALID_LO || addr == REG_KEY_VALID_HI) {
     for (slot = 0; slot < 32; slot++) {
@@ -376,8 +489,15 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
     memcpy(attr.key1, key->key1, CIE_KEY_BYTES);
     memcpy(attr.key2, key->key2, CIE_KEY_BYTES);
   } else if (attr.policy == CIE_POLICY_CTR) {
-    /* Counter mode is not modelled yet, so its lines are expected to lack their key. */
-    attr.key_fault = 1;
+    key_slot_t *key = &keys.slots[attr.key_id % MAX_KEY_IDS];
+    key_slot_t *tree_key = &keys.slots[config.key_ids];
+
+    attr.key_fault = tree.failed || tree.state == TREE_NONE || key->ctr_state == KEY_EMPTY ||
+                     tree_key->ctr_state == KEY_EMPTY;
+    attr.key_either = key->ctr_state == KEY_LOADING || key->ctr_doubt ||
+                      tree_key->ctr_state == KEY_LOADING || tree.doubt ||
+                      (keys.alarm_possible && !key->ctr_used);
+    attr.key_generation = key->ctr_generation;
   }
   return attr;
 }
@@ -416,6 +536,9 @@ static void status_register(reg_info_t *info, unsigned addr)
       }
       if (keys.load_running) {
         info->compare_mask &= ~STATUS_KEY_BUSY;
+      }
+      if (tree.doubt) {
+        info->compare_mask &= ~STATUS_TREE_FAILED;
       }
       break;
     case REG_IRQ_STATUS:
@@ -678,6 +801,9 @@ static int write_expectation(unsigned addr, uint32_t wdata)
       if (slot == config.key_ids && !history.tree_started) {
         return EXPECT_ERROR;
       }
+      if (slot < config.key_ids && keys.slots[slot].locked) {
+        return EXPECT_ERROR;
+      }
       return keys.load_running || history.tree_started ? EXPECT_EITHER : EXPECT_OKAY;
     }
     default:
@@ -692,6 +818,7 @@ static void write_side_effects(uint64_t time, unsigned addr, uint32_t wdata)
       load_finished();
     }
     history.tree_started = 1;
+    tree_init_start(time);
   }
   if (addr >= REG_KEY_SHARE0 && addr <= REG_KEY_SHARE1_LAST) {
     keys.shares[addr >= REG_KEY_SHARE1][(addr & 0x1f) / 4] = wdata;
@@ -796,4 +923,95 @@ unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, u
   }
   observe_read(addr & 0xffcu, prdata);
   return errors;
+}
+
+/* Counter mode */
+
+void cie_regs_tree_epoch(const uint8_t epoch[CIE_EPOCH_BYTES])
+{
+  memcpy(tree.epoch, epoch, CIE_EPOCH_BYTES);
+  tree.epoch_known = 1;
+}
+
+unsigned cie_regs_tree_serial(void)
+{
+  return tree.serial;
+}
+
+int cie_regs_tree_known(void)
+{
+  return tree.epoch_known;
+}
+
+static int working_key(const key_slot_t *key, uint8_t working[CIE_KEY_BYTES])
+{
+  if (!tree.epoch_known || key->ctr_state == KEY_EMPTY) {
+    return 0;
+  }
+  return cie_activate_ctr(key->master, tree.epoch, working) == 0;
+}
+
+/* The working keys of a counter-mode line, while its key ID keeps the generation it had. */
+int cie_regs_ctr_keys(unsigned key_id, unsigned generation, uint8_t data_key[CIE_KEY_BYTES],
+                      uint8_t tree_key[CIE_KEY_BYTES])
+{
+  const key_slot_t *key = &keys.slots[key_id % MAX_KEY_IDS];
+
+  if (key->ctr_generation != generation) {
+    return 0;
+  }
+  return working_key(key, data_key) && working_key(&keys.slots[config.key_ids], tree_key);
+}
+
+int cie_regs_tree_key(uint8_t tree_key[CIE_KEY_BYTES])
+{
+  return working_key(&keys.slots[config.key_ids], tree_key);
+}
+
+void cie_regs_ctr_used(unsigned key_id, unsigned generation)
+{
+  key_slot_t *key = &keys.slots[key_id % MAX_KEY_IDS];
+
+  if (key->ctr_generation == generation) {
+    key->ctr_used = 1;
+  }
+}
+
+void cie_regs_layout(cie_ctr_layout_t *layout)
+{
+  uint64_t base[AREAS];
+  int area;
+
+  for (area = 0; area < AREAS; area++) {
+    base[area] = ((uint64_t)(regs.area_hi[area] & 0xff) << 32) | (regs.area_lo[area] & ~1u);
+  }
+  layout->pages_log2 = config.pages_log2;
+  layout->levels = config.tree_levels;
+  layout->ctr_base = base[AREA_CTR];
+  layout->tag_base = base[AREA_TAG];
+  layout->tree_base = base[AREA_TREE];
+  layout->prot_base = base[AREA_PROT];
+}
+
+/* Metadata that was lost or tampered with may fail any counter-mode line, and may fail the
+ * tree, until the next initialization. */
+int cie_regs_ctr_in_doubt(void)
+{
+  return tree.doubt;
+}
+
+void cie_regs_ctr_doubt(void)
+{
+  tree.doubt = 1;
+  history.memory_errors++;
+}
+
+/* A data tag mismatch logs a fault and locks the key ID if its lockdown is enabled. */
+void cie_regs_tag_mismatch(uint64_t time, unsigned key_id)
+{
+  history.memory_errors++;
+  if (key_id < config.key_ids && ((regs.lockdown[key_id / 32] >> (key_id % 32)) & 1)) {
+    slot_drop(time, key_id);
+    keys.slots[key_id].locked = 1;
+  }
 }

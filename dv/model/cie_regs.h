@@ -5,6 +5,7 @@
 
 #include <stdint.h>
 
+#include "cie_ctr.h"
 #include "cie_model.h"
 
 #ifdef __cplusplus
@@ -47,11 +48,24 @@ void cie_regs_note_memory_error(void);
 void cie_regs_key_used(unsigned key_id, unsigned generation);
 void cie_regs_entropy(int raw_bit);
 
+void cie_regs_tree_epoch(const uint8_t epoch[CIE_EPOCH_BYTES]);
+unsigned cie_regs_tree_serial(void);
+int cie_regs_tree_known(void);
+int cie_regs_ctr_keys(unsigned key_id, unsigned generation, uint8_t data_key[CIE_KEY_BYTES],
+                      uint8_t tree_key[CIE_KEY_BYTES]);
+int cie_regs_tree_key(uint8_t tree_key[CIE_KEY_BYTES]);
+void cie_regs_ctr_used(unsigned key_id, unsigned generation);
+void cie_regs_layout(cie_ctr_layout_t *layout);
+void cie_regs_ctr_doubt(void);
+int cie_regs_ctr_in_doubt(void);
+void cie_regs_tag_mismatch(uint64_t time, unsigned key_id);
+
 /* provided by the transaction model */
 void cie_model_counter_bounds(int counter, uint32_t *lower, uint32_t *upper);
 void cie_model_counter_snapshot(uint32_t lower[CIE_CNT_TRAFFIC]);
 unsigned cie_model_settings_changed(uint64_t time);
 void cie_model_key_dropped(uint64_t time, unsigned key_id);
+void cie_model_tree_dropped(uint64_t time);
 
 #ifdef __cplusplus
 }
