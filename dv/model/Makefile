@@ -28,15 +28,20 @@ $(BUILD_DIR)/cie_vectors: test/cie_vectors.c cie_crypto.c cie_nonce.c cie_crypto
 $(BUILD_DIR)/cie_ctr_test: test/cie_ctr_test.c $(MODEL_SOURCES) $(HEADERS) | $(BUILD_DIR)
 	$(CC) $(CFLAGS) -I. -o $@ test/cie_ctr_test.c $(MODEL_SOURCES) $(LDLIBS)
 
+$(BUILD_DIR)/cie_ctr_model_test: test/cie_ctr_model_test.c $(MODEL_SOURCES) $(HEADERS) | $(BUILD_DIR)
+	$(CC) $(CFLAGS) -I. -o $@ test/cie_ctr_model_test.c $(MODEL_SOURCES) $(LDLIBS)
+
 # the model is also compiled as C++ by Verilator
 $(BUILD_DIR)/cxx.stamp: $(MODEL_SOURCES) cie_model_dpi.c $(HEADERS) | $(BUILD_DIR)
 	g++ -x c++ -fsyntax-only -Wall -Wextra -Werror -I. -I$(VLTSTD) $(MODEL_SOURCES) cie_model_dpi.c
 	touch $@
 
-test: $(BUILD_DIR)/cie_model_test $(BUILD_DIR)/cie_crypto_test $(BUILD_DIR)/cie_ctr_test $(BUILD_DIR)/cxx.stamp
+test: $(BUILD_DIR)/cie_model_test $(BUILD_DIR)/cie_crypto_test $(BUILD_DIR)/cie_ctr_test \
+      $(BUILD_DIR)/cie_ctr_model_test $(BUILD_DIR)/cxx.stamp
 	$(BUILD_DIR)/cie_crypto_test
 	$(BUILD_DIR)/cie_ctr_test
 	$(BUILD_DIR)/cie_model_test
+	$(BUILD_DIR)/cie_ctr_model_test
 
 # regenerate the sample vectors and check them with Python's cryptography package
 VECTORS = ../tests/cases/crypto_vectors.txt

@@ -214,7 +214,6 @@ static uint32_t counter_upper[CIE_CNT_TRAFFIC];
  * tree epoch was not given */
 static line_entry_t *job_page;
 static uint64_t ctr_unchecked;
-static uint64_t ctr_writes;
 
 /* Error reporting */
 
@@ -576,7 +575,6 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
     entry->tag_known = 0;
     entry->tag_pending = 0;
   }
-  ctr_writes++;
 
   /* a write from before the job leaves its line at minor 0 for the job to re-encrypt */
   entry->minor = found == 1 ? 0 : minors[found];
@@ -2425,6 +2423,7 @@ void cie_model_init(const cie_model_config_t *new_config)
     abort();
   }
   response_count = 0;
+  ctr_unchecked = 0;
   cie_regs_init(&config);
 }
 
