@@ -22,8 +22,8 @@ $(BUILD_DIR)/cie_model_test: test/cie_model_test.c $(MODEL_SOURCES) $(HEADERS) |
 $(BUILD_DIR)/cie_crypto_test: test/cie_crypto_test.c cie_crypto.c cie_nonce.c cie_crypto.h | $(BUILD_DIR)
 	$(CC) $(CFLAGS) -I. -o $@ test/cie_crypto_test.c cie_crypto.c cie_nonce.c $(LDLIBS)
 
-$(BUILD_DIR)/cie_vectors: test/cie_vectors.c cie_crypto.c cie_nonce.c cie_crypto.h | $(BUILD_DIR)
-	$(CC) $(CFLAGS) -I. -o $@ test/cie_vectors.c cie_crypto.c cie_nonce.c $(LDLIBS)
+$(BUILD_DIR)/cie_vectors: test/cie_vectors.c cie_crypto.c cie_ctr.c cie_crypto.h cie_ctr.h | $(BUILD_DIR)
+	$(CC) $(CFLAGS) -I. -o $@ test/cie_vectors.c cie_crypto.c cie_ctr.c $(LDLIBS)
 
 $(BUILD_DIR)/cie_ctr_test: test/cie_ctr_test.c $(MODEL_SOURCES) $(HEADERS) | $(BUILD_DIR)
 	$(CC) $(CFLAGS) -I. -o $@ test/cie_ctr_test.c $(MODEL_SOURCES) $(LDLIBS)

@@ -60,12 +60,73 @@ def check_meta(fields):
     return tag == fields["tag"]
 
 
+def kdf(working, domain, obj, epoch):
+    blocks = b"".join(
+        bytes([domain, j]) + obj.to_bytes(6, "big") + epoch.to_bytes(8, "big") for j in range(2)
+    )
+    return ecb_encrypt(working, blocks)
+
+
+def short_tag(key, iv, data):
+    tag = AESGCM(key).encrypt(iv, b"", data)[:7]
+    return bytes([1]) + bytes(6) if tag == bytes(7) else tag
+
+
+def check_line(fields):
+    counter = fields["page_major_line_minor"]
+    page = int.from_bytes(counter[:6], "big")
+    major = int.from_bytes(counter[6:14], "big")
+    key = kdf(fields["working"], 0x10, page, major)
+    iv = bytes([0x01, counter[14], counter[15]]) + bytes(9)
+    cipher = AESGCM(key).encrypt(iv, fields["plain"], None)[:64]
+    tag = AESGCM(key).encrypt(iv, b"", cipher)[:8]
+    return cipher == fields["cipher"] and tag == fields["tag"]
+
+
+def check_block(fields):
+    major = int.from_bytes(fields["major"], "big")
+    minors = fields["minors"]
+
+    # minor n occupies bits 64 + 7n to 70 + 7n, bit b being bit b % 8 of byte b // 8
+    bits = major | sum(minor << (64 + 7 * n) for n, minor in enumerate(minors))
+    block = bits.to_bytes(64, "little")
+    key = kdf(fields["tree_key"], 0x20, int.from_bytes(fields["page"], "big"), major)
+    iv = bytes([0x02]) + sum(minors).to_bytes(2, "big") + bytes(9)
+    return block == fields["block"] and short_tag(key, iv, block) == fields["tag"]
+
+
+def check_node(fields):
+    version = int.from_bytes(fields["version"], "big")
+    node = version.to_bytes(8, "little") + fields["children"]
+    key = kdf(fields["tree_key"], 0x21, int.from_bytes(fields["level_index"], "big"), version >> 7)
+    iv = bytes([0x03, version & 0x7F]) + bytes(10)
+    return node == fields["node"] and short_tag(key, iv, node) == fields["tag"]
+
+
+def check_geometry(fields):
+    pages_log2, levels = fields["pages_levels"]
+    addresses = fields["first_last"]
+    offset = 0
+    for level in range(1, levels + 1):
+        nodes = 2 ** (pages_log2 - 3 * level)
+        first = int.from_bytes(addresses[16 * (level - 1) : 16 * (level - 1) + 8], "big")
+        last = int.from_bytes(addresses[16 * (level - 1) + 8 : 16 * level], "big")
+        if first != 64 * offset or last != 64 * (offset + nodes - 1):
+            return False
+        offset += nodes
+    return nodes == 8
+
+
 CHECKS = {
     "xts": check_xts,
     "activate": check_activate,
     "kdf": check_kdf,
     "ctr": check_ctr,
     "meta": check_meta,
+    "line": check_line,
+    "block": check_block,
+    "node": check_node,
+    "geometry": check_geometry,
 }
 
 

@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "cie_crypto.h"
+#include "cie_ctr.h"
 
 static void field(const char *name, const uint8_t *bytes, size_t count)
 {
@@ -103,6 +104,108 @@ static void kdf_vector(const char *name, const uint8_t working[32], unsigned dom
   printf("\n");
 }
 
+static void be_bytes(uint64_t value, uint8_t *bytes, unsigned count)
+{
+  unsigned i;
+
+  for (i = 0; i < count; i++) {
+    bytes[i] = (uint8_t)(value >> (8 * (count - 1 - i)));
+  }
+}
+
+/* a data line sealed from its working key, page, major, line index and minor */
+static void line_vector(const char *name, const uint8_t working[32], uint64_t page, uint64_t major,
+                        unsigned line, unsigned minor, const uint8_t plain[64])
+{
+  uint8_t session[32];
+  uint8_t cipher[64];
+  uint8_t tag[CIE_TAG_BYTES];
+  uint8_t counter[16];
+
+  cie_ctr_line_key(working, page, major, session);
+  cie_ctr_line_seal(session, line, minor, plain, cipher, tag);
+  be_bytes(page, counter, 6);
+  be_bytes(major, counter + 6, 8);
+  counter[14] = (uint8_t)line;
+  counter[15] = (uint8_t)minor;
+  printf("line %s", name);
+  field("working", working, 32);
+  field("page_major_line_minor", counter, 16);
+  field("plain", plain, 64);
+  field("cipher", cipher, 64);
+  field("tag", tag, CIE_TAG_BYTES);
+  printf("\n");
+}
+
+static void block_vector(const char *name, const uint8_t tree_key[32], uint64_t page,
+                         const cie_ctr_block_t *block)
+{
+  uint8_t line[64];
+  uint8_t tag[CIE_META_TAG_BYTES];
+  uint8_t page_bytes[6];
+  uint8_t major[8];
+
+  cie_ctr_block_pack(block, line);
+  cie_ctr_block_tag(tree_key, page, line, tag);
+  be_bytes(page, page_bytes, 6);
+  be_bytes(block->major, major, 8);
+  printf("block %s", name);
+  field("tree_key", tree_key, 32);
+  field("page", page_bytes, 6);
+  field("major", major, 8);
+  field("minors", block->minor, 64);
+  field("block", line, 64);
+  field("tag", tag, CIE_META_TAG_BYTES);
+  printf("\n");
+}
+
+static void node_vector(const char *name, const uint8_t tree_key[32], unsigned level,
+                        uint64_t index, const cie_ctr_node_t *node)
+{
+  uint8_t line[64];
+  uint8_t tag[CIE_META_TAG_BYTES];
+  uint8_t position[6];
+  uint8_t version[8];
+
+  cie_ctr_node_pack(node, line);
+  cie_ctr_node_tag(tree_key, level, index, line, tag);
+  be_bytes(((uint64_t)level << 40) | index, position, 6);
+  be_bytes(node->version, version, 8);
+  printf("node %s", name);
+  field("tree_key", tree_key, 32);
+  field("level_index", position, 6);
+  field("version", version, 8);
+  field("children", node->child[0], 56);
+  field("node", line, 64);
+  field("tag", tag, CIE_META_TAG_BYTES);
+  printf("\n");
+}
+
+/* node addresses of every level of one build */
+static void geometry_vector(const char *name, unsigned pages_log2, unsigned levels)
+{
+  cie_ctr_layout_t layout;
+  uint8_t sizes[2];
+  uint8_t addresses[8 * 16];
+  unsigned level;
+
+  layout.pages_log2 = pages_log2;
+  layout.levels = levels;
+  layout.tree_base = 0;
+  sizes[0] = (uint8_t)pages_log2;
+  sizes[1] = (uint8_t)levels;
+  for (level = 1; level <= levels; level++) {
+    uint64_t last = cie_ctr_level_nodes(&layout, level) - 1;
+
+    be_bytes(cie_ctr_node_addr(&layout, level, 0), addresses + 16 * (level - 1), 8);
+    be_bytes(cie_ctr_node_addr(&layout, level, last), addresses + 16 * (level - 1) + 8, 8);
+  }
+  printf("geometry %s", name);
+  field("pages_levels", sizes, 2);
+  field("first_last", addresses, 16 * levels);
+  printf("\n");
+}
+
 int main(void)
 {
   uint8_t counting_key[32];
@@ -158,5 +261,34 @@ int main(void)
   kdf_vector("tree_node_key", working_ctr, 0x21, (2ull << 40) | 5, 0x1ff >> 7, 2, session);
   cie_iv_tree_node(0x1ff, iv);
   meta_vector("tree_node_tag", session, iv, pattern_line);
+
+  /* counter-mode items end to end from their working keys */
+  {
+    cie_ctr_block_t block;
+    cie_ctr_node_t node;
+    unsigned n;
+
+    line_vector("line_first_write", working_ctr, 0x1000040, 0, 1, 1, zero_line);
+    line_vector("line_after_overflow", working_ctr, 0xfffffff, 3, 63, 0, counting_line);
+    memset(&block, 0, sizeof block);
+    block_vector("block_pristine", second_key, 0, &block);
+    block.major = 0x0102030405060708ull;
+    for (n = 0; n < 64; n++) {
+      block.minor[n] = (uint8_t)((n * 5 + 3) & 0x7f);
+    }
+    block.minor[63] = 127;
+    block_vector("block_full", second_key, 0xabcdef, &block);
+    memset(&node, 0, sizeof node);
+    node.version = 1;
+    fill_counting(node.child[3], 7, 0x70);
+    node_vector("node_l1_first", second_key, 1, 0x1ffff, &node);
+    node.version = 0x1ff;
+    for (n = 0; n < 8; n++) {
+      fill_counting(node.child[n], 7, 0x10 * n + 1);
+    }
+    node_vector("node_top_version_511", second_key, 7, 7, &node);
+    geometry_vector("large_build", 24, 7);
+    geometry_vector("small_build", 18, 5);
+  }
   return 0;
 }
