@@ -80,8 +80,7 @@ struct run {
   run_t *line_prev;
   run_t *line_next;
 
-  /* counter mode: the tree serial at lookup, a read that may take the zero-counter path, and
-   * a line read back unlike the engine wrote it */
+  /* counter mode */
   unsigned ctr_serial;
   int ctr_pristine;
   int ctr_tamper;
@@ -115,7 +114,7 @@ struct line_entry {
   run_t *head;
   run_t *tail;
 
-  /* counter-mode plaintext and counter of a data line, valid for one tree serial */
+  /* counter-mode data line, valid for one tree serial */
   unsigned ctr_serial;
   uint8_t plain[LINE_BYTES];
   uint64_t plain_known;
@@ -126,15 +125,15 @@ struct line_entry {
   int tag_pending;
   uint8_t pending_tag[CIE_TAG_BYTES];
 
-  /* page state, kept in the entry of the page's first line */
+  /* page state, in the page's first line */
   uint64_t major;
   int job;
   uint64_t job_major;
   uint64_t job_lines;
   uint8_t job_minor[CIE_LINES_PER_PAGE];
 
-  /* metadata line: written in this serial, the tags of its last two images, and the tag that
-   * a parent written ahead of it expects */
+  /* Metadata lines keep the tags of their last two images, because a parent can be written
+   * back after its child has moved on once more. */
   int meta_written;
   uint8_t meta_tag[2][CIE_META_TAG_BYTES];
   int expect_pending;
@@ -210,8 +209,7 @@ static int open_run_id = -1;
 static uint32_t counter_lower[CIE_CNT_TRAFFIC];
 static uint32_t counter_upper[CIE_CNT_TRAFFIC];
 
-/* counter mode: the page whose overflow job runs, and memory writes not checked because the
- * tree epoch was not given */
+/* counter-mode job and unchecked writes */
 static line_entry_t *job_page;
 static uint64_t ctr_unchecked;
 
@@ -507,7 +505,8 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
     } else {
       majors[candidates] = page->major;
       minors[candidates++] = entry->minor + 1;
-      if (page->job && !((page->job_lines >> line) & 1)) {
+      if (page->job && !((page->job_lines >> line) & 1) &&
+          page->job_minor[line] < CIE_MINOR_MAX) {
         majors[candidates] = page->job_major;
         minors[candidates++] = page->job_minor[line] + 1u;
       }
@@ -516,8 +515,8 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
     cie_line_attr_t attr = cie_regs_lookup(access->line_addr);
 
     if ((page != job_page || !page->job) && !cie_regs_ctr_in_doubt()) {
-      errors += report(time, "memory W", access->id, addr, "re-encryption write with no overflow job",
-                       "job", "none");
+      errors += report(time, "memory W", access->id, addr,
+                       "re-encryption write with no overflow job", "job", "none");
     }
     plain = entry->plain;
     plain_known = entry->plain_known;
@@ -767,7 +766,8 @@ static unsigned ctr_side_kind(uint64_t time, const char *channel, unsigned id, u
   allowed = (mem_class == MEM_CLASS_TAG && *kind == CIE_META_TAG) ||
             (mem_class == MEM_CLASS_META && (*kind == CIE_META_BLOCK || *kind == CIE_META_NODE)) ||
             (mem_class == MEM_CLASS_REENC &&
-             (*kind == CIE_META_TAG || (*kind == CIE_META_NONE && cie_ctr_in_window(layout, addr))));
+             (*kind == CIE_META_TAG ||
+              (*kind == CIE_META_NONE && cie_ctr_in_window(layout, addr))));
   if (!allowed) {
     return report_value(time, channel, id, addr, "access outside the area of its class", 0,
                         mem_class);
@@ -806,7 +806,7 @@ static void ctr_side_read(const mem_access_t *access)
   }
 }
 
-/* merged plaintext of a counter-mode write, and what later reads of the line see */
+/* merge a counter-mode write */
 static void ctr_data_complete(run_t *run)
 {
   line_entry_t *entry = ctr_line(run->line_addr);
@@ -875,7 +875,7 @@ static void ctr_write_resolved(run_t *run)
   entry->plain_known = run->image_known;
 }
 
-/* the data line read for a request, against what the engine last wrote there */
+/* compare a read with the last write */
 static void ctr_read_back(uint64_t time, const mem_access_t *access, run_t *run)
 {
   line_entry_t *entry = run->line;
@@ -2131,8 +2131,8 @@ static unsigned mem_write_check(uint64_t time, mem_access_t *access)
     }
     if (run->data_complete && run->mask != FULL_LINE && !run->ctr_pristine &&
         (!run->read_assigned || run->read_mem)) {
-      errors += report(time, "memory W", access->id, addr, "partial counter-mode line written unread",
-                       "memory R first", "none");
+      errors += report(time, "memory W", access->id, addr,
+                       "partial counter-mode line written unread", "memory R first", "none");
     }
     return errors;
   }
@@ -2442,7 +2442,7 @@ static unsigned final_bursts(uint64_t time, burst_queue_t *queue, const char *ch
   return errors;
 }
 
-/* Tags and parents written for images that never reached memory, and checks not run. */
+/* report dangling tags and unchecked writes */
 static unsigned ctr_final(uint64_t time)
 {
   unsigned serial = cie_regs_tree_serial();
@@ -2580,15 +2580,16 @@ unsigned cie_model_ctr_image_check(uint64_t time)
   }
   memset(&root, 0, sizeof root);
   for (slot = 0; slot < CIE_TREE_ARITY; slot++) {
-    line_entry_t *top = line_find(cie_ctr_node_addr(&layout, layout.levels, slot) >> LINE_SHIFT, 0);
+    uint64_t top_addr = cie_ctr_node_addr(&layout, layout.levels, slot);
+    line_entry_t *top = line_find(top_addr >> LINE_SHIFT, 0);
 
     if (top != NULL && top->ctr_serial == serial && top->meta_written) {
       memcpy(root.slot[slot], top->meta_tag[0], CIE_META_TAG_BYTES);
     }
   }
   status = cie_ctr_image_verify(&layout, tree_key, &root, image_line, NULL, &result);
-  printf("cie_scoreboard: note t=%" PRIu64 " metadata image: %" PRIu64 " counter blocks and %" PRIu64
-         " nodes verified\n",
+  printf("cie_scoreboard: note t=%" PRIu64 " metadata image: %" PRIu64
+         " counter blocks and %" PRIu64 " nodes verified\n",
          time, result.blocks, result.nodes);
   if (status != 0) {
     char where[48];

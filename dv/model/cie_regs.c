@@ -108,7 +108,7 @@ typedef struct {
   uint8_t key1[CIE_KEY_BYTES];
   uint8_t key2[CIE_KEY_BYTES];
 
-  /* counter-mode working key, computed once the tree epoch is known */
+  /* counter-mode working key */
   int ctr_state;
   int ctr_doubt;
   int ctr_used;
@@ -118,7 +118,7 @@ typedef struct {
 } key_slot_t;
 
 /* The tree as far as the ports have shown it. INIT lasts until a STATUS read or an accepted
- * tree key LOAD shows that the initialization has ended. */
+ * LOAD shows that the initialization has ended. */
 enum { TREE_NONE, TREE_INIT, TREE_READY };
 
 typedef struct {

@@ -269,7 +269,9 @@ static unsigned load_key(unsigned slot, const uint8_t master[CIE_KEY_BYTES], int
 
 static unsigned set_base(unsigned offset, uint64_t base)
 {
-  return apb_write(offset, (uint32_t)base | 1u, 0) + apb_write(offset + 4, (uint32_t)(base >> 32), 0);
+  unsigned errors = apb_write(offset, (uint32_t)base | 1u, 0);
+
+  return errors + apb_write(offset + 4, (uint32_t)(base >> 32), 0);
 }
 
 static void configure(int large)
@@ -561,9 +563,12 @@ static void test_overflow(const char *build)
 {
   uint64_t base = layout.prot_base + 0x2000;
   uint64_t hot = base + 0x40 * 5;
+  uint64_t second = base + 0x40 * 6;
   uint64_t cold = base + 0x40 * 9;
   uint8_t plain[64];
+  uint8_t second_plain[64];
   uint8_t cold_plain[64];
+  uint8_t late[64];
   uint8_t zero[64];
   uint64_t major;
   unsigned minor;
@@ -580,37 +585,46 @@ static void test_overflow(const char *build)
   for (write = 1; write <= 127; write++) {
     fill(plain, write);
     errors += full_write(2, hot, plain, 0, write);
+    fill(second_plain, write + 200);
+    errors += full_write(4, second, second_plain, 0, write);
   }
   cie_model_ctr_counter(hot >> 6, &major, &minor);
   snprintf(name, sizeof name, "%s: 127 writes of one line reach minor 127", build);
   expect(name, errors + (major != 0) + (minor != 127), 0);
 
-  /* the overflow write goes out at (1, 0), the job rewrites every other line at (1, 0) */
+  /* The overflow write goes out at (1, 0). A write that took its counter before the job lands
+   * under the old major, and the job then rewrites every other line at (1, 0). */
   fill(plain, 128);
-  errors = llc_write(2, hot, plain);
+  fill(late, 99);
+  errors = llc_write(3, cold, late);
+  errors += llc_write(2, hot, plain);
   errors += engine_line_write(2, hot, 1, 0, plain, 0);
   errors += cie_model_b(tick(), 2, OKAY);
+  errors += engine_line_write(3, cold, 0, 2, late, 0);
+  errors += cie_model_b(tick(), 3, OKAY);
   for (line = 0; line < 64; line++) {
     uint64_t addr = base + 0x40 * line;
+    const uint8_t *content = addr == cold ? late : addr == second ? second_plain : zero;
 
     if (addr == hot) {
       continue;
     }
-    if (addr == cold) {
+    if (addr == cold || addr == second) {
       errors += mem_read(CLASS_REENC | 1, addr, OKAY);
     }
-    errors += engine_line_write(CLASS_REENC | 1, addr, 1, 0, addr == cold ? cold_plain : zero, 0);
+    errors += engine_line_write(CLASS_REENC | 1, addr, 1, 0, content, 0);
   }
   cie_model_ctr_counter(hot >> 6, &major, &minor);
   snprintf(name, sizeof name, "%s: overflow re-encrypts the page under major 1", build);
   expect(name, errors + cie_model_final(tick()) + (major != 1) + (minor != 0), 0);
 
-  /* lines read back, and the next writes take minor 1 under the new major */
+  /* lines read back, and the next writes take minor 1, also on the second line at 127 */
   errors = verified_read(1, hot, plain, OKAY);
-  errors += verified_read(1, cold, cold_plain, OKAY);
+  errors += verified_read(1, cold, late, OKAY);
   errors += verified_read(1, base, zero, OKAY);
   errors += full_write(3, cold, plain, 1, 1);
   errors += full_write(2, hot, cold_plain, 1, 1);
+  errors += full_write(4, second, plain, 1, 1);
   snprintf(name, sizeof name, "%s: lines after the overflow read back and write at minor 1",
            build);
   expect(name, errors + cie_model_final(tick()), 0);

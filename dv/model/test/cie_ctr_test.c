@@ -237,10 +237,12 @@ static void test_line_seal(void)
   expect("line: opens under its counter",
          cie_ctr_line_open(session, 9, 4, cipher, tag, opened) == 0 &&
              memcmp(opened, plain, CIE_LINE_BYTES) == 0);
-  expect("line: fails under another minor", cie_ctr_line_open(session, 9, 5, cipher, tag, opened) == 1);
+  expect("line: fails under another minor",
+         cie_ctr_line_open(session, 9, 5, cipher, tag, opened) == 1);
   expect("line: fails under another line index",
          cie_ctr_line_open(session, 8, 4, cipher, tag, opened) == 1);
-  expect("line: fails under another major", cie_ctr_line_open(other, 9, 4, cipher, tag, opened) == 1);
+  expect("line: fails under another major",
+         cie_ctr_line_open(other, 9, 4, cipher, tag, opened) == 1);
   cipher[17] ^= 0x20;
   expect("line: fails with a flipped ciphertext bit",
          cie_ctr_line_open(session, 9, 4, cipher, tag, opened) == 1);
