@@ -1607,9 +1607,12 @@ Performance
 
 The targets below are measured against a memory model with 100 ns latency
 and the bandwidth of the build's channel (25.6 GB/s for the large build,
-6.4 GB/s for the small build), shared by reads and writes. Added read latency
-is counted from the last memory data beat of a line to the last R beat of
-its run, compared with bypass.
+6.4 GB/s for the small build), shared by reads and writes.
+
+Read latency is an absolute figure, not a difference from bypass. It is
+counted in clock cycles from the last memory data beat of a line to the last
+R beat of its run, and it is measured on reads that meet no other traffic,
+with RREADY held high. Bypass has no latency target.
 
 .. list-table::
    :header-rows: 1
@@ -1620,9 +1623,9 @@ its run, compared with bypass.
    * - Bandwidth of streaming reads, streaming writes and an even mix,
        20,000 lines each
      - At least 90% of bypass in every mode and both builds
-   * - Added read latency, counter mode with a metadata cache hit
+   * - Read latency, counter mode with a metadata cache hit
      - At most 8 cycles
-   * - Added read latency, XTS
+   * - Read latency, XTS
      - At most 16 cycles
 
 The counter-mode bandwidth target holds while counter blocks, tree nodes,

@@ -123,9 +123,22 @@ Each test below runs on the large and the small build (``make test-top``).
    * - xts_reset
      - Reset under XTS traffic, a read in the first cycle after reset, keys
        loaded again and the XTS data read back.
+   * - xts_fast_memory
+     - The XTS traffic above against a memory with 3 cycles of latency, so
+       that line data arrives before its tweak.
    * - health_alarm
      - A stuck entropy bit during a LOAD: the cached key keeps working, the
        LOAD waits until the alarm is cleared and the DRBG has reseeded.
+   * - mixed_return_paths
+     - 5,200 bursts of bypass reads, XTS reads and whole and partial XTS
+       writes in flight together on 1,024 lines under four keys and up to
+       256 IDs, with memory jitter, memory responses out of order across
+       IDs, and R and B backpressure, then a read-back (two seeds). The run
+       fails with fewer than 500 line runs of any kind, with fewer than 500
+       cycles in which a memory W beat meets bypass and XTS read lines that
+       arrived from memory within the last 16 cycles, or when the scoreboard
+       has not taken exactly the R beats, memory W beats and responses of
+       the traffic.
 
 Unit testbenches
 ================
@@ -152,13 +165,38 @@ Unit testbenches
 Measurements
 ============
 
-``make perf`` runs ``perf_bandwidth`` (streaming reads, streaming writes and
-an even mix of 20,000 distinct lines each, no backpressure) and
-``perf_latency`` (64 unloaded reads, from the last memory R beat to the last
-LLC R beat) on both builds, and the same for XTS (``perf_xts_bandwidth``,
-``perf_xts_latency``), which fail when XTS falls below 90% of bypass
-bandwidth or adds more than 16 cycles of read latency. Bypass figures are the
-baseline for the XTS and counter-mode targets.
+``make perf`` runs the measurements below on both builds against the DRAM
+model without jitter or backpressure, and prints one line per figure that
+starts with ``PERF``, the build and the policy (for example ``PERF large XTS
+read latency: min 16, mean 16.0, max 16 cycles over 64 reads (limit 16)``).
+The targets are those of the interface specification (section Performance).
+Each run prints its ``PERF`` lines as it ends, so you see the figures even
+when ``make perf`` stops at a missed target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Measurement
+     - Figure
+     - Fails when
+   * - perf_bandwidth
+     - Bypass streaming reads, streaming writes and an even mix, 20,000
+       distinct lines each
+     - Never
+   * - perf_xts_bandwidth
+     - The same streams in XTS, as a share of bypass
+     - A share is below the target
+   * - perf_latency
+     - Bypass read latency over 64 single-line reads, minimum, mean and
+       maximum
+     - Never, bypass has no target
+   * - perf_xts_latency
+     - XTS read latency over 64 single-line reads, minimum, mean and maximum
+     - The maximum is above the target
+
+Read latency is counted from the last memory R beat of a line to the last
+LLC R beat of the same read, with one read in flight at a time.
 
 Mutants
 =======

@@ -28,6 +28,12 @@ class cie_dram_model;
     longint unsigned ready_cycle;
   } bresp_t;
 
+  typedef struct {
+    longint unsigned cycle;
+    bit write;
+    line_addr_t line;
+  } beat_record_t;
+
   // A beat costs CHANNEL_CYCLES credits and every cycle earns CHANNEL_BEATS. The
   // limit must leave room for one cycle of earnings above the cost of a line, or
   // the model loses credit and runs below the channel rate.
@@ -58,6 +64,13 @@ class cie_dram_model;
   int unsigned line_writes[line_addr_t];
   longint unsigned last_rbeat_cycle[line_addr_t];
   strb_t last_wstrb[line_addr_t][$];
+  longint unsigned reads_passed;
+  longint unsigned bresps_passed;
+  longint unsigned interleaved_beats;
+
+  // Last R beat of every read line and every W beat, kept only when a test asks
+  bit keep_beats;
+  beat_record_t beat_log[$];
 
   // queues
   read_t reads[$];
@@ -67,6 +80,8 @@ class cie_dram_model;
   int current_read;
   int current_bresp;
   int credits;
+  bit beat_open;
+  bit [MEM_ID_W-1:0] beat_id;
 
   function new(virtual cie_axi_if #(.ID_W(MEM_ID_W)) vif);
     this.vif = vif;
@@ -134,6 +149,7 @@ class cie_dram_model;
     current_read = -1;
     current_bresp = -1;
     credits = CREDIT_LIMIT;
+    beat_open = 1'b0;
     vif.arready <= 1'b0;
     vif.awready <= 1'b0;
     vif.wready  <= 1'b0;
@@ -200,9 +216,15 @@ class cie_dram_model;
 
     if (vif.wvalid && vif.wready) begin
       wbeat_t beat;
+      int unsigned pending_line = wbeats.size() / BEATS;
       beat.data = vif.wdata;
       beat.strb = vif.wstrb;
       beat.last = vif.wlast;
+      if (keep_beats) begin
+        beat_record_t record = '{now_cycle(), 1'b1, '0};
+        if (pending_line < aws.size()) record.line = aws[pending_line].line;
+        beat_log.push_back(record);
+      end
       wbeats.push_back(beat);
       credits -= CHANNEL_CYCLES;
     end
@@ -210,14 +232,20 @@ class cie_dram_model;
     if (vif.rvalid && vif.rready) begin
       reads[current_read].beat++;
       credits -= CHANNEL_CYCLES;
+      if (beat_open && reads[current_read].id != beat_id) interleaved_beats++;
+      beat_open = reads[current_read].beat < BEATS;
+      beat_id   = reads[current_read].id;
       if (reads[current_read].beat == BEATS) begin
         last_rbeat_cycle[reads[current_read].line] = now_cycle();
+        if (keep_beats) beat_log.push_back('{now_cycle(), 1'b0, reads[current_read].line});
+        if (current_read > 0) reads_passed++;
         reads.delete(current_read);
       end
       current_read = -1;
     end
 
     if (vif.bvalid && vif.bready) begin
+      if (current_bresp > 0) bresps_passed++;
       bresps.delete(current_bresp);
       current_bresp = -1;
     end

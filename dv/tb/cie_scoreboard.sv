@@ -2,7 +2,8 @@
 
 // Build with dv/model/*.c and -LDFLAGS -lcrypto. At the end of a test, call
 // final_check() and then read error_count_o. outstanding() counts the bursts
-// still waiting for their response.
+// still waiting for their response. rbeat_count_o and mem_wbeat_count_o count the
+// LLC R beats and memory W beats handed to the model since time zero.
 
 module cie_scoreboard
   import cie_pkg::*;
@@ -105,7 +106,9 @@ module cie_scoreboard
     input logic trng_ime_bit_i,
 
     output int unsigned error_count_o,
-    output int unsigned resp_count_o
+    output int unsigned resp_count_o,
+    output int unsigned rbeat_count_o,
+    output int unsigned mem_wbeat_count_o
 );
 
   // model calls
@@ -223,6 +226,8 @@ module cie_scoreboard
   int unsigned errors_q = 0;
   longint unsigned observed_time = '1;
   logic reset_seen_q = 1'b0;
+  int unsigned rbeats_q = 0;
+  int unsigned mem_wbeats_q = 0;
   /* verilator lint_on PROCASSINIT */
   int unsigned response_count_q;
   int unsigned cycles_since_reset_q;
@@ -253,6 +258,8 @@ module cie_scoreboard
   };
   /* verilator lint_on UNUSEDSIGNAL */
   assign resp_count_o = response_count_q;
+  assign rbeat_count_o = rbeats_q;
+  assign mem_wbeat_count_o = mem_wbeats_q;
 
   // handshakes
   wire llc_aw_fire = llc_ime_awvalid_i && ime_llc_awready_o;
@@ -507,8 +514,10 @@ module cie_scoreboard
       );
     end
     if (mem_w_fire) begin
-      errors_q +=
-          cie_dpi_mem_w(t, ime_mem_wdata_o, longint'(ime_mem_wstrb_o), int'(ime_mem_wlast_o));
+      errors_q += cie_dpi_mem_w(
+          t, ime_mem_wdata_o, longint'(ime_mem_wstrb_o), int'(ime_mem_wlast_o)
+      );
+      mem_wbeats_q++;
     end
     if (mem_r_fire) begin
       errors_q += cie_dpi_mem_r(t, int'(mem_ime_rid_i), mem_ime_rdata_i, int'(mem_ime_rresp_i),
@@ -519,8 +528,10 @@ module cie_scoreboard
     end
 
     if (llc_r_fire) begin
-      errors_q += cie_dpi_r(t, int'(ime_llc_rid_o), ime_llc_rdata_o, int'(ime_llc_rresp_o),
-                            int'(ime_llc_rlast_o));
+      errors_q += cie_dpi_r(
+          t, int'(ime_llc_rid_o), ime_llc_rdata_o, int'(ime_llc_rresp_o), int'(ime_llc_rlast_o)
+      );
+      rbeats_q++;
     end
     if (llc_b_fire) begin
       errors_q += cie_dpi_b(t, int'(ime_llc_bid_o), int'(ime_llc_bresp_o));

@@ -12,6 +12,8 @@ module cie_tb;
   logic                         trng_ime_bit_i;
   int unsigned                  error_count_o;
   int unsigned                  resp_count_o;
+  int unsigned                  rbeat_count_o;
+  int unsigned                  mem_wbeat_count_o;
 
   // LLC port
   logic                         llc_ime_awvalid_i;
@@ -219,6 +221,13 @@ module cie_tb;
   // Raw entropy bit, a fresh fair coin every cycle
   always @(posedge clk_i) begin
     trng_ime_bit_i <= cie_entropy::stuck ? cie_entropy::stuck_value : 1'($urandom());
+  end
+
+  // Scoreboard totals for the tests
+  always @(posedge clk_i) begin
+    cie_scoreboard_totals::responses = resp_count_o;
+    cie_scoreboard_totals::rbeats = rbeat_count_o;
+    cie_scoreboard_totals::mem_wbeats = mem_wbeat_count_o;
   end
 
   // Nothing handshakes while the engine is in reset

@@ -45,6 +45,13 @@ package cie_tb_pkg;
     static bit stuck_value;
   endclass
 
+  // Scoreboard totals, copied from its outputs every cycle
+  class cie_scoreboard_totals;
+    static int unsigned responses;
+    static int unsigned rbeats;
+    static int unsigned mem_wbeats;
+  endclass
+
   `include "cie_tb_util.svh"
   `include "cie_axi_txn.svh"
   `include "cie_reg_model.svh"

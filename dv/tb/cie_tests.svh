@@ -62,6 +62,7 @@ class cie_tests;
       "region_lookup": region_lookup();
       "key_cmd_refusals": key_cmd_refusals();
       "tree_slot_zeroize_starts_init": tree_slot_zeroize_starts_init();
+      "mixed_return_paths": mixed_return_paths();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -839,25 +840,8 @@ class cie_tests;
 
   // Unloaded read latency through bypass
   task perf_latency();
-    longint unsigned total = 0;
-    longint unsigned worst = 0;
-    longint unsigned best = '1;
-    int unsigned samples = 64;
-    dram.jitter = 0;
-    llc.keep_finished = 1'b1;
-    for (int index = 0; index < samples; index++) begin
-      cie_axi_txn txn = llc.read(random_id(), line_address(TEST_BASE, index * 7));
-      longint unsigned latency;
-      env.wait_idle();
-      latency = txn.done_cycle - dram.last_rbeat_cycle[line_of(txn.addr)];
-      total += latency;
-      if (latency > worst) worst = latency;
-      if (latency < best) best = latency;
-    end
-    $display(
-        "PERF %s read latency, last memory R beat to last LLC R beat: min %0d, mean %0.1f, max %0d cycles",
-        BUILD_NAME, best, real'(total) / samples, worst);
-    expect_counts(samples, 0);
+    read_latency("bypass", TEST_BASE, 512, 64, 0);
+    expect_counts(64, 0);
   endtask
 
   // Streaming bandwidth against the DRAM model, no backpressure
@@ -1269,40 +1253,12 @@ class cie_tests;
     expect_counts(60_000, 60_000);
   endtask
 
-  // Unloaded read latency, last memory R beat to last LLC R beat, XTS over bypass
+  // Unloaded read latency through XTS, held to the specification's limit
   task perf_xts_latency();
-    int unsigned samples = 64;
-    real mean[2];
-    longint unsigned worst[2];
-    string names[2] = '{"bypass", "XTS"};
     xts_keys(1);
     xts_regions(1, 1, 1'b0);
-    dram.jitter = 0;
-    llc.keep_finished = 1'b1;
-    for (int policy = 0; policy < 2; policy++) begin
-      longint unsigned total = 0;
-      addr_t base = (policy == 0) ? TEST_BASE + 40'h10_0000 : TEST_BASE;
-      worst[policy] = 0;
-      for (int index = 0; index < int'(samples); index++) begin
-        cie_axi_txn txn = llc.read(random_id(), line_address(base, (index * 7) % 128));
-        longint unsigned latency;
-        env.wait_idle();
-        latency = txn.done_cycle - dram.last_rbeat_cycle[line_of(txn.addr)];
-        total += latency;
-        if (latency > worst[policy]) worst[policy] = latency;
-      end
-      mean[policy] = real'(total) / samples;
-      $display(
-          "PERF %s %-6s read latency, last memory R beat to last LLC R beat: mean %0.1f, max %0d cycles",
-          BUILD_NAME, names[policy], mean[policy], worst[policy]);
-    end
-    $display("PERF %s XTS added read latency: mean %0.1f, max %0d cycles (target at most 16)",
-             BUILD_NAME, mean[1] - mean[0], worst[1] - worst[0]);
-    cie_report::check(
-        worst[1] <= worst[0] + 16, $sformatf(
-        "XTS adds up to %0d cycles of read latency, above the 16-cycle target", worst[1] - worst[0]
-        ));
-    expect_counts(2 * samples, 0);
+    read_latency("XTS", TEST_BASE, 128, 64, XTS_READ_LATENCY_LIMIT);
+    expect_counts(64, 0);
   endtask
 
   // Region lookup
@@ -1746,6 +1702,273 @@ class cie_tests;
                       "STATUS %08h: key_busy or tree_failed set with no LOAD run", status));
     cie_report::check((status & STATUS_TREE_INIT_BUSY) != 0, $sformatf(
                       "STATUS %08h: tree_init_busy clear after a tree slot zeroize", status));
+  endtask
+
+  // Read latency
+
+  localparam int unsigned XTS_READ_LATENCY_LIMIT = 16;
+
+  // Unloaded single-line reads, from the last memory R beat of a line to its last LLC R beat.
+  // A limit of zero prints the figure without a check.
+  task read_latency(string mode, addr_t base, int unsigned lines, int unsigned samples,
+                    int unsigned limit);
+    longint unsigned total = 0;
+    longint unsigned best = '1;
+    longint unsigned worst = 0;
+    bit fetched;
+    dram.jitter = 0;
+    for (int index = 0; index < int'(samples); index++) begin
+      cie_axi_txn txn = llc.read(random_id(), line_address(base, (index * 7) % lines));
+      line_addr_t line = line_of(txn.addr);
+      longint unsigned latency;
+      env.wait_idle();
+      fetched = dram.last_rbeat_cycle.exists(line) &&
+          dram.last_rbeat_cycle[line] > txn.accept_cycle;
+      cie_report::check(fetched, $sformatf("%s read of line %09h made no memory read", mode, line));
+      latency = txn.done_cycle - dram.last_rbeat_cycle[line];
+      total += latency;
+      if (latency > worst) worst = latency;
+      if (latency < best) best = latency;
+    end
+    $display("PERF %s %s read latency: min %0d, mean %0.1f, max %0d cycles over %0d reads (%s)",
+             BUILD_NAME, mode, best, real'(total) / samples, worst, samples,
+             (limit > 0) ? $sformatf("limit %0d", limit) : "no limit");
+    if (limit > 0) begin
+      cie_report::check(
+          worst <= limit, $sformatf(
+          "%s read latency reaches %0d cycles, above the specification's %0d", mode, worst, limit));
+    end
+  endtask
+
+  // Mixed return paths
+
+  localparam int unsigned MIX_KINDS = 4;
+  localparam int unsigned MIX_BYPASS_READ = 0;
+  localparam int unsigned MIX_XTS_READ = 1;
+  localparam int unsigned MIX_XTS_WRITE = 2;
+  localparam int unsigned MIX_XTS_PARTIAL = 3;
+  localparam int unsigned MIX_MIN_RUNS = 500;
+  localparam int unsigned MIX_MIN_CROWDED = 500;
+
+  string mix_names[MIX_KINDS] = '{
+      "bypass read",
+      "XTS read",
+      "whole XTS write",
+      "partial XTS write"
+  };
+  int unsigned mix_runs[MIX_KINDS];
+  longint unsigned mix_rbeats;
+  longint unsigned mix_reads;
+  longint unsigned mix_writes;
+
+  // Page pair 2k holds XTS lines under key k, page pair 2k + 1 bypass lines
+  task mixed_regions(int unsigned keys);
+    bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+    for (int region = 0; region < int'(2 * keys); region++) begin
+      env.set_region(region, page + 2 * region, page + 2 * region + 1,
+                     (region % 2 == 0) ? POLICY_XTS : POLICY_BYPASS, 8'(region / 2));
+    end
+  endtask
+
+  // Count the line runs of a burst by kind, and the R beats it returns
+  function void count_mixed(cie_axi_txn txn);
+    line_mask_t written[line_addr_t];
+    line_addr_t touched[$];
+    txn.lines(touched);
+    if (!txn.write) begin
+      mix_reads++;
+      mix_rbeats += txn.beats();
+      foreach (touched[index]) begin
+        if (env.regs.xts(touched[index])) mix_runs[MIX_XTS_READ]++;
+        else mix_runs[MIX_BYPASS_READ]++;
+      end
+      return;
+    end
+    mix_writes++;
+    foreach (touched[index]) written[touched[index]] = '0;
+    foreach (txn.beat_addr[beat]) begin
+      line_addr_t line = line_of(txn.beat_addr[beat]);
+      strb_t lanes = txn.wstrb[beat] & txn.beat_lanes[beat];
+      written[line] |= line_mask_t'(lanes) << (chunk_of(txn.beat_addr[beat]) * STRB_W);
+    end
+    foreach (written[line]) begin
+      if (written[line] == '1) mix_runs[MIX_XTS_WRITE]++;
+      else mix_runs[MIX_XTS_PARTIAL]++;
+    end
+  endfunction
+
+  // A read anywhere in the footprint, or a whole or partial write inside an XTS page pair
+  function void mixed_burst(int unsigned keys, int unsigned ids);
+    int unsigned pair_lines = 2 * PAGE_BYTES / LINE_BYTES;
+    int unsigned lines = $urandom_range(4, 1);
+    int unsigned shape = $urandom_range(3);
+    int unsigned narrow_beats = $urandom_range(8, 1);
+    int unsigned narrow_size = $urandom_range(BEAT_SIZE - 1);
+    addr_t offset = addr_t'($urandom_range(LINE_BYTES - 1));
+    bit [AXI_ID_W-1:0] id = random_id(ids);
+    cie_axi_txn txn;
+    if ($urandom_range(99) < 60) begin
+      addr_t addr = line_address(TEST_BASE, $urandom_range(2 * keys * pair_lines - 5));
+      if (shape == 0) txn = llc.read(id, addr + offset, narrow_beats, narrow_size);
+      else txn = llc.read(id, addr, lines * BEATS);
+    end else begin
+      int unsigned pair = $urandom_range(keys - 1);
+      addr_t addr = line_address(TEST_BASE, 2 * pair * pair_lines + $urandom_range(pair_lines - 5));
+      if (shape == 0) begin
+        txn = llc.write(id, addr + offset, narrow_beats, narrow_size);
+      end else begin
+        txn = llc.write(id, addr, lines * BEATS);
+        if (shape == 1) random_strobes(txn, 70);
+      end
+    end
+    count_mixed(txn);
+  endfunction
+
+  task mixed_phase(string name, int unsigned bursts, int unsigned keys, int unsigned ids);
+    cie_report::info($sformatf("%s, %0d bursts over %0d IDs", name, bursts, ids));
+    for (int count = 0; count < int'(bursts); count++) begin
+      mixed_burst(keys, ids);
+      // keep enough queued that the trackers stay full
+      while (llc.ar_queue.size() + llc.aw_queue.size() > 32) env.wait_cycles(1);
+    end
+    env.wait_idle();
+  endtask
+
+  // Cycles with a memory W beat in which read lines of both policies have also landed
+  // within the window
+  function int unsigned crowded_cycles(int unsigned window);
+    longint unsigned last_bypass = 0;
+    longint unsigned last_xts = 0;
+    bit bypass_seen = 1'b0;
+    bit xts_seen = 1'b0;
+    int unsigned crowded = 0;
+    int index = 0;
+    while (index < dram.beat_log.size()) begin
+      longint unsigned cycle = dram.beat_log[index].cycle;
+      bit write_seen = 1'b0;
+      while (index < dram.beat_log.size() && dram.beat_log[index].cycle == cycle) begin
+        if (dram.beat_log[index].write) begin
+          write_seen = 1'b1;
+        end else if (env.regs.xts(dram.beat_log[index].line)) begin
+          last_xts = cycle;
+          xts_seen = 1'b1;
+        end else begin
+          last_bypass = cycle;
+          bypass_seen = 1'b1;
+        end
+        index++;
+      end
+      if (write_seen && bypass_seen && xts_seen && cycle < last_bypass + window &&
+          cycle < last_xts + window) begin
+        crowded++;
+      end
+    end
+    return crowded;
+  endfunction
+
+  // Bypass reads, XTS reads and XTS writes to many lines and IDs, under random memory timing
+  task mixed_return_paths();
+    int unsigned keys = 4;
+    int unsigned footprint = 4 * keys * PAGE_BYTES / LINE_BYTES;
+    int unsigned rbeats_before;
+    int unsigned wbeats_before;
+    int unsigned responses_before;
+    longint unsigned writes_before;
+    longint unsigned memory_writes;
+    int unsigned write_runs;
+    int unsigned crowded;
+
+    env.cycle_budget = 1_500_000;
+    foreach (mix_runs[kind]) mix_runs[kind] = 0;
+    mix_rbeats = 0;
+    mix_reads  = 0;
+    mix_writes = 0;
+    xts_keys(keys);
+    mixed_regions(keys);
+    dram.keep_beats = 1'b1;
+    env.wait_cycles(4);
+    rbeats_before = cie_scoreboard_totals::rbeats;
+    wbeats_before = cie_scoreboard_totals::mem_wbeats;
+    responses_before = cie_scoreboard_totals::responses;
+    writes_before = dram.write_count;
+
+    dram.jitter = 40;
+    llc.set_backpressure(70, 100);
+    mixed_phase("memory jitter, LLC R and B backpressure", 2000, keys, 64);
+    dram.jitter = 60;
+    dram.set_backpressure(80, 85);
+    llc.set_backpressure(40, 90);
+    mixed_phase("backpressure on every channel", 1200, keys, 256);
+    dram.jitter = 12;
+    dram.set_backpressure(100, 100);
+    llc.set_backpressure(100, 100);
+    mixed_phase("dense returns, no backpressure", 2000, keys, 64);
+
+    // check the mix before the read-back adds plain reads
+    write_runs = mix_runs[MIX_XTS_WRITE] + mix_runs[MIX_XTS_PARTIAL];
+    for (int kind = 0; kind < int'(MIX_KINDS); kind++) begin
+      cie_report::info($sformatf("%0d %s runs", mix_runs[kind], mix_names[kind]));
+      cie_report::check(
+          mix_runs[kind] >= MIX_MIN_RUNS, $sformatf(
+          "%0d %s runs, expected at least %0d", mix_runs[kind], mix_names[kind], MIX_MIN_RUNS));
+    end
+    crowded = crowded_cycles(XTS_READ_LATENCY_LIMIT);
+    cie_report::info($sformatf(
+                     "%0d cycles with a memory W beat and bypass and XTS lines landed within %0d cycles",
+                     crowded,
+                     XTS_READ_LATENCY_LIMIT
+                     ));
+    cie_report::check(crowded >= MIX_MIN_CROWDED, $sformatf(
+                      "%0d crowded cycles, expected at least %0d", crowded, MIX_MIN_CROWDED));
+    cie_report::info($sformatf(
+                     "memory returned %0d reads ahead of older ones, %0d B ahead of older ones, %0d interleaved R beats",
+                     dram.reads_passed,
+                     dram.bresps_passed,
+                     dram.interleaved_beats
+                     ));
+    cie_report::check(dram.reads_passed > 0 && dram.bresps_passed > 0,
+                      "memory returned every read and write in issue order");
+    if (BEATS > 1) begin
+      cie_report::check(dram.interleaved_beats > 0, "memory never interleaved R beats across IDs");
+    end
+
+    cie_report::info("read back the footprint");
+    dram.keep_beats = 1'b0;
+    for (int line = 0; line < int'(footprint); line += 4) begin
+      count_mixed(llc.read(random_id(64), line_address(TEST_BASE, line), 4 * BEATS));
+    end
+    env.wait_idle();
+    env.wait_cycles(4);
+
+    // every R beat, memory write and response went through the scoreboard
+    memory_writes = dram.write_count - writes_before;
+    cie_report::info($sformatf(
+                     "scoreboard took %0d R beats, %0d memory W beats and %0d responses",
+                     cie_scoreboard_totals::rbeats - rbeats_before,
+                     cie_scoreboard_totals::mem_wbeats - wbeats_before,
+                     cie_scoreboard_totals::responses - responses_before
+                     ));
+    expect_counts(mix_reads, mix_writes);
+    cie_report::check(cie_scoreboard_totals::rbeats - rbeats_before == mix_rbeats, $sformatf(
+                      "scoreboard took %0d R beats, expected %0d",
+                      cie_scoreboard_totals::rbeats - rbeats_before,
+                      mix_rbeats
+                      ));
+    cie_report::check(cie_scoreboard_totals::mem_wbeats - wbeats_before == BEATS * memory_writes,
+                      $sformatf(
+                      "scoreboard took %0d memory W beats for %0d line writes",
+                      cie_scoreboard_totals::mem_wbeats - wbeats_before,
+                      memory_writes
+                      ));
+    cie_report::check(cie_scoreboard_totals::responses - responses_before == mix_reads + mix_writes,
+                      $sformatf(
+                      "scoreboard took %0d responses for %0d bursts",
+                      cie_scoreboard_totals::responses - responses_before,
+                      mix_reads + mix_writes
+                      ));
+    cie_report::check(
+        memory_writes == write_runs, $sformatf(
+        "memory took %0d line writes for %0d XTS write runs", memory_writes, write_runs));
   endtask
 
 endclass

@@ -34,4 +34,7 @@ else
     detail="exit $status, ${first_error:-no verdict}, log $log"
   fi
 fi
+
+# show the measured figures now, because the suite stops at a failed target
+grep '^PERF' "$log"
 printf '%-4s %-5s %-20s %-11s %s\n' "$verdict" "$build" "$test" "$seed_name" "$detail" | tee "$result"
