@@ -77,7 +77,6 @@ test-small:
 # Run the measurements and print their figures
 perf:
 	$(call TB_SUITE,$(TB_BUILDS),$(TB_PERF_CASES))
-	@grep -h '^PERF' $(foreach build,$(TB_BUILDS),$(TB_OUT)/$(build)/results/*.log)
 
 # One test: make test-one BUILD=large TEST=bypass_incr [SEED_NAME=granite]
 BUILD ?= large
