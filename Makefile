@@ -9,10 +9,11 @@ YOSYS ?= yosys
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 # units tested on their own until they join the top: name and top module
-UNITS := aes rng mdu
+UNITS := aes rng mdu ghash
 UNIT_TOP_aes := cie_aes_pipeline
 UNIT_TOP_rng := cie_rng
 UNIT_TOP_mdu := cie_mdu
+UNIT_TOP_ghash := cie_ghash
 unit_sources = rtl/build/$(2)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv -f rtl/cie_$(1).f \
   rtl/checkers/cie_$(1)_checker.sv
 
@@ -55,6 +56,7 @@ include dv/tb.mk
 include dv/aes/aes.mk
 include dv/rng/rng.mk
 include dv/mdu/mdu.mk
+include dv/ghash/ghash.mk
 include syn/aes_stage/aes_stage.mk
 include dv/murphi/murphi.mk
 

@@ -414,4 +414,29 @@ package cie_pkg;
     addr_t prot_base;
   } lookup_cfg_t;
 
+  // GHASH unit: sums of products over GF(2^128), one reduction per op
+  localparam int unsigned GHASH_TAG_W = 16;
+  localparam int unsigned GHASH_LATENCY = 2;
+
+  // one product term, a block times a power of H
+  typedef struct packed {
+    block_t block;
+    block_t power;
+  } ghash_pair_t;
+
+  // Op on either port. Unused pairs are zero, and the addend is L*H on the op
+  // that carries the length block, else zero.
+  typedef struct packed {
+    ghash_pair_t [GHASH_MULTS-1:0] pair;
+    block_t addend;
+    logic [GHASH_TAG_W-1:0] tag;
+  } ghash_req_t;
+
+  // reduced sum of products XOR addend, GHASH_LATENCY cycles after the op
+  typedef struct packed {
+    logic side;
+    block_t hash;
+    logic [GHASH_TAG_W-1:0] tag;
+  } ghash_result_t;
+
 endpackage

@@ -1,0 +1,1 @@
+rtl/ghash/cie_ghash.sv
