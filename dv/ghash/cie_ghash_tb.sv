@@ -210,9 +210,11 @@ module cie_ghash_tb;
 
   function automatic block_t random_block();
     block_t value;
+    int unsigned pick;
     value = {$urandom(), $urandom(), $urandom(), $urandom()};
     if (edge_mode) begin
-      case ($urandom_range(7))
+      pick = $urandom_range(7);
+      case (pick)
         0: value = '0;
         1: value = ALL_ONES;
         2: value = GCM_ONE;
@@ -223,9 +225,12 @@ module cie_ghash_tb;
     return value;
   endfunction
 
+  function automatic block_t random_words();
+    return {$urandom(), $urandom(), $urandom(), $urandom()};
+  endfunction
+
   function automatic key256_t random_key();
-    return {$urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
-            $urandom()};
+    return {random_words(), random_words()};
   endfunction
 
   // op builders
@@ -316,8 +321,8 @@ module cie_ghash_tb;
     end
     iv = {$urandom(), $urandom(), $urandom()};
     state.from_openssl = subkeys[subkey].from_key;
-    state.expected = state.from_openssl ? ref_gcm(subkeys[subkey].key, iv, line)
-                                        : ref_line(subkeys[subkey].power[1], line);
+    state.expected = state.from_openssl ? ref_gcm(subkeys[subkey].key, iv, line) :
+        ref_line(subkeys[subkey].power[1], line);
     state.sum = '0;
     state.parts = 0;
     lines[next_line] = state;
@@ -419,8 +424,8 @@ module cie_ghash_tb;
              ));
       end
       if (ghash_client_result.hash !== op.hash) begin
-        fail($sformatf(
-             "tag %0h: got %h, expected %h", op.req.tag, ghash_client_result.hash, op.hash));
+        fail($sformatf("tag %0h: got %h, expected %h", op.req.tag, ghash_client_result.hash, op.hash
+             ));
       end
       checks++;
       use_result(op, ghash_client_result.hash);
@@ -446,7 +451,7 @@ module cie_ghash_tb;
         subkeys[op.subkey].length_done = 1'b1;
       end
       KIND_LINE: begin
-        lines[op.line].sum ^= hash;
+        lines[op.line].sum = lines[op.line].sum ^ hash;
         lines[op.line].parts++;
         if (lines[op.line].parts == OPS_PER_LINE) begin
           if (lines[op.line].sum !== lines[op.line].expected) begin
@@ -474,12 +479,12 @@ module cie_ghash_tb;
 
   task automatic drive(bit data_busy);
     trk_ghash_valid = data_busy && data_queue.size() != 0;
-    trk_ghash_req = 'x;
+    trk_ghash_req   = 'x;
     if (trk_ghash_valid) begin
       trk_ghash_req = data_queue[0].req;
     end
     side_ghash_valid = side_queue.size() != 0;
-    side_ghash_req = 'x;
+    side_ghash_req   = 'x;
     if (side_ghash_valid) begin
       side_ghash_req = side_queue[0].req;
     end
@@ -544,10 +549,11 @@ module cie_ghash_tb;
     block_t h;
     line_t line;
     block_t x;
+    logic [1:0][127:0] unit_products;
     begin_test("reference_self_check", errors_before, checks_before);
     for (int unsigned trial = 0; trial < 200; trial++) begin
       key = random_key();
-      h = ref_hash_key(key);
+      h   = ref_hash_key(key);
       for (int unsigned block = 0; block < LINE_BLOCKS; block++) begin
         line[block] = random_block();
       end
@@ -556,14 +562,14 @@ module cie_ghash_tb;
       end
       checks++;
       x = random_block();
-      if (ref_multiply(x, GCM_ONE) !== x || ref_multiply(GCM_ONE, x) !== x
-          || ref_multiply(x, '0) !== '0) begin
+      unit_products = {ref_multiply(x, GCM_ONE), ref_multiply(GCM_ONE, x)};
+      if (unit_products !== {x, x} || ref_multiply(x, '0) !== '0) begin
         fail($sformatf("Algorithm 1 unit or zero product wrong for %h", x));
       end
       checks++;
     end
-    if ((ref_multiply(ref_multiply(SPEC_CIPHER, SPEC_H), SPEC_H)
-         ^ ref_multiply(SPEC_LENGTH, SPEC_H)) !== SPEC_GHASH) begin
+    x = ref_multiply(ref_multiply(SPEC_CIPHER, SPEC_H), SPEC_H);
+    if ((x ^ ref_multiply(SPEC_LENGTH, SPEC_H)) !== SPEC_GHASH) begin
       fail("Algorithm 1 disagrees with GCM test case 2");
     end
     checks++;
@@ -584,7 +590,7 @@ module cie_ghash_tb;
     end else begin
       data_queue.push_back(op);
     end
-    while (!direct_results.exists(tag)) begin
+    while (direct_results.num() == 0) begin
       next_cycle(!side);
     end
     hash = direct_results[tag];
@@ -605,7 +611,7 @@ module cie_ghash_tb;
     req.pair[0] = '{block: SPEC_LENGTH, power: SPEC_H};
     compute(1'b1, req, length_h);
     req.pair[0] = '{block: SPEC_CIPHER, power: h_squared};
-    req.addend = length_h;
+    req.addend  = length_h;
     compute(1'b0, req, hash);
     if (hash !== SPEC_GHASH) begin
       fail($sformatf("GCM test case 2: GHASH %h, expected %h", hash, SPEC_GHASH));
@@ -623,10 +629,10 @@ module cie_ghash_tb;
     int unsigned phase_left;
     bit data_busy;
     phase_left = 0;
-    data_busy = 1'b0;
+    data_busy  = 1'b0;
     for (int unsigned step = 0; step < cycles; step++) begin
       if (phase_left == 0) begin
-        data_busy = gap_max == 0 || !data_busy;
+        data_busy  = gap_max == 0 || !data_busy;
         phase_left = data_busy ? $urandom_range(burst_max, 1) : $urandom_range(gap_max, 0);
       end
       if (phase_left != 0) begin

@@ -39,3 +39,24 @@ test-ghash:
 	done; \
 	echo "$$passed passed, $$failed failed"; \
 	test $$failed -eq 0
+
+# synthesis and timing of the whole unit with the OpenROAD flow, outside CI
+GHASH_SYN_BUILD ?= large
+GHASH_SYN_DIR := $(GHASH_DV_DIR)/syn
+GHASH_SYN_WORK ?= $(GHASH_DV_REPO)/build/ghash/syn_$(GHASH_SYN_BUILD)
+GHASH_SYN_FLOW = $(MAKE) --no-print-directory -C $(GHASH_SYN_WORK) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(GHASH_SYN_DIR)/config.mk WORK_HOME=$(GHASH_SYN_WORK) \
+  GHASH_SYN_DIR=$(GHASH_SYN_DIR) GHASH_SYN_REPO=$(GHASH_DV_REPO) GHASH_SYN_BUILD=$(GHASH_SYN_BUILD) \
+  NUM_CORES=2
+
+.PHONY: synth-ghash
+synth-ghash:
+	@test -n "$(FLOW_HOME)" || { echo "synth-ghash: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(GHASH_SYN_WORK)
+	@echo "synth-ghash: synthesizing cie_ghash, $(GHASH_SYN_BUILD) build, for ASAP7 WC"
+	@rm -rf $(GHASH_SYN_WORK)/results $(GHASH_SYN_WORK)/logs $(GHASH_SYN_WORK)/reports $(GHASH_SYN_WORK)/objects
+	TMPDIR=/tmp $(GHASH_SYN_FLOW) synth
+	@echo "synth-ghash: timing at 2222 ps"
+	$(GHASH_SYN_FLOW) run RUN_SCRIPT=$(GHASH_SYN_DIR)/report_timing.tcl RUN_LOG_NAME_STEM=ghash_timing
+	@grep -E "^(worst slack|tns|Design area|cells|worst path cells)" \
+	  $(GHASH_SYN_WORK)/logs/asap7/ghash_$(GHASH_SYN_BUILD)/base/ghash_timing.log

@@ -26,9 +26,9 @@ module cie_ghash_checker
   logic issue_valid;
   logic [GHASH_TAG_W-1:0] issue_tag;
 
-  assign side_grant = side_ghash_valid_i && ghash_side_ready_o;
+  assign side_grant  = side_ghash_valid_i && ghash_side_ready_o;
   assign issue_valid = trk_ghash_valid_i || side_grant;
-  assign issue_tag = trk_ghash_valid_i ? trk_ghash_req_i.tag : side_ghash_req_i.tag;
+  assign issue_tag   = trk_ghash_valid_i ? trk_ghash_req_i.tag : side_ghash_req_i.tag;
 
   // Sample the reset as data to check the outputs during reset. The checker
   // has no flops, so the mixed use of rst_ni is waived here.
@@ -39,27 +39,31 @@ module cie_ghash_checker
   /* verilator lint_on SYNCASYNCNET */
 
   // check the grant rule
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_ghash_valid_i |-> !ghash_side_ready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_ghash_valid_i |-> !ghash_side_ready_o)
   else $error("side port ready while the data port is valid");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $past(rst_ni) && !trk_ghash_valid_i |-> ghash_side_ready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      rst_ni
+  ) && !trk_ghash_valid_i |-> ghash_side_ready_o)
   else $error("side port refused in an idle cycle");
 
   // check side requests are held until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       side_ghash_valid_i && !ghash_side_ready_o |=> side_ghash_valid_i
-      && $stable(side_ghash_req_i))
+      && $stable(
+      side_ghash_req_i
+  ))
   else $error("side request dropped or changed while waiting");
 
   // check requests carry no X
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      trk_ghash_valid_i |-> !$isunknown(trk_ghash_req_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) trk_ghash_valid_i |-> !$isunknown(
+      trk_ghash_req_i
+  ))
   else $error("X on a data port request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      side_ghash_valid_i |-> !$isunknown(side_ghash_req_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) side_ghash_valid_i |-> !$isunknown(
+      side_ghash_req_i
+  ))
   else $error("X on a side port request");
 
   // check latency, tag and port of every result
@@ -77,8 +81,9 @@ module cie_ghash_checker
   ))
   else $error("result without a request");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ghash_client_valid_o |-> !$isunknown(ghash_client_result_o))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ghash_client_valid_o |-> !$isunknown(
+      ghash_client_result_o
+  ))
   else $error("X on a valid result");
 
 endmodule

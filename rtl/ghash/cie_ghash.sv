@@ -165,7 +165,7 @@ module cie_ghash
   end
 
   // drive the result
-  assign ghash_client_valid_o = hash_valid_q;
+  assign ghash_client_valid_o  = hash_valid_q;
   assign ghash_client_result_o = '{side: hash_side_q, hash: hash_q, tag: hash_tag_q};
 
 endmodule

@@ -414,7 +414,7 @@ package cie_pkg;
     addr_t prot_base;
   } lookup_cfg_t;
 
-  // GHASH unit: sums of products over GF(2^128), one reduction per op
+  // GHASH unit, sums of products over GF(2^128) with one reduction per op
   localparam int unsigned GHASH_TAG_W = 16;
   localparam int unsigned GHASH_LATENCY = 2;
 
