@@ -9,7 +9,7 @@ YOSYS ?= yosys
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 # units tested on their own until they join the top: name and top module
-UNITS := aes rng mdu
+UNITS := aes rng mdu mdc
 UNIT_TOP_aes := cie_aes_pipeline
 UNIT_TOP_rng := cie_rng
 UNIT_TOP_mdu := cie_mdu
@@ -55,6 +55,7 @@ include dv/tb.mk
 include dv/aes/aes.mk
 include dv/rng/rng.mk
 include dv/mdu/mdu.mk
+include dv/mdc/mdc.mk
 include syn/aes_stage/aes_stage.mk
 include dv/murphi/murphi.mk
 
