@@ -40,6 +40,24 @@ module cie_mdc_tb;
   mdc_evict_t evict;
   logic invalidate;
 
+  // tag-line array
+  logic tag_write_valid;
+  logic tag_write_ready;
+  ctr_tag_write_t tag_write_req;
+  logic tag_fill_valid;
+  logic tag_fill_ready;
+  tag_fill_t tag_fill_req;
+  logic tag_lookup_valid;
+  logic tag_lookup_ready;
+  tag_lookup_t tag_lookup_req;
+  logic tag_answer_valid;
+  tag_answer_t tag_answer;
+  logic writeback_valid;
+  logic writeback_ready;
+  tag_writeback_t writeback;
+  logic ack_valid;
+  tag_hold_idx_t ack_entry;
+
   cie_mdc u_dut (
       .clk_i                        (clk),
       .rst_ni                       (rst_n),
@@ -65,7 +83,23 @@ module cie_mdc_tb;
       .mdc_eng_evict_valid_o        (evict_valid),
       .eng_mdc_evict_ready_i        (evict_ready),
       .mdc_eng_evict_o              (evict),
-      .eng_mdc_invalidate_i         (invalidate)
+      .eng_mdc_invalidate_i         (invalidate),
+      .eng_mdc_tag_write_valid_i    (tag_write_valid),
+      .mdc_eng_tag_write_ready_o    (tag_write_ready),
+      .eng_mdc_tag_write_i          (tag_write_req),
+      .eng_mdc_tag_fill_valid_i     (tag_fill_valid),
+      .mdc_eng_tag_fill_ready_o     (tag_fill_ready),
+      .eng_mdc_tag_fill_i           (tag_fill_req),
+      .eng_mdc_tag_lookup_valid_i   (tag_lookup_valid),
+      .mdc_eng_tag_lookup_ready_o   (tag_lookup_ready),
+      .eng_mdc_tag_lookup_i         (tag_lookup_req),
+      .mdc_eng_tag_answer_valid_o   (tag_answer_valid),
+      .mdc_eng_tag_answer_o         (tag_answer),
+      .mdc_eng_tag_writeback_valid_o(writeback_valid),
+      .eng_mdc_tag_writeback_ready_i(writeback_ready),
+      .mdc_eng_tag_writeback_o      (writeback),
+      .eng_mdc_tag_ack_valid_i      (ack_valid),
+      .eng_mdc_tag_ack_entry_i      (ack_entry)
   );
 
   initial begin
@@ -676,6 +710,363 @@ module cie_mdc_tb;
     end
   endtask
 
+  // Reference model of the tag lines. Every tag has one newest value, the
+  // last one written or else its initial memory content, and a lookup hit
+  // must return it. Memory takes a write-back when it is acknowledged.
+  typedef bit [TAG_KEY_W+SLICE_IDX_W-1:0] tag_ref_t;
+
+  typedef struct {
+    bit valid;
+    tag_key_t key;
+    longint unsigned due;
+  } tag_fetch_rec_t;
+
+  typedef struct {
+    tag_hold_idx_t entry;
+    tag_key_t key;
+    slice_vec_t strobe;
+    line_data_t data;
+    longint unsigned due;
+  } tag_wb_rec_t;
+
+  typedef struct {
+    tag_key_t key;
+    int unsigned index;
+    data_tag_t expected;
+  } tag_lookup_rec_t;
+
+  data_tag_t tag_newest[tag_ref_t];
+  data_tag_t tag_memory[tag_ref_t];
+  data_tag_t tag_history[tag_ref_t][$];
+  tag_fetch_rec_t tag_fetch[TAG_FETCH_SLOTS];
+  tag_wb_rec_t tag_wb[$];
+  tag_lookup_rec_t tag_lookup_rec[$];
+  bit tag_wb_seen;
+  bit tag_fill_pending;
+  int unsigned writeback_ready_percent;
+  int unsigned ack_percent;
+  int unsigned ack_delay_max;
+  int unsigned fill_delay_max;
+  int unsigned fill_error_percent;
+  bit fills_enabled;
+
+  int unsigned count_tag_hit;
+  int unsigned count_tag_miss;
+  int unsigned count_tag_pending;
+  int unsigned count_tag_busy;
+  int unsigned count_tag_write;
+  int unsigned count_tag_fill;
+  int unsigned count_tag_writeback;
+  int unsigned count_tag_ack;
+  tag_status_e last_tag_status;
+  data_tag_t last_tag_value;
+
+  function automatic tag_ref_t tag_ref(tag_key_t key, int unsigned index);
+    return {key, SLICE_IDX_W'(index)};
+  endfunction
+
+  function automatic data_tag_t tag_initial(tag_ref_t reference);
+    return data_tag_t'(reference) * 64'h9E37_79B9_7F4A_7C15 ^ 64'h5A5A_0000_0000_A5A5;
+  endfunction
+
+  function automatic data_tag_t tag_newest_value(tag_ref_t reference);
+    return tag_newest.exists(reference) ? tag_newest[reference] : tag_initial(reference);
+  endfunction
+
+  function automatic data_tag_t tag_memory_value(tag_ref_t reference);
+    return tag_memory.exists(reference) ? tag_memory[reference] : tag_initial(reference);
+  endfunction
+
+  // position of a value in the tag's write history, -1 if never written
+  function automatic int tag_age(tag_ref_t reference, data_tag_t value);
+    int position = -1;
+    if (tag_history.exists(reference)) begin
+      foreach (tag_history[reference][i]) begin
+        if (tag_history[reference][i] == value) position = i;
+      end
+    end
+    return position;
+  endfunction
+
+  function automatic bit tag_fetching(tag_key_t key);
+    foreach (tag_fetch[f]) begin
+      if (tag_fetch[f].valid && tag_fetch[f].key == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit tag_writing(tag_key_t key);
+    foreach (tag_wb[i]) begin
+      if (tag_wb[i].key == key) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic string tag_text(tag_key_t key);
+    return $sformatf("tag line %0d", key);
+  endfunction
+
+  function automatic void tag_model_clear();
+    foreach (tag_fetch[f]) tag_fetch[f].valid = 1'b0;
+    tag_wb.delete();
+    tag_lookup_rec.delete();
+    tag_wb_seen = 1'b0;
+    tag_fill_pending = 1'b0;
+  endfunction
+
+  // tag stimulus for the next edge
+  bit next_tag_write;
+  ctr_tag_write_t next_tag_write_req;
+  bit next_tag_lookup;
+  tag_lookup_t next_tag_lookup_req;
+  bit random_tags;
+  int unsigned random_tag_sets;
+  int unsigned random_tag_keys;
+  int unsigned percent_tag_write;
+  int unsigned percent_tag_lookup;
+
+  function automatic tag_key_t random_tag_key();
+    int unsigned set = $urandom_range(random_tag_sets - 1) * (TAG_SETS / random_tag_sets);
+    return TAG_KEY_W'(set + TAG_SETS * $urandom_range(random_tag_keys - 1));
+  endfunction
+
+  function automatic ctr_tag_write_t make_tag_write(tag_key_t key, int unsigned index,
+                                                    data_tag_t tag);
+    ctr_tag_write_t write;
+    write.page = page_idx_t'(key >> 3);
+    write.line = {key[2:0], SLICE_IDX_W'(index)};
+    write.tag  = tag;
+    return write;
+  endfunction
+
+  function automatic tag_lookup_t make_tag_lookup(tag_key_t key, int unsigned index);
+    tag_lookup_t lookup;
+    lookup.page = page_idx_t'(key >> 3);
+    lookup.line = {key[2:0], SLICE_IDX_W'(index)};
+    return lookup;
+  endfunction
+
+  function automatic tag_key_t tag_key_of(page_idx_t page, line_idx_t line);
+    return {page, line[LINE_INDEX_W-1:SLICE_IDX_W]};
+  endfunction
+
+  task automatic random_tag_stimulus();
+    if ($urandom_range(99) < percent_tag_write) begin
+      next_tag_write = 1'b1;
+      next_tag_write_req =
+          make_tag_write(random_tag_key(), $urandom_range(7), {$urandom(), $urandom()});
+    end
+    if ($urandom_range(99) < percent_tag_lookup) begin
+      next_tag_lookup = 1'b1;
+      next_tag_lookup_req = make_tag_lookup(random_tag_key(), $urandom_range(7));
+    end
+  endtask
+
+  // answers, write-backs and acknowledges of the tag lines
+  task automatic observe_tags();
+    tag_lookup_rec_t lookup;
+    tag_ref_t reference;
+    if (trace && tag_answer_valid) begin
+      $display("[mdc] %0d tag answer %s slot %0d tag %h", cycle, tag_answer.status.name(),
+               tag_answer.slot, tag_answer.tag);
+    end
+    if (trace && writeback_valid) begin
+      $display("[mdc] %0d write-back %s entry %0d strobe %b ready %0d", cycle, tag_text(
+               writeback.key), writeback.entry, writeback.strobe, writeback_ready);
+    end
+
+    if (tag_answer_valid) begin
+      check(tag_lookup_rec.size() != 0, "tag answer without a lookup");
+      if (tag_lookup_rec.size() != 0) begin
+        lookup = tag_lookup_rec.pop_front();
+        last_tag_status = tag_answer.status;
+        last_tag_value = tag_answer.tag;
+        unique case (tag_answer.status)
+          TAG_HIT: begin
+            count_tag_hit++;
+            check(tag_answer.tag == lookup.expected, $sformatf(
+                  "%s tag %0d: %h, expected %h",
+                  tag_text(
+                      lookup.key
+                  ),
+                  lookup.index,
+                  tag_answer.tag,
+                  lookup.expected
+                  ));
+          end
+          TAG_MISS: begin
+            count_tag_miss++;
+            check(!tag_writing(lookup.key), $sformatf(
+                  "RULE_TAG_HOLD: %s missed while its write-back waits for memory",
+                  tag_text(
+                      lookup.key
+                  )
+                  ));
+            check(!tag_fetching(lookup.key), $sformatf(
+                  "%s missed again while fetched", tag_text(lookup.key)));
+            check(!tag_fetch[tag_answer.slot].valid, "fetch started in a busy slot");
+            tag_fetch[tag_answer.slot] = '{
+                valid: 1'b1,
+                key: lookup.key,
+                due: cycle + 64'($urandom_range(3, fill_delay_max))
+            };
+          end
+          TAG_PENDING: begin
+            count_tag_pending++;
+            check(tag_fetch[tag_answer.slot].valid && tag_fetch[tag_answer.slot].key == lookup.key,
+                  $sformatf(
+                  "%s joined slot %0d, which fetches another line",
+                  tag_text(
+                      lookup.key
+                  ),
+                  tag_answer.slot
+                  ));
+          end
+          default: count_tag_busy++;
+        endcase
+      end
+    end
+
+    // write-backs: newest or older written values, one at a time per line
+    if (writeback_valid && !tag_wb_seen) begin
+      tag_wb_seen = 1'b1;
+      check(writeback.strobe != '0, "write-back without a dirty tag");
+      check(!tag_fetching(writeback.key), $sformatf(
+            "RULE_TAG_FETCH_ORDER: write-back of %s while it is fetched", tag_text(writeback.key)));
+      check(!tag_writing(writeback.key), $sformatf(
+            "RULE_TAG_HOLD: second write-back of %s before the first was acknowledged",
+            tag_text(
+                writeback.key
+            )
+            ));
+      for (int i = 0; i < SLICES; i++) begin
+        if (writeback.strobe[i]) begin
+          reference = tag_ref(writeback.key, i);
+          check(tag_age(reference, writeback.data[i]) >= 0, $sformatf(
+                "write-back of %s tag %0d carries %h, never written",
+                tag_text(
+                    writeback.key
+                ),
+                i,
+                writeback.data[i]
+                ));
+        end
+      end
+    end
+  endtask
+
+  task automatic accept_tags();
+    tag_lookup_rec_t lookup;
+    tag_ref_t reference;
+    int pick;
+    if (trace) begin
+      if (tag_lookup_valid) begin
+        $display("[mdc] %0d tag lookup %s tag %0d ready %0d", cycle, tag_text(
+                 tag_key_of(tag_lookup_req.page, tag_lookup_req.line)),
+                 tag_lookup_req.line[SLICE_IDX_W-1:0], tag_lookup_ready);
+      end
+      if (tag_write_valid) begin
+        $display("[mdc] %0d tag write %s tag %0d ready %0d", cycle, tag_text(
+                 tag_key_of(tag_write_req.page, tag_write_req.line)),
+                 tag_write_req.line[SLICE_IDX_W-1:0], tag_write_ready);
+      end
+      if (tag_fill_valid) begin
+        $display("[mdc] %0d tag fill slot %0d ready %0d error %0d key %0d data %h", cycle,
+                 tag_fill_req.slot, tag_fill_ready, tag_fill_req.error,
+                 tag_fetch[tag_fill_req.slot].key, tag_fill_req.data);
+      end
+      if (ack_valid) $display("[mdc] %0d tag acknowledge entry %0d", cycle, ack_entry);
+    end
+
+    if (tag_lookup_valid && tag_lookup_ready) begin
+      lookup.key = tag_key_of(tag_lookup_req.page, tag_lookup_req.line);
+      lookup.index = int'(tag_lookup_req.line[SLICE_IDX_W-1:0]);
+      lookup.expected = tag_newest_value(tag_ref(lookup.key, lookup.index));
+      tag_lookup_rec.push_back(lookup);
+    end
+
+    if (tag_write_valid && tag_write_ready) begin
+      count_tag_write++;
+      reference = tag_ref(
+          tag_key_of(
+              tag_write_req.page, tag_write_req.line
+          ),
+          int'(tag_write_req.line[SLICE_IDX_W-1:0])
+      );
+      tag_newest[reference] = tag_write_req.tag;
+      tag_history[reference].push_back(tag_write_req.tag);
+    end
+
+    if (tag_fill_valid && tag_fill_ready) begin
+      count_tag_fill++;
+      tag_fill_pending = 1'b0;
+      tag_fetch[tag_fill_req.slot].valid = 1'b0;
+    end
+
+    if (writeback_valid && writeback_ready) begin
+      count_tag_writeback++;
+      tag_wb_seen = 1'b0;
+      tag_wb.push_back('{entry: writeback.entry, key: writeback.key, strobe: writeback.strobe,
+                       data: writeback.data, due: cycle + 64'($urandom_range(1, ack_delay_max))});
+    end
+
+    // memory performs an acknowledged write, possibly out of order
+    if (ack_valid) begin
+      pick = -1;
+      foreach (tag_wb[i]) begin
+        if (tag_wb[i].entry == ack_entry && pick < 0) pick = i;
+      end
+      if (pick >= 0) begin
+        count_tag_ack++;
+        for (int i = 0; i < SLICES; i++) begin
+          if (tag_wb[pick].strobe[i]) begin
+            reference = tag_ref(tag_wb[pick].key, i);
+            check(tag_age(reference, tag_wb[pick].data[i]) >= tag_age(
+                  reference, tag_memory_value(reference)), $sformatf(
+                  "memory copy of %s tag %0d would go back to an older value",
+                  tag_text(
+                      tag_wb[pick].key
+                  ),
+                  i
+                  ));
+            tag_memory[reference] = tag_wb[pick].data[i];
+          end
+        end
+        tag_wb.delete(pick);
+      end
+    end
+  endtask
+
+  // fills and acknowledges driven by the memory side of the bench
+  task automatic drive_tag_memory();
+    int candidates[$];
+    tag_key_t key;
+    if (!tag_fill_pending && fills_enabled) begin
+      foreach (tag_fetch[f]) begin
+        if (tag_fetch[f].valid && tag_fetch[f].due <= cycle && !tag_fill_pending) begin
+          key = tag_fetch[f].key;
+          tag_fill_pending = 1'b1;
+          tag_fill_req.slot = tag_fetch_idx_t'(f);
+          tag_fill_req.error = $urandom_range(99) < fill_error_percent;
+          for (int i = 0; i < SLICES; i++) begin
+            tag_fill_req.data[i] = tag_memory_value(tag_ref(key, i));
+          end
+        end
+      end
+    end
+    tag_fill_valid = tag_fill_pending;
+
+    ack_valid = 1'b0;
+    foreach (tag_wb[i]) begin
+      if (tag_wb[i].due <= cycle) candidates.push_back(i);
+    end
+    if (candidates.size() != 0 && $urandom_range(99) < ack_percent) begin
+      ack_valid = 1'b1;
+      ack_entry = tag_wb[candidates[$urandom_range(candidates.size()-1)]].entry;
+    end
+    writeback_ready = $urandom_range(99) < writeback_ready_percent;
+  endtask
+
   // one clock cycle: answers of the last edge, then the requests of the next
   task automatic clear_next();
     next_lookup = 1'b0;
@@ -684,6 +1075,8 @@ module cie_mdc_tb;
     next_read = 1'b0;
     next_fill = 1'b0;
     next_invalidate = 1'b0;
+    next_tag_write = 1'b0;
+    next_tag_lookup = 1'b0;
   endtask
 
   // The cycle work runs in one process, so the tests only wait for it.
@@ -694,10 +1087,19 @@ module cie_mdc_tb;
     cycle++;
     if (rst_n) begin
       observe_lines();
+      observe_tags();
     end
     if (random_mode && rst_n) begin
       random_stimulus();
     end
+    if (random_tags && rst_n) begin
+      random_tag_stimulus();
+    end
+    tag_write_valid = next_tag_write;
+    tag_write_req = next_tag_write_req;
+    tag_lookup_valid = next_tag_lookup;
+    tag_lookup_req = next_tag_lookup_req;
+    drive_tag_memory();
     lookup_valid = next_lookup;
     lookup_req = next_lookup_req;
     release_valid = next_release;
@@ -717,6 +1119,7 @@ module cie_mdc_tb;
     #1;
     if (rst_n) begin
       accept_lines();
+      accept_tags();
     end
     ->tick_done;
   end
@@ -736,6 +1139,7 @@ module cie_mdc_tb;
     run(4);
     rst_n = 1'b1;
     model_clear();
+    tag_model_clear();
     run(2);
   endtask
 
@@ -1082,14 +1486,216 @@ module cie_mdc_tb;
     end_test();
   endtask
 
+  // tag helpers
+  function automatic tag_key_t make_tag_key(int unsigned set, int unsigned tag);
+    return TAG_KEY_W'(set + TAG_SETS * tag);
+  endfunction
+
+  task automatic write_tag(tag_key_t key, int unsigned index, data_tag_t value);
+    next_tag_write = 1'b1;
+    next_tag_write_req = make_tag_write(key, index, value);
+    tick();
+    while (!(tag_write_valid && tag_write_ready)) begin
+      next_tag_write = 1'b1;
+      tick();
+    end
+  endtask
+
+  task automatic lookup_tag(tag_key_t key, int unsigned index);
+    next_tag_lookup = 1'b1;
+    next_tag_lookup_req = make_tag_lookup(key, index);
+    tick();
+    tick();
+  endtask
+
+  task automatic tag_settle();
+    int unsigned saved_ready = writeback_ready_percent;
+    writeback_ready_percent = 100;
+    fills_enabled = 1'b1;
+    run(4);
+    while (tag_fill_pending || tag_wb.size() != 0 || writeback_valid) begin
+      foreach (tag_fetch[f]) tag_fetch[f].due = 0;
+      tick();
+    end
+    writeback_ready_percent = saved_ready;
+  endtask
+
+  // one tag write and one lookup in every cycle
+  task automatic test_tag_full_rate();
+    int unsigned refused = 0;
+    int unsigned hits;
+    begin_test("tag_full_rate");
+    hits = count_tag_hit;
+    for (int i = 0; i < 128; i++) begin
+      next_tag_write = 1'b1;
+      next_tag_write_req = make_tag_write(
+          make_tag_key(
+              i / 8 % (TAG_SETS / 2), 1 + i / 8 / (TAG_SETS / 2)
+          ),
+          i % 8,
+          {
+            $urandom(), $urandom()
+          }
+      );
+      if (i > 0) begin
+        next_tag_lookup = 1'b1;
+        next_tag_lookup_req = make_tag_lookup(
+            make_tag_key(
+                (i - 1) / 8 % (TAG_SETS / 2), 1 + (i - 1) / 8 / (TAG_SETS / 2)
+            ),
+            (i - 1) % 8
+        );
+      end
+      tick();
+      refused += int'(!tag_write_ready) + int'(i > 0 && !tag_lookup_ready);
+    end
+    run(3);
+    $display("[mdc] 128 tag writes and 127 lookups, %0d refused, %0d hits", refused,
+             count_tag_hit - hits);
+    check(refused == 0, "a tag request was refused at full rate");
+    check(count_tag_hit - hits == 127, "a lookup of the tag written the cycle before missed");
+    tag_settle();
+    end_test();
+  endtask
+
+  // RULE_TAG_HOLD: an evicted tag line serves lookups until memory acknowledges it
+  task automatic test_tag_hold();
+    tag_key_t keys[6];
+    tag_key_t victim;
+    int unsigned busy_before;
+    begin_test("tag_hold");
+    writeback_ready_percent = 0;
+    ack_percent = 0;
+    fills_enabled = 1'b0;
+    for (int k = 0; k < 6; k++) keys[k] = make_tag_key(TAG_SETS - 2, k + 10);
+    for (int k = 0; k < 4; k++) begin
+      for (int i = 0; i < 4; i++) write_tag(keys[k], i, {$urandom(), $urandom()});
+    end
+
+    // a fifth line pushes a dirty one into the hold
+    write_tag(keys[4], 0, {$urandom(), $urandom()});
+    for (int i = 0; i < 10 && !writeback_valid; i++) tick();
+    check(writeback_valid, "no write-back after the set overflowed");
+    victim = writeback.key;
+    for (int i = 0; i < 4; i++) begin
+      lookup_tag(victim, i);
+      check(last_tag_status == TAG_HIT, $sformatf("written tag %0d of the held line not served", i
+            ));
+    end
+    busy_before = count_tag_busy;
+    for (int i = 4; i < 8; i++) begin
+      lookup_tag(victim, i);
+      check(last_tag_status == TAG_BUSY, $sformatf(
+            "unwritten tag %0d of the held line answered %s, not BUSY", i, last_tag_status.name()));
+    end
+
+    // the write-back leaves, the acknowledge comes late
+    writeback_ready_percent = 100;
+    run(3);
+    check(!writeback_valid && tag_wb.size() == 1, "write-back not taken");
+    writeback_ready_percent = 0;
+
+    // the line comes back by a write and is pushed out again before the acknowledge
+    write_tag(victim, 6, {$urandom(), $urandom()});
+    for (int k = 0; k < 6; k++) begin
+      if (keys[k] != victim) write_tag(keys[k], 7, {$urandom(), $urandom()});
+    end
+    writeback_ready_percent = 100;
+    for (int i = 0; i < 40; i++) begin
+      lookup_tag(victim, i % 8);
+      check(last_tag_status inside {TAG_HIT, TAG_BUSY}, $sformatf(
+            "tag %0d of a line in the hold answered %s", i % 8, last_tag_status.name()));
+    end
+    check(tag_wb.size() >= 1 && tag_wb[0].key == victim, "first write-back of the line gone");
+    ack_percent = 100;
+    tag_settle();
+
+    // after the acknowledge a fetch is allowed and returns memory's copy
+    fills_enabled = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      do begin
+        lookup_tag(victim, i);
+        run(4);
+      end while (last_tag_status != TAG_HIT);
+    end
+    tag_settle();
+    end_test();
+  endtask
+
+  // RULE_TAG_FETCH_ORDER: a line written during its fetch is not written back before the fill
+  task automatic test_tag_fetch_order();
+    tag_key_t target = make_tag_key(TAG_SETS - 3, 9);
+    tag_key_t others[5];
+    int unsigned slot;
+    data_tag_t value;
+    begin_test("tag_fetch_order");
+    writeback_ready_percent = 100;
+    ack_percent = 100;
+    fills_enabled = 1'b0;
+    lookup_tag(target, 2);
+    check(last_tag_status == TAG_MISS, "first lookup did not start a fetch");
+    lookup_tag(target, 3);
+    check(last_tag_status == TAG_PENDING, "second lookup did not join the fetch");
+    value = {$urandom(), $urandom()};
+    write_tag(target, 5, value);
+
+    // pressure on the set: the fetched line must stay
+    for (int k = 0; k < 5; k++) begin
+      others[k] = make_tag_key(TAG_SETS - 3, k + 20);
+      for (int i = 0; i < 3; i++) write_tag(others[k], i, {$urandom(), $urandom()});
+    end
+    run(20);
+
+    // the fill keeps the written tag and brings the rest from memory
+    fills_enabled = 1'b1;
+    foreach (tag_fetch[f]) tag_fetch[f].due = 0;
+    run(6);
+    lookup_tag(target, 5);
+    check(last_tag_status == TAG_HIT && last_tag_value == value, "written tag lost by the fill");
+    lookup_tag(target, 2);
+    check(last_tag_status == TAG_HIT, "fetched tag not served after the fill");
+    tag_settle();
+    end_test();
+  endtask
+
+  // random tag traffic with late, reordered acknowledges
+  task automatic test_tag_random(string name, int unsigned cycles, int unsigned sets,
+                                 int unsigned keys);
+    int unsigned hits = count_tag_hit;
+    begin_test(name);
+    random_tags = 1'b1;
+    random_tag_sets = sets;
+    random_tag_keys = keys;
+    percent_tag_write = 45;
+    percent_tag_lookup = 50;
+    writeback_ready_percent = 60;
+    ack_percent = 40;
+    ack_delay_max = 80;
+    fill_delay_max = 60;
+    fill_error_percent = 2;
+    fills_enabled = 1'b1;
+    for (int chunk = 0; chunk < 10; chunk++) begin
+      run(cycles / 10);
+      if (chunk % 3 == 1) writeback_ready_percent = $urandom_range(10, 100);
+      $display(
+          "[mdc] %s: %0d cycles, %0d writes, %0d hits, %0d misses, %0d pending, %0d busy, %0d fills, %0d write-backs, %0d acknowledges",
+          name, (chunk + 1) * (cycles / 10), count_tag_write, count_tag_hit, count_tag_miss,
+          count_tag_pending, count_tag_busy, count_tag_fill, count_tag_writeback, count_tag_ack);
+    end
+    random_tags = 1'b0;
+    tag_settle();
+    check(count_tag_hit > hits, "no tag lookup hit");
+    end_test();
+  endtask
+
   initial begin
     int unsigned seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "unnamed";
     trace = $test$plusargs("trace");
     process::self().srandom(seed);
-    $display("[mdc] %0d lines in %0d sets of %0d ways, seed %s (%0d)", MDC_LINES, MDC_SETS,
-             MDC_WAYS, seed_name, seed);
+    $display("[mdc] %0d lines in %0d sets of %0d ways, %0d tag lines, seed %s (%0d)", MDC_LINES,
+             MDC_SETS, MDC_WAYS, TAG_LINES, seed_name, seed);
 
     errors = 0;
     checks = 0;
@@ -1110,6 +1716,22 @@ module cie_mdc_tb;
     fill_pending = 1'b0;
     invalidate = 1'b0;
     evict_ready = 1'b0;
+    random_tags = 1'b0;
+    tag_write_valid = 1'b0;
+    tag_lookup_valid = 1'b0;
+    tag_fill_valid = 1'b0;
+    ack_valid = 1'b0;
+    writeback_ready = 1'b0;
+    tag_write_req = '0;
+    tag_lookup_req = '0;
+    tag_fill_req = '0;
+    ack_entry = '0;
+    writeback_ready_percent = 100;
+    ack_percent = 100;
+    ack_delay_max = 40;
+    fill_delay_max = 40;
+    fill_error_percent = 0;
+    fills_enabled = 1'b1;
     lookup_req = '0;
     release_line = '0;
     update_req = '0;
@@ -1126,6 +1748,11 @@ module cie_mdc_tb;
     test_random("random_crowded", 40000, 2, 12, 0);
     test_random("random_wide", 40000, MDC_SETS, 16, 0);
     test_random("random_invalidate", 30000, 4, 10, 1);
+    test_tag_full_rate();
+    test_tag_hold();
+    test_tag_fetch_order();
+    test_tag_random("tag_random_crowded", 40000, 2, 8);
+    test_tag_random("tag_random_wide", 40000, TAG_SETS, 12);
 
     $display("[mdc] %0d passed, %0d failed", passed, failed);
     $finish;

@@ -51,7 +51,36 @@ module cie_mdc_checker
     input mdc_line_t                   write_line_q,
     input logic                        write_fill_q,
     input mdc_line_t                   write_fill_line_q,
-    input logic        [ MDC_WAYS-1:0] fill_key_match
+    input logic        [ MDC_WAYS-1:0] fill_key_match,
+
+    // tag-line array ports
+    input logic           mdc_eng_tag_write_ready_o,
+    input logic           eng_mdc_tag_fill_valid_i,
+    input logic           mdc_eng_tag_fill_ready_o,
+    input tag_fetch_idx_t eng_mdc_tag_fill_slot_i,
+    input logic           eng_mdc_tag_lookup_valid_i,
+    input logic           mdc_eng_tag_lookup_ready_o,
+    input logic           mdc_eng_tag_answer_valid_o,
+    input logic           mdc_eng_tag_writeback_valid_o,
+    input logic           eng_mdc_tag_writeback_ready_i,
+    input tag_writeback_t mdc_eng_tag_writeback_o,
+    input logic           eng_mdc_tag_ack_valid_i,
+    input tag_hold_idx_t  eng_mdc_tag_ack_entry_i,
+
+    // tag-line array state
+    input logic          [TAG_HOLD_ENTRIES-1:0] hold_valid_q,
+    input logic          [TAG_HOLD_ENTRIES-1:0] hold_issued_q,
+    input tag_key_t                             hold_key_q           [TAG_HOLD_ENTRIES],
+    input logic          [ TAG_FETCH_SLOTS-1:0] fetch_valid_q,
+    input tag_key_t                             fetch_key_q          [ TAG_FETCH_SLOTS],
+    input logic          [        TAG_WAYS-1:0] tag_op_match,
+    input logic          [        TAG_WAYS-1:0] tag_lookup_match,
+    input logic                                 tag_lookup_accept,
+    input logic          [TAG_HOLD_ENTRIES-1:0] tag_lookup_hold_match,
+    input logic                                 fetch_alloc,
+    input tag_op_state_e                        tag_op_state_q,
+    input logic                                 tag_op_valid,
+    input logic                                 tag_op_evict
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -164,6 +193,76 @@ module cie_mdc_checker
   ))
   else $error("fill request changed before it was taken");
 
+  // tag lines: one copy per key in the array and in the hold
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_op_valid |-> $onehot0(tag_op_match))
+  else $error("two valid ways hold one tag line");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_lookup_accept |-> $onehot0(
+      tag_lookup_match
+  ) && $onehot0(
+      tag_lookup_hold_match
+  ))
+  else $error("two copies of one tag line in the array or in the hold");
+
+  // a held tag line is never fetched, and no write-back overlaps a fetch of its line
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_alloc |-> tag_lookup_hold_match == '0)
+  else $error("fetch started for a tag line in the hold");
+
+  for (genvar h = 0; h < TAG_HOLD_ENTRIES; h++) begin : gen_hold
+    for (genvar f = 0; f < TAG_FETCH_SLOTS; f++) begin : gen_fetch
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(hold_valid_q[h] && fetch_valid_q[f] && hold_key_q[h] == fetch_key_q[f]))
+      else $error("tag line in the hold while a fetch of it is outstanding");
+    end
+  end
+
+  for (genvar f = 0; f < TAG_FETCH_SLOTS; f++) begin : gen_fetch_pair
+    for (genvar g = f + 1; g < TAG_FETCH_SLOTS; g++) begin : gen_other
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          !(fetch_valid_q[f] && fetch_valid_q[g] && fetch_key_q[f] == fetch_key_q[g]))
+      else $error("two fetches of one tag line");
+    end
+  end
+
+  // the write-back holds until taken and is acknowledged once
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mdc_eng_tag_writeback_valid_o && !eng_mdc_tag_writeback_ready_i
+      |=> mdc_eng_tag_writeback_valid_o && $stable(
+      mdc_eng_tag_writeback_o
+  ))
+  else $error("tag write-back changed before it was taken");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mdc_eng_tag_writeback_valid_o |-> mdc_eng_tag_writeback_o.strobe != '0)
+  else $error("tag write-back without a dirty tag");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eng_mdc_tag_ack_valid_i |-> hold_valid_q[eng_mdc_tag_ack_entry_i]
+      && hold_issued_q[eng_mdc_tag_ack_entry_i])
+  else $error("acknowledge of a tag write-back that was not sent");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tag_op_evict |-> hold_valid_q != '1)
+  else $error("tag line evicted with the hold full");
+
+  // requests from the engine
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eng_mdc_tag_fill_valid_i |-> fetch_valid_q[eng_mdc_tag_fill_slot_i])
+  else $error("tag fill for a slot without a fetch");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      eng_mdc_tag_lookup_valid_i && mdc_eng_tag_lookup_ready_o |=> mdc_eng_tag_answer_valid_o)
+  else $error("tag answer not one cycle after the lookup");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mdc_eng_tag_lookup_ready_o |-> tag_op_state_q != TAG_OP_EVICT_READ)
+  else $error("tag lookup accepted in an eviction read");
+
+  assert property (@(posedge clk_i) reset_held_q && !rst_ni |-> !mdc_eng_tag_write_ready_o
+      && !mdc_eng_tag_fill_ready_o && !mdc_eng_tag_lookup_ready_o && !mdc_eng_tag_answer_valid_o
+      && !mdc_eng_tag_writeback_valid_o)
+  else $error("tag ready or valid high in reset");
+
 endmodule
 
 bind cie_mdc cie_mdc_checker u_mdc_checker (
@@ -204,5 +303,30 @@ bind cie_mdc cie_mdc_checker u_mdc_checker (
     .write_line_q                 (u_lines.write_line_q),
     .write_fill_q                 (u_lines.write_fill_q),
     .write_fill_line_q            (u_lines.write_fill_line_q),
-    .fill_key_match               (u_lines.fill_key_match)
+    .fill_key_match               (u_lines.fill_key_match),
+    .mdc_eng_tag_write_ready_o    (mdc_eng_tag_write_ready_o),
+    .eng_mdc_tag_fill_valid_i     (eng_mdc_tag_fill_valid_i),
+    .mdc_eng_tag_fill_ready_o     (mdc_eng_tag_fill_ready_o),
+    .eng_mdc_tag_fill_slot_i      (eng_mdc_tag_fill_i.slot),
+    .eng_mdc_tag_lookup_valid_i   (eng_mdc_tag_lookup_valid_i),
+    .mdc_eng_tag_lookup_ready_o   (mdc_eng_tag_lookup_ready_o),
+    .mdc_eng_tag_answer_valid_o   (mdc_eng_tag_answer_valid_o),
+    .mdc_eng_tag_writeback_valid_o(mdc_eng_tag_writeback_valid_o),
+    .eng_mdc_tag_writeback_ready_i(eng_mdc_tag_writeback_ready_i),
+    .mdc_eng_tag_writeback_o      (mdc_eng_tag_writeback_o),
+    .eng_mdc_tag_ack_valid_i      (eng_mdc_tag_ack_valid_i),
+    .eng_mdc_tag_ack_entry_i      (eng_mdc_tag_ack_entry_i),
+    .hold_valid_q                 (u_tags.hold_valid_q),
+    .hold_issued_q                (u_tags.hold_issued_q),
+    .hold_key_q                   (u_tags.hold_key_q),
+    .fetch_valid_q                (u_tags.fetch_valid_q),
+    .fetch_key_q                  (u_tags.fetch_key_q),
+    .tag_op_match                 (u_tags.op_match),
+    .tag_lookup_match             (u_tags.lookup_match),
+    .tag_lookup_accept            (u_tags.lookup_accept),
+    .tag_lookup_hold_match        (u_tags.lookup_hold_match),
+    .fetch_alloc                  (u_tags.fetch_alloc),
+    .tag_op_state_q               (u_tags.op_state_q),
+    .tag_op_valid                 (u_tags.op_valid),
+    .tag_op_evict                 (u_tags.op_evict)
 );

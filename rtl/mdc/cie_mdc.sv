@@ -30,7 +30,25 @@ module cie_mdc
     output logic               mdc_eng_evict_valid_o,
     input  logic               eng_mdc_evict_ready_i,
     output mdc_evict_t         mdc_eng_evict_o,
-    input  logic               eng_mdc_invalidate_i
+    input  logic               eng_mdc_invalidate_i,
+
+    // data tags
+    input  logic           eng_mdc_tag_write_valid_i,
+    output logic           mdc_eng_tag_write_ready_o,
+    input  ctr_tag_write_t eng_mdc_tag_write_i,
+    input  logic           eng_mdc_tag_fill_valid_i,
+    output logic           mdc_eng_tag_fill_ready_o,
+    input  tag_fill_t      eng_mdc_tag_fill_i,
+    input  logic           eng_mdc_tag_lookup_valid_i,
+    output logic           mdc_eng_tag_lookup_ready_o,
+    input  tag_lookup_t    eng_mdc_tag_lookup_i,
+    output logic           mdc_eng_tag_answer_valid_o,
+    output tag_answer_t    mdc_eng_tag_answer_o,
+    output logic           mdc_eng_tag_writeback_valid_o,
+    input  logic           eng_mdc_tag_writeback_ready_i,
+    output tag_writeback_t mdc_eng_tag_writeback_o,
+    input  logic           eng_mdc_tag_ack_valid_i,
+    input  tag_hold_idx_t  eng_mdc_tag_ack_entry_i
 );
 
   cie_mdc_lines u_lines (
@@ -59,6 +77,27 @@ module cie_mdc
       .eng_mdc_evict_ready_i        (eng_mdc_evict_ready_i),
       .mdc_eng_evict_o              (mdc_eng_evict_o),
       .eng_mdc_invalidate_i         (eng_mdc_invalidate_i)
+  );
+
+  cie_mdc_tags u_tags (
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_ni),
+      .eng_mdc_tag_write_valid_i    (eng_mdc_tag_write_valid_i),
+      .mdc_eng_tag_write_ready_o    (mdc_eng_tag_write_ready_o),
+      .eng_mdc_tag_write_i          (eng_mdc_tag_write_i),
+      .eng_mdc_tag_fill_valid_i     (eng_mdc_tag_fill_valid_i),
+      .mdc_eng_tag_fill_ready_o     (mdc_eng_tag_fill_ready_o),
+      .eng_mdc_tag_fill_i           (eng_mdc_tag_fill_i),
+      .eng_mdc_tag_lookup_valid_i   (eng_mdc_tag_lookup_valid_i),
+      .mdc_eng_tag_lookup_ready_o   (mdc_eng_tag_lookup_ready_o),
+      .eng_mdc_tag_lookup_i         (eng_mdc_tag_lookup_i),
+      .mdc_eng_tag_answer_valid_o   (mdc_eng_tag_answer_valid_o),
+      .mdc_eng_tag_answer_o         (mdc_eng_tag_answer_o),
+      .mdc_eng_tag_writeback_valid_o(mdc_eng_tag_writeback_valid_o),
+      .eng_mdc_tag_writeback_ready_i(eng_mdc_tag_writeback_ready_i),
+      .mdc_eng_tag_writeback_o      (mdc_eng_tag_writeback_o),
+      .eng_mdc_tag_ack_valid_i      (eng_mdc_tag_ack_valid_i),
+      .eng_mdc_tag_ack_entry_i      (eng_mdc_tag_ack_entry_i)
   );
 
 endmodule

@@ -23,6 +23,21 @@ package cie_mdc_pkg;
   localparam int unsigned META_INDEX_W = PAGES_LOG2;
   localparam int unsigned META_TAG_W = 1 + META_INDEX_W - MDC_SET_W;
 
+  // Tag-line array: twice the resident footprint of either build (16 or 4
+  // pages of 8 tag lines each).
+  localparam int unsigned TAG_LINES = MDC_LINES;
+  localparam int unsigned TAG_WAYS = 4;
+  localparam int unsigned TAG_WAY_W = 2;
+  localparam int unsigned TAG_SETS = TAG_LINES / TAG_WAYS;
+  localparam int unsigned TAG_SET_W = $clog2(TAG_SETS);
+  localparam int unsigned TAG_LINE_W = TAG_SET_W + TAG_WAY_W;
+  localparam int unsigned TAG_KEY_W = PAGES_LOG2 + 3;
+  localparam int unsigned TAG_KEY_TAG_W = TAG_KEY_W - TAG_SET_W;
+  localparam int unsigned TAG_HOLD_ENTRIES = 4;
+  localparam int unsigned TAG_HOLD_W = 2;
+  localparam int unsigned TAG_FETCH_SLOTS = (TRACKERS >= 64) ? 8 : 4;
+  localparam int unsigned TAG_FETCH_W = $clog2(TAG_FETCH_SLOTS);
+
   typedef logic [SLICE_W-1:0] slice_t;
   typedef slice_t [SLICES-1:0] line_data_t;
   typedef logic [SLICES-1:0] slice_vec_t;
@@ -120,5 +135,52 @@ package cie_mdc_pkg;
     FILL_HANDOFF = 3'd4,
     FILL_WRITE = 3'd5
   } fill_state_e;
+
+  // tag-line array
+  typedef logic [TAG_KEY_W-1:0] tag_key_t;
+  typedef logic [TAG_LINE_W-1:0] tag_line_t;
+  typedef logic [TAG_SET_W-1:0] tag_set_t;
+  typedef logic [TAG_WAY_W-1:0] tag_way_t;
+  typedef logic [TAG_KEY_TAG_W-1:0] tag_key_tag_t;
+  typedef logic [TAG_HOLD_W-1:0] tag_hold_idx_t;
+  typedef logic [TAG_FETCH_W-1:0] tag_fetch_idx_t;
+
+  typedef struct packed {
+    page_idx_t page;
+    line_idx_t line;
+  } tag_lookup_t;
+
+  typedef enum logic [1:0] {
+    TAG_HIT = 2'd0,
+    TAG_MISS = 2'd1,
+    TAG_PENDING = 2'd2,
+    TAG_BUSY = 2'd3
+  } tag_status_e;
+
+  // MISS has started a fetch in the slot, PENDING joins one
+  typedef struct packed {
+    tag_status_e status;
+    tag_fetch_idx_t slot;
+    data_tag_t tag;
+  } tag_answer_t;
+
+  typedef struct packed {
+    tag_fetch_idx_t slot;
+    logic error;
+    line_data_t data;
+  } tag_fill_t;
+
+  typedef struct packed {
+    tag_hold_idx_t entry;
+    tag_key_t key;
+    slice_vec_t strobe;
+    line_data_t data;
+  } tag_writeback_t;
+
+  typedef enum logic [1:0] {
+    TAG_OP_RUN = 2'd0,
+    TAG_OP_EVICT_READ = 2'd1,
+    TAG_OP_EVICT_CAPTURE = 2'd2
+  } tag_op_state_e;
 
 endpackage
