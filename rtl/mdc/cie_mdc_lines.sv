@@ -164,9 +164,7 @@ module cie_mdc_lines
   slice_vec_t                         ram_wr_en;
   mdc_line_t                          ram_wr_addr       [   SLICES];
   slice_t                             ram_wr_data       [   SLICES];
-  mdc_line_t                          rd_addr_q         [   SLICES];
-  slice_vec_t                         wr_en_q;
-  mdc_line_t                          wr_addr_q         [   SLICES];
+  slice_vec_t                         forward_q;
   slice_t                             wr_data_q         [   SLICES];
   line_data_t                         slice_data;
 
@@ -416,29 +414,30 @@ module cie_mdc_lines
 
   // The RAM returns old data on a read in the cycle of a write to the same
   // line, so that write is forwarded into the read data of the next cycle.
+  // The address match is taken with the read to keep it off the merge path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_en_q <= '0;
+      forward_q <= '0;
     end else begin
-      wr_en_q <= ram_wr_en;
+      for (int unsigned s = 0; s < SLICES; s++) begin
+        if (ram_rd_en[s]) begin
+          forward_q[s] <= ram_wr_en[s] && ram_wr_addr[s] == ram_rd_addr[s];
+        end
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < SLICES; s++) begin
       if (ram_wr_en[s]) begin
-        wr_addr_q[s] <= ram_wr_addr[s];
         wr_data_q[s] <= ram_wr_data[s];
-      end
-      if (ram_rd_en[s]) begin
-        rd_addr_q[s] <= ram_rd_addr[s];
       end
     end
   end
 
   always_comb begin
     for (int unsigned s = 0; s < SLICES; s++) begin
-      slice_data[s] = wr_en_q[s] && wr_addr_q[s] == rd_addr_q[s] ? wr_data_q[s] : ram_rd_data[s];
+      slice_data[s] = forward_q[s] ? wr_data_q[s] : ram_rd_data[s];
     end
   end
 

@@ -171,9 +171,7 @@ module cie_mdc_tags
   slice_t                           ram_rd_data         [          SLICES];
   slice_vec_t                       ram_wr_en;
   slice_t                           ram_wr_data         [          SLICES];
-  tag_line_t                        rd_addr_q;
-  slice_vec_t                       wr_en_q;
-  tag_line_t                        wr_addr_q;
+  slice_vec_t                       forward_q;
   slice_t                           wr_data_q           [          SLICES];
   line_data_t                       slice_data;
 
@@ -562,29 +560,23 @@ module cie_mdc_tags
   // forward a write into a read of the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_en_q <= '0;
-    end else begin
-      wr_en_q <= ram_wr_en;
+      forward_q <= '0;
+    end else if (|ram_rd_en) begin
+      forward_q <= op_line == ram_rd_addr ? ram_wr_en : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (|ram_wr_en) begin
-      wr_addr_q <= op_line;
-    end
     for (int unsigned s = 0; s < SLICES; s++) begin
       if (ram_wr_en[s]) begin
         wr_data_q[s] <= ram_wr_data[s];
       end
     end
-    if (|ram_rd_en) begin
-      rd_addr_q <= ram_rd_addr;
-    end
   end
 
   always_comb begin
     for (int unsigned s = 0; s < SLICES; s++) begin
-      slice_data[s] = wr_en_q[s] && wr_addr_q == rd_addr_q ? wr_data_q[s] : ram_rd_data[s];
+      slice_data[s] = forward_q[s] ? wr_data_q[s] : ram_rd_data[s];
     end
   end
 
