@@ -152,6 +152,7 @@ module cie_mdc_lines
   logic               [2*SLICE_W-1:0] window_new;
   field_t                             field_old;
   field_t                             field_new;
+  field_t                             field_ones;
   logic                               field_overflow;
   logic                               update_write;
   logic                               answer_valid_q;
@@ -340,13 +341,22 @@ module cie_mdc_lines
     end
   end
 
+  // Bit i of field_ones is set when bits i to 0 of the old field are all
+  // ones. It is built in six doubling steps so the increment stays shallow.
+  always_comb begin
+    field_ones = field_old;
+    for (int unsigned step = 1; step < FIELD_W; step = step * 2) begin
+      field_ones = field_ones & ((field_ones << step) | ((field_t'(1) << step) - 1'b1));
+    end
+  end
+
   // merge the field into its slices
   always_comb begin
     window = {slice_data[write_hi_q[SLICE_IDX_W-1:0]], slice_data[write_lo_q[SLICE_IDX_W-1:0]]};
     field_old = FIELD_W'(window >> write_shift_q) & write_mask_q;
     field_overflow = write_op_q == FIELD_INCREMENT && field_old == write_mask_q;
     if (write_op_q == FIELD_INCREMENT) begin
-      field_new = (field_old + 1'b1) & write_mask_q;
+      field_new = (field_old ^ {field_ones[FIELD_W-2:0], 1'b1}) & write_mask_q;
     end else begin
       field_new = write_value_q & write_mask_q;
     end

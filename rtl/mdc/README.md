@@ -56,3 +56,9 @@ An evicted dirty tag line moves to the hold and serves lookups until memory ackn
 ## Testbench
 
 `make test-mdc` builds `dv/mdc/cie_mdc_tb.sv` for both builds and runs it under every seed in `dv/tests/cases/mdc_seeds.txt`. The bench keeps its own model of the lines on chip, the newest value of every tag and the memory copy, and checks every answer against it. Directed tests name the rule they check. Add `+trace` to a run to print every request and answer.
+
+## Limits
+
+- Neither array has been through synthesis with the ASAP7 library, so the 450 MHz target is not shown. The deepest path is the update merge in the second update cycle (slice select, field extract, increment, field insert), 55 two-input gate levels in a Yosys generic mapping with the RAMs cut out.
+- Invalidate-all clears the counter-and-node array only. The tag-line array and its hold keep their contents across a tree initialization.
+- A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
