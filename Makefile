@@ -9,11 +9,12 @@ YOSYS ?= yosys
 LINT_WAIVERS := rtl/lint/waivers.vlt
 
 # units tested on their own until they join the top: name and top module
-UNITS := aes rng mdu ghash
+UNITS := aes rng mdu ghash mdc
 UNIT_TOP_aes := cie_aes_pipeline
 UNIT_TOP_rng := cie_rng
 UNIT_TOP_mdu := cie_mdu
 UNIT_TOP_ghash := cie_ghash
+UNIT_TOP_mdc := cie_mdc
 unit_sources = rtl/build/$(2)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv -f rtl/cie_$(1).f \
   rtl/checkers/cie_$(1)_checker.sv
 
@@ -57,6 +58,7 @@ include dv/aes/aes.mk
 include dv/rng/rng.mk
 include dv/mdu/mdu.mk
 include dv/ghash/ghash.mk
+include dv/mdc/mdc.mk
 include syn/aes_stage/aes_stage.mk
 include dv/murphi/murphi.mk
 
@@ -65,7 +67,7 @@ test-model:
 	$(MAKE) --no-print-directory -C dv/model test vectors
 
 # model and unit testbenches first, then the top-level suite
-test: test-model test-aes test-rng test-mdu test-ghash test-top
+test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-top
 
 # apply every deliberate test bug of the mutant table to a copy and run its catching test
 mutants:
