@@ -47,7 +47,19 @@ module cie_tracker_checker
     input trk_vec_t bresp_grant,
     input logic     mem_grant_write,
     input trk_vec_t lookup_grant,
-    input trk_vec_t unpin_grant
+    input trk_vec_t unpin_grant,
+
+    // crypto and memory steps, profiled only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic       wdata_done,
+    input trk_wbeat_t fe_trk_wbeat_i,
+    input logic       tweak_done,
+    input trk_idx_t   tweak_done_idx,
+    input trk_vec_t   enc_grant,
+    input land_t      land,
+    input logic       mem_bresp,
+    input trk_idx_t   mem_bresp_idx
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -372,6 +384,170 @@ module cie_tracker_checker
   assert property (@(posedge clk_i)
     !rst_ni && reset_held_q |-> !(trk_fe_alloc_ready_o || trk_mem_req_valid_o || trk_mem_wbeat_valid_o ||
                   trk_fe_rbeat_valid_o || trk_fe_bline_valid_o));
+
+  // XTS write entry profile
+  // Simulation-only: it prints the mean cycle of each step after the entry's
+  // reservation, at the end of perf tests or when +trk_profile is given.
+  localparam int unsigned MARK_INSERT = 0;
+  localparam int unsigned MARK_ANSWER = 1;
+  localparam int unsigned MARK_WDATA = 2;
+  localparam int unsigned MARK_TWEAK = 3;
+  localparam int unsigned MARK_ENCRYPT = 4;
+  localparam int unsigned MARK_REQUEST = 5;
+  localparam int unsigned MARK_LANDED = 6;
+  localparam int unsigned MARK_WLAST = 7;
+  localparam int unsigned MARK_BRESP = 8;
+  localparam int unsigned MARK_RESPONSE = 9;
+  localparam int unsigned MARK_FREE = 10;
+  localparam int unsigned MARKS = 11;
+
+  typedef logic [MARKS-1:0] mark_vec_t;
+
+  bit profile_on;
+  string profile_test;
+  longint unsigned profile_cycle_q;
+  longint unsigned reserve_cycle_q[TRACKERS];
+  longint unsigned mark_cycle_q[TRACKERS][MARKS];
+  mark_vec_t mark_seen_q[TRACKERS];
+  trk_vec_t profiled_q;
+  longint unsigned mark_sum_q[MARKS];
+  longint unsigned profile_count_q;
+  trk_idx_t wline_q[$];
+  int unsigned wbeat_count_q;
+
+  trk_vec_t tweak_vec;
+  trk_vec_t wdata_vec;
+  trk_vec_t landed_vec;
+  trk_vec_t request_vec;
+  trk_vec_t bresp_vec;
+  mark_vec_t mark_event[TRACKERS];
+
+  initial begin
+    profile_on = $test$plusargs("trk_profile");
+    if ($value$plusargs(
+            "TEST=%s", profile_test
+        ) && (profile_test.len() > 5) && (profile_test.substr(
+            0, 4
+        ) == "perf_")) begin
+      profile_on = 1'b1;
+    end
+  end
+
+  // decode the profiled steps
+  assign tweak_vec = tweak_done ? decode(tweak_done_idx) : '0;
+  assign wdata_vec = wdata_done ? decode(fe_trk_wbeat_i.idx) : '0;
+  assign landed_vec = (land.valid && land.encrypt && (land.beat == beat_idx_t'(BEATS - 1))) ?
+      decode(
+      land.idx
+  ) : '0;
+  assign request_vec = mem_grant_write ? mem_grant : '0;
+  assign bresp_vec = mem_bresp ? decode(mem_bresp_idx) : '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      mark_event[i] = '0;
+      mark_event[i][MARK_INSERT] = insert && (insert_idx == trk_idx_t'(i));
+      mark_event[i][MARK_ANSWER] = answer_sel[i];
+      mark_event[i][MARK_WDATA] = wdata_vec[i];
+      mark_event[i][MARK_TWEAK] = tweak_vec[i];
+      mark_event[i][MARK_ENCRYPT] = enc_grant[i];
+      mark_event[i][MARK_REQUEST] = request_vec[i];
+      mark_event[i][MARK_LANDED] = landed_vec[i];
+      mark_event[i][MARK_BRESP] = bresp_vec[i];
+      mark_event[i][MARK_RESPONSE] = bresp_grant[i];
+      mark_event[i][MARK_FREE] = entry_free[i];
+    end
+  end
+
+  // time every step of each XTS write entry, first occurrence only
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      profiled_q <= '0;
+      wline_q.delete();
+      wbeat_count_q <= 0;
+    end else begin
+      profile_cycle_q <= profile_cycle_q + 1;
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        for (int unsigned m = 0; m < MARKS; m++) begin
+          if (mark_event[i][m] && !mark_seen_q[i][m]) begin
+            mark_cycle_q[i][m] <= profile_cycle_q;
+            mark_seen_q[i][m]  <= 1'b1;
+          end
+        end
+      end
+
+      // follow memory W beats to their lines, in request order
+      if (mem_grant_write && (mem_grant != '0)) begin
+        wline_q.push_back(encode(mem_grant));
+      end
+      if (trk_mem_wbeat_valid_o && mem_trk_wbeat_ready_i && (wline_q.size() != 0)) begin
+        if (wbeat_count_q == BEATS - 1) begin
+          if (!mark_seen_q[wline_q[0]][MARK_WLAST]) begin
+            mark_cycle_q[wline_q[0]][MARK_WLAST] <= profile_cycle_q;
+            mark_seen_q[wline_q[0]][MARK_WLAST]  <= 1'b1;
+          end
+          void'(wline_q.pop_front());
+          wbeat_count_q <= 0;
+        end else begin
+          wbeat_count_q <= wbeat_count_q + 1;
+        end
+      end
+
+      // add finished entries that took every step
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (entry_free[i] && profiled_q[i] && (mark_seen_q[i] | mark_event[i]) == '1) begin
+          for (int unsigned m = 0; m < MARKS; m++) begin
+            mark_sum_q[m] <= mark_sum_q[m] +
+                (mark_seen_q[i][m] ? mark_cycle_q[i][m] : profile_cycle_q) - reserve_cycle_q[i];
+          end
+          profile_count_q <= profile_count_q + 1;
+        end
+      end
+
+      // start a new entry on reservation, profile it once it is an XTS write
+      if (reserve) begin
+        reserve_cycle_q[trk_fe_alloc_idx_o] <= profile_cycle_q;
+        mark_seen_q[trk_fe_alloc_idx_o] <= '0;
+        profiled_q[trk_fe_alloc_idx_o] <= 1'b0;
+      end
+      if (insert) begin
+        profiled_q[insert_idx] <= lkp_trk_req_i.req.write && !insert_no_mem &&
+                                  (lkp_trk_req_i.attr.policy == POLICY_XTS);
+      end
+    end
+  end
+
+  initial begin
+    profile_cycle_q = 0;
+    profile_count_q = 0;
+    for (int unsigned m = 0; m < MARKS; m++) begin
+      mark_sum_q[m] = 0;
+    end
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      mark_seen_q[i] = '0;
+    end
+  end
+
+  function automatic real mean_of(longint unsigned sum);
+    return real'(sum) / real'(profile_count_q);
+  endfunction
+
+  // print one line per run
+  final begin
+    if (profile_on && (profile_count_q != 0)) begin
+      $display({"PERF %s XTS write entry, %0d entries, mean cycle after reservation: ",
+                "insert %0.1f, key answer %0.1f, W complete %0.1f, tweak %0.1f, ",
+                "encryption issue %0.1f, memory request %0.1f, ciphertext landed %0.1f, ",
+                "last memory W %0.1f, memory B %0.1f, response %0.1f, free %0.1f"},
+                 (BUILD_ID == 0) ? "large" : "small", profile_count_q, mean_of(
+                 mark_sum_q[MARK_INSERT]), mean_of(mark_sum_q[MARK_ANSWER]), mean_of(
+                 mark_sum_q[MARK_WDATA]), mean_of(mark_sum_q[MARK_TWEAK]), mean_of(
+                 mark_sum_q[MARK_ENCRYPT]), mean_of(mark_sum_q[MARK_REQUEST]), mean_of(
+                 mark_sum_q[MARK_LANDED]), mean_of(mark_sum_q[MARK_WLAST]), mean_of(
+                 mark_sum_q[MARK_BRESP]), mean_of(mark_sum_q[MARK_RESPONSE]), mean_of(
+                 mark_sum_q[MARK_FREE]));
+    end
+  end
 
 endmodule
 
