@@ -39,6 +39,7 @@ rtl/tracker/cie_tracker_alloc.sv
 rtl/tracker/cie_tracker_stream.sv
 rtl/tracker/cie_tracker_entries.sv
 rtl/tracker/cie_tracker_xts.sv
+rtl/tracker/cie_tracker_land.sv
 rtl/tracker/cie_tracker.sv
 rtl/mem/cie_mem_port.sv
 rtl/top/cie_top.sv

@@ -58,8 +58,18 @@ module cie_tracker_checker
     input trk_vec_t   enc_grant,
     input land_t      land,
     input logic       mem_bresp,
-    input trk_idx_t   mem_bresp_idx
+    input trk_idx_t   mem_bresp_idx,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // output buffer landings
+    input land_t                                  aes_land,
+    input land_t                                  direct_land,
+    input logic                                   out_buf_wr_en,
+    input buf_addr_t                              out_buf_wr_addr,
+    input land_count_t [            TRACKERS-1:0] land_count,
+    input logic                                   skid_push,
+    input logic                                   skid_ready,
+    input logic        [$clog2(SKID_DEPTH+1)-1:0] skid_count
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -378,6 +388,34 @@ module cie_tracker_checker
     trk_fe_bline_valid_o && !fe_trk_bline_ready_i |=> trk_fe_bline_valid_o && $stable(
       trk_fe_bline_o
   ));
+
+  // output buffer landings
+  a_skid_no_overflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_push |-> skid_ready);
+
+  a_skid_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) skid_count <= ($bits(
+      skid_count
+  ))'(SKID_DEPTH - 1));
+
+  a_lane_land_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aes_land.valid |-> out_buf_wr_en && (land == aes_land));
+
+  a_direct_landed_or_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    direct_land.valid |-> skid_push || (land == direct_land));
+
+  a_one_write_per_landing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_buf_wr_en == land.valid && (!out_buf_wr_en ||
+    (out_buf_wr_addr == buf_addr(
+      land.idx, land.beat
+  ))));
+
+  a_land_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    land.valid |-> (land_count_t'(land.beat) == land_count[land.idx]));
 
   // quiet in reset
   a_quiet_in_reset :

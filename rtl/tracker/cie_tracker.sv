@@ -154,8 +154,15 @@ module cie_tracker
   buf_addr_t enc_in_rd_addr;
   logic merge_rd_en;
   buf_addr_t merge_rd_addr;
+  land_t aes_land;
+  data_t aes_land_data;
+  land_t direct_land;
+  data_t direct_land_data;
   land_t land;
-  data_t land_data;
+  land_count_t [TRACKERS-1:0] land_count;
+  logic skid_push;
+  logic skid_ready;
+  logic [$clog2(SKID_DEPTH+1)-1:0] skid_count;
 
   logic out_buf_wr_en;
   buf_addr_t out_buf_wr_addr;
@@ -165,6 +172,8 @@ module cie_tracker
   data_t out_buf_rd_data;
 
   trk_vec_t rresp_cand;
+  trk_vec_t rresp_early;
+  trk_vec_t rresp_req;
   trk_vec_t rresp_grant;
   logic rresp_grant_valid;
   trk_idx_t rresp_grant_idx;
@@ -177,6 +186,9 @@ module cie_tracker
   logic rresp_done;
   trk_idx_t rresp_done_idx;
   rresp_side_t rresp_out_side;
+  trk_idx_t rresp_line_idx;
+  beat_idx_t rresp_line_beat;
+  logic rresp_beat_ready;
 
   trk_vec_t bresp_cand;
   trk_vec_t bresp_grant;
@@ -209,6 +221,10 @@ module cie_tracker
       .wbeat_idx_i      (fe_trk_wbeat_i.idx),
       .wbeat_partial_i  (wbeat_partial),
       .mem_grant_i      (mem_grant),
+      .mem_rbeat_i      (mem_rbeat),
+      .mem_rbeat_idx_i  (mem_rbeat_idx),
+      .mem_rbeat_last_i (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1)),
+      .mem_rbeat_error_i(mem_trk_rbeat_i.error),
       .raw_beat_i       (raw_beat),
       .raw_beat_idx_i   (raw_beat_idx),
       .land_i           (land),
@@ -239,10 +255,12 @@ module cie_tracker
       .tweak_cand_o     (tweak_cand),
       .enc_cand_o       (enc_cand),
       .rresp_cand_o     (rresp_cand),
+      .rresp_early_o    (rresp_early),
       .bresp_cand_o     (bresp_cand),
       .entry_free_o     (entry_free),
       .entry_ctl_o      (entry_ctl),
-      .entry_info_o     (entry_info)
+      .entry_info_o     (entry_info),
+      .land_count_o     (land_count)
   );
 
   // write data into the input buffer
@@ -366,6 +384,9 @@ module cie_tracker
       .start_idx_i  (write_queue_out[TRK_IDX_W-1:0]),
       .start_blank_i(1'b0),
       .start_side_i (1'b0),
+      .line_idx_o   (),
+      .line_beat_o  (),
+      .beat_ready_i (1'b1),
       .enable_i     (wstream_enable),
       .buf_rd_en_o  (wstream_rd_en),
       .buf_rd_addr_o(wstream_rd_addr),
@@ -476,8 +497,10 @@ module cie_tracker
       .merge_rd_en_o           (merge_rd_en),
       .merge_rd_addr_o         (merge_rd_addr),
       .out_rd_data_i           (out_buf_rd_data),
-      .land_o                  (land),
-      .land_data_o             (land_data),
+      .land_o                  (aes_land),
+      .land_data_o             (aes_land_data),
+      .direct_o                (direct_land),
+      .direct_data_o           (direct_land_data),
       .trk_pkc_issue_rd_valid_o(trk_pkc_issue_rd_valid_o),
       .trk_pkc_issue_rd_entry_o(trk_pkc_issue_rd_entry_o),
       .pkc_trk_issue_key_i     (pkc_trk_issue_key_i),
@@ -505,15 +528,25 @@ module cie_tracker
       .side_trk_tag_i          (side_trk_tag_i)
   );
 
-  // Every memory read beat lands here a fixed number of cycles after it
-  // arrives, and encryption issues only into the free slots, so the one
-  // write port is never contended.
-  assign out_buf_wr_en = land.valid;
-  assign out_buf_wr_addr = buf_addr(land.idx, land.beat);
-  assign out_buf_wr_data = land_data;
+  // land lane results and direct beats through one write port
+  cie_tracker_land u_land (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .aes_land_i   (aes_land),
+      .aes_data_i   (aes_land_data),
+      .direct_land_i(direct_land),
+      .direct_data_i(direct_land_data),
+      .buf_wr_en_o  (out_buf_wr_en),
+      .buf_wr_addr_o(out_buf_wr_addr),
+      .buf_wr_data_o(out_buf_wr_data),
+      .land_o       (land),
+      .skid_push_o  (skid_push),
+      .skid_ready_o (skid_ready),
+      .skid_count_o (skid_count)
+  );
 
   // share the read port: merge reads, then XTS memory writes, then responses
-  assign rresp_enable = !merge_rd_en && !(wstream_rd_en && wline_xts_q);
+  assign rresp_enable  = !merge_rd_en && !(wstream_rd_en && wline_xts_q);
   assign out_buf_rd_en = merge_rd_en || (wstream_rd_en && wline_xts_q) || rresp_rd_en;
   always_comb begin
     if (merge_rd_en) begin
@@ -538,11 +571,13 @@ module cie_tracker
       .rd_data_o(out_buf_rd_data)
   );
 
-  // pick the next read line to answer
+  // pick the next read line to answer, landed lines first
+  assign rresp_req = (rresp_cand != '0) ? rresp_cand : rresp_early;
+
   cie_tracker_arbiter u_rresp_arbiter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rresp_cand),
+      .req_i        (rresp_req),
       .enable_i     (rresp_start_ready),
       .grant_o      (rresp_grant),
       .grant_valid_o(rresp_grant_valid)
@@ -564,7 +599,9 @@ module cie_tracker
   // error lines are answered with zero data
   assign rresp_grant_blank = rresp_grant_side.error;
 
-  // stream read beats from the output buffer
+  // stream read beats from the output buffer as they land
+  assign rresp_beat_ready  = (land_count[rresp_line_idx] > land_count_t'(rresp_line_beat));
+
   cie_tracker_stream #(
       .WIDTH (DATA_W),
       .SIDE_W($bits(rresp_side_t))
@@ -576,6 +613,9 @@ module cie_tracker
       .start_idx_i  (rresp_grant_idx),
       .start_blank_i(rresp_grant_blank),
       .start_side_i (rresp_grant_side),
+      .line_idx_o   (rresp_line_idx),
+      .line_beat_o  (rresp_line_beat),
+      .beat_ready_i (rresp_beat_ready),
       .enable_i     (rresp_enable),
       .buf_rd_en_o  (rresp_rd_en),
       .buf_rd_addr_o(rresp_rd_addr),

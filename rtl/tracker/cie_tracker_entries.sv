@@ -24,6 +24,10 @@ module cie_tracker_entries
 
     // memory steps
     input trk_vec_t mem_grant_i,
+    input logic     mem_rbeat_i,
+    input trk_idx_t mem_rbeat_idx_i,
+    input logic     mem_rbeat_last_i,
+    input logic     mem_rbeat_error_i,
     input logic     raw_beat_i,
     input trk_idx_t raw_beat_idx_i,
     input land_t    land_i,
@@ -62,10 +66,12 @@ module cie_tracker_entries
     output trk_vec_t                   tweak_cand_o,
     output trk_vec_t                   enc_cand_o,
     output trk_vec_t                   rresp_cand_o,
+    output trk_vec_t                   rresp_early_o,
     output trk_vec_t                   bresp_cand_o,
     output trk_vec_t                   entry_free_o,
     output entry_ctl_t  [TRACKERS-1:0] entry_ctl_o,
-    output entry_info_t [TRACKERS-1:0] entry_info_o
+    output entry_info_t [TRACKERS-1:0] entry_info_o,
+    output land_count_t [TRACKERS-1:0] land_count_o
 );
 
   entry_ctl_t [TRACKERS-1:0] ctl_q;
@@ -73,6 +79,7 @@ module cie_tracker_entries
   entry_info_t [TRACKERS-1:0] info_q;
   trk_vec_t mem_ready_q;
   trk_vec_t mem_ready_d;
+  land_count_t [TRACKERS-1:0] land_count_q;
 
   line_req_t insert_req;
   logic insert_no_mem;
@@ -102,6 +109,7 @@ module cie_tracker_entries
   trk_vec_t late_cand;
   trk_vec_t land_sel;
   logic land_last;
+  trk_vec_t rbeat_sel;
   trk_vec_t op_last_sel;
 
   logic pass_r_valid;
@@ -113,6 +121,7 @@ module cie_tracker_entries
   assign entry_ctl_o = ctl_q;
   assign entry_info_o = info_q;
   assign mem_ready_o = mem_ready_q;
+  assign land_count_o = land_count_q;
 
   // Counter mode is not built yet, so its lines are answered like lines whose
   // key ID is not loaded. XTS lines learn their key state after insert.
@@ -125,6 +134,7 @@ module cie_tracker_entries
   assign answer_ready = (answer_data_i.status == PKC_READY) ? answer_sel : '0;
   assign land_sel = land_i.valid ? decode(land_i.idx) : '0;
   assign land_last = (land_i.beat == beat_idx_t'(BEATS - 1));
+  assign rbeat_sel = mem_rbeat_i ? decode(mem_rbeat_idx_i) : '0;
   assign op_last_sel = op_last_i ? decode(op_last_idx_i) : '0;
 
   // gather flag vectors
@@ -221,11 +231,14 @@ module cie_tracker_entries
     end
   end
 
-  // response candidates and free entries
+  // A read decrypted on arrival may start its response once all of its memory
+  // beats are in, because the response then waits for each beat to land.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       rresp_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
                         finished[i];
+      rresp_early_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head &&
+                         !ctl_q[i].picked && ctl_q[i].fetched && !ctl_q[i].no_mem && !finished[i];
       bresp_cand_o[i] = ctl_q[i].inserted && ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
                         ctl_q[i].wdata_done && finished[i];
       entry_free_o[i] = ctl_q[i].inserted && ctl_q[i].responded && ctl_q[i].released &&
@@ -359,6 +372,10 @@ module cie_tracker_entries
       if (raw_beat_i && (raw_beat_idx_i == trk_idx_t'(i))) begin
         ctl_d[i].raw = 1'b1;
       end
+      if (rbeat_sel[i] && !ctl_q[i].write) begin
+        ctl_d[i].error   = ctl_q[i].error || mem_rbeat_error_i;
+        ctl_d[i].fetched = ctl_q[i].fetched || (mem_rbeat_last_i && ctl_q[i].xts && !ctl_d[i].raw);
+      end
       if (land_sel[i] && land_i.raw) begin
         ctl_d[i].error = ctl_q[i].error || land_i.error;
         ctl_d[i].raw_held = ctl_q[i].raw_held || land_last;
@@ -425,6 +442,22 @@ module cie_tracker_entries
     end else begin
       ctl_q <= ctl_d;
       mem_ready_q <= mem_ready_d;
+    end
+  end
+
+  // Count the beats of each pass through the output buffer. Encryption and
+  // late decryption start a new pass once the previous one has fully landed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      land_count_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if ((reserve_i && (reserve_idx_i == trk_idx_t'(i))) || enc_grant_i[i]) begin
+          land_count_q[i] <= '0;
+        end else if (land_sel[i]) begin
+          land_count_q[i] <= land_count_q[i] + 1'b1;
+        end
+      end
     end
   end
 

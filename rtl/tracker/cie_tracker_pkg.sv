@@ -18,8 +18,15 @@ package cie_tracker_pkg;
   // XTS blocks of one line, in order
   localparam int unsigned LINE_BLOCKS = LINE_W / 128;
 
-  // delay from the data lane issue register to the output buffer write
-  localparam int unsigned LAND_DELAY = cie_aes_pkg::AES_LATENCY;
+  // Direct landings wait behind AES landings, which come from lane events at
+  // most AES_LATENCY + 1 cycles old, so the skid holds at most that many beats.
+  // One more slot lets it take a beat while full and sending one.
+  localparam int unsigned SKID_DEPTH = cie_aes_pkg::AES_LATENCY + 2;
+
+  // beats of a line landed in the output buffer
+  localparam int unsigned LAND_COUNT_W = $clog2(BEATS + 1);
+
+  typedef logic [LAND_COUNT_W-1:0] land_count_t;
 
   // control flags of one entry, reset
   typedef struct packed {
@@ -55,6 +62,7 @@ package cie_tracker_pkg;
     logic enc_started;
     logic cipher_done;
     logic ops_done;
+    logic fetched;
   } entry_ctl_t;
 
   // request fields and links of one entry, qualified by the flags
@@ -70,7 +78,6 @@ package cie_tracker_pkg;
 
   // op carried through the data lanes
   typedef struct packed {
-    logic raw;
     logic encrypt;
     logic error;
     beat_idx_t beat;

@@ -20,6 +20,11 @@ module cie_tracker_stream
     input  logic                  start_blank_i,
     input  logic     [SIDE_W-1:0] start_side_i,
 
+    // beat under way and whether it is in the buffer yet
+    output trk_idx_t  line_idx_o,
+    output beat_idx_t line_beat_o,
+    input  logic      beat_ready_i,
+
     // line buffer read port, shared when enable_i is used
     input  logic                  enable_i,
     output logic                  buf_rd_en_o,
@@ -57,12 +62,15 @@ module cie_tracker_stream
   logic issue;
   logic last;
 
-  // read a beat only when the FIFO will have room for it
+  // read a beat once it has landed and the FIFO will have room for it
   assign pop = out_valid_o && out_ready_i;
   assign credit = (int'(fifo_count) + int'(read_valid_q)) < (FIFO_DEPTH + int'(pop));
-  assign issue = line_valid_q && credit && enable_i;
+  assign issue = line_valid_q && credit && enable_i && (line_blank_q || beat_ready_i);
   assign last = (line_beat_q == beat_idx_t'(BEATS - 1));
   assign start_ready_o = !line_valid_q || (issue && last);
+
+  assign line_idx_o = line_idx_q;
+  assign line_beat_o = line_beat_q;
 
   assign buf_rd_en_o = issue;
   assign buf_rd_addr_o = buf_addr(line_idx_q, line_beat_q);

@@ -42,6 +42,8 @@ module cie_tracker_xts
     input  data_t                         out_rd_data_i,
     output land_t                         land_o,
     output data_t                         land_data_o,
+    output land_t                         direct_o,
+    output data_t                         direct_data_o,
 
     // page-key cache banks
     output logic          trk_pkc_issue_rd_valid_o,
@@ -111,12 +113,10 @@ module cie_tracker_xts
 
   logic iss_valid_q;
   logic iss_encrypt_q;
-  logic iss_xts_q;
   trk_idx_t iss_idx_q;
   beat_idx_t iss_beat_q;
   logic iss_error_q;
   logic iss_late_q;
-  logic iss_raw_q;
   data_t iss_data_q;
   data_t plain;
   data_t lane_source;
@@ -127,9 +127,6 @@ module cie_tracker_xts
   trk_idx_t post_idx;
   beat_idx_t post_beat_q;
 
-  logic [LAND_DELAY-1:0] bypass_valid_q;
-  lane_tag_t bypass_tag_q[LAND_DELAY];
-  data_t bypass_data_q[LAND_DELAY];
   lane_tag_t land_tag;
 
   // pick one tweak per cycle
@@ -201,8 +198,8 @@ module cie_tracker_xts
   );
 
   // Encryption and late decryption take the lanes only in cycles without a
-  // memory read beat, because that beat owns the lanes and the output buffer
-  // slot behind them.
+  // memory read beat. Every cycle then starts at most one landing, which
+  // bounds the direct landing skid.
   assign enc_go = enc_busy_q && !mem_rbeat_i;
   assign enc_last = (enc_beat_q == LAST_BEAT);
   assign enc_pick_en = !enc_busy_q || (enc_go && enc_last);
@@ -239,20 +236,22 @@ module cie_tracker_xts
     end
   end
 
-  // A read beat that arrives before its tweak, or after its line was failed,
-  // lands raw in the output buffer. The rest of that line follows it raw and
-  // the whole line is decrypted later from the buffer.
+  // A read line whose first beat arrives before its tweak, or after the line
+  // was failed, lands raw in the output buffer and is decrypted later from
+  // there. Later beats follow the first beat's choice, because direct and lane
+  // landings of one line would otherwise land out of order.
   assign rbeat_xts = entry_ctl_i[mem_rbeat_idx_i].xts;
   assign rbeat_raw = rbeat_xts && !entry_ctl_i[mem_rbeat_idx_i].write &&
-                     (!entry_ctl_i[mem_rbeat_idx_i].tweak_done || entry_ctl_i[mem_rbeat_idx_i].raw ||
-                      entry_ctl_i[mem_rbeat_idx_i].no_mem);
+                     ((mem_rbeat_beat_i == '0) ? (!entry_ctl_i[mem_rbeat_idx_i].tweak_done ||
+                                                  entry_ctl_i[mem_rbeat_idx_i].no_mem)
+                                               : entry_ctl_i[mem_rbeat_idx_i].raw);
   assign rbeat_decrypt = rbeat_xts && !rbeat_raw;
   assign raw_beat_o = mem_rbeat_i && rbeat_raw;
   assign raw_beat_idx_o = mem_rbeat_idx_i;
 
   // read keys, tweak and data one cycle ahead of the issue
   assign pre_valid = (mem_rbeat_i && rbeat_decrypt) || enc_go;
-  assign pre_idx = mem_rbeat_i ? mem_rbeat_idx_i : enc_idx_q;
+  assign pre_idx = (mem_rbeat_i && rbeat_decrypt) ? mem_rbeat_idx_i : enc_idx_q;
 
   assign trk_pkc_data_rd_valid_o = pre_valid;
   assign trk_pkc_data_rd_entry_o = entry_info_i[pre_idx].pkc_entry;
@@ -262,30 +261,37 @@ module cie_tracker_xts
   assign merge_rd_en_o = enc_go && (enc_partial_q || enc_decrypt_q);
   assign merge_rd_addr_o = buf_addr(enc_idx_q, enc_beat_q);
 
+  // land bypass and raw beats directly
+  assign direct_o = '{
+          valid: mem_rbeat_i && !rbeat_decrypt,
+          raw: rbeat_raw,
+          encrypt: 1'b0,
+          error: mem_rbeat_error_i,
+          beat: mem_rbeat_beat_i,
+          idx: mem_rbeat_idx_i
+      };
+  assign direct_data_o = mem_rbeat_data_i;
+
   // issue register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iss_valid_q <= 1'b0;
     end else begin
-      iss_valid_q <= mem_rbeat_i || enc_go;
+      iss_valid_q <= (mem_rbeat_i && rbeat_decrypt) || enc_go;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (mem_rbeat_i) begin
+    if (mem_rbeat_i && rbeat_decrypt) begin
       iss_encrypt_q <= 1'b0;
-      iss_xts_q <= rbeat_decrypt;
       iss_late_q <= 1'b0;
-      iss_raw_q <= rbeat_raw;
       iss_idx_q <= mem_rbeat_idx_i;
       iss_beat_q <= mem_rbeat_beat_i;
       iss_error_q <= mem_rbeat_error_i;
       iss_data_q <= mem_rbeat_data_i;
     end else if (enc_go) begin
       iss_encrypt_q <= !enc_decrypt_q;
-      iss_xts_q <= 1'b1;
       iss_late_q <= enc_decrypt_q;
-      iss_raw_q <= 1'b0;
       iss_idx_q <= enc_idx_q;
       iss_beat_q <= enc_beat_q;
       iss_error_q <= 1'b0;
@@ -320,14 +326,13 @@ module cie_tracker_xts
   end
 
   assign iss_tag = '{
-          raw: iss_raw_q,
           encrypt: iss_encrypt_q,
           error: iss_error_q,
           beat: iss_beat_q,
           idx: iss_idx_q
       };
 
-  assign trk_aes_valid_o = iss_valid_q && iss_xts_q;
+  assign trk_aes_valid_o = iss_valid_q;
   assign trk_aes_decrypt_o = !iss_encrypt_q;
   assign trk_aes_key_o = iss_encrypt_q ? pkc_trk_data_key_i.key : pkc_trk_data_key_i.final_pair;
   assign trk_aes_tag_o = AES_TAG_W'(iss_tag);
@@ -352,45 +357,18 @@ module cie_tracker_xts
     end
   end
 
-  // Delay bypass beats by the pipeline latency, so that every memory read
-  // beat lands in the output buffer exactly LAND_DELAY cycles after issue.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bypass_valid_q <= '0;
-    end else begin
-      bypass_valid_q <= {bypass_valid_q[LAND_DELAY-2:0], iss_valid_q && !iss_xts_q};
-    end
-  end
+  // land data lane results
+  assign land_tag = lane_tag_t'(aes_trk_tag_i[$bits(lane_tag_t)-1:0]);
 
-  always_ff @(posedge clk_i) begin
-    if (iss_valid_q && !iss_xts_q) begin
-      bypass_tag_q[0]  <= iss_tag;
-      bypass_data_q[0] <= iss_data_q;
-    end
-    for (int unsigned s = 1; s < LAND_DELAY; s++) begin
-      if (bypass_valid_q[s-1]) begin
-        bypass_tag_q[s]  <= bypass_tag_q[s-1];
-        bypass_data_q[s] <= bypass_data_q[s-1];
-      end
-    end
-  end
-
-  // land data lane results or delayed bypass beats
   always_comb begin
-    if (aes_trk_valid_i) begin
-      land_tag = lane_tag_t'(aes_trk_tag_i[$bits(lane_tag_t)-1:0]);
-      for (int unsigned lane = 0; lane < AES_LANES; lane++) begin
-        land_data_o[128*lane+:128] = swap_bytes(aes_trk_data_i[lane]);
-      end
-    end else begin
-      land_tag = bypass_tag_q[LAND_DELAY-1];
-      land_data_o = bypass_data_q[LAND_DELAY-1];
+    for (int unsigned lane = 0; lane < AES_LANES; lane++) begin
+      land_data_o[128*lane+:128] = swap_bytes(aes_trk_data_i[lane]);
     end
   end
 
   assign land_o = '{
-          valid: aes_trk_valid_i || bypass_valid_q[LAND_DELAY-1],
-          raw: land_tag.raw,
+          valid: aes_trk_valid_i,
+          raw: 1'b0,
           encrypt: land_tag.encrypt,
           error: land_tag.error,
           beat: land_tag.beat,
