@@ -441,6 +441,20 @@ module cie_tracker_checker
 
   typedef logic [MARKS-1:0] mark_vec_t;
 
+  string mark_name[MARKS] = '{
+      "insert",
+      "key answer",
+      "W complete",
+      "tweak",
+      "encryption issue",
+      "memory request",
+      "ciphertext landed",
+      "last memory W",
+      "memory B",
+      "response",
+      "free"
+  };
+
   bit profile_on;
   string profile_test;
   longint unsigned profile_cycle_q;
@@ -572,18 +586,22 @@ module cie_tracker_checker
 
   // print one line per run
   final begin
+    string line;
     if (profile_on && (profile_count_q != 0)) begin
-      $display({"PERF %s XTS write entry, %0d entries, mean cycle after reservation: ",
-                "insert %0.1f, key answer %0.1f, W complete %0.1f, tweak %0.1f, ",
-                "encryption issue %0.1f, memory request %0.1f, ciphertext landed %0.1f, ",
-                "last memory W %0.1f, memory B %0.1f, response %0.1f, free %0.1f"},
-                 (BUILD_ID == 0) ? "large" : "small", profile_count_q, mean_of(
-                 mark_sum_q[MARK_INSERT]), mean_of(mark_sum_q[MARK_ANSWER]), mean_of(
-                 mark_sum_q[MARK_WDATA]), mean_of(mark_sum_q[MARK_TWEAK]), mean_of(
-                 mark_sum_q[MARK_ENCRYPT]), mean_of(mark_sum_q[MARK_REQUEST]), mean_of(
-                 mark_sum_q[MARK_LANDED]), mean_of(mark_sum_q[MARK_WLAST]), mean_of(
-                 mark_sum_q[MARK_BRESP]), mean_of(mark_sum_q[MARK_RESPONSE]), mean_of(
-                 mark_sum_q[MARK_FREE]));
+      line = $sformatf(
+          "PERF %s XTS write entry, %0d entries, mean cycle after reservation:",
+          (BUILD_ID == 0) ? "large" : "small",
+          profile_count_q
+      );
+      for (int unsigned m = 0; m < MARKS; m++) begin
+        line = {
+          line,
+          $sformatf(
+              " %s %0.1f%s", mark_name[m], mean_of(mark_sum_q[m]), (m == MARKS - 1) ? "" : ","
+          )
+        };
+      end
+      $display("%s", line);
     end
   end
 
