@@ -9,3 +9,4 @@ rtl/checkers/cie_regfile_checker.sv
 rtl/checkers/cie_region_lookup_checker.sv
 rtl/checkers/cie_rng_checker.sv
 rtl/checkers/cie_tracker_checker.sv
+rtl/checkers/cie_tracker_stream_checker.sv

@@ -99,6 +99,7 @@ module cie_tracker_checker
   trk_vec_t pinned_q;
   trk_vec_t entry_no_mem;
   trk_vec_t answer_sel;
+  trk_vec_t insert_xts;
   trk_vec_t started_q;
   trk_vec_t mem_done_q;
   trk_vec_t picked_q;
@@ -130,6 +131,10 @@ module cie_tracker_checker
                          !((lkp_trk_req_i.attr.policy == POLICY_BYPASS) ||
                            (lkp_trk_req_i.attr.policy == POLICY_XTS));
   assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
+  assign insert_xts = (insert && !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS)) ?
+      decode(
+      insert_idx
+  ) : '0;
 
   // lines that will make no further memory access, as the tracker sees them
   always_comb begin
@@ -327,7 +332,8 @@ module cie_tracker_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) (answer_sel & ~looked_up_q) == '0);
 
   a_lookup_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lookup_grant & (looked_up_q | ~xts_q)) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lookup_grant & (looked_up_q | ~(xts_q | insert_xts))) == '0);
 
   a_unpin_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (unpin_grant & ~pinned_q) == '0);

@@ -114,6 +114,10 @@ module cie_tracker
   logic [DATA_W+STRB_W-1:0] wstream_rd_data;
   logic wline_xts_q;
   logic wread_xts_q;
+  trk_idx_t wstream_line_idx;
+  beat_idx_t wstream_line_beat;
+  logic wstream_beat_ready;
+  logic wstream_beat_land;
 
   logic in_buf_rd_en;
   buf_addr_t in_buf_rd_addr;
@@ -131,6 +135,8 @@ module cie_tracker
   trk_vec_t lookup_cand;
   trk_vec_t lookup_grant;
   logic lookup_grant_valid;
+  trk_idx_t lookup_grant_idx;
+  key_id_t lookup_grant_key_id;
   logic lookup_issue_en;
   logic lookup_valid_q;
   pkc_lookup_t lookup_q;
@@ -150,6 +156,8 @@ module cie_tracker
   logic op_last;
   trk_idx_t op_last_idx;
   logic op_last_encrypt;
+  logic near;
+  trk_idx_t near_idx;
   logic enc_in_rd_en;
   buf_addr_t enc_in_rd_addr;
   logic merge_rd_en;
@@ -189,6 +197,7 @@ module cie_tracker
   trk_idx_t rresp_line_idx;
   beat_idx_t rresp_line_beat;
   logic rresp_beat_ready;
+  logic rresp_beat_land;
 
   trk_vec_t bresp_cand;
   trk_vec_t bresp_grant;
@@ -244,6 +253,8 @@ module cie_tracker
       .op_last_i        (op_last),
       .op_last_idx_i    (op_last_idx),
       .op_last_encrypt_i(op_last_encrypt),
+      .near_i           (near),
+      .near_idx_i       (near_idx),
       .rresp_grant_i    (rresp_grant),
       .rresp_done_i     (rresp_done),
       .rresp_done_idx_i (rresp_done_idx),
@@ -366,8 +377,13 @@ module cie_tracker
     end
   end
 
-  // XTS lines send their ciphertext from the output buffer with every strobe set
-  assign wstream_enable  = wline_xts_q ? !merge_rd_en : !enc_in_rd_en;
+  // XTS lines send their ciphertext with every strobe set, each beat as it
+  // lands or from the output buffer once it has landed
+  assign wstream_enable = wline_xts_q ? !merge_rd_en : !enc_in_rd_en;
+  assign wstream_beat_ready = !wline_xts_q ||
+      (land_count[wstream_line_idx] > land_count_t'(wstream_line_beat));
+  assign wstream_beat_land = wline_xts_q && land.valid && land.encrypt &&
+                             (land.idx == wstream_line_idx) && (land.beat == wstream_line_beat);
   assign wstream_rd_data = wread_xts_q ? {out_buf_rd_data, {STRB_W{1'b1}}} : in_buf_rd_data;
 
   // stream memory write beats from the line buffers
@@ -384,9 +400,11 @@ module cie_tracker
       .start_idx_i  (write_queue_out[TRK_IDX_W-1:0]),
       .start_blank_i(1'b0),
       .start_side_i (1'b0),
-      .line_idx_o   (),
-      .line_beat_o  (),
-      .beat_ready_i (1'b1),
+      .line_idx_o   (wstream_line_idx),
+      .line_beat_o  (wstream_line_beat),
+      .beat_ready_i (wstream_beat_ready),
+      .beat_land_i  (wstream_beat_land),
+      .land_data_i  ({out_buf_wr_data, {STRB_W{1'b1}}}),
       .enable_i     (wstream_enable),
       .buf_rd_en_o  (wstream_rd_en),
       .buf_rd_addr_o(wstream_rd_addr),
@@ -430,10 +448,15 @@ module cie_tracker
     end
   end
 
+  // an entry inserted in this cycle looks up its key straight from the request
+  assign lookup_grant_idx = encode(lookup_grant);
+  assign lookup_grant_key_id = (lkp_trk_req_valid_i && (lkp_trk_req_i.req.idx == lookup_grant_idx)) ?
+      lkp_trk_req_i.attr.key_id : entry_info[lookup_grant_idx].key_id;
+
   always_ff @(posedge clk_i) begin
     if (lookup_issue_en && lookup_grant_valid) begin
-      lookup_q.idx <= encode(lookup_grant);
-      lookup_q.key_id <= entry_info[encode(lookup_grant)].key_id;
+      lookup_q.idx <= lookup_grant_idx;
+      lookup_q.key_id <= lookup_grant_key_id;
     end
   end
 
@@ -475,6 +498,9 @@ module cie_tracker
       .rst_ni                  (rst_ni),
       .entry_ctl_i             (entry_ctl),
       .entry_info_i            (entry_info),
+      .answer_valid_i          (pkc_trk_answer_valid_i),
+      .answer_idx_i            (pkc_trk_answer_i.idx),
+      .answer_entry_i          (pkc_trk_answer_i.entry),
       .tweak_cand_i            (tweak_cand),
       .tweak_grant_o           (tweak_grant),
       .tweak_done_o            (tweak_done),
@@ -484,6 +510,8 @@ module cie_tracker
       .op_last_o               (op_last),
       .op_last_idx_o           (op_last_idx),
       .op_last_encrypt_o       (op_last_encrypt),
+      .near_o                  (near),
+      .near_idx_o              (near_idx),
       .mem_rbeat_i             (mem_rbeat),
       .mem_rbeat_idx_i         (mem_rbeat_idx),
       .mem_rbeat_beat_i        (mem_trk_rbeat_i.beat),
@@ -600,7 +628,9 @@ module cie_tracker
   assign rresp_grant_blank = rresp_grant_side.error;
 
   // stream read beats from the output buffer as they land
-  assign rresp_beat_ready  = (land_count[rresp_line_idx] > land_count_t'(rresp_line_beat));
+  assign rresp_beat_ready = (land_count[rresp_line_idx] > land_count_t'(rresp_line_beat));
+  assign rresp_beat_land = land.valid && !land.encrypt && !land.raw &&
+                           (land.idx == rresp_line_idx) && (land.beat == rresp_line_beat);
 
   cie_tracker_stream #(
       .WIDTH (DATA_W),
@@ -616,6 +646,8 @@ module cie_tracker
       .line_idx_o   (rresp_line_idx),
       .line_beat_o  (rresp_line_beat),
       .beat_ready_i (rresp_beat_ready),
+      .beat_land_i  (rresp_beat_land),
+      .land_data_i  (out_buf_wr_data),
       .enable_i     (rresp_enable),
       .buf_rd_en_o  (rresp_rd_en),
       .buf_rd_addr_o(rresp_rd_addr),
@@ -643,12 +675,14 @@ module cie_tracker
       .grant_valid_o(bresp_grant_valid)
   );
 
+  // a line answered in the cycle of its memory B takes the B's error with it
   always_comb begin
     bresp_grant_line = '0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (bresp_grant[i]) begin
         bresp_grant_line.id = bresp_grant_line.id | entry_info[i].id;
-        bresp_grant_line.error = bresp_grant_line.error | entry_ctl[i].error;
+        bresp_grant_line.error = bresp_grant_line.error | entry_ctl[i].error |
+            (mem_bresp && (mem_bresp_idx == trk_idx_t'(i)) && mem_trk_bresp_i.error);
         bresp_grant_line.burst_last = bresp_grant_line.burst_last | entry_info[i].desc.burst_last;
       end
     end

@@ -51,6 +51,8 @@ module cie_tracker_entries
     input logic     op_last_i,
     input trk_idx_t op_last_idx_i,
     input logic     op_last_encrypt_i,
+    input logic     near_i,
+    input trk_idx_t near_idx_i,
 
     // response steps
     input trk_vec_t rresp_grant_i,
@@ -110,6 +112,7 @@ module cie_tracker_entries
   trk_vec_t land_sel;
   logic land_last;
   trk_vec_t rbeat_sel;
+  trk_vec_t bresp_sel;
   trk_vec_t op_last_sel;
 
   logic pass_r_valid;
@@ -135,6 +138,7 @@ module cie_tracker_entries
   assign land_sel = land_i.valid ? decode(land_i.idx) : '0;
   assign land_last = (land_i.beat == beat_idx_t'(BEATS - 1));
   assign rbeat_sel = mem_rbeat_i ? decode(mem_rbeat_idx_i) : '0;
+  assign bresp_sel = mem_bresp_i ? decode(mem_bresp_idx_i) : '0;
   assign op_last_sel = op_last_i ? decode(op_last_idx_i) : '0;
 
   // gather flag vectors
@@ -173,8 +177,9 @@ module cie_tracker_entries
   // Reads to one line may overlap, so a read starts behind a read that has
   // started. A write starts only when its line has nothing older in flight.
   // An XTS read starts in the cycle its key answer arrives and computes its
-  // tweak during the fetch. A partial XTS write first reads its line, then
-  // writes the merged ciphertext.
+  // tweak during the fetch. An XTS write asks for memory once its encryption
+  // has been picked, and its W beats follow the ciphertext as it lands. A
+  // partial XTS write first reads its line, then writes the merged ciphertext.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       rmw_phase[i]   = ctl_q[i].xts && ctl_q[i].write && ctl_q[i].partial && !ctl_q[i].rmw_started;
@@ -187,7 +192,7 @@ module cie_tracker_entries
         mem_eligible[i] = ctl_q[i].wdata_done && ctl_q[i].tweak_done && !ctl_q[i].line_pred_valid;
       end else begin
         mem_eligible[i] = !ctl_q[i].started && !ctl_q[i].line_pred_valid &&
-                          (ctl_q[i].xts ? ctl_q[i].cipher_done : ctl_q[i].wdata_done);
+                          (ctl_q[i].xts ? ctl_q[i].enc_started : ctl_q[i].wdata_done);
       end
       mem_eligible[i] = mem_eligible[i] && ctl_q[i].inserted && !ctl_q[i].no_mem;
     end
@@ -203,10 +208,11 @@ module cie_tracker_entries
   // key and crypto candidates
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      lookup_cand_o[i] = ctl_q[i].inserted && ctl_q[i].xts && !ctl_q[i].lookup_sent;
+      lookup_cand_o[i] = (ctl_q[i].inserted && ctl_q[i].xts && !ctl_q[i].lookup_sent) ||
+                         (insert_sel[i] && insert_xts && !insert_no_mem);
       unpin_cand_o[i] = ctl_q[i].pinned && (ctl_q[i].ops_done || finished[i]);
-      tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].key_ready &&
-                        !ctl_q[i].tweak_issued;
+      tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem &&
+                        (ctl_q[i].key_ready || answer_ready[i]) && !ctl_q[i].tweak_issued;
       late_cand[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && !ctl_q[i].write &&
                      ctl_q[i].raw_held && ctl_q[i].tweak_done && !ctl_q[i].late_started;
       enc_cand_o[i] = late_cand[i] ||
@@ -219,6 +225,7 @@ module cie_tracker_entries
   // An entry that gives up its memory access still waits for every answer,
   // op and memory return in flight, so that none of them reaches a later user.
   // A raw line that is failed before its late decryption starts is never decrypted.
+  // A write finishes in the cycle its memory B arrives.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       busy[i] = (ctl_q[i].started && !ctl_q[i].mem_done &&
@@ -227,18 +234,21 @@ module cie_tracker_entries
                 (ctl_q[i].xts && !ctl_q[i].key_answered) ||
                 (ctl_q[i].tweak_issued && !ctl_q[i].tweak_done) ||
                 (ctl_q[i].enc_started && !ctl_q[i].cipher_done);
-      finished[i] = ctl_q[i].mem_done || (ctl_q[i].no_mem && !busy[i]);
+      finished[i] = ctl_q[i].mem_done || bresp_sel[i] || (ctl_q[i].no_mem && !busy[i]);
     end
   end
 
   // A read decrypted on arrival may start its response once all of its memory
-  // beats are in, because the response then waits for each beat to land.
+  // beats are in and its first beat lands within two cycles. The response then
+  // waits for each beat to land, and is not started earlier because it would
+  // hold up lines that land sooner.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       rresp_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
                         finished[i];
       rresp_early_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head &&
-                         !ctl_q[i].picked && ctl_q[i].fetched && !ctl_q[i].no_mem && !finished[i];
+                         !ctl_q[i].picked && ctl_q[i].fetched && ctl_q[i].first_near &&
+                         !ctl_q[i].no_mem && !finished[i];
       bresp_cand_o[i] = ctl_q[i].inserted && ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
                         ctl_q[i].wdata_done && finished[i];
       entry_free_o[i] = ctl_q[i].inserted && ctl_q[i].responded && ctl_q[i].released &&
@@ -356,6 +366,9 @@ module cie_tracker_entries
         end else begin
           ctl_d[i].late_started = 1'b1;
         end
+      end
+      if (near_i && (near_idx_i == trk_idx_t'(i)) && !ctl_q[i].write) begin
+        ctl_d[i].first_near = 1'b1;
       end
       if (op_last_sel[i] && (op_last_encrypt_i || !ctl_q[i].write)) begin
         ctl_d[i].ops_done = 1'b1;

@@ -9,8 +9,9 @@ package cie_tracker_pkg;
   localparam int unsigned BUF_ADDR_W = $clog2(BUF_DEPTH);
   localparam int unsigned BEAT_SHIFT = $clog2(BEATS);
 
-  // memory write indices waiting for their beats
-  localparam int unsigned WRITE_QUEUE_DEPTH = 8;
+  // Memory write indices waiting for their beats. XTS writes wait here for
+  // their ciphertext, about 12 cycles at up to one line per cycle.
+  localparam int unsigned WRITE_QUEUE_DEPTH = 16;
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
@@ -63,6 +64,7 @@ package cie_tracker_pkg;
     logic cipher_done;
     logic ops_done;
     logic fetched;
+    logic first_near;
   } entry_ctl_t;
 
   // request fields and links of one entry, qualified by the flags

@@ -20,10 +20,12 @@ module cie_tracker_stream
     input  logic                  start_blank_i,
     input  logic     [SIDE_W-1:0] start_side_i,
 
-    // beat under way and whether it is in the buffer yet
-    output trk_idx_t  line_idx_o,
-    output beat_idx_t line_beat_o,
-    input  logic      beat_ready_i,
+    // beat under way, whether it is in the buffer yet or lands now
+    output trk_idx_t              line_idx_o,
+    output beat_idx_t             line_beat_o,
+    input  logic                  beat_ready_i,
+    input  logic                  beat_land_i,
+    input  logic      [WIDTH-1:0] land_data_i,
 
     // line buffer read port, shared when enable_i is used
     input  logic                  enable_i,
@@ -60,6 +62,8 @@ module cie_tracker_stream
   logic pop;
   logic credit;
   logic issue;
+  logic forward;
+  logic step;
   logic last;
 
   // read a beat once it has landed and the FIFO will have room for it
@@ -67,14 +71,21 @@ module cie_tracker_stream
   assign credit = (int'(fifo_count) + int'(read_valid_q)) < (FIFO_DEPTH + int'(pop));
   assign issue = line_valid_q && credit && enable_i && (line_blank_q || beat_ready_i);
   assign last = (line_beat_q == beat_idx_t'(BEATS - 1));
-  assign start_ready_o = !line_valid_q || (issue && last);
+  assign start_ready_o = !line_valid_q || (step && last);
+
+  // A beat landing now goes straight into the FIFO when no buffer read is
+  // under way, which saves the buffer read. The FIFO takes no push while
+  // full, even in a cycle that pops, so a full FIFO waits for the buffer read.
+  assign forward = line_valid_q && !line_blank_q && beat_land_i && !read_valid_q &&
+                   (int'(fifo_count) < FIFO_DEPTH);
+  assign step = issue || forward;
 
   assign line_idx_o = line_idx_q;
   assign line_beat_o = line_beat_q;
 
   assign buf_rd_en_o = issue;
   assign buf_rd_addr_o = buf_addr(line_idx_q, line_beat_q);
-  assign done_o = issue && last;
+  assign done_o = step && last;
   assign done_idx_o = line_idx_q;
 
   // step through the beats of the line
@@ -88,7 +99,7 @@ module cie_tracker_stream
       if (start_ready_o) begin
         line_valid_q <= start_valid_i;
         line_beat_q  <= '0;
-      end else if (issue) begin
+      end else if (step) begin
         line_beat_q <= line_beat_q + 1'b1;
       end
     end
@@ -108,8 +119,14 @@ module cie_tracker_stream
     end
   end
 
-  // queue the buffer output
-  assign fifo_in = {read_side_q, read_beat_q, read_blank_q ? WIDTH'(0) : buf_rd_data_i};
+  // queue the buffer output or the forwarded beat
+  always_comb begin
+    if (forward) begin
+      fifo_in = {line_side_q, line_beat_q, land_data_i};
+    end else begin
+      fifo_in = {read_side_q, read_beat_q, read_blank_q ? WIDTH'(0) : buf_rd_data_i};
+    end
+  end
 
   // Room is reserved by the credit check before each read, so the FIFO's own ready is not used.
   /* verilator lint_off PINCONNECTEMPTY */
@@ -119,7 +136,7 @@ module cie_tracker_stream
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (read_valid_q),
+      .in_valid_i (read_valid_q || forward),
       .in_ready_o (),
       .in_data_i  (fifo_in),
       .out_valid_o(out_valid_o),

@@ -11,6 +11,11 @@ module cie_tracker_xts
     input entry_ctl_t  [TRACKERS-1:0] entry_ctl_i,
     input entry_info_t [TRACKERS-1:0] entry_info_i,
 
+    // key answer, its entry read before the entry table holds it
+    input logic     answer_valid_i,
+    input trk_idx_t answer_idx_i,
+    input pkc_idx_t answer_entry_i,
+
     // tweak and encryption scheduling
     input  trk_vec_t tweak_cand_i,
     output trk_vec_t tweak_grant_o,
@@ -21,6 +26,10 @@ module cie_tracker_xts
     output logic     op_last_o,
     output trk_idx_t op_last_idx_o,
     output logic     op_last_encrypt_o,
+
+    // first lane result of a line two cycles before it lands
+    output logic     near_o,
+    output trk_idx_t near_idx_o,
 
     // memory read beats of data lines
     input logic      mem_rbeat_i,
@@ -100,6 +109,12 @@ module cie_tracker_xts
   logic enc_partial_q;
   logic enc_decrypt_q;
   logic enc_go;
+  logic busy_go;
+  logic fresh_go;
+  trk_idx_t enc_cur_idx;
+  beat_idx_t enc_cur_beat;
+  logic enc_cur_partial;
+  logic enc_cur_decrypt;
   logic enc_last;
   logic enc_pick_en;
   logic enc_grant_valid;
@@ -126,6 +141,10 @@ module cie_tracker_xts
 
   trk_idx_t post_idx;
   beat_idx_t post_beat_q;
+  // Post whitening needs only the index and beat of the tag.
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_tag_t post_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   lane_tag_t land_tag;
 
@@ -141,9 +160,11 @@ module cie_tracker_xts
 
   assign tweak_grant_idx = encode(tweak_grant_o);
 
-  // read K2 for the granted entry
+  // Read K2 for the granted entry. An entry answered in this cycle takes its
+  // tweak at once, and the cache answers only after the key is written.
   assign trk_pkc_issue_rd_valid_o = tweak_grant_valid;
-  assign trk_pkc_issue_rd_entry_o = entry_info_i[tweak_grant_idx].pkc_entry;
+  assign trk_pkc_issue_rd_entry_o = (answer_valid_i && (answer_idx_i == tweak_grant_idx)) ?
+      answer_entry_i : entry_info_i[tweak_grant_idx].pkc_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,9 +221,9 @@ module cie_tracker_xts
   // Encryption and late decryption take the lanes only in cycles without a
   // memory read beat. Every cycle then starts at most one landing, which
   // bounds the direct landing skid.
-  assign enc_go = enc_busy_q && !mem_rbeat_i;
+  assign busy_go = enc_busy_q && !mem_rbeat_i;
   assign enc_last = (enc_beat_q == LAST_BEAT);
-  assign enc_pick_en = !enc_busy_q || (enc_go && enc_last);
+  assign enc_pick_en = !enc_busy_q || (busy_go && enc_last);
 
   cie_tracker_arbiter u_enc_arbiter (
       .clk_i        (clk_i),
@@ -215,15 +236,24 @@ module cie_tracker_xts
 
   assign enc_grant_idx = encode(enc_grant_o);
 
+  // A line picked while the lanes are idle issues its first beat in the pick
+  // cycle. Its buffers and tweak were written at least a cycle earlier.
+  assign fresh_go = !enc_busy_q && enc_grant_valid && !mem_rbeat_i;
+  assign enc_go = busy_go || fresh_go;
+  assign enc_cur_idx = enc_busy_q ? enc_idx_q : enc_grant_idx;
+  assign enc_cur_beat = enc_busy_q ? enc_beat_q : '0;
+  assign enc_cur_partial = enc_busy_q ? enc_partial_q : entry_ctl_i[enc_grant_idx].partial;
+  assign enc_cur_decrypt = enc_busy_q ? enc_decrypt_q : !entry_ctl_i[enc_grant_idx].write;
+
   // step through the beats of the line being encrypted
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       enc_busy_q <= 1'b0;
       enc_beat_q <= '0;
     end else if (enc_pick_en) begin
-      enc_busy_q <= enc_grant_valid;
-      enc_beat_q <= '0;
-    end else if (enc_go) begin
+      enc_busy_q <= enc_grant_valid && !(fresh_go && (LAST_BEAT == '0));
+      enc_beat_q <= fresh_go ? beat_idx_t'(1) : '0;
+    end else if (busy_go) begin
       enc_beat_q <= enc_beat_q + 1'b1;
     end
   end
@@ -251,15 +281,15 @@ module cie_tracker_xts
 
   // read keys, tweak and data one cycle ahead of the issue
   assign pre_valid = (mem_rbeat_i && rbeat_decrypt) || enc_go;
-  assign pre_idx = (mem_rbeat_i && rbeat_decrypt) ? mem_rbeat_idx_i : enc_idx_q;
+  assign pre_idx = (mem_rbeat_i && rbeat_decrypt) ? mem_rbeat_idx_i : enc_cur_idx;
 
   assign trk_pkc_data_rd_valid_o = pre_valid;
   assign trk_pkc_data_rd_entry_o = entry_info_i[pre_idx].pkc_entry;
 
-  assign in_rd_en_o = enc_go && !enc_decrypt_q;
-  assign in_rd_addr_o = buf_addr(enc_idx_q, enc_beat_q);
-  assign merge_rd_en_o = enc_go && (enc_partial_q || enc_decrypt_q);
-  assign merge_rd_addr_o = buf_addr(enc_idx_q, enc_beat_q);
+  assign in_rd_en_o = enc_go && !enc_cur_decrypt;
+  assign in_rd_addr_o = buf_addr(enc_cur_idx, enc_cur_beat);
+  assign merge_rd_en_o = enc_go && (enc_cur_partial || enc_cur_decrypt);
+  assign merge_rd_addr_o = buf_addr(enc_cur_idx, enc_cur_beat);
 
   // land bypass and raw beats directly
   assign direct_o = '{
@@ -290,10 +320,10 @@ module cie_tracker_xts
       iss_error_q <= mem_rbeat_error_i;
       iss_data_q <= mem_rbeat_data_i;
     end else if (enc_go) begin
-      iss_encrypt_q <= !enc_decrypt_q;
-      iss_late_q <= enc_decrypt_q;
-      iss_idx_q <= enc_idx_q;
-      iss_beat_q <= enc_beat_q;
+      iss_encrypt_q <= !enc_cur_decrypt;
+      iss_late_q <= enc_cur_decrypt;
+      iss_idx_q <= enc_cur_idx;
+      iss_beat_q <= enc_cur_beat;
       iss_error_q <= 1'b0;
     end
   end
@@ -342,11 +372,15 @@ module cie_tracker_xts
   assign op_last_encrypt_o = iss_encrypt_q;
 
   // post whitening, read one cycle ahead
-  assign post_idx = aes_trk_post_tag_i[TRK_IDX_W-1:0];
+  assign post_tag = lane_tag_t'(aes_trk_post_tag_i[$bits(lane_tag_t)-1:0]);
+  assign post_idx = post_tag.idx;
+
+  assign near_o = aes_trk_post_valid_i && !post_tag.encrypt && (post_tag.beat == '0);
+  assign near_idx_o = post_tag.idx;
 
   always_ff @(posedge clk_i) begin
     if (aes_trk_post_valid_i) begin
-      post_beat_q <= aes_trk_post_tag_i[TRK_IDX_W+:BEAT_IDX_W];
+      post_beat_q <= post_tag.beat;
     end
   end
 
