@@ -114,6 +114,10 @@ module cie_tracker
   logic [DATA_W+STRB_W-1:0] wstream_rd_data;
   logic wline_xts_q;
   logic wread_xts_q;
+  trk_idx_t wstream_line_idx;
+  beat_idx_t wstream_line_beat;
+  logic wstream_beat_ready;
+  logic wstream_beat_land;
 
   logic in_buf_rd_en;
   buf_addr_t in_buf_rd_addr;
@@ -131,6 +135,8 @@ module cie_tracker
   trk_vec_t lookup_cand;
   trk_vec_t lookup_grant;
   logic lookup_grant_valid;
+  trk_idx_t lookup_grant_idx;
+  key_id_t lookup_grant_key_id;
   logic lookup_issue_en;
   logic lookup_valid_q;
   pkc_lookup_t lookup_q;
@@ -150,12 +156,21 @@ module cie_tracker
   logic op_last;
   trk_idx_t op_last_idx;
   logic op_last_encrypt;
+  logic near;
+  trk_idx_t near_idx;
   logic enc_in_rd_en;
   buf_addr_t enc_in_rd_addr;
   logic merge_rd_en;
   buf_addr_t merge_rd_addr;
+  land_t aes_land;
+  data_t aes_land_data;
+  land_t direct_land;
+  data_t direct_land_data;
   land_t land;
-  data_t land_data;
+  land_count_t [TRACKERS-1:0] land_count;
+  logic skid_push;
+  logic skid_ready;
+  logic [$clog2(SKID_DEPTH+1)-1:0] skid_count;
 
   logic out_buf_wr_en;
   buf_addr_t out_buf_wr_addr;
@@ -165,6 +180,8 @@ module cie_tracker
   data_t out_buf_rd_data;
 
   trk_vec_t rresp_cand;
+  trk_vec_t rresp_early;
+  trk_vec_t rresp_req;
   trk_vec_t rresp_grant;
   logic rresp_grant_valid;
   trk_idx_t rresp_grant_idx;
@@ -177,6 +194,10 @@ module cie_tracker
   logic rresp_done;
   trk_idx_t rresp_done_idx;
   rresp_side_t rresp_out_side;
+  trk_idx_t rresp_line_idx;
+  beat_idx_t rresp_line_beat;
+  logic rresp_beat_ready;
+  logic rresp_beat_land;
 
   trk_vec_t bresp_cand;
   trk_vec_t bresp_grant;
@@ -209,6 +230,10 @@ module cie_tracker
       .wbeat_idx_i      (fe_trk_wbeat_i.idx),
       .wbeat_partial_i  (wbeat_partial),
       .mem_grant_i      (mem_grant),
+      .mem_rbeat_i      (mem_rbeat),
+      .mem_rbeat_idx_i  (mem_rbeat_idx),
+      .mem_rbeat_last_i (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1)),
+      .mem_rbeat_error_i(mem_trk_rbeat_i.error),
       .raw_beat_i       (raw_beat),
       .raw_beat_idx_i   (raw_beat_idx),
       .land_i           (land),
@@ -228,6 +253,8 @@ module cie_tracker
       .op_last_i        (op_last),
       .op_last_idx_i    (op_last_idx),
       .op_last_encrypt_i(op_last_encrypt),
+      .near_i           (near),
+      .near_idx_i       (near_idx),
       .rresp_grant_i    (rresp_grant),
       .rresp_done_i     (rresp_done),
       .rresp_done_idx_i (rresp_done_idx),
@@ -239,10 +266,12 @@ module cie_tracker
       .tweak_cand_o     (tweak_cand),
       .enc_cand_o       (enc_cand),
       .rresp_cand_o     (rresp_cand),
+      .rresp_early_o    (rresp_early),
       .bresp_cand_o     (bresp_cand),
       .entry_free_o     (entry_free),
       .entry_ctl_o      (entry_ctl),
-      .entry_info_o     (entry_info)
+      .entry_info_o     (entry_info),
+      .land_count_o     (land_count)
   );
 
   // write data into the input buffer
@@ -348,8 +377,13 @@ module cie_tracker
     end
   end
 
-  // XTS lines send their ciphertext from the output buffer with every strobe set
-  assign wstream_enable  = wline_xts_q ? !merge_rd_en : !enc_in_rd_en;
+  // XTS lines send their ciphertext with every strobe set, each beat as it
+  // lands or from the output buffer once it has landed
+  assign wstream_enable = wline_xts_q ? !merge_rd_en : !enc_in_rd_en;
+  assign wstream_beat_ready = !wline_xts_q ||
+      (land_count[wstream_line_idx] > land_count_t'(wstream_line_beat));
+  assign wstream_beat_land = wline_xts_q && land.valid && land.encrypt &&
+                             (land.idx == wstream_line_idx) && (land.beat == wstream_line_beat);
   assign wstream_rd_data = wread_xts_q ? {out_buf_rd_data, {STRB_W{1'b1}}} : in_buf_rd_data;
 
   // stream memory write beats from the line buffers
@@ -366,6 +400,11 @@ module cie_tracker
       .start_idx_i  (write_queue_out[TRK_IDX_W-1:0]),
       .start_blank_i(1'b0),
       .start_side_i (1'b0),
+      .line_idx_o   (wstream_line_idx),
+      .line_beat_o  (wstream_line_beat),
+      .beat_ready_i (wstream_beat_ready),
+      .beat_land_i  (wstream_beat_land),
+      .land_data_i  ({out_buf_wr_data, {STRB_W{1'b1}}}),
       .enable_i     (wstream_enable),
       .buf_rd_en_o  (wstream_rd_en),
       .buf_rd_addr_o(wstream_rd_addr),
@@ -409,10 +448,15 @@ module cie_tracker
     end
   end
 
+  // an entry inserted in this cycle looks up its key straight from the request
+  assign lookup_grant_idx = encode(lookup_grant);
+  assign lookup_grant_key_id = (lkp_trk_req_valid_i && (lkp_trk_req_i.req.idx == lookup_grant_idx)) ?
+      lkp_trk_req_i.attr.key_id : entry_info[lookup_grant_idx].key_id;
+
   always_ff @(posedge clk_i) begin
     if (lookup_issue_en && lookup_grant_valid) begin
-      lookup_q.idx <= encode(lookup_grant);
-      lookup_q.key_id <= entry_info[encode(lookup_grant)].key_id;
+      lookup_q.idx <= lookup_grant_idx;
+      lookup_q.key_id <= lookup_grant_key_id;
     end
   end
 
@@ -454,6 +498,9 @@ module cie_tracker
       .rst_ni                  (rst_ni),
       .entry_ctl_i             (entry_ctl),
       .entry_info_i            (entry_info),
+      .answer_valid_i          (pkc_trk_answer_valid_i),
+      .answer_idx_i            (pkc_trk_answer_i.idx),
+      .answer_entry_i          (pkc_trk_answer_i.entry),
       .tweak_cand_i            (tweak_cand),
       .tweak_grant_o           (tweak_grant),
       .tweak_done_o            (tweak_done),
@@ -463,6 +510,8 @@ module cie_tracker
       .op_last_o               (op_last),
       .op_last_idx_o           (op_last_idx),
       .op_last_encrypt_o       (op_last_encrypt),
+      .near_o                  (near),
+      .near_idx_o              (near_idx),
       .mem_rbeat_i             (mem_rbeat),
       .mem_rbeat_idx_i         (mem_rbeat_idx),
       .mem_rbeat_beat_i        (mem_trk_rbeat_i.beat),
@@ -476,8 +525,10 @@ module cie_tracker
       .merge_rd_en_o           (merge_rd_en),
       .merge_rd_addr_o         (merge_rd_addr),
       .out_rd_data_i           (out_buf_rd_data),
-      .land_o                  (land),
-      .land_data_o             (land_data),
+      .land_o                  (aes_land),
+      .land_data_o             (aes_land_data),
+      .direct_o                (direct_land),
+      .direct_data_o           (direct_land_data),
       .trk_pkc_issue_rd_valid_o(trk_pkc_issue_rd_valid_o),
       .trk_pkc_issue_rd_entry_o(trk_pkc_issue_rd_entry_o),
       .pkc_trk_issue_key_i     (pkc_trk_issue_key_i),
@@ -505,15 +556,25 @@ module cie_tracker
       .side_trk_tag_i          (side_trk_tag_i)
   );
 
-  // Every memory read beat lands here a fixed number of cycles after it
-  // arrives, and encryption issues only into the free slots, so the one
-  // write port is never contended.
-  assign out_buf_wr_en = land.valid;
-  assign out_buf_wr_addr = buf_addr(land.idx, land.beat);
-  assign out_buf_wr_data = land_data;
+  // land lane results and direct beats through one write port
+  cie_tracker_land u_land (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .aes_land_i   (aes_land),
+      .aes_data_i   (aes_land_data),
+      .direct_land_i(direct_land),
+      .direct_data_i(direct_land_data),
+      .buf_wr_en_o  (out_buf_wr_en),
+      .buf_wr_addr_o(out_buf_wr_addr),
+      .buf_wr_data_o(out_buf_wr_data),
+      .land_o       (land),
+      .skid_push_o  (skid_push),
+      .skid_ready_o (skid_ready),
+      .skid_count_o (skid_count)
+  );
 
   // share the read port: merge reads, then XTS memory writes, then responses
-  assign rresp_enable = !merge_rd_en && !(wstream_rd_en && wline_xts_q);
+  assign rresp_enable  = !merge_rd_en && !(wstream_rd_en && wline_xts_q);
   assign out_buf_rd_en = merge_rd_en || (wstream_rd_en && wline_xts_q) || rresp_rd_en;
   always_comb begin
     if (merge_rd_en) begin
@@ -538,11 +599,13 @@ module cie_tracker
       .rd_data_o(out_buf_rd_data)
   );
 
-  // pick the next read line to answer
+  // pick the next read line to answer, landed lines first
+  assign rresp_req = (rresp_cand != '0) ? rresp_cand : rresp_early;
+
   cie_tracker_arbiter u_rresp_arbiter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (rresp_cand),
+      .req_i        (rresp_req),
       .enable_i     (rresp_start_ready),
       .grant_o      (rresp_grant),
       .grant_valid_o(rresp_grant_valid)
@@ -564,7 +627,11 @@ module cie_tracker
   // error lines are answered with zero data
   assign rresp_grant_blank = rresp_grant_side.error;
 
-  // stream read beats from the output buffer
+  // stream read beats from the output buffer as they land
+  assign rresp_beat_ready = (land_count[rresp_line_idx] > land_count_t'(rresp_line_beat));
+  assign rresp_beat_land = land.valid && !land.encrypt && !land.raw &&
+                           (land.idx == rresp_line_idx) && (land.beat == rresp_line_beat);
+
   cie_tracker_stream #(
       .WIDTH (DATA_W),
       .SIDE_W($bits(rresp_side_t))
@@ -576,6 +643,11 @@ module cie_tracker
       .start_idx_i  (rresp_grant_idx),
       .start_blank_i(rresp_grant_blank),
       .start_side_i (rresp_grant_side),
+      .line_idx_o   (rresp_line_idx),
+      .line_beat_o  (rresp_line_beat),
+      .beat_ready_i (rresp_beat_ready),
+      .beat_land_i  (rresp_beat_land),
+      .land_data_i  (out_buf_wr_data),
       .enable_i     (rresp_enable),
       .buf_rd_en_o  (rresp_rd_en),
       .buf_rd_addr_o(rresp_rd_addr),
@@ -603,12 +675,14 @@ module cie_tracker
       .grant_valid_o(bresp_grant_valid)
   );
 
+  // a line answered in the cycle of its memory B takes the B's error with it
   always_comb begin
     bresp_grant_line = '0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (bresp_grant[i]) begin
         bresp_grant_line.id = bresp_grant_line.id | entry_info[i].id;
-        bresp_grant_line.error = bresp_grant_line.error | entry_ctl[i].error;
+        bresp_grant_line.error = bresp_grant_line.error | entry_ctl[i].error |
+            (mem_bresp && (mem_bresp_idx == trk_idx_t'(i)) && mem_trk_bresp_i.error);
         bresp_grant_line.burst_last = bresp_grant_line.burst_last | entry_info[i].desc.burst_last;
       end
     end
