@@ -62,6 +62,8 @@ class cie_tests;
       "region_lookup": region_lookup();
       "key_cmd_refusals": key_cmd_refusals();
       "tree_slot_zeroize_starts_init": tree_slot_zeroize_starts_init();
+      "xts_zeroize_during_activation": xts_zeroize_during_activation();
+      "xts_zeroize_during_derivation": xts_zeroize_during_derivation();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -1746,6 +1748,514 @@ class cie_tests;
                       "STATUS %08h: key_busy or tree_failed set with no LOAD run", status));
     cie_report::check((status & STATUS_TREE_INIT_BUSY) != 0, $sformatf(
                       "STATUS %08h: tree_init_busy clear after a tree slot zeroize", status));
+  endtask
+
+  // Zeroize during activation and derivation
+
+  typedef enum bit [1:0] {
+    OUTCOME_OKAY,
+    OUTCOME_SLVERR,
+    OUTCOME_REFUSED,
+    OUTCOME_EITHER
+  } outcome_e;
+
+  // IDs below this limit are watched one request at a time, the others carry background reads
+  localparam int unsigned WATCH_IDS = 192;
+
+  cie_axi_txn watched[$];
+  outcome_e watched_outcome[$];
+  line_t watched_before[$];
+  int unsigned watched_touches[$];
+  int unsigned next_watch_id;
+  bit [1:0] answer[int unsigned];
+  bit [1:0] read_answer[int unsigned];
+
+  // outcome totals of the test
+  int unsigned total_expected_okay;
+  int unsigned total_expected_slverr;
+  int unsigned total_open;
+  int unsigned total_okay;
+  int unsigned total_slverr;
+
+  // Record the response of every AXI ID, the worst beat for a read
+  task watch_responses();
+    forever begin
+      @(posedge llc.vif.clk);
+      if (!llc.vif.rst_n) continue;
+      if (llc.vif.rvalid && llc.vif.rready) begin
+        int unsigned id = int'(llc.vif.rid);
+        if (!read_answer.exists(id) || llc.vif.rresp != AXI_RESP_OKAY) begin
+          read_answer[id] = llc.vif.rresp;
+        end
+        if (llc.vif.rlast) begin
+          answer[id] = read_answer[id];
+          read_answer.delete(id);
+        end
+      end
+      if (llc.vif.bvalid && llc.vif.bready) answer[int'(llc.vif.bid)] = llc.vif.bresp;
+    end
+  endtask
+
+  // Start a new set of watched requests, with none of the last set in flight
+  function void watch_begin();
+    watched.delete();
+    watched_outcome.delete();
+    watched_before.delete();
+    watched_touches.delete();
+    answer.delete();
+    next_watch_id = 0;
+  endfunction
+
+  // Issue a one-line request under its own ID, a partial write when keep_pct is below 100
+  function cie_axi_txn watch_request(bit write, addr_t address, outcome_e outcome,
+                                     int unsigned keep_pct = 100);
+    line_addr_t line = line_of(address);
+    line_t value = line_pattern(line);
+    cie_axi_txn txn;
+    if (next_watch_id >= WATCH_IDS) cie_report::error("too many watched requests in one set");
+    txn = request(write, AXI_ID_W'(next_watch_id), address, BEATS);
+    next_watch_id++;
+    if (write) begin
+      for (int beat = 0; beat < BEATS; beat++) txn.wdata[beat] = value[beat*DATA_W+:DATA_W];
+      if (keep_pct < 100) begin
+        random_strobes(txn, keep_pct);
+        txn.wstrb[0][0] = 1'b0;
+        txn.wstrb[0][1] = 1'b1;
+      end
+    end
+    watched.push_back(txn);
+    watched_outcome.push_back(outcome);
+    watched_before.push_back(dram.peek(line));
+    watched_touches.push_back(dram.accesses(line));
+    return txn;
+  endfunction
+
+  // Random read, whole write or partial write of one line
+  function cie_axi_txn watch_random(addr_t address, outcome_e outcome);
+    case ($urandom_range(
+        2
+    ))
+      0: return watch_request(1'b0, address, outcome);
+      1: return watch_request(1'b1, address, outcome);
+      default: return watch_request(1'b1, address, outcome, 50);
+    endcase
+  endfunction
+
+  // A watched write left its line unchanged on SLVERR and wrote the merged line on OKAY
+  function void check_write_effect(string phase, cie_axi_txn txn, line_t previous, bit failed,
+                                   key_t key1, key_t key2);
+    line_addr_t line = line_of(txn.addr);
+    line_t expected = previous;
+    if (!failed) begin
+      line_t plain = xts_crypt(1'b0, key1, key2, line, previous);
+      for (int beat = 0; beat < BEATS; beat++) begin
+        for (int lane = 0; lane < STRB_W; lane++) begin
+          if (txn.wstrb[beat][lane]) begin
+            plain[(beat*STRB_W+lane)*8+:8] = txn.wdata[beat][lane*8+:8];
+          end
+        end
+      end
+      expected = xts_crypt(1'b1, key1, key2, line, plain);
+    end
+    cie_report::check(dram.peek(line) == expected, $sformatf(
+                      "%s: %s answered %s, line %09h holds %0h, expected %0h",
+                      phase,
+                      txn.describe(),
+                      failed ? "SLVERR" : "OKAY",
+                      line,
+                      dram.peek(
+                          line
+                      ),
+                      expected
+                      ));
+  endfunction
+
+  // Wait for the watched set, then check every outcome and count both kinds
+  task watch_check(string phase, key_t key1 = '0, key_t key2 = '0);
+    int unsigned expected_okay = 0;
+    int unsigned expected_slverr = 0;
+    int unsigned open = 0;
+    int unsigned okay = 0;
+    int unsigned slverr = 0;
+    int unsigned strict_slverr = 0;
+    int unsigned strict_okay = 0;
+
+    // let the response monitor see the last handshake
+    env.wait_idle();
+    env.wait_cycles(1);
+    foreach (watched[index]) begin
+      cie_axi_txn txn = watched[index];
+      outcome_e outcome = watched_outcome[index];
+      int unsigned id = int'(txn.id);
+      bit failed;
+      if (!answer.exists(id)) begin
+        cie_report::error($sformatf("%s: %s has no response", phase, txn.describe()));
+        continue;
+      end
+      failed = answer[id] != AXI_RESP_OKAY;
+      if (failed) slverr++;
+      else okay++;
+      case (outcome)
+        OUTCOME_OKAY: begin
+          expected_okay++;
+          if (!failed) strict_okay++;
+        end
+        OUTCOME_EITHER: open++;
+        default: begin
+          expected_slverr++;
+          if (answer[id] == AXI_RESP_SLVERR) strict_slverr++;
+        end
+      endcase
+      if (outcome != OUTCOME_EITHER) begin
+        cie_report::check(
+            answer[id] == ((outcome == OUTCOME_OKAY) ? AXI_RESP_OKAY : AXI_RESP_SLVERR), $sformatf(
+            "%s: %s answered %s, expected %s",
+            phase,
+            txn.describe(),
+            resp_name(
+                answer[id]
+            ),
+            outcome.name()
+            ));
+      end
+      if (outcome == OUTCOME_REFUSED) begin
+        cie_report::check(
+            dram.accesses(line_of(txn.addr)) == watched_touches[index], $sformatf(
+            "%s: %s refused, but its line was accessed in memory", phase, txn.describe()));
+      end
+      if (txn.write) check_write_effect(phase, txn, watched_before[index], failed, key1, key2);
+    end
+    cie_report::check(strict_okay == expected_okay && strict_slverr == expected_slverr, $sformatf(
+                      "%s: %0d OKAY and %0d SLVERR as expected, of %0d and %0d",
+                      phase,
+                      strict_okay,
+                      strict_slverr,
+                      expected_okay,
+                      expected_slverr
+                      ));
+    cie_report::info($sformatf(
+                     "%s: %0d requests, %0d OKAY and %0d SLVERR, expected %0d OKAY, %0d SLVERR, %0d open",
+                     phase,
+                     watched.size(),
+                     okay,
+                     slverr,
+                     expected_okay,
+                     expected_slverr,
+                     open
+                     ));
+    total_expected_okay += expected_okay;
+    total_expected_slverr += expected_slverr;
+    total_open += open;
+    total_okay += okay;
+    total_slverr += slverr;
+  endtask
+
+  task report_outcomes();
+    cie_report::info($sformatf(
+                     "outcomes: %0d OKAY and %0d SLVERR, expected %0d OKAY, %0d SLVERR and %0d open",
+                     total_okay,
+                     total_slverr,
+                     total_expected_okay,
+                     total_expected_slverr,
+                     total_open
+                     ));
+    cie_report::check(total_expected_slverr > 0 && total_expected_okay > 0,
+                      "no strict OKAY or SLVERR outcome was expected");
+  endtask
+
+  function bit [APB_ADDR_W-1:0] key_vector(bit [APB_ADDR_W-1:0] low_register, int unsigned slot);
+    return (slot < 32) ? low_register : low_register + 4;
+  endfunction
+
+  function bit [31:0] key_bit(int unsigned slot);
+    return 32'd1 << (slot % 32);
+  endfunction
+
+  // Background reads of another key, which must keep working
+  function void other_key_reads(addr_t base, int unsigned lines, int unsigned count);
+    for (int index = 0; index < int'(count); index++) begin
+      void'(llc.read(
+          AXI_ID_W'($urandom_range(
+              2 ** AXI_ID_W - 1, WATCH_IDS
+          )),
+          line_address(
+              base, $urandom_range(lines - 1))
+      ));
+    end
+  endfunction
+
+  // Lines in random order, so that each request of a set has a line of its own
+  function void shuffled_lines(int unsigned lines, ref int unsigned order[$]);
+    order.delete();
+    for (int line = 0; line < int'(lines); line++) order.push_back(line);
+    order.shuffle();
+  endfunction
+
+  // Requests on a key ID while its LOAD runs, which must be refused
+  task requests_during_load(string phase, int unsigned slot, addr_t base, int unsigned lines,
+                            int unsigned count);
+    int unsigned order[$];
+    shuffled_lines(lines, order);
+    watch_begin();
+    for (int index = 0; index < int'(count); index++) begin
+      void'(watch_random(line_address(base, order[index]), OUTCOME_REFUSED));
+    end
+    env.wait_idle();
+    env.reg_expect(key_vector(REG_KEY_VALID_LO, slot), 32'd0, key_bit(slot));
+    cie_report::info($sformatf("%s: the LOAD still runs after the requests", phase));
+    env.reg_expect(REG_STATUS, STATUS_KEY_BUSY, STATUS_KEY_BUSY);
+    watch_check(phase);
+  endtask
+
+  // Whole, partial and read accesses on every line of a footprint under the loaded key
+  task access_after_reload(string phase, int unsigned slot, addr_t base, int unsigned lines);
+    watch_begin();
+    for (int line = 0; line < int'(lines); line++) begin
+      addr_t address = line_address(base, line);
+      case (line % 4)
+        0: void'(watch_request(1'b1, address, OUTCOME_OKAY));
+        1: void'(watch_request(1'b1, address, OUTCOME_OKAY, 50));
+        2: void'(watch_request(1'b0, address, OUTCOME_OKAY));
+        default: ;
+      endcase
+    end
+    watch_check(phase, env.regs.key1[slot], env.regs.key2[slot]);
+    cie_report::info("rewrite the footprint whole and check the ciphertext");
+    fill_lines(base, lines);
+    read_lines(base, lines);
+    for (int line = 0; line < int'(lines); line++) check_ciphertext(line_address(base, line), slot);
+  endtask
+
+  // Zeroize a key ID while its LOAD runs the activation, then reload it and use the same pages
+  task xts_zeroize_during_activation();
+    int unsigned slot = $urandom_range(KEY_IDS - 1, 1);
+    int unsigned lines = 2 * LINES_PER_PAGE;
+    bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+    addr_t other_base = TEST_BASE + 2 * PAGE_BYTES;
+    bit [31:0] data;
+    string reload_when[2] = '{"at once", "late"};
+    env.cycle_budget = 600_000;
+    fork
+      watch_responses();
+    join_none
+
+    cie_report::info($sformatf("keys in slots %0d and 0, and their pages written", slot));
+    env.start_entropy();
+    masters[slot] = cie_env::random_key();
+    masters[0] = cie_env::random_key();
+    env.load_key(slot, masters[slot]);
+    env.load_key(0, masters[0]);
+    env.set_region(0, page, page + 1, POLICY_XTS, 8'(slot));
+    env.set_region(1, page + 2, page + 3, POLICY_XTS, 8'd0);
+    fill_lines(TEST_BASE, 2 * lines);
+
+    for (int round = 0; round < 2; round++) begin
+      int unsigned delay = $urandom_range(300, 150);
+      longint unsigned load_cycle;
+      longint unsigned zeroize_cycle;
+      int unsigned touches[line_addr_t];
+      line_t contents[line_addr_t];
+      key_t fresh = cie_env::random_key();
+      int unsigned order[$];
+
+      cie_report::info($sformatf(
+                       "round %0d, LOAD into slot %0d, zeroize after %0d cycles, reload %s",
+                       round,
+                       slot,
+                       delay,
+                       reload_when[round]
+                       ));
+      for (int line = 0; line < int'(lines); line++) begin
+        line_addr_t address = line_of(line_address(TEST_BASE, line));
+        touches[address]  = dram.accesses(address);
+        contents[address] = dram.peek(address);
+      end
+      env.reg_write(REG_IRQ_STATUS, 32'h8);
+      env.load_key(slot, cie_env::random_key(), 1'b0);
+      load_cycle = now_cycle();
+      env.regs.key_state[slot] = cie_reg_model::KEY_NONE;
+      requests_during_load("requests during the activation", slot, TEST_BASE, lines, 6);
+
+      cie_report::info("zeroize while the activation runs");
+      while (now_cycle() < load_cycle + delay) env.wait_cycles(1);
+      env.reg_expect(REG_STATUS, STATUS_KEY_BUSY, STATUS_KEY_BUSY);
+      env.zeroize_key(slot);
+      zeroize_cycle = now_cycle();
+
+      watch_begin();
+      shuffled_lines(lines, order);
+      for (int index = 0; index < 8; index++) begin
+        void'(watch_random(line_address(TEST_BASE, order[index]), OUTCOME_REFUSED));
+      end
+      other_key_reads(other_base, lines, 16);
+      env.reg_expect(key_vector(REG_KEY_VALID_LO, slot), 32'd0, key_bit(slot));
+      env.poll(REG_STATUS, STATUS_KEY_BUSY, 32'd0, "LOAD end after the zeroize", 3000, data);
+      cie_report::info(
+          $sformatf(
+          "STATUS.key_busy clear %0d cycles after the zeroize", now_cycle() - zeroize_cycle));
+      env.reg_expect(REG_KEY_STATUS, {16'd0, 8'(slot), 8'h04}, 32'h0000_FF04);
+      env.reg_expect(REG_IRQ_STATUS, 32'h8, 32'h8);
+      env.reg_write(REG_IRQ_STATUS, 32'h8);
+      env.reg_expect(key_vector(REG_KEY_VALID_LO, slot), 32'd0, key_bit(slot));
+      env.reg_expect(key_vector(REG_KEY_CTR_VALID_LO, slot), 32'd0, key_bit(slot));
+      env.reg_expect(key_vector(REG_KEY_LOCKED_LO, slot), 32'd0, key_bit(slot));
+      expect_within(key_vector(REG_KEY_BUSY_LO, slot), 32'd0, key_bit(slot), 3000);
+      watch_check("requests after the zeroize");
+
+      // The aborted activation would have ended by now, and nothing may show its result
+      if (round == 1) begin
+        cie_report::info("wait past the end of the aborted activation");
+        watch_begin();
+        shuffled_lines(lines, order);
+        while (now_cycle() < load_cycle + 2000) begin
+          void'(watch_random(line_address(TEST_BASE, order[next_watch_id]), OUTCOME_REFUSED));
+          env.reg_expect(key_vector(REG_KEY_VALID_LO, slot), 32'd0, key_bit(slot));
+          env.reg_expect(REG_STATUS, 32'd0, STATUS_KEY_BUSY);
+          env.reg_expect(REG_IRQ_STATUS, 32'd0, 32'h8);
+          env.wait_cycles(100);
+        end
+        watch_check("requests after the aborted activation");
+      end
+
+      cie_report::info("the footprint was not touched since the LOAD");
+      foreach (touches[line]) begin
+        cie_report::check(dram.accesses(line) == touches[line] && dram.peek(line) == contents[line],
+                          $sformatf("line %09h accessed or changed while its key was gone", line));
+      end
+
+      cie_report::info("reload the slot with a new key");
+      env.load_key(slot, fresh, 1'b0);
+      env.regs.key_state[slot] = cie_reg_model::KEY_NONE;
+      requests_during_load("requests during the reload", slot, TEST_BASE, lines, 4);
+      env.wait_key(slot);
+      masters[slot] = fresh;
+      access_after_reload("same pages under the new key", slot, TEST_BASE, lines);
+      read_lines(other_base, lines);
+      env.reg_expect(REG_FAULT_COUNT, 32'd0, 32'h1F);
+    end
+    report_outcomes();
+  endtask
+
+  // Zeroize a key ID while its XTS pair derivation runs with requests waiting, then reload it
+  task xts_zeroize_during_derivation();
+    int unsigned slot = $urandom_range(KEY_IDS - 1, 1);
+    int unsigned lines = 2 * LINES_PER_PAGE;
+    bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+    addr_t other_base = TEST_BASE + 2 * PAGE_BYTES;
+    string reload_when[2] = '{"at once", "late"};
+    env.cycle_budget = 600_000;
+    fork
+      watch_responses();
+    join_none
+
+    cie_report::info($sformatf("key in slot 0 in use, slot %0d under test", slot));
+    env.start_entropy();
+    masters[0] = cie_env::random_key();
+    env.load_key(0, masters[0]);
+    env.set_region(0, page, page + 1, POLICY_XTS, 8'(slot));
+    env.set_region(1, page + 2, page + 3, POLICY_XTS, 8'd0);
+    fill_lines(other_base, lines);
+
+    for (int round = 0; round < 2; round++) begin
+      int unsigned delay = $urandom_range(400, 150);
+      int unsigned order[$];
+      int unsigned queued = 19;
+      int unsigned first_reads[line_addr_t];
+      longint unsigned first_cycle;
+      longint unsigned zeroize_start;
+      longint unsigned zeroize_end;
+      key_t key1;
+      key_t key2;
+      cie_axi_txn first;
+
+      cie_report::info($sformatf(
+                       "round %0d, fresh key in slot %0d, zeroize %0d cycles into its derivation, reload %s",
+                       round,
+                       slot,
+                       delay,
+                       reload_when[round]
+                       ));
+      masters[slot] = cie_env::random_key();
+      env.load_key(slot, masters[slot]);
+      key1 = env.regs.key1[slot];
+      key2 = env.regs.key2[slot];
+
+      // first access starts the derivation, more requests queue behind it
+      watch_begin();
+      shuffled_lines(lines, order);
+      for (int index = 0; index <= int'(queued); index++) begin
+        line_addr_t line = line_of(line_address(TEST_BASE, order[index]));
+        first_reads[line] = dram.line_reads.exists(line) ? dram.line_reads[line] : 0;
+      end
+      first = watch_request(1'b0, line_address(TEST_BASE, order[0]), OUTCOME_EITHER);
+      while (first.accept_cycle == 0) env.wait_cycles(1);
+      first_cycle = first.accept_cycle;
+      for (int index = 1; index <= int'(queued); index++) begin
+        void'(watch_random(line_address(TEST_BASE, order[index]), OUTCOME_EITHER));
+      end
+      other_key_reads(other_base, lines, 8);
+      while (now_cycle() < first_cycle + delay) env.wait_cycles(1);
+
+      cie_report::info("zeroize while the derivation runs");
+      foreach (watched[index]) begin
+        cie_report::check(
+            !answer.exists(int'(watched[index].id)), $sformatf(
+            "%s answered before the zeroize, so the derivation had ended", watched[index].describe()
+            ));
+      end
+      zeroize_start = now_cycle();
+      env.zeroize_key(slot);
+      zeroize_end = now_cycle();
+
+      // A read or partial write whose line memory had not read by the zeroize cannot have
+      // released data or started its encryption, so it must fail. A whole write stays open.
+      foreach (watched[index]) begin
+        cie_axi_txn txn = watched[index];
+        line_addr_t line = line_of(txn.addr);
+        int unsigned reads = dram.line_reads.exists(line) ? dram.line_reads[line] : 0;
+        bit partial = txn.write && txn.wstrb[0][0] == 1'b0;
+        if (txn.accept_cycle == 0 || txn.accept_cycle > zeroize_end) begin
+          watched_outcome[index] = OUTCOME_REFUSED;
+        end else if (txn.accept_cycle >= zeroize_start) begin
+          watched_outcome[index] = OUTCOME_EITHER;
+        end else if ((!txn.write || partial) && reads == first_reads[line]) begin
+          watched_outcome[index] = OUTCOME_SLVERR;
+        end
+      end
+
+      cie_report::info("requests after the zeroize");
+      for (int index = int'(queued) + 1; index <= int'(queued) + 8; index++) begin
+        void'(watch_random(line_address(TEST_BASE, order[index]), OUTCOME_REFUSED));
+      end
+      env.reg_expect(key_vector(REG_KEY_VALID_LO, slot), 32'd0, key_bit(slot));
+      env.reg_expect(REG_STATUS, 32'd0, STATUS_KEY_BUSY);
+      watch_check("requests around the zeroize", key1, key2);
+
+      if (round == 1) begin
+        cie_report::info("wait past the end of the zeroized derivation");
+        expect_within(key_vector(REG_KEY_BUSY_LO, slot), 32'd0, key_bit(slot), 3000);
+        watch_begin();
+        shuffled_lines(lines, order);
+        while (now_cycle() < first_cycle + 2500) begin
+          void'(watch_random(line_address(TEST_BASE, order[next_watch_id]), OUTCOME_REFUSED));
+          env.reg_expect(key_vector(REG_KEY_VALID_LO, slot), 32'd0, key_bit(slot));
+          env.wait_cycles(100);
+        end
+        watch_check("requests after the zeroized derivation", key1, key2);
+      end
+
+      cie_report::info("reload the slot with a new key");
+      masters[slot] = cie_env::random_key();
+      env.load_key(slot, masters[slot], 1'b0);
+      env.regs.key_state[slot] = cie_reg_model::KEY_NONE;
+      requests_during_load("requests during the reload", slot, TEST_BASE, lines, 4);
+      env.wait_key(slot);
+      expect_within(key_vector(REG_KEY_BUSY_LO, slot), 32'd0, key_bit(slot), 3000);
+      access_after_reload("same pages under the new key", slot, TEST_BASE, lines);
+      read_lines(other_base, lines);
+      env.reg_expect(REG_FAULT_COUNT, 32'd0, 32'h1F);
+    end
+    report_outcomes();
   endtask
 
 endclass
