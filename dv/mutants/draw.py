@@ -43,6 +43,8 @@ UNIT_TESTS = [
     ("rtl/mem/", "mem_errors"),
     ("rtl/tracker/", "same_line_races"),
     ("rtl/front/", "random_traffic"),
+    ("rtl/keys/", "xts_zeroize_during_activation"),
+    ("rtl/pkc/", "xts_zeroize_during_derivation"),
 ]
 
 
