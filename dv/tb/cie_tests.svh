@@ -2039,6 +2039,11 @@ class cie_tests;
       watch_responses();
     join_none
 
+    cie_report::info("no LOAD has run or been aborted since reset");
+    env.reg_expect(REG_KEY_STATUS, 32'd0);
+    env.reg_expect(REG_STATUS, 32'd0, STATUS_KEY_BUSY);
+    env.reg_expect(REG_IRQ_STATUS, 32'd0, 32'h8);
+
     cie_report::info($sformatf("keys in slots %0d and 0, and their pages written", slot));
     env.start_entropy();
     masters[slot] = cie_env::random_key();
