@@ -1971,6 +1971,7 @@ class cie_tests;
     cie_report::check(
         memory_writes == write_runs, $sformatf(
         "memory took %0d line writes for %0d XTS write runs", memory_writes, write_runs));
+  endtask
 
   // Zeroize during activation and derivation
 
