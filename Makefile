@@ -56,6 +56,7 @@ include dv/aes/aes.mk
 include dv/rng/rng.mk
 include dv/mdu/mdu.mk
 include syn/aes_stage/aes_stage.mk
+include syn/synth.mk
 include dv/murphi/murphi.mk
 
 # reference model self-test and its cross-check against Python's cryptography package

@@ -1,33 +1,58 @@
 // One-port RAM
 
 module cie_ram_1p #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
+    input logic clk_i,
 
-  input  logic              en_i,
-  input  logic              wr_i,
-  input  logic [ADDR_W-1:0] addr_i,
-  input  logic [WIDTH-1:0]  wr_data_i,
-  output logic [WIDTH-1:0]  rd_data_o
+    input  logic              en_i,
+    input  logic              wr_i,
+    input  logic [ADDR_W-1:0] addr_i,
+    input  logic [ WIDTH-1:0] wr_data_i,
+    output logic [ WIDTH-1:0] rd_data_o
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rd_data_q;
+  // largest array kept in flops by synthesis
+  localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  // one access per cycle, read data one cycle later
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      if (wr_i) begin
-        mem_q[addr_i] <= wr_data_i;
-      end else begin
-        rd_data_q <= mem_q[addr_i];
+`ifdef SYNTHESIS
+  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : gen_macro
+`ifdef SYNTHESIS
+    cie_ram_1p_macro #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .clk_i    (clk_i),
+        .en_i     (en_i),
+        .wr_i     (wr_i),
+        .addr_i   (addr_i),
+        .wr_data_i(wr_data_i),
+        .rd_data_o(rd_data_o)
+    );
+`endif
+  end else begin : gen_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
+
+    // one access per cycle, read data one cycle later
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        if (wr_i) begin
+          mem_q[addr_i] <= wr_data_i;
+        end else begin
+          rd_data_q <= mem_q[addr_i];
+        end
       end
     end
-  end
 
-  assign rd_data_o = rd_data_q;
+    assign rd_data_o = rd_data_q;
+  end
 
 endmodule

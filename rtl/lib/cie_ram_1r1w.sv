@@ -1,38 +1,64 @@
 // Two-port RAM, one read and one write port
 
 module cie_ram_1r1w #(
-  parameter int unsigned WIDTH = 64,
-  parameter int unsigned DEPTH = 64,
-  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int unsigned WIDTH  = 64,
+    parameter  int unsigned DEPTH  = 64,
+    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-  input  logic              clk_i,
+    input logic clk_i,
 
-  input  logic              wr_en_i,
-  input  logic [ADDR_W-1:0] wr_addr_i,
-  input  logic [WIDTH-1:0]  wr_data_i,
+    input logic              wr_en_i,
+    input logic [ADDR_W-1:0] wr_addr_i,
+    input logic [ WIDTH-1:0] wr_data_i,
 
-  input  logic              rd_en_i,
-  input  logic [ADDR_W-1:0] rd_addr_i,
-  output logic [WIDTH-1:0]  rd_data_o
+    input  logic              rd_en_i,
+    input  logic [ADDR_W-1:0] rd_addr_i,
+    output logic [ WIDTH-1:0] rd_data_o
 );
 
-  logic [WIDTH-1:0] mem_q[DEPTH];
-  logic [WIDTH-1:0] rd_data_q;
+  // largest array kept in flops by synthesis
+  localparam int unsigned FLOP_MAX_BITS = 4096;
 
-  // write port
-  always_ff @(posedge clk_i) begin
-    if (wr_en_i) begin
-      mem_q[wr_addr_i] <= wr_data_i;
+`ifdef SYNTHESIS
+  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+`else
+  localparam bit USE_MACRO = 1'b0;
+`endif
+
+  if (USE_MACRO) begin : gen_macro
+`ifdef SYNTHESIS
+    cie_ram_1r1w_macro #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_macro (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en_i),
+        .wr_addr_i(wr_addr_i),
+        .wr_data_i(wr_data_i),
+        .rd_en_i  (rd_en_i),
+        .rd_addr_i(rd_addr_i),
+        .rd_data_o(rd_data_o)
+    );
+`endif
+  end else begin : gen_flops
+    logic [WIDTH-1:0] mem_q[DEPTH];
+    logic [WIDTH-1:0] rd_data_q;
+
+    // write port
+    always_ff @(posedge clk_i) begin
+      if (wr_en_i) begin
+        mem_q[wr_addr_i] <= wr_data_i;
+      end
     end
-  end
 
-  // read port, one cycle latency, old data on a same-address write
-  always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
-      rd_data_q <= mem_q[rd_addr_i];
+    // read port, one cycle latency, old data on a same-address write
+    always_ff @(posedge clk_i) begin
+      if (rd_en_i) begin
+        rd_data_q <= mem_q[rd_addr_i];
+      end
     end
-  end
 
-  assign rd_data_o = rd_data_q;
+    assign rd_data_o = rd_data_q;
+  end
 
 endmodule

@@ -1,0 +1,22 @@
+# Whole design at 450 MHz
+
+set clock_period 2222
+create_clock -name core_clock -period $clock_period [get_ports clk_i]
+
+# Give the LLC, memory and APB ports a third of the cycle on each side of the
+# engine. No budget is agreed with the neighbours yet.
+set io_delay [expr {$clock_period / 3.0}]
+set data_inputs [delete_from_list [all_inputs] [get_ports {clk_i rst_ni trng_ime_bit_i}]]
+set_input_delay $io_delay -clock core_clock $data_inputs
+set_output_delay $io_delay -clock core_clock [all_outputs]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.898 [all_outputs]
+
+# The raw entropy bit is asynchronous and enters through a synchronizer.
+set_false_path -from [get_ports trng_ime_bit_i]
+
+# The reset tree is not buffered before placement, so only data pins are
+# timed. The synchronized reset also gates some ready outputs, and those
+# uses are left to the timing after reset buffering.
+set_false_path -from [get_ports rst_ni]
+set_false_path -from [get_cells u_reset_sync/*]
