@@ -14,10 +14,10 @@ module cie_ram_1p #(
     output logic [ WIDTH-1:0] rd_data_o
 );
 
-  // largest array kept in flops by synthesis
-  localparam int unsigned FLOP_MAX_BITS = 4096;
-
+  // Synthesis maps arrays above the flow's 4,096-bit limit to macros, and
+  // simulation keeps the flop model.
 `ifdef SYNTHESIS
+  localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
 `else
   localparam bit USE_MACRO = 1'b0;
