@@ -73,7 +73,12 @@ def instance_path(module):
 
 def read_areas(stat_path, cell_areas, macros):
     """Per instance path: own standard-cell area and cells, macros, children."""
-    stat = json.loads(Path(stat_path).read_text())
+    # the liberty reader logs ahead of the JSON document
+    text = Path(stat_path).read_text()
+    start = text.find("\n{\n")
+    if start < 0:
+        raise ReportError(f"no JSON document in {stat_path}")
+    stat = json.loads(text[start:])
     modules = {}
     for name, data in stat["modules"].items():
         modules[name.lstrip("\\")] = data["num_cells_by_type"]

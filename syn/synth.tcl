@@ -79,7 +79,7 @@ chformal -remove
 delete t:\$print
 
 # name flops after the registers they hold
-rename -wire
+yosys rename -wire
 opt -purge
 
 # map adders, latches and flops
