@@ -82,9 +82,8 @@ delete t:\$print
 yosys rename -wire
 opt -purge
 
-# map adders, latches and flops
-extract_fa
-techmap -map $platform_dir/yoSys/cells_adders_R.v
+# Map latches and flops. Full adders are left to ABC, because extract_fa
+# takes about a minute per AES stage on the XOR trees and the design has few adders.
 techmap
 opt -fast -purge
 techmap -map $platform_dir/yoSys/cells_latch_R.v
