@@ -106,8 +106,9 @@ set lib_args {}
 foreach lib $std_libs {
   lappend lib_args -liberty $lib
 }
-abc -script $::env(FLOW_HOME)/scripts/abc_speed.script {*}$lib_args {*}$dont_use \
-  -constr $constr_file -D $clock_period
+# Use the default delay script of the abc pass. The flow's speed script runs its
+# mapping five times and takes about three minutes per AES stage.
+abc {*}$lib_args {*}$dont_use -constr $constr_file -D $clock_period
 
 # clean up and tie constants
 splitnets
