@@ -36,10 +36,10 @@ The small build was measured with `make synth-small` (Yosys 0.69, OpenSTA 3.1.0)
 
 | Figure | Small build |
 |---|---|
-| Run time, synthesis and timing | 17 min 41 s |
+| Run time | 16 min 39 s synthesis, 59 s timing |
 | Standard-cell area | 59,211 µm² in 488,935 cells, 68.0% of it the AES pipeline |
 | Macros | 41, 5,611 µm² (24 `fakeram_32x46`, 5 `fakeregfile_128x64`, 12 `fakeregfile_64x64`) |
 | Masked derivation unit and DRBG | 2,864 µm², 4.8% (limit 15%) |
 | Worst setup slack | −229 ps, 151 failing endpoints |
 
-Both groups of failing endpoints end behind a single unbuffered cell that drives a large load. An inverter in the key store drives the address pins of all 24 key-share macros (776 ps on that cell, from an APB input), and a gate in the AXI front end drives the tracker's allocation logic (1,232 ps on that cell). Every other register-to-register path meets 2222 ps with at least 125 ps of slack. Buffering is left to the placement flow, so these figures are pessimistic for high-fanout nets.
+Both groups of failing endpoints end behind a single unbuffered cell that drives a large load. An inverter in the key store drives the address pins of all 24 key-share macros (776 ps on that cell, from an APB input), and a gate in the AXI front end drives the tracker's allocation logic (1,232 ps on that cell). Every other endpoint meets 2222 ps with at least 125 ps of slack. Buffering is left to the placement flow, so these figures are pessimistic for high-fanout nets.
