@@ -26,7 +26,7 @@ $(addprefix synth-,$(BUILDS)): synth-%: synth-tools test-ram
 	@rm -rf build/synth/$*
 	@mkdir -p build/synth/$*
 	@echo "synth $*: checking the macro path with slang"
-	$(SLANG) -q -D SYNTHESIS -f rtl/cie_$*.f -f syn/macros.f --top cie_top -Werror
+	$(SLANG) -q -D SYNTHESIS -D CIE_RAM_MACROS -f rtl/cie_$*.f -f syn/macros.f --top cie_top -Werror
 	@echo "synth $*: synthesizing with Yosys, log in build/synth/$*/yosys.log"
 	@start=$$(date +%s); \
 	BUILD=$* SYNTH_OUT=build/synth/$* CLOCK_PERIOD=$(SYNTH_CLOCK_PERIOD) \

@@ -25,7 +25,7 @@ set blackboxes {}
 foreach macro $macros {
   lappend blackboxes --blackboxed-module $macro
 }
-read_slang -D SYNTHESIS --keep-hierarchy --ignore-assertions --compat=vcs --top cie_top \
+read_slang -D SYNTHESIS -D CIE_RAM_MACROS --keep-hierarchy --ignore-assertions --compat=vcs --top cie_top \
   -f rtl/cie_$build.f -f syn/macros.f {*}$blackboxes
 setattr -unset init
 hierarchy -check -top cie_top

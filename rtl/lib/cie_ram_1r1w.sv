@@ -16,9 +16,10 @@ module cie_ram_1r1w #(
     output logic [ WIDTH-1:0] rd_data_o
 );
 
-  // Synthesis maps arrays above the flow's 4,096-bit limit to macros, and
-  // simulation keeps the flop model.
-`ifdef SYNTHESIS
+  // The synthesis flow defines CIE_RAM_MACROS to map arrays above its 4,096-bit
+  // limit to macros. SYNTHESIS alone is not used, because read_slang defines it
+  // for the elaboration check too.
+`ifdef CIE_RAM_MACROS
   localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
 `else
@@ -26,7 +27,7 @@ module cie_ram_1r1w #(
 `endif
 
   if (USE_MACRO) begin : gen_macro
-`ifdef SYNTHESIS
+`ifdef CIE_RAM_MACROS
     cie_ram_1r1w_macro #(
         .WIDTH(WIDTH),
         .DEPTH(DEPTH)

@@ -16,7 +16,7 @@ Each build writes its results to `build/synth/<build>/`:
 
 The units below `cie_top`, the DRBG of the randomness unit and each AES stage are kept as modules, and everything below them is flattened. Area is summed per unit from the kept modules. ABC maps each module for the clock period with the default delay script of the `abc` pass.
 
-Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when `SYNTHESIS` is defined, and synthesis stops if a larger array is left in flops. Two-port arrays use the 1R1W register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46`). One-port arrays use the SRAM macros (`fakeram7_128x64`, `fakeram_32x46`, `fakeram_256x128`, `fakeram7_64x256`). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
+Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when the flow defines `CIE_RAM_MACROS`, and synthesis stops if a larger array is left in flops. Two-port arrays use the 1R1W register-file macros (`fakeregfile_128x64`, `fakeregfile_64x64`, `fakeregfile_32x46`). One-port arrays use the SRAM macros (`fakeram7_128x64`, `fakeram_32x46`, `fakeram_256x128`, `fakeram7_64x256`). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
 
 The macro models in `syn/macros/` hold their read data until the next read, as the flop model does. The platform's own Verilog models differ (they drive X on an idle cycle, and the register-file model has one port), so they are not used. `make test-ram` compares the macro tiling with the flop model for every shape used, and `make synth` runs it first.
 
