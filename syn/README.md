@@ -32,14 +32,15 @@ Only data pins are timed, because the reset tree is not buffered before placemen
 
 ## Results
 
-The small build was measured with `make synth-small` (Yosys 0.69, OpenSTA 3.1.0).
+Both builds were measured with `make synth-large` and `make synth-small` (Yosys 0.69, OpenSTA 3.1.0), on a machine shared with other jobs.
 
-| Figure | Small build |
-|---|---|
-| Run time | 16 min 39 s synthesis, 59 s timing |
-| Standard-cell area | 59,211 µm² in 488,935 cells, 68.0% of it the AES pipeline |
-| Macros | 41, 5,611 µm² (24 `fakeram_32x46`, 5 `fakeregfile_128x64`, 12 `fakeregfile_64x64`) |
-| Masked derivation unit and DRBG | 2,864 µm², 4.8% (limit 15%) |
-| Worst setup slack | −229 ps, 151 failing endpoints |
+| Figure | Large build | Small build |
+|---|---|---|
+| Run time, synthesis and timing | 43 min 12 s and 2 min 16 s | 16 min 39 s and 59 s |
+| Standard-cell area | 127,516 µm², 1,064,712 cells | 59,211 µm², 488,935 cells |
+| AES pipeline share of that area | 68.8% | 68.0% |
+| Macros | 123, 13,681 µm² | 41, 5,611 µm² |
+| Masked derivation unit and DRBG | 4,484 µm², 3.5% | 2,864 µm², 4.8% (limit 15%) |
+| Worst setup slack | −6,533 ps | −229 ps |
 
-Both groups of failing endpoints end behind a single unbuffered cell that drives a large load. An inverter in the key store drives the address pins of all 24 key-share macros (776 ps on that cell, from an APB input), and a gate in the AXI front end drives the tracker's allocation logic (1,232 ps on that cell). Every other endpoint meets 2222 ps with at least 125 ps of slack. Buffering is left to the placement flow, so these figures are pessimistic for high-fanout nets.
+On the small build, both groups of failing endpoints end behind a single unbuffered cell that drives a large load. An inverter in the key store drives the address pins of all 24 key-share macros (776 ps on that cell, from an APB input), and a gate in the AXI front end drives the tracker's allocation logic (1,232 ps on that cell). Every other endpoint meets 2222 ps with at least 125 ps of slack. The large build fails on at least 5,000 endpoints, led by wide register enables in the tracker, the memory port and the AXI front end. Buffering is left to the placement flow, so these figures are pessimistic for high-fanout nets.
