@@ -60,6 +60,7 @@ include dv/mdu/mdu.mk
 include dv/ghash/ghash.mk
 include dv/mdc/mdc.mk
 include syn/aes_stage/aes_stage.mk
+include syn/synth.mk
 include dv/murphi/murphi.mk
 
 # reference model self-test and its cross-check against Python's cryptography package
