@@ -6,7 +6,11 @@ export TMPDIR := /tmp
 VERILATOR ?= verilator
 SLANG ?= slang
 YOSYS ?= yosys
+VERIBLE_FORMAT ?= verible-verilog-format
 LINT_WAIVERS := rtl/lint/waivers.vlt
+FORMAT_FLAGS := rtl/lint/verible_format.flags
+FORMAT_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \) | sort)
+FORMAT_FILES ?= $(FORMAT_SOURCES)
 
 # units tested on their own until they join the top: name and top module
 UNITS := aes rng mdu
@@ -16,12 +20,39 @@ UNIT_TOP_mdu := cie_mdu
 unit_sources = rtl/build/$(2)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv -f rtl/cie_$(1).f \
   rtl/checkers/cie_$(1)_checker.sv
 
-.PHONY: all lint elab test test-model mutants ci
+.PHONY: all lint lint-format format elab test test-model mutants ci
 
 all: lint elab test
 
-# lint each shipped build, and each standalone unit on both builds
-lint: $(addprefix lint-,$(BUILDS)) $(foreach unit,$(UNITS),$(addprefix lint-$(unit)-,$(BUILDS)))
+# lint each shipped build and each standalone unit on both builds, then check the formatting
+lint: $(addprefix lint-,$(BUILDS)) $(foreach unit,$(UNITS),$(addprefix lint-$(unit)-,$(BUILDS))) \
+  lint-format
+
+# compare every RTL and testbench file with the formatter's output
+lint-format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "lint format: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@[ -n "$(FORMAT_SOURCES)" ] || { echo "lint format: no source files found"; exit 1; }
+	@mkdir -p build/format
+	@echo "lint format: $(words $(FORMAT_SOURCES)) files with $(FORMAT_FLAGS)"
+	@failed=0; \
+	for file in $(FORMAT_SOURCES); do \
+	  if ! $(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) $$file >build/format/formatted.sv \
+	      2>build/format/error.log; then \
+	    echo "lint format: $$file could not be formatted"; cat build/format/error.log; \
+	    failed=$$((failed + 1)); \
+	  elif ! cmp -s $$file build/format/formatted.sv; then \
+	    echo "lint format: $$file differs from the formatter output"; \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	done; \
+	[ $$failed -eq 0 ] || { echo "lint format: $$failed files to format (make format)"; exit 1; }; \
+	echo "lint format: clean"
+
+# format in place, every RTL and testbench file unless FORMAT_FILES names some
+format:
+	@command -v $(VERIBLE_FORMAT) >/dev/null || { echo "format: $(VERIBLE_FORMAT) not found"; exit 1; }
+	@echo "format: in place with $(FORMAT_FLAGS)"
+	$(VERIBLE_FORMAT) --flagfile=$(FORMAT_FLAGS) --inplace $(FORMAT_FILES)
 
 lint-large lint-small: lint-%:
 	@echo "lint $*: verilator -Wall"

@@ -166,6 +166,52 @@ module cie_axi_front_checker
   a_one_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(aw_fire && ar_fire));
 
+  // expected address channel choice, taken from the previous cycle
+  localparam int unsigned ADDRESS_SLOTS = 2;
+
+  logic read_next_q;
+  logic read_next_d;
+  logic read_choice_q;
+  int unsigned address_waiting_q;
+
+  always_comb begin
+    read_next_d = read_next_q;
+    if (aw_fire || ar_fire) begin
+      read_next_d = aw_fire;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_next_q <= 1'b0;
+      address_waiting_q <= 0;
+    end else begin
+      read_next_q <= read_next_d;
+      address_waiting_q <= address_waiting_q + 32'(aw_fire || ar_fire)
+                         - 32'(fe_lkp_req_valid_o && fe_lkp_req_o.desc.burst_last);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    read_choice_q <= (llc_ime_arvalid_i != llc_ime_awvalid_i) ? llc_ime_arvalid_i : read_next_d;
+  end
+
+  // AWREADY must not depend on ARVALID, nor ARREADY on AWVALID, so that the LLC needs no
+  // input-to-output path. Independence is a property of two runs and has no direct assertion.
+  // It follows from the checks below, which hold each ready to the choice registered at the
+  // previous edge and require the chosen ready whenever the address stage has room.
+  a_one_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(ime_llc_awready_o && ime_llc_arready_o));
+  a_aw_ready_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ime_llc_awready_o |-> !read_choice_q);
+  a_ar_ready_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ime_llc_arready_o |-> read_choice_q);
+  a_chosen_ready_with_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    address_waiting_q < ADDRESS_SLOTS
+        |-> (read_choice_q ? ime_llc_arready_o : ime_llc_awready_o));
+
   // one reservation per line request
   a_request_is_reservation :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -50,6 +50,9 @@ module cie_axi_front_split
   logic queue_push;
   logic queue_pop;
   logic prefer_read_q;
+  logic prefer_read_d;
+  logic grant_read_q;
+  logic grant_read_d;
   logic aw_accept;
   logic ar_accept;
   axi_burst_t accepted_burst;
@@ -67,13 +70,33 @@ module cie_axi_front_split
   window_lines_t line_low_next;
   run_desc_t run_desc;
 
-  // grant one address channel per cycle, round robin
+  // open one address channel per cycle, from registered state only
   assign queue_space = (queue_count_q != 2'(QUEUE_DEPTH));
-  assign ime_llc_awready_o = rst_ni && queue_space && !(llc_ime_arvalid_i && prefer_read_q);
-  assign ime_llc_arready_o = rst_ni && queue_space && !(llc_ime_awvalid_i && !prefer_read_q);
+  assign ime_llc_awready_o = rst_ni && queue_space && !grant_read_q;
+  assign ime_llc_arready_o = rst_ni && queue_space && grant_read_q;
   assign aw_accept = llc_ime_awvalid_i && ime_llc_awready_o;
   assign ar_accept = llc_ime_arvalid_i && ime_llc_arready_o;
   assign queue_push = aw_accept || ar_accept;
+
+  // pick the next cycle's channel, a lone valid wins, otherwise alternate
+  always_comb begin
+    prefer_read_d = prefer_read_q;
+    if (queue_push) begin
+      prefer_read_d = aw_accept;
+    end
+    if (llc_ime_awvalid_i == llc_ime_arvalid_i) begin
+      grant_read_d = prefer_read_d;
+    end else begin
+      grant_read_d = llc_ime_arvalid_i;
+    end
+  end
+
+  // The choice is not reset, because it is only a registered decode of the valids and the
+  // alternation flag. It keeps sampling during reset, so a request held at reset release is
+  // taken in the first cycle.
+  always_ff @(posedge clk_i) begin
+    grant_read_q <= grant_read_d;
+  end
 
   always_comb begin
     if (aw_accept) begin
@@ -109,7 +132,7 @@ module cie_axi_front_split
     end else begin
       if (queue_push) begin
         queue_write_ptr_q <= !queue_write_ptr_q;
-        prefer_read_q <= aw_accept;
+        prefer_read_q <= prefer_read_d;
       end
       if (queue_pop) begin
         queue_read_ptr_q <= !queue_read_ptr_q;
