@@ -461,8 +461,9 @@ or offers a transfer. ``ime_irq_o`` is low as well.
 The engine accepts requests in the first cycle after the internal reset
 ends. In the clock cycle that starts at the second rising edge described
 above, a request presented on AR or AW is accepted at the end of that cycle.
-If both are presented, AW is accepted first (see `Acceptance order`_). An APB
-transfer whose setup phase is in that cycle is also served normally.
+If both are presented, both are accepted in that cycle and the AW is ordered
+first (see `Acceptance order`_). An APB transfer whose setup phase is in that
+cycle is also served normally.
 
 A reset does the following:
 
@@ -639,15 +640,16 @@ Ordering and hazards
 Acceptance order
 ----------------
 
-At most one of AR and AW is accepted per cycle. When both are valid and both
-can be taken, they alternate: after an accepted AR the next choice goes to
-AW, and after an accepted AW it goes to AR. The first choice after reset goes
-to AW. The engine can hold either ready low for flow control.
+AR and AW can be accepted in the same cycle, and the AW is then ordered
+first. When both stay valid and only one can be taken, they alternate: after
+an accepted AR the next choice goes to AW, and after an accepted AW it goes to
+AR. An AW and an AR accepted together count as an AW followed by an AR. The
+engine can hold either ready low for flow control.
 
-The acceptance order, given by the cycles of the AR and AW handshakes, is the
-order that every rule below refers to. Because no two requests are accepted
-in one cycle, any two requests are ordered. All runs of a burst come before
-all runs of every later burst.
+The acceptance order, given by the cycles of the AR and AW handshakes with the
+AW first within a cycle, is the order that every rule below refers to. Any two
+requests are therefore ordered. All runs of a burst come before all runs of
+every later burst.
 
 Response order
 --------------
@@ -700,7 +702,8 @@ Other meeting points
    * - Requests that meet
      - Outcome
    * - AR and AW valid in one cycle
-     - One is accepted, by the alternation above.
+     - Both can be accepted, with the AW ordered first, or one is accepted by
+       the alternation above.
    * - Requests to different lines
      - Their memory accesses can be issued and completed in any order,
        including requests with one ID. Only the responses keep the ID order.

@@ -214,7 +214,8 @@ module cie_scoreboard
   import "DPI-C" function int unsigned cie_dpi_outstanding();
 
   // The internal reset ends at the second edge with rst_ni high, and a request held from the
-  // first cycle is accepted at the third edge (AR first when both are held).
+  // first cycle is accepted at the third edge (both together when AR and AW are held, AW
+  // ordered first).
   localparam int unsigned ResetCycles = 2;
   localparam int unsigned ResetAcceptCycles = 3;
 
@@ -450,9 +451,17 @@ module cie_scoreboard
     longint unsigned t = now();
 
     observed_time = t;
-    if (llc_ar_fire && llc_aw_fire) begin
-      fail("AR", int'(llc_ime_arid_i), llc_ime_araddr_i, "accepted in the same cycle as AW", "one",
-           "both");
+    // pass an AW and AR of one cycle in that order
+    if (llc_aw_fire) begin
+      errors_q += cie_dpi_aw(
+          t,
+          int'(llc_ime_awid_i),
+          longint'(llc_ime_awaddr_i),
+          int'(llc_ime_awlen_i),
+          int'(llc_ime_awsize_i),
+          int'(llc_ime_awburst_i),
+          int'(llc_ime_awlock_i)
+      );
     end
     if (llc_ar_fire) begin
       errors_q += cie_dpi_ar(
@@ -463,17 +472,6 @@ module cie_scoreboard
           int'(llc_ime_arsize_i),
           int'(llc_ime_arburst_i),
           int'(llc_ime_arlock_i)
-      );
-    end
-    if (llc_aw_fire) begin
-      errors_q += cie_dpi_aw(
-          t,
-          int'(llc_ime_awid_i),
-          longint'(llc_ime_awaddr_i),
-          int'(llc_ime_awlen_i),
-          int'(llc_ime_awsize_i),
-          int'(llc_ime_awburst_i),
-          int'(llc_ime_awlock_i)
       );
     end
     if (llc_w_fire) begin

@@ -162,55 +162,121 @@ module cie_axi_front_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fe_trk_wbeat_valid_o |-> wbeat_unwritten == '0);
 
-  // one address channel per cycle
-  a_one_address :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(aw_fire && ar_fire));
+  // address queue and split stage occupancy, rebuilt from the ports
+  localparam int unsigned QUEUE_SLOTS = 2;
+  localparam int unsigned ORDER_SLOTS = 4;
 
-  // expected address channel choice, taken from the previous cycle
-  localparam int unsigned ADDRESS_SLOTS = 2;
+  typedef struct packed {
+    logic write;
+    axi_id_t id;
+    line_addr_t line_addr;
+  } order_entry_t;
 
+  int unsigned queue_count_q;
+  logic split_busy_q;
+  logic split_done;
+  logic split_load;
+
+  assign split_done = fe_lkp_req_valid_o && fe_lkp_req_o.desc.burst_last;
+  assign split_load = (queue_count_q != 0) && (!split_busy_q || split_done);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_count_q <= 0;
+      split_busy_q  <= 1'b0;
+    end else begin
+      queue_count_q <= queue_count_q + 32'(aw_fire) + 32'(ar_fire) - 32'(split_load);
+      split_busy_q  <= split_load || (split_busy_q && !split_done);
+    end
+  end
+
+  // expected channel for a single free slot, taken from the previous cycle
   logic read_next_q;
   logic read_next_d;
   logic read_choice_q;
-  int unsigned address_waiting_q;
 
   always_comb begin
     read_next_d = read_next_q;
     if (aw_fire || ar_fire) begin
-      read_next_d = aw_fire;
+      read_next_d = aw_fire && !ar_fire;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_next_q <= 1'b0;
-      address_waiting_q <= 0;
+      read_next_q   <= 1'b0;
+      read_choice_q <= 1'b0;
     end else begin
-      read_next_q <= read_next_d;
-      address_waiting_q <= address_waiting_q + 32'(aw_fire || ar_fire)
-                         - 32'(fe_lkp_req_valid_o && fe_lkp_req_o.desc.burst_last);
+      read_next_q   <= read_next_d;
+      read_choice_q <= (llc_ime_arvalid_i != llc_ime_awvalid_i) ? llc_ime_arvalid_i : read_next_d;
     end
-  end
-
-  always_ff @(posedge clk_i) begin
-    read_choice_q <= (llc_ime_arvalid_i != llc_ime_awvalid_i) ? llc_ime_arvalid_i : read_next_d;
   end
 
   // AWREADY must not depend on ARVALID, nor ARREADY on AWVALID, so that the LLC needs no
   // input-to-output path. Independence is a property of two runs and has no direct assertion.
-  // It follows from the checks below, which hold each ready to the choice registered at the
-  // previous edge and require the chosen ready whenever the address stage has room.
-  a_one_ready :
+  // It follows from the checks below, which fix both readies from the queue occupancy and the
+  // choice registered at the previous edge.
+  a_queue_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_count_q <= QUEUE_SLOTS);
+  a_empty_both_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(ime_llc_awready_o && ime_llc_arready_o));
-  a_aw_ready_chosen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ime_llc_awready_o |-> !read_choice_q);
-  a_ar_ready_chosen :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ime_llc_arready_o |-> read_choice_q);
-  a_chosen_ready_with_room :
+    queue_count_q == 0 |-> ime_llc_awready_o && ime_llc_arready_o);
+  a_one_slot_chosen_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    address_waiting_q < ADDRESS_SLOTS
-        |-> (read_choice_q ? ime_llc_arready_o : ime_llc_awready_o));
+    queue_count_q == 1
+        |-> (read_choice_q ? ime_llc_arready_o && !ime_llc_awready_o
+                           : ime_llc_awready_o && !ime_llc_arready_o));
+  a_full_no_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    queue_count_q == QUEUE_SLOTS |-> !ime_llc_awready_o && !ime_llc_arready_o);
+
+  // bursts reach the line requests in acceptance order, AW ahead of AR in one cycle
+  order_entry_t order_slot_q[ORDER_SLOTS];
+  order_entry_t order_head;
+  int unsigned order_head_q;
+  int unsigned order_tail_q;
+  logic burst_start;
+
+  assign order_head  = order_slot_q[order_head_q%ORDER_SLOTS];
+  assign burst_start = fe_lkp_req_valid_o && fe_lkp_req_o.desc.burst_first;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head_q <= 0;
+      order_tail_q <= 0;
+    end else begin
+      if (aw_fire) begin
+        order_slot_q[order_tail_q%ORDER_SLOTS] <= '{
+            write: 1'b1,
+            id: llc_ime_awid_i,
+            line_addr: llc_ime_awaddr_i[ADDR_W-1:LINE_OFFSET_W]
+        };
+      end
+      if (ar_fire) begin
+        order_slot_q[(order_tail_q+32'(aw_fire))%ORDER_SLOTS] <= '{
+            write: 1'b0,
+            id: llc_ime_arid_i,
+            line_addr: llc_ime_araddr_i[ADDR_W-1:LINE_OFFSET_W]
+        };
+      end
+      order_tail_q <= order_tail_q + 32'(aw_fire) + 32'(ar_fire);
+      if (burst_start) begin
+        order_head_q <= order_head_q + 1;
+      end
+    end
+  end
+
+  a_order_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_tail_q - order_head_q <= ORDER_SLOTS);
+  a_burst_accepted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_start |-> order_tail_q != order_head_q);
+  a_burst_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    burst_start && (order_tail_q != order_head_q)
+        |-> fe_lkp_req_o.write == order_head.write && fe_lkp_req_o.id == order_head.id
+            && fe_lkp_req_o.line_addr == order_head.line_addr);
 
   // one reservation per line request
   a_request_is_reservation :

@@ -46,15 +46,21 @@ module cie_axi_front_split
   logic queue_write_ptr_q;
   logic queue_read_ptr_q;
   logic [1:0] queue_count_q;
-  logic queue_space;
+  logic [1:0] queue_count_d;
   logic queue_push;
+  logic queue_push_pair;
   logic queue_pop;
   logic prefer_read_q;
   logic prefer_read_d;
-  logic grant_read_q;
   logic grant_read_d;
+  logic aw_open_q;
+  logic aw_open_d;
+  logic ar_open_q;
+  logic ar_open_d;
   logic aw_accept;
   logic ar_accept;
+  axi_burst_t write_burst;
+  axi_burst_t read_burst;
   axi_burst_t accepted_burst;
 
   split_burst_t head_split;
@@ -70,19 +76,20 @@ module cie_axi_front_split
   window_lines_t line_low_next;
   run_desc_t run_desc;
 
-  // open one address channel per cycle, from registered state only
-  assign queue_space = (queue_count_q != 2'(QUEUE_DEPTH));
-  assign ime_llc_awready_o = rst_ni && queue_space && !grant_read_q;
-  assign ime_llc_arready_o = rst_ni && queue_space && grant_read_q;
+  // take both readies from registered state
+  assign ime_llc_awready_o = rst_ni && aw_open_q;
+  assign ime_llc_arready_o = rst_ni && ar_open_q;
   assign aw_accept = llc_ime_awvalid_i && ime_llc_awready_o;
   assign ar_accept = llc_ime_arvalid_i && ime_llc_arready_o;
   assign queue_push = aw_accept || ar_accept;
+  assign queue_push_pair = aw_accept && ar_accept;
+  assign queue_count_d = queue_count_q + 2'(aw_accept) + 2'(ar_accept) - 2'(queue_pop);
 
-  // pick the next cycle's channel, a lone valid wins, otherwise alternate
+  // choose the channel for a single free slot, a lone valid first, then alternation
   always_comb begin
     prefer_read_d = prefer_read_q;
     if (queue_push) begin
-      prefer_read_d = aw_accept;
+      prefer_read_d = aw_accept && !ar_accept;
     end
     if (llc_ime_awvalid_i == llc_ime_arvalid_i) begin
       grant_read_d = prefer_read_d;
@@ -91,55 +98,64 @@ module cie_axi_front_split
     end
   end
 
-  // The choice is not reset, because it is only a registered decode of the valids and the
-  // alternation flag. It keeps sampling during reset, so a request held at reset release is
-  // taken in the first cycle.
-  always_ff @(posedge clk_i) begin
-    grant_read_q <= grant_read_d;
-  end
+  // open both channels on an empty queue, the chosen one on a single free slot
+  assign aw_open_d = (queue_count_d == '0) || ((queue_count_d == 2'd1) && !grant_read_d);
+  assign ar_open_d = (queue_count_d == '0) || ((queue_count_d == 2'd1) && grant_read_d);
 
+  // gather each channel's burst
   always_comb begin
-    if (aw_accept) begin
-      accepted_burst.write = 1'b1;
-      accepted_burst.id = llc_ime_awid_i;
-      accepted_burst.addr = llc_ime_awaddr_i;
-      accepted_burst.len = llc_ime_awlen_i;
-      accepted_burst.size = llc_ime_awsize_i;
-      accepted_burst.burst = axi_burst_e'(llc_ime_awburst_i);
-    end else begin
-      accepted_burst.write = 1'b0;
-      accepted_burst.id = llc_ime_arid_i;
-      accepted_burst.addr = llc_ime_araddr_i;
-      accepted_burst.len = llc_ime_arlen_i;
-      accepted_burst.size = llc_ime_arsize_i;
-      accepted_burst.burst = axi_burst_e'(llc_ime_arburst_i);
-    end
+    write_burst.write = 1'b1;
+    write_burst.id = llc_ime_awid_i;
+    write_burst.addr = llc_ime_awaddr_i;
+    write_burst.len = llc_ime_awlen_i;
+    write_burst.size = llc_ime_awsize_i;
+    write_burst.burst = axi_burst_e'(llc_ime_awburst_i);
+
+    read_burst.write = 1'b0;
+    read_burst.id = llc_ime_arid_i;
+    read_burst.addr = llc_ime_araddr_i;
+    read_burst.len = llc_ime_arlen_i;
+    read_burst.size = llc_ime_arsize_i;
+    read_burst.burst = axi_burst_e'(llc_ime_arburst_i);
   end
 
-  // store accepted bursts in acceptance order
+  assign accepted_burst = aw_accept ? write_burst : read_burst;
+
+  // store accepted bursts in acceptance order, AW ahead of AR in one cycle
   always_ff @(posedge clk_i) begin
     if (queue_push) begin
       queue_slot_q[queue_write_ptr_q] <= accepted_burst;
     end
+    if (queue_push_pair) begin
+      queue_slot_q[!queue_write_ptr_q] <= read_burst;
+    end
   end
 
+  // The open flags reset high, because an empty queue opens both channels and a request in the
+  // first cycle after reset must be taken at once.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queue_write_ptr_q <= 1'b0;
       queue_read_ptr_q <= 1'b0;
       queue_count_q <= '0;
       prefer_read_q <= 1'b0;
+      aw_open_q <= 1'b1;
+      ar_open_q <= 1'b1;
     end else begin
       if (queue_push) begin
-        queue_write_ptr_q <= !queue_write_ptr_q;
         prefer_read_q <= prefer_read_d;
+      end
+      if (queue_push && !queue_push_pair) begin
+        queue_write_ptr_q <= !queue_write_ptr_q;
       end
       if (queue_pop) begin
         queue_read_ptr_q <= !queue_read_ptr_q;
       end
-      if (queue_push != queue_pop) begin
-        queue_count_q <= queue_push ? queue_count_q + 2'd1 : queue_count_q - 2'd1;
+      if (queue_push || queue_pop) begin
+        queue_count_q <= queue_count_d;
       end
+      aw_open_q <= aw_open_d;
+      ar_open_q <= ar_open_d;
     end
   end
 
