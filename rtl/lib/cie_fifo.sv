@@ -1,23 +1,23 @@
 // Flop FIFO with valid/ready on both sides
 
 module cie_fifo #(
-  parameter int unsigned WIDTH = 8,
-  parameter int unsigned DEPTH = 4,
-  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
-  localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+    parameter  int unsigned WIDTH   = 8,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned PTR_W   = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
-  input  logic               clk_i,
-  input  logic               rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic               in_valid_i,
-  output logic               in_ready_o,
-  input  logic [WIDTH-1:0]   in_data_i,
+    input  logic             in_valid_i,
+    output logic             in_ready_o,
+    input  logic [WIDTH-1:0] in_data_i,
 
-  output logic               out_valid_o,
-  input  logic               out_ready_i,
-  output logic [WIDTH-1:0]   out_data_o,
+    output logic             out_valid_o,
+    input  logic             out_ready_i,
+    output logic [WIDTH-1:0] out_data_o,
 
-  output logic [COUNT_W-1:0] count_o
+    output logic [COUNT_W-1:0] count_o
 );
 
   logic [WIDTH-1:0] slot_q[DEPTH];
@@ -48,7 +48,7 @@ module cie_fifo #(
     if (!rst_ni) begin
       wr_ptr_q <= '0;
       rd_ptr_q <= '0;
-      count_q <= '0;
+      count_q  <= '0;
     end else begin
       if (push) begin
         wr_ptr_q <= (wr_ptr_q == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_q + 1'b1;

@@ -1,11 +1,11 @@
 // Reset synchronizer
 
 module cie_reset_sync #(
-  parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 2
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_sync_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_sync_no
 );
 
   logic [STAGES-1:0] stage_q;

@@ -1,13 +1,13 @@
 // Bit synchronizer
 
 module cie_sync #(
-  parameter int unsigned STAGES = 2,
-  parameter logic RESET_VALUE = 1'b0
+    parameter int unsigned STAGES = 2,
+    parameter logic RESET_VALUE = 1'b0
 ) (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic async_i,
-  output logic sync_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic async_i,
+    output logic sync_o
 );
 
   logic [STAGES-1:0] stage_q;

@@ -150,7 +150,7 @@ package cie_pkg;
   } axi_burst_e;
 
   typedef enum logic [1:0] {
-    AXI_RESP_OKAY = 2'd0,
+    AXI_RESP_OKAY   = 2'd0,
     AXI_RESP_EXOKAY = 2'd1,
     AXI_RESP_SLVERR = 2'd2,
     AXI_RESP_DECERR = 2'd3
@@ -184,7 +184,7 @@ package cie_pkg;
   } line_attr_t;
 
   typedef struct packed {
-    line_req_t req;
+    line_req_t  req;
     line_attr_t attr;
   } trk_req_t;
 
@@ -239,7 +239,7 @@ package cie_pkg;
   // masked derivation unit job: AES-256 of up to four public blocks under a shared key
   typedef enum logic {
     MDU_OP_ACTIVATE = 1'b0,
-    MDU_OP_DERIVE = 1'b1
+    MDU_OP_DERIVE   = 1'b1
   } mdu_op_e;
 
   typedef logic [127:0] block_t;
@@ -298,7 +298,7 @@ package cie_pkg;
   // session key lookup by a tracker entry, XTS pair per key ID
   typedef struct packed {
     trk_idx_t idx;
-    key_id_t key_id;
+    key_id_t  key_id;
   } pkc_lookup_t;
 
   typedef enum logic [1:0] {
@@ -408,10 +408,10 @@ package cie_pkg;
   typedef struct packed {
     policy_e default_policy;
     key_id_t default_key_id;
-    addr_t ctr_base;
-    addr_t tag_base;
-    addr_t tree_base;
-    addr_t prot_base;
+    addr_t   ctr_base;
+    addr_t   tag_base;
+    addr_t   tree_base;
+    addr_t   prot_base;
   } lookup_cfg_t;
 
   // GHASH unit, sums of products over GF(2^128) with one reduction per op
