@@ -78,7 +78,11 @@ specification.
      - ``make test-mdu`` aborts a job at random points on a zeroize and
        checks that nothing is output. At the top level,
        xts_zeroize_under_load zeroizes key IDs under traffic and reloads
-       them. Planned: zeroize_during_derivation, zeroize_during_activation
+       them. xts_zeroize_during_activation and
+       xts_zeroize_during_derivation zeroize a key ID during its activation
+       and during its XTS pair derivation, then reload it and check the
+       ciphertext under the new key. Planned: the same during a counter-mode
+       derivation
    * - 6
      - A re-encryption job commits the new major, then a health alarm or a
        zeroize stops the derivation of its new key. The page hangs, or 63

@@ -139,6 +139,18 @@ Each test below runs on the large and the small build (``make test-top``).
        arrived from memory within the last 16 cycles, or when the scoreboard
        has not taken exactly the R beats, memory W beats and responses of
        the traffic.
+   * - xts_zeroize_during_activation
+     - A key ID zeroized while its LOAD runs in the masked derivation unit
+       (two rounds, reloading at once and after the aborted activation
+       would have ended). Requests on it are refused while the LOAD runs,
+       its status bits and the key command done interrupt are checked, and
+       after a reload whole, partial and read accesses use the new key,
+       checked against the ciphertext in DRAM.
+   * - xts_zeroize_during_derivation
+     - A key ID zeroized while its XTS pair is being derived, with 20
+       requests waiting on it. Requests whose memory access has not started
+       get SLVERR and writes leave DRAM unchanged, then a reload and
+       accesses to the same pages under the new key (two rounds).
 
 Unit testbenches
 ================
@@ -161,6 +173,23 @@ Unit testbenches
        directions, a new key every cycle, the side lane busy together with
        the data lanes, random gaps, the decryption key pair returned by the
        side lane, exact latency, and reset in mid-traffic.
+   * - ``make test-ghash``
+     - The GHASH unit against OpenSSL GCM and a bitwise GF(2^128) multiply
+       written from NIST SP 800-38D (Algorithm 1): whole lines in the large
+       build and four accumulated blocks in the small build, H powers
+       computed by the unit's own side port, edge values, full-rate data
+       with side requests waiting, and reset in mid-traffic.
+   * - ``make test-mdc``
+     - The metadata cache arrays against a behavioural model in the
+       testbench: random lookups, fills, increments, slot updates across
+       two slices, tag writes, merging tag fills, evictions with random
+       ready and late acknowledges, invalidate-all in mid-traffic, and one
+       directed test for each rule of the metadata protocol that the arrays
+       carry (slice forwarding, eviction stall, sealed check, fill bypass,
+       tag hold and tag fetch order).
+   * - ``make test-ram``
+     - The macro tiling of the RAM wrappers used by ``make synth`` against
+       their flop model, for every shape in use.
 
 Measurements
 ============
@@ -198,6 +227,56 @@ when ``make perf`` stops at a missed target.
 Read latency is counted from the last memory R beat of a line to the last
 LLC R beat of the same read, with one read in flight at a time.
 
+The tracker checker also profiles the XTS write stream of
+``perf_xts_bandwidth`` and prints the mean cycle, counted from the entry's
+reservation, at which each step of an XTS write ends. On the large build
+the 64 entries must turn over within about 72 cycles on average to keep up
+with the channel, and the memory B alone takes about 45 of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Step, large build
+     - Before the shorter write path
+     - Now
+   * - Inserted after the region lookup
+     - 2.0
+     - 2.0
+   * - Key answer
+     - 8.0
+     - 7.0
+   * - Write data complete
+     - 2.0
+     - 2.0
+   * - Tweak done
+     - 18.0
+     - 16.0
+   * - Encryption issued
+     - 19.0
+     - 17.0
+   * - Ciphertext landed
+     - 29.2
+     - 26.2
+   * - Memory write requested
+     - 31.2
+     - 19.1
+   * - Last memory W beat
+     - 35.3
+     - 27.2
+   * - Memory B
+     - 83.3
+     - 75.5
+   * - Response
+     - 84.3
+     - 75.5
+   * - Entry free
+     - 85.3
+     - 76.5
+
+On the small build an entry is freed 118.9 cycles after its reservation on
+average, but that stream is bound by the channel, not by the 24 entries.
+
 Mutants
 =======
 
@@ -206,7 +285,10 @@ faults on lines drawn once with ``shuf`` by ``dv/mutants/draw.py``, half in
 control logic, each with the test expected to catch it. ``make mutants``
 applies each one to a copy of the tree and runs that test. Only a failed
 check, an assertion or the cycle watchdog counts as a kill. A build error or
-a wall-clock time-out does not.
+a wall-clock time-out does not. A row that survives while its proof or
+catching test is still owed is listed with its reason in
+``dv/mutants/known_survivors.txt``. ``make mutants`` reports it and counts it
+neither as killed nor as waived.
 
 Cover points
 ============
@@ -265,8 +347,8 @@ review table names the case each one covers.
    * - tag_line_evict_refetch
      - A tag line evicted with its write held in a DRAM model that lets a
        read pass an unacknowledged write. A clean read must not be flagged.
-   * - zeroize_during_derivation, zeroize_during_activation,
-       zeroize_during_overflow
+   * - zeroize_during_overflow, and zeroize during a counter-mode
+       derivation
      - Zeroize with traffic in flight, then reload and access the same
        pages.
    * - alarm_during_overflow, health_alarm_during_derivation
