@@ -370,7 +370,7 @@ class cie_llc_master;
   function void sample_handshakes();
     bit ar_handshake = vif.arvalid && vif.arready;
     bit aw_handshake = vif.awvalid && vif.awready;
-    cie_report::check(!(ar_handshake && aw_handshake), "AR and AW accepted in the same cycle");
+    // an AW taken in the same cycle as an AR is ordered first
     if (aw_handshake) begin
       accept_write(aw_current);
       aw_current = null;

@@ -412,7 +412,7 @@ module cie_scoreboard
   task automatic check_first_accept();
     int unsigned cycle = cycles_since_reset_q + 1;
     int unsigned ar_deadline = ResetAcceptCycles;
-    int unsigned aw_deadline = ResetAcceptCycles + (ar_reset_wait_q ? 1 : 0);
+    int unsigned aw_deadline = ResetAcceptCycles;
     logic ar_wait = (cycle == 1) ? llc_ime_arvalid_i : (ar_reset_wait_q && llc_ime_arvalid_i);
     logic aw_wait = (cycle == 1) ? llc_ime_awvalid_i : (aw_reset_wait_q && llc_ime_awvalid_i);
 

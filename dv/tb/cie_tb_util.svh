@@ -1,7 +1,8 @@
 // Cycle count and memory contents
 
+// Round from a quarter cycle later, so that a call at either clock edge gives that edge's cycle.
 function automatic longint unsigned now_cycle();
-  return longint'($floor($realtime / CLOCK_PERIOD_NS));
+  return longint'($floor($realtime / CLOCK_PERIOD_NS + 0.25));
 endfunction
 
 function automatic longint unsigned splitmix64(longint unsigned a);

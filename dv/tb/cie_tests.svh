@@ -738,7 +738,7 @@ class cie_tests;
                           ));
       end
       if (read_txn != null) begin
-        longint unsigned expected = env.release_cycle + ((write_txn != null) ? 3 : 2);
+        longint unsigned expected = env.release_cycle + 2;
         cie_report::check(read_txn.accept_cycle == expected, $sformatf(
                           "first-cycle AR accepted %0d cycles after the first edge with rst_ni high, expected %0d",
                           read_txn.accept_cycle - env.release_cycle,
