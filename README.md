@@ -117,7 +117,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 - The page-key cache withdraws the XTS pair of a slot on every generation change. A lookup waiting for that pair then gets SLVERR. Today only a zeroize changes a generation, so this matches the specification; once tree initialization exists, XTS lookups caught by it would fail, which the specification does not allow.
 - The tree epoch is not visible at any port, so the reference model must be given it by the testbench after every tree initialization (`cie_dpi_tree_epoch`), and no testbench code does that yet. The model leaves some counter-mode outcomes open: after a metadata error until the next tree initialization, and after a LOAD into a tree key slot that already holds a key.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
-- Mutant M42 (a pin-count loop of the page-key cache run one index past its last entry) survives its test and is not yet proved equivalent: eqy proved 4,080 of its 4,081 partitions, and the one holding `pkc_ks_slot_pinned_o` did not finish in 20 minutes. It is listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two other rows (M03, M33) are waived with their reasons in the table, and one (M23) is proved equivalent by eqy. Five rows (M01, M13, M20, M26, M30) left the table earlier because the XTS work changed their lines.
+- Two mutants survive their tests and are not yet proved equivalent. M42 runs a pin-count loop of the page-key cache one index past its last entry: eqy proved 4,080 of its 4,081 partitions, and the one holding `pkc_ks_slot_pinned_o` did not finish in 20 minutes. M07 changes the reset value of the front end's alternation flag, which is never read before the first accepted request overwrites it now that both address channels open on an empty queue: eqy compares the flag as a register, so a sequential proof is still owed. Both are listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two other rows (M03, M33) are waived with their reasons in the table, and one (M23) is proved equivalent by eqy. Five rows (M01, M13, M20, M26, M30) left the table earlier because the XTS work changed their lines.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, invalidate-all does not clear the tag-line array, and its update merge (about 55 gate levels in a generic mapping) has not been timed.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: coverage, formal proofs, `make pnr`, the gate-level run from X, and the TVLA leakage check. The cover points of `doc/test_plan.rst` are listed but not measured.
