@@ -26,6 +26,7 @@
 #define BURST_WRAP 2
 
 #define MAX_STRB 64
+#define MEM_OPTIONS 8
 #define FULL_LINE (~0ull)
 #define BLOCK_BYTES 16
 
@@ -49,6 +50,7 @@ struct run {
   int needs_mem;
   int mem_assigned;
   mem_access_t *mem;
+  mem_access_t *mem_option;
   int mem_done;
   int mem_error;
   int data_complete;
@@ -146,6 +148,8 @@ struct mem_access {
   unsigned mem_class;
   uint64_t line_addr;
   run_t *run;
+  unsigned options;
+  run_t *option[MEM_OPTIONS];
   unsigned beats;
   int error;
   int data_done;
@@ -842,6 +846,7 @@ static void ctr_data_complete(run_t *run)
 }
 
 static int later_write_applied(const run_t *run);
+static void mem_option_drop(mem_access_t *access, run_t *run);
 static void later_reads_unknown(run_t *run, uint64_t bytes);
 
 /* A write dropped after its data merged gives the line back its old plaintext. */
@@ -1074,6 +1079,9 @@ static void burst_free(burst_t *burst)
 
   for (i = 0; i < burst->run_count; i++) {
     line_remove(&burst->runs[i]);
+    if (burst->runs[i].mem_option != NULL) {
+      mem_option_drop(burst->runs[i].mem_option, &burst->runs[i]);
+    }
     if (burst->runs[i].mem != NULL) {
       burst->runs[i].mem->run = NULL;
     }
@@ -1935,15 +1943,15 @@ static int write_may_read(const run_t *run)
          !(run->data_complete && run->mask == FULL_LINE);
 }
 
-static run_t *mem_match(line_entry_t *entry, int write)
+static run_t *mem_read_match(line_entry_t *entry)
 {
   run_t *run;
 
   for (run = entry->head; run != NULL; run = run->line_next) {
-    if (run->burst->write == write && (run->needs_mem || run->unchecked) && !run->mem_assigned) {
+    if (!run->burst->write && (run->needs_mem || run->unchecked) && !run->mem_assigned) {
       return run;
     }
-    if (!write && run->burst->write && !run->mem_assigned && write_may_read(run)) {
+    if (run->burst->write && !run->mem_assigned && write_may_read(run)) {
       return run;
     }
   }
@@ -1957,6 +1965,146 @@ static void mem_assign(mem_access_t *access, run_t *run)
     run->mem = access;
     run->mem_assigned = 1;
   }
+}
+
+static int write_open(const run_t *run)
+{
+  return run->either && !run->fault && !run->unchecked;
+}
+
+/* settle a memory write on one of its options */
+static void mem_option_take(mem_access_t *access, unsigned index)
+{
+  run_t *run = access->option[index];
+  unsigned i;
+
+  for (i = 0; i < access->options; i++) {
+    access->option[i]->mem_option = NULL;
+  }
+  access->options = 0;
+  mem_assign(access, run);
+}
+
+/* An option whose LLC response has gone out made no memory access. */
+static void mem_option_drop(mem_access_t *access, run_t *run)
+{
+  unsigned i;
+  unsigned kept = 0;
+
+  run->mem_option = NULL;
+  for (i = 0; i < access->options; i++) {
+    if (access->option[i] != run) {
+      access->option[kept++] = access->option[i];
+    }
+  }
+  access->options = kept;
+  if (kept == 1) {
+    mem_option_take(access, 0);
+  }
+}
+
+/* An open write may have been dropped, so the memory write can belong to any write on the line
+ * up to the first one that must reach memory. The choice is left until the write data is seen. */
+static void mem_write_match(mem_access_t *access, line_entry_t *entry)
+{
+  run_t *run;
+
+  for (run = entry->head; run != NULL && access->options < MEM_OPTIONS; run = run->line_next) {
+    if (!run->burst->write || !(run->needs_mem || run->unchecked) || run->mem_assigned ||
+        run->mem_option != NULL) {
+      continue;
+    }
+    access->option[access->options++] = run;
+    run->mem_option = access;
+    if (!write_open(run)) {
+      break;
+    }
+  }
+  if (access->options == 1) {
+    mem_option_take(access, 0);
+  }
+}
+
+/* ciphertext of a counter-mode write under each counter it may carry */
+static int ctr_write_fits(const mem_access_t *access, const run_t *run)
+{
+  unsigned line = (unsigned)(access->line_addr & (CIE_LINES_PER_PAGE - 1));
+  line_entry_t *entry = ctr_line(access->line_addr);
+  line_entry_t *page = ctr_page(access->line_addr);
+  uint8_t data_key[CIE_KEY_BYTES];
+  uint8_t tree_key[CIE_KEY_BYTES];
+  uint8_t session[CIE_KEY_BYTES];
+  uint8_t cipher[LINE_BYTES];
+  uint8_t tag[CIE_TAG_BYTES];
+  uint64_t majors[2];
+  unsigned minors[2];
+  unsigned candidates = 0;
+  unsigned candidate;
+
+  if (run->ctr_serial != entry->ctr_serial || run->image_known == 0 ||
+      !cie_regs_ctr_keys(run->key_id, run->key_generation, data_key, tree_key)) {
+    return 1;
+  }
+  if (entry->minor == CIE_MINOR_MAX) {
+    majors[candidates] = page->major + 1;
+    minors[candidates++] = 0;
+  } else {
+    majors[candidates] = page->major;
+    minors[candidates++] = entry->minor + 1;
+    if (page->job && !((page->job_lines >> line) & 1) && page->job_minor[line] < CIE_MINOR_MAX) {
+      majors[candidates] = page->job_major;
+      minors[candidates++] = page->job_minor[line] + 1u;
+    }
+  }
+  for (candidate = 0; candidate < candidates; candidate++) {
+    ctr_session(data_key, access->line_addr, majors[candidate], session);
+    cie_ctr_line_seal(session, line, minors[candidate], run->image, cipher, tag);
+    if (bytes_match(access->data, cipher, run->image_known)) {
+      return 2;
+    }
+  }
+  return 0;
+}
+
+/* How well a write run explains a memory write: 0 not at all, 1 nothing to compare, 2 data
+ * matches. */
+static int mem_write_fits(const mem_access_t *access, const run_t *run)
+{
+  if (!run->data_complete) {
+    return 0;
+  }
+  if (run->unchecked) {
+    return 1;
+  }
+  if (run->policy == CIE_POLICY_XTS) {
+    if (access->strb != FULL_LINE || !bytes_match(access->data, run->image, run->image_known)) {
+      return 0;
+    }
+    return run->image_known ? 2 : 1;
+  }
+  if (run->policy == CIE_POLICY_CTR) {
+    return ctr_write_fits(access, run);
+  }
+  return access->strb == run->mask && bytes_match(access->data, run->data, run->mask) ? 2 : 0;
+}
+
+/* Take the oldest option whose data matches, else the oldest one that can't be told apart.
+ * With no fit the oldest is taken and its checks report the data. */
+static void mem_write_settle(mem_access_t *access)
+{
+  unsigned best = 0;
+  int best_fit = 0;
+  unsigned i;
+
+  for (i = 0; i < access->options; i++) {
+    int fit = mem_write_fits(access, access->option[i]);
+
+    if (fit > best_fit) {
+      best = i;
+      best_fit = fit;
+    }
+  }
+  mem_option_take(access, best);
 }
 
 unsigned cie_model_mem_ar(uint64_t time, unsigned id, uint64_t addr, unsigned len, unsigned size,
@@ -1982,7 +2130,7 @@ unsigned cie_model_mem_ar(uint64_t time, unsigned id, uint64_t addr, unsigned le
     mem_queue_push(&mem_read_queue[id % MEM_IDS], access);
     return errors;
   }
-  run = mem_match(entry, 0);
+  run = mem_read_match(entry);
   if (run != NULL && run->burst->write) {
     access->run = run;
     run->read_mem = access;
@@ -2114,6 +2262,10 @@ static unsigned mem_write_check(uint64_t time, mem_access_t *access)
   if (access->mem_class != 0) {
     return ctr_side_write(time, access);
   }
+  if (access->options > 1) {
+    mem_write_settle(access);
+    run = access->run;
+  }
   if (run == NULL) {
     return 0;
   }
@@ -2233,9 +2385,9 @@ unsigned cie_model_mem_aw(uint64_t time, unsigned id, uint64_t addr, unsigned le
 
     errors += ctr_side_kind(time, "memory AW", id, addr, &layout, &kind, &level, &index);
   } else {
-    mem_assign(access, mem_match(entry, 1));
+    mem_write_match(access, entry);
   }
-  if (access->run == NULL && access->mem_class == 0) {
+  if (access->run == NULL && access->options == 0 && access->mem_class == 0) {
     errors += report(time, "memory AW", id, addr, "write with no request that needs it", "none",
                      "write");
   }
@@ -2282,6 +2434,9 @@ unsigned cie_model_mem_b(uint64_t time, unsigned id, unsigned resp)
   }
   entry = line_find(access->line_addr, 1);
   entry->mem_writes--;
+  if (access->options > 1) {
+    mem_option_take(access, 0);
+  }
   run = access->run;
   if (run != NULL) {
     run->mem_done = 1;

@@ -495,6 +495,106 @@ static void test_xts(void)
   cie_model_reset(tick());
 }
 
+/* a fault the model must flag, however many errors it raises */
+static void expect_caught(const char *name, unsigned errors)
+{
+  if (errors > 0) {
+    passed++;
+    printf("PASS %s (%u errors)\n", name, errors);
+  } else {
+    failed++;
+    printf("FAIL %s: not flagged\n", name);
+  }
+}
+
+static unsigned llc_line_write(unsigned id, uint64_t addr, const uint8_t plain[64])
+{
+  unsigned errors = cie_model_aw(tick(), id, addr, beats - 1, bus_size, INCR, 0);
+  unsigned beat;
+
+  for (beat = 0; beat < beats; beat++) {
+    errors += cie_model_w(tick(), plain + beat * bus_bytes, ~0ull >> (64 - bus_bytes),
+                          beat == beats - 1);
+  }
+  return errors;
+}
+
+/* Two whole-line XTS writes to one line meet a zeroize of their key, and the engine writes one
+ * of them. The dropped one answers either before the memory write data or after it. */
+static unsigned xts_zeroize_pair(int second_written, int early_drop, int flip)
+{
+  uint8_t master[32];
+  uint8_t key1[32];
+  uint8_t key2[32];
+  uint8_t plain[2][64];
+  uint8_t cipher[2][64];
+  uint8_t image[64];
+  uint64_t addr = 0x10080;
+  unsigned written = second_written ? 1 : 0;
+  unsigned dropped = 1 - written;
+  unsigned errors;
+  unsigned beat;
+
+  /* region 0 in XTS under key 2 */
+  cie_model_reset(tick());
+  for (unsigned byte = 0; byte < 32; byte++) {
+    master[byte] = (uint8_t)(0x51 + 11 * byte);
+  }
+  errors = apb_write(0x400, 0x10, 0) + apb_write(0x404, 0x10, 0) + apb_write(0x408, 0x211, 0);
+  errors += load_xts_key(2, master, key1, key2, 1);
+
+  /* both writes take their data, then the key goes */
+  for (unsigned byte = 0; byte < 64; byte++) {
+    plain[0][byte] = (uint8_t)(byte * 5 + 2);
+    plain[1][byte] = (uint8_t)(byte * 7 + 9);
+  }
+  cie_xts_line(1, key1, key2, addr >> 6, plain[0], cipher[0]);
+  cie_xts_line(1, key1, key2, addr >> 6, plain[1], cipher[1]);
+  errors += llc_line_write(5, addr, plain[0]);
+  errors += llc_line_write(6, addr, plain[1]);
+  errors += apb_write(0x050, 0x200 | 2, 0);
+
+  /* the engine writes one line and answers the other with SLVERR */
+  memcpy(image, cipher[written], sizeof image);
+  image[17] ^= (uint8_t)flip;
+  errors += cie_model_mem_aw(tick(), 0x0a, addr, beats - 1, bus_size, INCR, 0, 3, 0);
+  if (early_drop) {
+    errors += cie_model_b(tick(), 5 + dropped, SLVERR);
+  }
+  for (beat = 0; beat < beats; beat++) {
+    uint64_t strobes = ~0ull >> (64 - bus_bytes);
+
+    errors += cie_model_mem_w(tick(), image + beat * bus_bytes, strobes, beat == beats - 1);
+  }
+  errors += cie_model_mem_b(tick(), 0x0a, OKAY);
+  if (!early_drop) {
+    errors += cie_model_b(tick(), 5 + dropped, SLVERR);
+  }
+  errors += cie_model_b(tick(), 5 + written, OKAY);
+
+  /* the model image must hold the written line, and a reload must read it back */
+  line_of(addr, image);
+  errors += memcmp(image, cipher[written], sizeof image) != 0;
+  errors += load_xts_key(2, master, key1, key2, 1);
+  errors += xts_read(7, addr, key1, key2, 0);
+  return errors + cie_model_final(tick());
+}
+
+static void test_xts_zeroize_pair(void)
+{
+  expect("zeroize drops the first of two writes to a line, the second is written",
+         xts_zeroize_pair(1, 0, 0), 0);
+  expect("zeroize drops the first of two writes, its SLVERR comes before the memory data",
+         xts_zeroize_pair(1, 1, 0), 0);
+  expect("zeroize lets the first of two writes through and drops the second",
+         xts_zeroize_pair(0, 0, 0), 0);
+  expect_caught("wrong ciphertext for the second of two writes after a zeroize is caught",
+                xts_zeroize_pair(1, 0, 0x20));
+  expect_caught("wrong ciphertext for the first of two writes after a zeroize is caught",
+                xts_zeroize_pair(0, 0, 0x20));
+  cie_model_reset(tick());
+}
+
 int main(void)
 {
   static const unsigned widths[2] = {512, 128};
@@ -519,6 +619,7 @@ int main(void)
     test_registers();
     cie_model_reset(tick());
     test_xts();
+    test_xts_zeroize_pair();
   }
   test_initial_contents();
   test_nonce_set_reset();
