@@ -274,7 +274,7 @@ with the channel, and the memory B alone takes about 45 of them.
      - 85.3
      - 76.5
 
-On the small build an entry is freed 118.9 cycles after its reservation on
+On the small build an entry is freed 118.7 cycles after its reservation on
 average, but that stream is bound by the channel, not by the 24 entries.
 
 Mutants

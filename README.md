@@ -47,7 +47,7 @@ Built and tested:
 - AES pipeline: AES-256 encryption and decryption on 4 or 1 data lanes plus a side lane, on-the-fly key expansion in both directions, 8 cycles from issue to result, with its own testbench.
 - Randomness unit: the raw bit through a synchronizer, the SP 800-90B repetition count and adaptive proportion tests with register cutoffs, the 1,024-sample startup test, a seed pool, one or two Trivium instances (64 or 128 bits per cycle), reseeding and the sticky alarm, with its own testbench.
 - Masked derivation unit: byte-serial AES-256 with 3 shares (large build) or 2 (small build) under domain-oriented masking, a four-stage tower-field S-box with DOM-dep multipliers, a masked key schedule, activation results kept as shares and derivation results recombined in one place, with its own testbench.
-- Key store: two-share loading, activation of the XTS working key, working keys kept as d + 1 shares in one RAM per share, background share refresh, zeroize with generations under traffic.
+- Key store: two-share loading, activation of the XTS working key, working keys kept as d + 1 shares in one RAM per share, background share refresh, zeroize with generations under traffic, during an activation and during an XTS pair derivation.
 - Page-key cache: 128 or 48 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, and the key-wait limit, which no committed test reaches yet.
 - GHASH unit, on its own until counter mode joins the top: four 128 x 128 multipliers (large build) or one (small build), partial products summed before one reduction, two pipeline stages, a data port that is never refused and a side port for metadata tags and the H-power precompute, with its own testbench against OpenSSL GCM and a bitwise reference.
 - Metadata cache arrays, on their own until the metadata engine joins the top: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
@@ -58,15 +58,15 @@ Built and tested:
 
 | Figure | Large build | Small build | Measured by |
 |---|---|---|---|
-| Bypass streaming reads, 20,000 lines | 25.52 GB/s, 99.7% of the channel | 6.39 GB/s, 99.9% | `make perf` |
-| Bypass streaming writes, 20,000 lines | 25.53 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
-| Bypass even mix, 20,000 lines | 25.53 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
+| Bypass streaming reads, 20,000 lines | 25.53 GB/s, 99.7% of the channel | 6.40 GB/s, 99.9% | `make perf` |
+| Bypass streaming writes, 20,000 lines | 25.54 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
+| Bypass even mix, 20,000 lines | 25.52 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
 | XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.8% | 98.9% | `make perf` |
 | XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 93.5% | 100.0% | `make perf` |
 | XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 97.0% | 100.0% | `make perf` |
 | Bypass read latency, last memory beat to last response beat | 7 cycles | 10 cycles | `make perf` |
 | XTS read latency, last memory beat to last response beat (target at most 16) | 13 cycles | 13 cycles | `make perf` |
-| XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.9 cycles, channel-bound | `make perf` |
+| XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner | 127,516 µm², 123 macros (13,681 µm²) | 59,211 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps before placement (target 0) | −6,533 ps, target missed | −229 ps, target missed | `make synth` |
 | Masked derivation unit and its DRBG, share of the standard-cell area (target below 15% of the small build) | 3.5% | 4.8% | `make synth` |
