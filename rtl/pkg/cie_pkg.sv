@@ -296,9 +296,14 @@ package cie_pkg;
   } ks_derive_req_t;
 
   // session key lookup by a tracker entry, XTS pair per key ID
+  // Session key lookup by a tracker entry. An XTS lookup names the key ID's
+  // pair, a counter-mode lookup the page key K(key ID, P, major).
   typedef struct packed {
     trk_idx_t idx;
-    key_id_t  key_id;
+    key_id_t key_id;
+    logic ctr;
+    page_addr_t page;
+    logic [63:0] major;
   } pkc_lookup_t;
 
   typedef enum logic [1:0] {
@@ -319,6 +324,12 @@ package cie_pkg;
     key256_t key;
     key256_t final_pair;
   } xts_data_key_t;
+
+  // counter-mode data-bank contents, power[j] = H^(5-j) multiplies block j
+  typedef struct packed {
+    block_t [3:0] power;
+    block_t length_product;
+  } ctr_data_key_t;
 
   // counter-mode metadata geometry
   localparam int unsigned LINES_PER_PAGE = 64;
@@ -394,6 +405,71 @@ package cie_pkg;
     line_idx_t line;
     data_tag_t tag;
   } ctr_tag_write_t;
+
+  // counter block and tree node tags, computed under tree-derived keys
+  localparam int unsigned META_TAG_OP_W = 8;
+
+  typedef enum logic {
+    META_BLOCK = 1'b0,
+    META_NODE  = 1'b1
+  } meta_kind_e;
+
+  // Object is the window page or (level << 40) | node, epoch the major or
+  // version >> 7, nonce the sum of the minors or version & 0x7F.
+  typedef struct packed {
+    logic [META_TAG_OP_W-1:0] op;
+    meta_kind_e kind;
+    logic [47:0] object;
+    logic [63:0] epoch;
+    logic [15:0] nonce;
+    logic [LINE_W-1:0] content;
+  } meta_tag_req_t;
+
+  // 56-bit tag with a zero result already stored as one, or no key
+  typedef struct packed {
+    logic [META_TAG_OP_W-1:0] op;
+    logic no_key;
+    logic [NODE_TAG_W-1:0] value;
+  } meta_tag_answer_t;
+
+  // fault log entry as raised by its source
+  typedef enum logic [3:0] {
+    FAULT_NONE = 4'd0,
+    FAULT_DATA_TAG = 4'd1,
+    FAULT_BLOCK_TAG = 4'd2,
+    FAULT_NODE_TAG = 4'd3,
+    FAULT_META_FETCH = 4'd4,
+    FAULT_META_WRITE = 4'd5,
+    FAULT_DATA_MEM = 4'd6,
+    FAULT_CHAIN_DISCARD = 4'd7,
+    FAULT_KEY_WAIT = 4'd8
+  } fault_type_e;
+
+  typedef struct packed {
+    fault_type_e kind;
+    line_addr_t line_addr;
+    slot_t slot;
+    axi_id_t id;
+    logic write;
+    logic internal;
+  } fault_event_t;
+
+  // one answered run for the traffic counters; attributed is low for an
+  // access fault or an error burst, which count by direction and error only
+  typedef struct packed {
+    logic error;
+    logic attributed;
+    policy_e policy;
+  } run_event_t;
+
+  // metadata engine events for the miss counters, each at most once a cycle
+  typedef struct packed {
+    logic ctr_hit;
+    logic ctr_miss;
+    logic meta_fetch;
+    logic tag_fetch;
+    logic meta_write;
+  } mde_count_t;
 
   // region table entry, base and limit are inclusive page numbers
   typedef struct packed {

@@ -457,6 +457,9 @@ module cie_tracker
     if (lookup_issue_en && lookup_grant_valid) begin
       lookup_q.idx <= lookup_grant_idx;
       lookup_q.key_id <= lookup_grant_key_id;
+      lookup_q.ctr <= 1'b0;
+      lookup_q.page <= '0;
+      lookup_q.major <= '0;
     end
   end
 
