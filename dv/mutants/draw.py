@@ -38,6 +38,8 @@ UNIT_TESTS = [
     ("rtl/aes/", "aes"),
     ("rtl/rng/", "rng"),
     ("rtl/mdu/", "mdu"),
+    ("rtl/ghash/", "ghash"),
+    ("rtl/mdc/", "mdc"),
     ("rtl/regs/cie_regfile", "reg_access"),
     ("rtl/regs/cie_region_lookup", "metadata_area"),
     ("rtl/mem/", "mem_errors"),

@@ -13,7 +13,13 @@ KNOWN = ROOT / "dv/mutants/known_survivors.txt"
 WORK = ROOT / "build/mutants"
 
 # unit testbenches and the make variable that picks their build
-UNIT_BENCHES = {"aes": "AES_TEST_BUILDS", "rng": "RNG_TEST_BUILDS", "mdu": "MDU_BUILDS"}
+UNIT_BENCHES = {
+    "aes": "AES_TEST_BUILDS",
+    "rng": "RNG_TEST_BUILDS",
+    "mdu": "MDU_BUILDS",
+    "ghash": "GHASH_TEST_BUILDS",
+    "mdc": "MDC_BUILDS",
+}
 
 
 def rows():
