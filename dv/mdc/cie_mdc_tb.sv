@@ -84,6 +84,8 @@ module cie_mdc_tb;
       .eng_mdc_evict_ready_i        (evict_ready),
       .mdc_eng_evict_o              (evict),
       .eng_mdc_invalidate_i         (invalidate),
+      .mdc_eng_fill_refused_o       (),
+      .eng_mdc_tag_invalidate_i     (1'b0),
       .eng_mdc_tag_write_valid_i    (tag_write_valid),
       .mdc_eng_tag_write_ready_o    (tag_write_ready),
       .eng_mdc_tag_write_i          (tag_write_req),
@@ -176,7 +178,7 @@ module cie_mdc_tb;
   endfunction
 
   function automatic string key_text(meta_key_t key);
-    return $sformatf("%s %0d", key.kind == META_NODE ? "node" : "block", key.index);
+    return $sformatf("%s %0d", key.kind == MDC_NODE ? "node" : "block", key.index);
   endfunction
 
   // Reference model of the counter-and-node array. It holds what must be on
@@ -295,7 +297,7 @@ module cie_mdc_tb;
   function automatic meta_key_t random_key();
     meta_key_t   key;
     int unsigned set = $urandom_range(random_sets - 1) * (MDC_SETS / random_sets);
-    key.kind  = meta_kind_e'($urandom_range(1));
+    key.kind  = mdc_kind_e'($urandom_range(1));
     key.index = META_INDEX_W'(set + MDC_SETS * $urandom_range(random_keys_per_set / 2 - 1));
     return key;
   endfunction
@@ -318,9 +320,10 @@ module cie_mdc_tb;
     mdc_update_t req;
     int unsigned width;
     int unsigned offset;
-    req.line  = model[key].handle;
-    req.key   = key;
+    req.line = model[key].handle;
+    req.key = key;
     req.value = {$urandom(), $urandom()};
+    req.check_major = 1'b0;
     unique case (kind)
       0: begin
         req.op = FIELD_INCREMENT;
@@ -382,6 +385,7 @@ module cie_mdc_tb;
         next_fill = 1'b1;
         next_fill_req.key = key;
         next_fill_req.dirty = $urandom_range(99) < 30;
+        next_fill_req.keep_dirty = 1'b0;
         next_fill_req.data = random_line();
       end
     end
@@ -1181,7 +1185,7 @@ module cie_mdc_tb;
   endtask
 
   // directed helpers
-  function automatic meta_key_t make_key(meta_kind_e kind, int unsigned set, int unsigned tag);
+  function automatic meta_key_t make_key(mdc_kind_e kind, int unsigned set, int unsigned tag);
     meta_key_t key;
     key.kind  = kind;
     key.index = META_INDEX_W'(set + MDC_SETS * tag);
@@ -1190,7 +1194,12 @@ module cie_mdc_tb;
 
   task automatic fill_line(meta_key_t key, bit dirty, bit pristine = 1'b0);
     next_fill = 1'b1;
-    next_fill_req = '{key: key, dirty: dirty, data: pristine ? '0 : random_line()};
+    next_fill_req = '{
+        key: key,
+        dirty: dirty,
+        keep_dirty: 1'b0,
+        data: pristine ? '0 : random_line()
+    };
     tick();
     while (fill_pending || fill_busy) tick();
   endtask
@@ -1211,7 +1220,8 @@ module cie_mdc_tb;
         op: op,
         offset: LINE_BIT_W'(offset),
         width_m1: FIELD_WIDTH_W'(width - 1),
-        value: value
+        value: value,
+        check_major: 1'b0
     };
   endtask
 
@@ -1225,7 +1235,7 @@ module cie_mdc_tb;
 
   // RULE_SLICE_FORWARD: increments of one minor in consecutive cycles
   task automatic test_slice_forward();
-    meta_key_t   key = make_key(META_COUNTER, 3, 1);
+    meta_key_t   key = make_key(MDC_COUNTER, 3, 1);
     int unsigned done_before;
     begin_test("slice_forward");
     evict_ready_percent = 100;
@@ -1275,20 +1285,20 @@ module cie_mdc_tb;
   // RULE_EVICT_STALL: a fill whose only candidate takes a slice write every cycle
   task automatic test_evict_stall();
     meta_key_t keys[4];
-    meta_key_t newcomer = make_key(META_NODE, 5, 9);
+    meta_key_t newcomer = make_key(MDC_NODE, 5, 9);
     int unsigned gone_before;
     int unsigned done_before;
     begin_test("evict_stall");
     evict_ready_percent = 100;
     for (int w = 0; w < 4; w++) begin
-      keys[w] = make_key(META_COUNTER, 5, w);
+      keys[w] = make_key(MDC_COUNTER, 5, w);
       fill_line(keys[w], 1'b1, 1'b1);
       lookup_line(keys[w], w != 0);
     end
 
     // increments on the only candidate every cycle while the fill waits
     next_fill = 1'b1;
-    next_fill_req = '{key: newcomer, dirty: 1'b0, data: random_line()};
+    next_fill_req = '{key: newcomer, dirty: 1'b0, keep_dirty: 1'b0, data: random_line()};
     done_before = count_done;
     for (int i = 0; i < 50; i++) begin
       update_line(keys[0], FIELD_INCREMENT, MINOR_BASE + MINOR_W * 20, MINOR_W, '0);
@@ -1318,11 +1328,11 @@ module cie_mdc_tb;
   task automatic test_sealed_check();
     meta_key_t keys[4];
     mdc_line_t old_handle;
-    meta_key_t newcomer = make_key(META_COUNTER, 7, 11);
+    meta_key_t newcomer = make_key(MDC_COUNTER, 7, 11);
     begin_test("sealed_check");
     evict_ready_percent = 0;
     for (int w = 0; w < 4; w++) begin
-      keys[w] = make_key(META_NODE, 7, w);
+      keys[w] = make_key(MDC_NODE, 7, w);
       fill_line(keys[w], 1'b1);
       lookup_line(keys[w], w != 0);
     end
@@ -1330,7 +1340,7 @@ module cie_mdc_tb;
 
     // eviction waits at the output, so the line is leaving
     next_fill = 1'b1;
-    next_fill_req = '{key: newcomer, dirty: 1'b0, data: random_line()};
+    next_fill_req = '{key: newcomer, dirty: 1'b0, keep_dirty: 1'b0, data: random_line()};
     tick();
     while (!evict_valid) tick();
     update_line(keys[0], FIELD_INCREMENT, MINOR_BASE, MINOR_W, '0);
@@ -1350,7 +1360,8 @@ module cie_mdc_tb;
         op: FIELD_INCREMENT,
         offset: LINE_BIT_W'(MINOR_BASE),
         width_m1: FIELD_WIDTH_W'(MINOR_W - 1),
-        value: '0
+        value: '0,
+        check_major: 1'b0
     };
     tick();
     run(2);
@@ -1373,9 +1384,9 @@ module cie_mdc_tb;
     for (int round = 0; round < 8; round++) begin
       evict_ready_percent = round < 4 ? 100 : 20;
       // fill the set with dirty lines first so later rounds evict
-      key = make_key(META_COUNTER, 9, round + 4);
+      key = make_key(MDC_COUNTER, 9, round + 4);
       next_fill = 1'b1;
-      next_fill_req = '{key: key, dirty: 1'b1, data: random_line()};
+      next_fill_req = '{key: key, dirty: 1'b1, keep_dirty: 1'b0, data: random_line()};
       tick();
       hits   = count_hit;
       misses = count_miss;
@@ -1404,13 +1415,13 @@ module cie_mdc_tb;
     begin_test("invalidate_all");
     evict_ready_percent = 0;
     for (int w = 0; w < 5; w++) begin
-      keys[w] = make_key(META_COUNTER, 11, w);
+      keys[w] = make_key(MDC_COUNTER, 11, w);
     end
     for (int w = 0; w < 4; w++) begin
       fill_line(keys[w], 1'b1);
     end
     next_fill = 1'b1;
-    next_fill_req = '{key: keys[4], dirty: 1'b0, data: random_line()};
+    next_fill_req = '{key: keys[4], dirty: 1'b0, keep_dirty: 1'b0, data: random_line()};
     tick();
     while (!evict_valid) tick();
     next_invalidate = 1'b1;
@@ -1434,7 +1445,7 @@ module cie_mdc_tb;
     begin_test("full_rate");
     evict_ready_percent = 100;
     for (int w = 0; w < 4; w++) begin
-      keys[w] = make_key(META_COUNTER, 13, w);
+      keys[w] = make_key(MDC_COUNTER, 13, w);
       fill_line(keys[w], 1'b0);
       lookup_line(keys[w], 1'b0);
     end

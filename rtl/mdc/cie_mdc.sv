@@ -30,6 +30,7 @@ module cie_mdc
     output logic               mdc_eng_evict_valid_o,
     input  logic               eng_mdc_evict_ready_i,
     output mdc_evict_t         mdc_eng_evict_o,
+    output logic               mdc_eng_fill_refused_o,
     input  logic               eng_mdc_invalidate_i,
 
     // data tags
@@ -48,7 +49,8 @@ module cie_mdc
     input  logic           eng_mdc_tag_writeback_ready_i,
     output tag_writeback_t mdc_eng_tag_writeback_o,
     input  logic           eng_mdc_tag_ack_valid_i,
-    input  tag_hold_idx_t  eng_mdc_tag_ack_entry_i
+    input  tag_hold_idx_t  eng_mdc_tag_ack_entry_i,
+    input  logic           eng_mdc_tag_invalidate_i
 );
 
   cie_mdc_lines u_lines (
@@ -76,6 +78,7 @@ module cie_mdc
       .mdc_eng_evict_valid_o        (mdc_eng_evict_valid_o),
       .eng_mdc_evict_ready_i        (eng_mdc_evict_ready_i),
       .mdc_eng_evict_o              (mdc_eng_evict_o),
+      .mdc_eng_fill_refused_o       (mdc_eng_fill_refused_o),
       .eng_mdc_invalidate_i         (eng_mdc_invalidate_i)
   );
 
@@ -97,7 +100,8 @@ module cie_mdc
       .eng_mdc_tag_writeback_ready_i(eng_mdc_tag_writeback_ready_i),
       .mdc_eng_tag_writeback_o      (mdc_eng_tag_writeback_o),
       .eng_mdc_tag_ack_valid_i      (eng_mdc_tag_ack_valid_i),
-      .eng_mdc_tag_ack_entry_i      (eng_mdc_tag_ack_entry_i)
+      .eng_mdc_tag_ack_entry_i      (eng_mdc_tag_ack_entry_i),
+      .eng_mdc_tag_invalidate_i     (eng_mdc_tag_invalidate_i)
   );
 
 endmodule

@@ -36,6 +36,7 @@ module cie_mdc_lines
     output logic       mdc_eng_evict_valid_o,
     input  logic       eng_mdc_evict_ready_i,
     output mdc_evict_t mdc_eng_evict_o,
+    output logic       mdc_eng_fill_refused_o,
 
     // tree initialization
     input logic eng_mdc_invalidate_i
@@ -49,7 +50,7 @@ module cie_mdc_lines
 
   function automatic meta_key_t tag_key(meta_tag_t tag, mdc_set_t set);
     meta_key_t key;
-    key.kind  = meta_kind_e'(tag[META_TAG_W-1]);
+    key.kind  = mdc_kind_e'(tag[META_TAG_W-1]);
     key.index = {tag[META_TAG_W-2:0], set};
     return key;
   endfunction
@@ -101,6 +102,7 @@ module cie_mdc_lines
   mdc_way_t                           victim_way;
   logic                               victim_found;
   logic                               victim_dirty;
+  logic                               fill_refuse;
   mdc_evict_t                         evict_q;
   logic                               evict_valid_q;
   logic                               evict_take;
@@ -145,6 +147,8 @@ module cie_mdc_lines
   logic               [SLICE_IDX_W:0] write_lo_q;
   logic               [SLICE_IDX_W:0] write_hi_q;
   logic                               write_straddle_q;
+  logic                               write_check_q;
+  logic                               major_ok;
   field_t                             write_mask_q;
   mdc_line_t                          write_fill_line_q;
   logic               [2*SLICE_W-1:0] window;
@@ -188,6 +192,8 @@ module cie_mdc_lines
   assign install = fill_state_q == FILL_WRITE && !eng_mdc_invalidate_i;
   assign internal_slot = fill_state_q inside {FILL_EVICT_READ, FILL_WRITE};
   assign fill_accept = eng_mdc_fill_valid_i && mdc_eng_fill_ready_o;
+  assign fill_refuse = fill_state_q == FILL_CHOOSE && victim_found && victim_dirty && fill_q.keep_dirty;
+  assign mdc_eng_fill_refused_o = fill_refuse;
   assign mdc_eng_fill_ready_o = ready_q && fill_state_q == FILL_IDLE;
   assign evict_take = evict_valid_q && eng_mdc_evict_ready_i;
 
@@ -261,8 +267,10 @@ module cie_mdc_lines
   ) && eng_mdc_update_i.line[MDC_LINE_W-1:MDC_WAY_W] == eng_mdc_update_i.key.index[MDC_SET_W-1:0] &&
       !(leaving && eng_mdc_update_i.line == victim_line) && !eng_mdc_invalidate_i;
 
+  // A checked increment also reads the major in slice 0.
   always_comb begin
     update_slices = '0;
+    update_slices[0] = eng_mdc_update_i.check_major;
     update_slices[update_lo[SLICE_IDX_W-1:0]] = 1'b1;
     if (update_straddle) begin
       update_slices[update_hi[SLICE_IDX_W-1:0]] = 1'b1;
@@ -334,6 +342,7 @@ module cie_mdc_lines
       write_lo_q <= update_lo;
       write_hi_q <= update_hi;
       write_straddle_q <= update_straddle;
+      write_check_q <= eng_mdc_update_i.check_major;
       write_mask_q <= update_mask;
     end
     if (install) begin
@@ -364,7 +373,8 @@ module cie_mdc_lines
     window_new  = (window & ~window_mask) | ({{SLICE_W{1'b0}}, field_new} << write_shift_q);
   end
 
-  assign update_write = write_ok_q && !field_overflow;
+  assign major_ok = !write_check_q || slice_data[0] == write_value_q;
+  assign update_write = write_ok_q && major_ok && !field_overflow;
 
   always_comb begin
     for (int unsigned s = 0; s < SLICES; s++) begin
@@ -393,7 +403,7 @@ module cie_mdc_lines
   always_ff @(posedge clk_i) begin
     if (write_update_q) begin
       answer_q.old_value <= field_old;
-      if (!write_ok_q) begin
+      if (!write_ok_q || !major_ok) begin
         answer_q.status <= UPDATE_GONE;
       end else if (field_overflow) begin
         answer_q.status <= UPDATE_OVERFLOW;
@@ -489,7 +499,9 @@ module cie_mdc_lines
         end
       end
       FILL_CHOOSE: begin
-        if (victim_found) begin
+        if (fill_refuse) begin
+          fill_state_d = FILL_IDLE;
+        end else if (victim_found) begin
           fill_state_d = victim_dirty ? FILL_EVICT_READ : FILL_WRITE;
         end
       end
@@ -516,7 +528,7 @@ module cie_mdc_lines
       evict_valid_q <= 1'b0;
     end else begin
       fill_state_q <= fill_state_d;
-      if (fill_state_q == FILL_CHOOSE && victim_found) begin
+      if (fill_state_q == FILL_CHOOSE && victim_found && !fill_refuse) begin
         victim_way_q <= victim_way;
         victim_rr_q  <= victim_rr_q + 1'b1;
       end

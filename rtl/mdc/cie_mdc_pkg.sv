@@ -45,12 +45,12 @@ package cie_mdc_pkg;
 
   // counter-and-node array
   typedef enum logic {
-    META_COUNTER = 1'b0,
-    META_NODE = 1'b1
-  } meta_kind_e;
+    MDC_COUNTER = 1'b0,
+    MDC_NODE = 1'b1
+  } mdc_kind_e;
 
   typedef struct packed {
-    meta_kind_e kind;
+    mdc_kind_e kind;
     logic [META_INDEX_W-1:0] index;
   } meta_key_t;
 
@@ -91,6 +91,7 @@ package cie_mdc_pkg;
     logic [LINE_BIT_W-1:0] offset;
     logic [FIELD_WIDTH_W-1:0] width_m1;
     field_t value;
+    logic check_major;
   } mdc_update_t;
 
   typedef enum logic [1:0] {
@@ -116,9 +117,11 @@ package cie_mdc_pkg;
     line_data_t data;
   } mdc_read_answer_t;
 
+  // A fill with keep_dirty set is refused rather than evict a dirty line.
   typedef struct packed {
     meta_key_t key;
     logic dirty;
+    logic keep_dirty;
     line_data_t data;
   } mdc_fill_t;
 

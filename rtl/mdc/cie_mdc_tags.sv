@@ -29,7 +29,10 @@ module cie_mdc_tags
     input  logic           eng_mdc_tag_writeback_ready_i,
     output tag_writeback_t mdc_eng_tag_writeback_o,
     input  logic           eng_mdc_tag_ack_valid_i,
-    input  tag_hold_idx_t  eng_mdc_tag_ack_entry_i
+    input  tag_hold_idx_t  eng_mdc_tag_ack_entry_i,
+
+    // tree initialization, with no fetch or write-back outstanding
+    input logic eng_mdc_tag_invalidate_i
 );
 
   typedef logic [TAG_WAYS-1:0] way_vec_t;
@@ -185,13 +188,18 @@ module cie_mdc_tags
   end
 
   // one fill and one write wait at a time, and the fill goes first
-  assign mdc_eng_tag_fill_ready_o = ready_q && (!fill_valid_q || (op_done && op_fill));
-  assign mdc_eng_tag_write_ready_o = ready_q && (!write_valid_q || (op_done && !op_fill));
+  assign mdc_eng_tag_fill_ready_o = ready_q && !eng_mdc_tag_invalidate_i
+      && (!fill_valid_q || (op_done && op_fill));
+  assign mdc_eng_tag_write_ready_o = ready_q && !eng_mdc_tag_invalidate_i
+      && (!write_valid_q || (op_done && !op_fill));
   assign op_accept_fill = eng_mdc_tag_fill_valid_i && mdc_eng_tag_fill_ready_o;
   assign op_accept_write = eng_mdc_tag_write_valid_i && mdc_eng_tag_write_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fill_valid_q  <= 1'b0;
+      write_valid_q <= 1'b0;
+    end else if (eng_mdc_tag_invalidate_i) begin
       fill_valid_q  <= 1'b0;
       write_valid_q <= 1'b0;
     end else begin
@@ -310,6 +318,8 @@ module cie_mdc_tags
       victim_way_q <= '0;
       victim_rr_q <= '0;
       hold_capture_q <= '0;
+    end else if (eng_mdc_tag_invalidate_i) begin
+      op_state_q <= TAG_OP_RUN;
     end else begin
       unique case (op_state_q)
         TAG_OP_RUN: begin
@@ -337,6 +347,8 @@ module cie_mdc_tags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_valid_q <= '0;
+    end else if (eng_mdc_tag_invalidate_i) begin
+      line_valid_q <= '0;
     end else begin
       if (op_state_q == TAG_OP_EVICT_READ) begin
         line_valid_q[{op_set, victim_way_q}] <= 1'b0;
@@ -359,6 +371,10 @@ module cie_mdc_tags
   // hold entries
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      hold_valid_q  <= '0;
+      hold_ready_q  <= '0;
+      hold_issued_q <= '0;
+    end else if (eng_mdc_tag_invalidate_i) begin
       hold_valid_q  <= '0;
       hold_ready_q  <= '0;
       hold_issued_q <= '0;
@@ -398,6 +414,8 @@ module cie_mdc_tags
     if (!rst_ni) begin
       send_valid_q <= 1'b0;
       hold_send_entry <= '0;
+    end else if (eng_mdc_tag_invalidate_i) begin
+      send_valid_q <= 1'b0;
     end else if (send_valid_q) begin
       if (eng_mdc_tag_writeback_ready_i) begin
         send_valid_q <= 1'b0;
@@ -417,7 +435,8 @@ module cie_mdc_tags
       };
 
   // lookups stop for the eviction read
-  assign mdc_eng_tag_lookup_ready_o = ready_q && op_state_q != TAG_OP_EVICT_READ;
+  assign mdc_eng_tag_lookup_ready_o = ready_q && !eng_mdc_tag_invalidate_i
+      && op_state_q != TAG_OP_EVICT_READ;
   assign lookup_accept = eng_mdc_tag_lookup_valid_i && mdc_eng_tag_lookup_ready_o;
   assign lookup_key = {
     eng_mdc_tag_lookup_i.page, eng_mdc_tag_lookup_i.line[LINE_INDEX_W-1:SLICE_IDX_W]
@@ -510,6 +529,8 @@ module cie_mdc_tags
   // fetch slots
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      fetch_valid_q <= '0;
+    end else if (eng_mdc_tag_invalidate_i) begin
       fetch_valid_q <= '0;
     end else begin
       if (op_done && op_fill) begin
