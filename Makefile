@@ -13,12 +13,13 @@ FORMAT_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
 FORMAT_FILES ?= $(FORMAT_SOURCES)
 
 # units tested on their own until they join the top: name and top module
-UNITS := aes rng mdu ghash mdc
+UNITS := aes rng mdu ghash mdc mde
 UNIT_TOP_aes := cie_aes_pipeline
 UNIT_TOP_rng := cie_rng
 UNIT_TOP_mdu := cie_mdu
 UNIT_TOP_ghash := cie_ghash
 UNIT_TOP_mdc := cie_mdc
+UNIT_TOP_mde := cie_mde
 unit_sources = rtl/build/$(2)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv -f rtl/cie_$(1).f \
   rtl/checkers/cie_$(1)_checker.sv
 
@@ -90,6 +91,7 @@ include dv/rng/rng.mk
 include dv/mdu/mdu.mk
 include dv/ghash/ghash.mk
 include dv/mdc/mdc.mk
+include dv/mde/mde.mk
 include syn/aes_stage/aes_stage.mk
 include syn/synth.mk
 include dv/murphi/murphi.mk
@@ -99,7 +101,7 @@ test-model:
 	$(MAKE) --no-print-directory -C dv/model test vectors
 
 # model and unit testbenches first, then the top-level suite
-test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-top
+test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-mde test-top
 
 # apply every deliberate test bug of the mutant table to a copy and run its catching test
 mutants:

@@ -93,7 +93,10 @@ module cie_mdc_lines
   logic                               fill_waiting;
   logic                               leaving;
   logic                               install;
+  // only the bound checker reads the fill's key match
+  /* verilator lint_off UNUSEDSIGNAL */
   way_vec_t                           fill_key_match;
+  /* verilator lint_on UNUSEDSIGNAL */
   way_vec_t                           way_busy;
   way_vec_t                           way_free;
   way_vec_t                           way_clean;

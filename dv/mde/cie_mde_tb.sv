@@ -1,0 +1,883 @@
+// Metadata engine testbench
+
+module cie_mde_tb;
+  import cie_pkg::*;
+  import cie_mdc_pkg::*;
+
+  localparam int unsigned ERROR_LIMIT = 100;
+  localparam longint unsigned CYCLE_LIMIT = 2_000_000;
+  localparam int unsigned HIT_LATENCY = 5;
+  localparam int unsigned ENTRIES = (TRACKERS < 16) ? TRACKERS : 16;
+  localparam addr_t TAG_BASE = addr_t'(1) << 36;
+
+  logic clk;
+  logic rst_n;
+
+  // ports
+  logic lookup_valid;
+  logic lookup_ready;
+  ctr_lookup_t lookup_req;
+  logic answer_valid;
+  ctr_answer_t answer;
+  logic incr_valid;
+  logic incr_ready;
+  ctr_incr_t incr_req;
+  logic incr_answer_valid;
+  ctr_incr_answer_t incr_answer;
+  logic tag_valid;
+  logic tag_ready;
+  ctr_tag_write_t tag_req;
+  logic ctr_held;
+  logic mem_req_valid;
+  mem_req_t mem_req;
+  logic mem_req_ready;
+  logic mem_wbeat_valid;
+  mem_wbeat_t mem_wbeat;
+  logic mem_wbeat_ready;
+  logic mem_rbeat_valid;
+  mem_rbeat_t mem_rbeat;
+  logic mem_bresp_valid;
+  mem_bresp_t mem_bresp;
+  logic meta_tag_req_valid;
+  meta_tag_req_t meta_tag_req;
+  lookup_cfg_t cfg;
+  logic tree_cmd;
+  logic zeroize_valid;
+  slot_t zeroize_slot;
+  logic tree_ready;
+  logic tree_busy;
+  logic tree_failed;
+  logic ctr_open;
+  logic tree_init;
+  logic [95:0] ks_epoch;
+  logic epoch_req;
+  logic epoch_valid;
+  logic [95:0] epoch;
+  logic fault_valid;
+  fault_event_t fault;
+  mde_count_t count;
+
+  cie_mde u_dut (
+      .clk_i                      (clk),
+      .rst_ni                     (rst_n),
+      .trk_mde_lookup_valid_i     (lookup_valid),
+      .mde_trk_lookup_ready_o     (lookup_ready),
+      .trk_mde_lookup_i           (lookup_req),
+      .mde_trk_answer_valid_o     (answer_valid),
+      .mde_trk_answer_o           (answer),
+      .trk_mde_incr_valid_i       (incr_valid),
+      .mde_trk_incr_ready_o       (incr_ready),
+      .trk_mde_incr_i             (incr_req),
+      .mde_trk_incr_answer_valid_o(incr_answer_valid),
+      .mde_trk_incr_answer_o      (incr_answer),
+      .trk_mde_tag_valid_i        (tag_valid),
+      .mde_trk_tag_ready_o        (tag_ready),
+      .trk_mde_tag_i              (tag_req),
+      .trk_mde_ctr_held_i         (ctr_held),
+      .mde_mem_req_valid_o        (mem_req_valid),
+      .mde_mem_req_o              (mem_req),
+      .mem_mde_req_ready_i        (mem_req_ready),
+      .mde_mem_wbeat_valid_o      (mem_wbeat_valid),
+      .mde_mem_wbeat_o            (mem_wbeat),
+      .mem_mde_wbeat_ready_i      (mem_wbeat_ready),
+      .mem_mde_rbeat_valid_i      (mem_rbeat_valid),
+      .mem_mde_rbeat_i            (mem_rbeat),
+      .mem_mde_bresp_valid_i      (mem_bresp_valid),
+      .mem_mde_bresp_i            (mem_bresp),
+      .mde_tag_req_valid_o        (meta_tag_req_valid),
+      .tag_mde_req_ready_i        (1'b1),
+      .mde_tag_req_o              (meta_tag_req),
+      .tag_mde_answer_valid_i     (1'b0),
+      .tag_mde_answer_i           ('0),
+      .regs_mde_cfg_i             (cfg),
+      .regs_mde_tree_cmd_i        (tree_cmd),
+      .ks_zeroize_valid_i         (zeroize_valid),
+      .ks_zeroize_slot_i          (zeroize_slot),
+      .mde_tree_ready_o           (tree_ready),
+      .mde_tree_init_busy_o       (tree_busy),
+      .mde_tree_failed_o          (tree_failed),
+      .mde_ctr_open_o             (ctr_open),
+      .mde_tree_init_o            (tree_init),
+      .mde_ks_epoch_o             (ks_epoch),
+      .mde_rng_epoch_req_o        (epoch_req),
+      .rng_mde_epoch_valid_i      (epoch_valid),
+      .rng_mde_epoch_i            (epoch),
+      .mde_fault_valid_o          (fault_valid),
+      .mde_fault_o                (fault),
+      .mde_count_o                (count)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // bookkeeping
+  longint unsigned cycle;
+  int unsigned errors;
+  int unsigned test_errors;
+  int unsigned checks;
+  int unsigned passed;
+  int unsigned failed;
+  bit trace;
+
+  function automatic void stop_run(string reason);
+    $display("[mde] ERROR cycle %0d: %s", cycle, reason);
+    $display("FAIL run stopped: %s", reason);
+    $display("[mde] %0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  endfunction
+
+  function automatic void fail(string message);
+    errors++;
+    test_errors++;
+    if (errors >= ERROR_LIMIT) begin
+      stop_run($sformatf("more than %0d errors", ERROR_LIMIT));
+    end
+    if (errors <= 30) begin
+      $display("[mde] ERROR cycle %0d: %s", cycle, message);
+    end
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    checks++;
+    if (!condition) begin
+      fail(message);
+    end
+  endfunction
+
+  // counter and tag model
+  typedef struct packed {
+    major_t major;
+    minor_t minor;
+  } counter_t;
+
+  counter_t counter_model[page_idx_t][line_idx_t];
+  data_tag_t tag_model[page_idx_t][line_idx_t];
+  bit tag_unknown[page_idx_t][line_idx_t];
+
+  function automatic counter_t counter_of(page_idx_t page, line_idx_t line);
+    if (counter_model.exists(page) && counter_model[page].exists(line)) begin
+      return counter_model[page][line];
+    end
+    return '0;
+  endfunction
+
+  function automatic line_addr_t tag_line_of(page_idx_t page, line_idx_t line);
+    return line_addr_t'(TAG_BASE >> LINE_OFFSET_W) | line_addr_t'({page, line[5:3]});
+  endfunction
+
+  // tracker entries
+  typedef enum int {
+    ENTRY_IDLE,
+    ENTRY_LOOKUP,
+    ENTRY_ANSWER,
+    ENTRY_HOLD,
+    ENTRY_INCR,
+    ENTRY_INCR_ANSWER,
+    ENTRY_TAG
+  } entry_state_e;
+
+  typedef struct {
+    entry_state_e state;
+    bit write;
+    page_idx_t page;
+    line_idx_t line;
+    major_t major;
+    minor_t minor;
+    int unsigned hold_cycles;
+    longint unsigned start;
+    data_tag_t tag;
+    ctr_status_e status;
+  } entry_t;
+
+  entry_t entry[ENTRIES];
+  bit line_busy[page_idx_t][line_idx_t];
+  int unsigned done_ops;
+  int unsigned unavailable;
+  int unsigned faults_seen;
+  int unsigned fault_answers;
+  int unsigned increments;
+  int unsigned last_latency;
+  bit allow_unavailable;
+  bit allow_fault;
+  bit init_seen;
+  fault_event_t fault_log[$];
+
+  // memory model: tags by line and slot, outstanding accesses per line
+  data_tag_t memory[line_addr_t][SLICES];
+  int unsigned reads_out[line_addr_t];
+  int unsigned writes_out[line_addr_t];
+  int unsigned mem_reads;
+  int unsigned mem_writes;
+  int unsigned read_error_once[line_addr_t];
+  int unsigned bresp_error_once[line_addr_t];
+  int unsigned mem_ready_percent;
+
+  typedef struct {
+    mem_id_t id;
+    line_addr_t line_addr;
+    longint unsigned due;
+    int unsigned beat;
+    bit error;
+  } mem_read_t;
+
+  typedef struct {
+    mem_id_t id;
+    line_addr_t line_addr;
+    int unsigned beat;
+    longint unsigned due;
+    bit error;
+  } mem_write_t;
+
+  mem_read_t  mem_read_q [$];
+  mem_write_t mem_write_q[$];
+  mem_write_t mem_bresp_q[$];
+
+  function automatic data_tag_t memory_tag(line_addr_t line_addr, int unsigned slot);
+    if (!memory.exists(line_addr)) begin
+      for (int s = 0; s < SLICES; s++) begin
+        memory[line_addr][s] = {$urandom(), $urandom()};
+      end
+    end
+    return memory[line_addr][slot];
+  endfunction
+
+  // RNG
+  int unsigned epoch_delay;
+  logic [95:0] epoch_drawn;
+  int unsigned epoch_draws;
+  int unsigned init_pulses;
+
+  // one tracker cycle: answers first, then new requests
+  task automatic tracker_step(int unsigned write_percent, int unsigned pages, bit new_ops);
+    // counter answers
+    if (answer_valid) begin
+      int unsigned e = int'(answer.idx);
+      if (e >= ENTRIES || entry[e].state != ENTRY_ANSWER) begin
+        fail($sformatf("answer for entry %0d that waits for none", answer.idx));
+      end else begin
+        counter_t expected = counter_of(entry[e].page, entry[e].line);
+        last_latency = int'(cycle - entry[e].start);
+        if (trace) begin
+          $display("[mde] %0d answer %0d status %0d %0d/%0d tag %h", cycle, e, answer.status,
+                   answer.major, answer.minor, answer.tag);
+        end
+        if (answer.status == CTR_OK) begin
+          check(ctr_open || tree_busy, "OK answer while the tree is not open");
+          check(answer.major == expected.major && answer.minor == expected.minor, $sformatf(
+                "page %0d line %0d counter %0d/%0d, expected %0d/%0d",
+                entry[e].page,
+                entry[e].line,
+                answer.major,
+                answer.minor,
+                expected.major,
+                expected.minor
+                ));
+          if (!entry[e].write && expected != '0 && !tag_unknown[entry[e].page][entry[e].line]) begin
+            check(answer.tag == tag_model[entry[e].page][entry[e].line], $sformatf(
+                  "page %0d line %0d tag %h, expected %h",
+                  entry[e].page,
+                  entry[e].line,
+                  answer.tag,
+                  tag_model[entry[e].page][entry[e].line]
+                  ));
+          end
+          entry[e].major = answer.major;
+          entry[e].minor = answer.minor;
+          if (entry[e].write) begin
+            entry[e].state = ENTRY_INCR;
+          end else begin
+            entry[e].state = ENTRY_HOLD;
+            entry[e].hold_cycles = $urandom_range(6);
+          end
+        end else begin
+          entry[e].status = answer.status;
+          if (answer.status == CTR_UNAVAILABLE) begin
+            unavailable++;
+            check(allow_unavailable, "CTR_UNAVAILABLE outside a tree initialization");
+          end else begin
+            fault_answers++;
+            check(allow_fault, $sformatf(
+                  "unexpected answer status %0d for page %0d line %0d",
+                  answer.status,
+                  entry[e].page,
+                  entry[e].line
+                  ));
+          end
+          line_busy[entry[e].page][entry[e].line] = 1'b0;
+          entry[e].state = ENTRY_IDLE;
+          done_ops++;
+        end
+      end
+    end
+
+    // increment answers, exactly CTR_INCR_LATENCY cycles after acceptance
+    if (incr_answer_valid) begin
+      int unsigned e = int'(incr_answer.idx);
+      if (e >= ENTRIES || entry[e].state != ENTRY_INCR_ANSWER) begin
+        fail($sformatf("increment answer for entry %0d that waits for none", incr_answer.idx));
+      end else begin
+        check(cycle - entry[e].start == longint'(CTR_INCR_LATENCY), $sformatf(
+              "increment answered after %0d cycles", cycle - entry[e].start));
+        if (incr_answer.status == CTR_INCR_OK) begin
+          counter_t now = counter_of(entry[e].page, entry[e].line);
+          check(now.minor != 7'h7F, "increment at minor 127 answered OK");
+          check(incr_answer.minor == now.minor + 1'b1, $sformatf(
+                "increment gave minor %0d, expected %0d", incr_answer.minor, now.minor + 1));
+          counter_model[entry[e].page][entry[e].line] = '{
+              major: now.major,
+              minor: now.minor + 1'b1
+          };
+          increments++;
+          entry[e].state = ENTRY_TAG;
+          entry[e].tag   = {$urandom(), $urandom()};
+        end else if (incr_answer.status == CTR_INCR_OVERFLOW) begin
+          counter_t now = counter_of(entry[e].page, entry[e].line);
+          check(now.minor == 7'h7F, "overflow below minor 127");
+          line_busy[entry[e].page][entry[e].line] = 1'b0;
+          entry[e].state = ENTRY_IDLE;
+          done_ops++;
+        end else begin
+          entry[e].state = ENTRY_LOOKUP;
+        end
+      end
+    end
+
+    // requests: one lookup, one increment and one tag write per cycle
+    lookup_valid = 1'b0;
+    incr_valid = 1'b0;
+    tag_valid = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry[e].state == ENTRY_HOLD) begin
+        if (entry[e].hold_cycles == 0) begin
+          line_busy[entry[e].page][entry[e].line] = 1'b0;
+          entry[e].state = ENTRY_IDLE;
+          done_ops++;
+        end else begin
+          entry[e].hold_cycles--;
+        end
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry[e].state == ENTRY_IDLE && new_ops && $urandom_range(99) < 30) begin
+        page_idx_t page = page_idx_t'($urandom_range(pages - 1));
+        line_idx_t line = line_idx_t'($urandom_range(LINES_PER_PAGE - 1));
+        if (!(line_busy.exists(
+                page
+            ) && line_busy[page].exists(
+                line
+            ) && line_busy[page][line])) begin
+          line_busy[page][line] = 1'b1;
+          entry[e].state = ENTRY_LOOKUP;
+          entry[e].write = $urandom_range(99) < write_percent;
+          entry[e].page = page;
+          entry[e].line = line;
+        end
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (!lookup_valid && entry[e].state == ENTRY_LOOKUP) begin
+        lookup_valid = 1'b1;
+        lookup_req = '{
+            idx: trk_idx_t'(e),
+            page: entry[e].page,
+            line: entry[e].line,
+            write: entry[e].write
+        };
+      end
+      if (!incr_valid && entry[e].state == ENTRY_INCR) begin
+        incr_valid = 1'b1;
+        incr_req = '{
+            idx: trk_idx_t'(e),
+            page: entry[e].page,
+            line: entry[e].line,
+            major: entry[e].major
+        };
+      end
+      if (!tag_valid && entry[e].state == ENTRY_TAG) begin
+        tag_valid = 1'b1;
+        tag_req   = '{page: entry[e].page, line: entry[e].line, tag: entry[e].tag};
+      end
+    end
+    ctr_held = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      ctr_held |= entry[e].state inside {ENTRY_HOLD, ENTRY_INCR, ENTRY_INCR_ANSWER, ENTRY_TAG};
+    end
+  endtask
+
+  // acceptances, sampled after the inputs settle
+  task automatic tracker_accept();
+    if (lookup_valid && lookup_ready) begin
+      entry[int'(lookup_req.idx)].state = ENTRY_ANSWER;
+      entry[int'(lookup_req.idx)].start = cycle;
+    end
+    if (incr_valid && incr_ready) begin
+      entry[int'(incr_req.idx)].state = ENTRY_INCR_ANSWER;
+      entry[int'(incr_req.idx)].start = cycle;
+    end
+    if (tag_valid && tag_ready) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry[e].state == ENTRY_TAG && entry[e].page == tag_req.page
+            && entry[e].line == tag_req.line) begin
+          tag_model[tag_req.page][tag_req.line] = tag_req.tag;
+          tag_unknown[tag_req.page][tag_req.line] = 1'b0;
+          line_busy[tag_req.page][tag_req.line] = 1'b0;
+          entry[e].state = ENTRY_IDLE;
+          done_ops++;
+        end
+      end
+    end
+  endtask
+
+  // memory: address handshakes, write beats, read beats and responses
+  task automatic memory_step();
+    mem_req_ready   = $urandom_range(99) < mem_ready_percent;
+    mem_wbeat_ready = $urandom_range(99) < mem_ready_percent;
+    mem_rbeat_valid = 1'b0;
+    mem_bresp_valid = 1'b0;
+    if (mem_read_q.size() > 0) begin
+      int unsigned pick = $urandom_range(mem_read_q.size() - 1);
+      if (mem_read_q[pick].due <= cycle) begin
+        mem_read_t read = mem_read_q[pick];
+        data_t data;
+        for (int k = 0; k < DATA_W / 64; k++) begin
+          data[k*64+:64] = memory_tag(read.line_addr, read.beat * (DATA_W / 64) + k);
+        end
+        mem_rbeat_valid = 1'b1;
+        mem_rbeat = '{id: read.id, beat: beat_idx_t'(read.beat), data: data, error: read.error};
+        if (read.beat == BEATS - 1) begin
+          reads_out[read.line_addr]--;
+          mem_read_q.delete(pick);
+        end else begin
+          mem_read_q[pick].beat++;
+        end
+      end
+    end
+    if (mem_bresp_q.size() > 0 && mem_bresp_q[0].due <= cycle) begin
+      mem_bresp_valid = 1'b1;
+      mem_bresp = '{id: mem_bresp_q[0].id, error: mem_bresp_q[0].error};
+      writes_out[mem_bresp_q[0].line_addr]--;
+      void'(mem_bresp_q.pop_front());
+    end
+  endtask
+
+  task automatic memory_accept();
+    if (mem_req_valid && mem_req_ready) begin
+      line_addr_t addr = mem_req.line_addr;
+      check(mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_TAG, "memory access outside the tag class");
+      check((writes_out.exists(addr) ? writes_out[addr] : 0) == 0, $sformatf(
+            "access to tag line %h while a write to it is outstanding", addr));
+      if (mem_req.write) begin
+        check((reads_out.exists(addr) ? reads_out[addr] : 0) == 0, $sformatf(
+              "write to tag line %h while a read of it is outstanding", addr));
+        writes_out[addr] = (writes_out.exists(addr) ? writes_out[addr] : 0) + 1;
+        mem_write_q.push_back('{id: mem_req.id, line_addr: addr, beat: 0, due: 0,
+                              error: bresp_error_once.exists(addr) && bresp_error_once[addr] > 0});
+        if (bresp_error_once.exists(addr) && bresp_error_once[addr] > 0) begin
+          bresp_error_once[addr]--;
+        end
+        mem_writes++;
+      end else begin
+        reads_out[addr] = (reads_out.exists(addr) ? reads_out[addr] : 0) + 1;
+        mem_read_q.push_back('{id: mem_req.id, line_addr: addr,
+                             due: cycle + longint'($urandom_range(4, 30)), beat: 0,
+                             error: read_error_once.exists(addr) && read_error_once[addr] > 0});
+        if (read_error_once.exists(addr) && read_error_once[addr] > 0) begin
+          read_error_once[addr]--;
+        end
+        mem_reads++;
+      end
+    end
+    if (mem_wbeat_valid && mem_wbeat_ready) begin
+      if (mem_write_q.size() == 0) begin
+        fail("write beat without a write address");
+      end else begin
+        mem_write_t write = mem_write_q[0];
+        for (int k = 0; k < DATA_W / 64; k++) begin
+          int unsigned slot = write.beat * (DATA_W / 64) + k;
+          void'(memory_tag(write.line_addr, slot));
+          check(mem_wbeat.strb[k*8+:8] == 8'h00 || mem_wbeat.strb[k*8+:8] == 8'hFF,
+                "tag strobes not whole tags");
+          if (mem_wbeat.strb[k*8] && !write.error) begin
+            memory[write.line_addr][slot] = mem_wbeat.data[k*64+:64];
+          end
+        end
+        if (write.beat == BEATS - 1) begin
+          write.due = cycle + longint'($urandom_range(3, 20));
+          mem_bresp_q.push_back(write);
+          void'(mem_write_q.pop_front());
+        end else begin
+          mem_write_q[0].beat++;
+        end
+      end
+    end
+  endtask
+
+  // RNG epoch and tree events
+  task automatic rng_step();
+    epoch_valid = 1'b0;
+    if (epoch_req) begin
+      if (epoch_delay == 0) begin
+        epoch_valid = 1'b1;
+        epoch = {$urandom(), $urandom(), $urandom()};
+        epoch_drawn = epoch;
+        epoch_draws++;
+        epoch_delay = $urandom_range(1, 12);
+      end else begin
+        epoch_delay--;
+      end
+    end
+    if (tree_init) begin
+      init_pulses++;
+      check(!ctr_held, "tree initialization pulse while a counter value is held");
+      check(mem_read_q.size() == 0 && mem_write_q.size() == 0 && mem_bresp_q.size() == 0,
+            "tree initialization pulse with memory accesses outstanding");
+    end
+    if (fault_valid) begin
+      fault_log.push_back(fault);
+      faults_seen++;
+      if (trace) begin
+        $display("[mde] %0d fault type %0d at %h", cycle, fault.kind, fault.line_addr);
+      end
+    end
+  endtask
+
+  // every cycle: outputs of this cycle, inputs of this cycle, acceptances
+  int unsigned write_percent;
+  int unsigned pages;
+  bit new_ops;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      if (cycle > CYCLE_LIMIT) begin
+        stop_run("cycle watchdog");
+      end
+      rng_step();
+      memory_step();
+      tracker_step(write_percent, pages, new_ops);
+      #1;
+      tracker_accept();
+      memory_accept();
+    end
+  end
+
+  task automatic tick(int unsigned n = 1);
+    repeat (n) @(negedge clk);
+  endtask
+
+  function automatic bit entries_idle();
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry[e].state != ENTRY_IDLE) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drain(string what);
+    longint unsigned start = cycle;
+    new_ops = 1'b0;
+    while (!entries_idle() || mem_read_q.size() > 0 || mem_write_q.size() > 0
+           || mem_bresp_q.size() > 0) begin
+      tick();
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: requests still in flight after 20000 cycles", what));
+        return;
+      end
+    end
+  endtask
+
+  task automatic model_reset();
+    counter_model.delete();
+    tag_model.delete();
+    tag_unknown.delete();
+  endtask
+
+  task automatic tree_initialize(bit by_zeroize);
+    int unsigned pulses = init_pulses;
+    longint unsigned start = cycle;
+    allow_unavailable = 1'b1;
+    @(posedge clk);
+    #1;
+    if (by_zeroize) begin
+      zeroize_valid = 1'b1;
+      zeroize_slot  = slot_t'(KEY_IDS);
+    end else begin
+      tree_cmd = 1'b1;
+    end
+    @(posedge clk);
+    #1;
+    zeroize_valid = 1'b0;
+    tree_cmd = 1'b0;
+    tick();
+    check(tree_busy && !ctr_open, "tree initialization did not start");
+    allow_unavailable = 1'b1;
+    while (!tree_ready || tree_busy) begin
+      tick();
+      if (cycle - start > 50000) begin
+        fail("tree initialization did not end");
+        return;
+      end
+    end
+    check(init_pulses == pulses + 1, "not exactly one initialization pulse");
+    check(ks_epoch == epoch_drawn, "epoch output differs from the drawn epoch");
+    check(ctr_open && !tree_failed, "tree not open after initialization");
+    model_reset();
+    // lookups that entered the pipeline during the initialization still answer unavailable
+    tick(HIT_LATENCY + 1);
+    allow_unavailable = 1'b0;
+  endtask
+
+  // lookup of one line with the other entries idle, returns the status
+  task automatic one_op(page_idx_t page, line_idx_t line, bit write, output ctr_status_e status);
+    longint unsigned start = cycle;
+    entry[0].state = ENTRY_LOOKUP;
+    entry[0].write = write;
+    entry[0].page = page;
+    entry[0].line = line;
+    entry[0].status = CTR_OK;
+    line_busy[page][line] = 1'b1;
+    while (entry[0].state != ENTRY_IDLE) begin
+      tick();
+      if (cycle - start > 5000) begin
+        fail($sformatf("operation on page %0d line %0d did not end", page, line));
+        break;
+      end
+    end
+    status = entry[0].status;
+  endtask
+
+  // tests
+  task automatic test_begin(string name);
+    test_errors = 0;
+    $display("[mde] running %s", name);
+  endtask
+
+  task automatic test_end(string name, int unsigned checks_before);
+    if (test_errors == 0) begin
+      passed++;
+      $display("PASS %s (%0d checks)", name, checks - checks_before);
+    end else begin
+      failed++;
+      $display("FAIL %s (%0d errors)", name, test_errors);
+    end
+  endtask
+
+  task automatic test_not_ready_after_reset();
+    int unsigned checks_before = checks;
+    ctr_status_e status;
+    test_begin("not_ready_after_reset");
+    check(!tree_ready && !tree_busy && !ctr_open, "tree ready or busy after reset");
+    allow_unavailable = 1'b1;
+    one_op(3, 5, 1'b0, status);
+    check(status == CTR_UNAVAILABLE,
+          "lookup checks_before the first initialization not unavailable");
+    tree_initialize(1'b0);
+    allow_unavailable = 1'b0;
+    test_end("not_ready_after_reset", checks_before);
+  endtask
+
+  task automatic test_hit_latency();
+    int unsigned checks_before = checks;
+    ctr_status_e status;
+    test_begin("hit_latency");
+    one_op(2, 9, 1'b1, status);
+    one_op(2, 9, 1'b1, status);
+    check(last_latency == HIT_LATENCY, $sformatf(
+          "write lookup hit after %0d cycles, expected %0d", last_latency, HIT_LATENCY));
+    one_op(2, 9, 1'b0, status);
+    check(last_latency == HIT_LATENCY, $sformatf(
+          "read lookup hit after %0d cycles, expected %0d", last_latency, HIT_LATENCY));
+    one_op(2, 10, 1'b0, status);
+    check(last_latency == HIT_LATENCY, $sformatf(
+          "read of a zero counter after %0d cycles, expected %0d", last_latency, HIT_LATENCY));
+    $display("[mde] hit latency %0d cycles, increment %0d cycles", last_latency, CTR_INCR_LATENCY);
+    test_end("hit_latency", checks_before);
+  endtask
+
+  task automatic test_random(string name, int unsigned ops, int unsigned percent_writes,
+                             int unsigned page_count);
+    int unsigned checks_before = checks;
+    int unsigned target = done_ops + ops;
+    longint unsigned start = cycle;
+    int unsigned reads_before = mem_reads;
+    int unsigned writes_before = mem_writes;
+    test_begin(name);
+    write_percent = percent_writes;
+    pages = page_count;
+    new_ops = 1'b1;
+    while (done_ops < target) begin
+      tick();
+      if (cycle - start > 400000) begin
+        fail("random traffic did not finish");
+        break;
+      end
+    end
+    drain(name);
+    // read back every line of the footprint
+    write_percent = 0;
+    for (int p = 0; p < page_count; p++) begin
+      for (int l = 0; l < LINES_PER_PAGE; l += 3) begin
+        ctr_status_e status;
+        one_op(page_idx_t'(p), line_idx_t'(l), 1'b0, status);
+        check(status == CTR_OK, $sformatf("read-back of page %0d line %0d failed", p, l));
+      end
+    end
+    $display(
+        "[mde] %s: %0d operations, %0d increments, %0d tag fetches, %0d tag writes, %0d cycles",
+        name, ops, increments, mem_reads - reads_before, mem_writes - writes_before, cycle - start);
+    test_end(name, checks_before);
+  endtask
+
+  // fill one counter set with dirty blocks, then one more block misses for room
+  task automatic test_no_space();
+    int unsigned checks_before = checks;
+    int unsigned faults = faults_seen;
+    ctr_status_e status;
+    test_begin("dirty_set_full");
+    tree_initialize(1'b0);
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      one_op(page_idx_t'(5 + w * MDC_SETS), 1, 1'b1, status);
+      check(status == CTR_OK, $sformatf("write to way %0d failed", w));
+    end
+    allow_fault = 1'b1;
+    one_op(page_idx_t'(5 + MDC_WAYS * MDC_SETS), 1, 1'b0, status);
+    allow_fault = 1'b0;
+    check(status == CTR_FAULT, "lookup that needs a dirty eviction not answered CTR_FAULT");
+    tick(10);
+    check(faults_seen == faults, "a fault was logged for a full set");
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      one_op(page_idx_t'(5 + w * MDC_SETS), 1, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read of way %0d after the refusal failed", w));
+    end
+    test_end("dirty_set_full", checks_before);
+  endtask
+
+  // evict a dirty tag line, then fail its fetch and its next write-back
+  task automatic test_tag_errors();
+    int unsigned checks_before = checks;
+    ctr_status_e status;
+    line_addr_t  target = tag_line_of(7, 8);
+    int unsigned faults;
+    test_begin("tag_memory_errors");
+    tree_initialize(1'b1);
+    one_op(7, 8, 1'b1, status);
+    // other tag lines of the same tag set push it out
+    for (
+        int k = 1; k < 24 && (!memory.exists(target) || memory[target][0] != tag_model[7][8]); k++
+    ) begin
+      one_op(page_idx_t'(7 + k * (TAG_SETS / 8)), 8, 1'b1, status);
+    end
+    drain("tag eviction");
+    check(memory.exists(target) && memory[target][0] == tag_model[7][8],
+          "dirty tag line was not written back");
+    read_error_once[target] = 1;
+    faults = faults_seen;
+    allow_fault = 1'b1;
+    one_op(7, 8, 1'b0, status);
+    allow_fault = 1'b0;
+    tick(10);
+    check(status == CTR_FAULT, "read whose tag fetch failed not answered CTR_FAULT");
+    check(faults_seen == faults + 1, "no single fault for a failed tag fetch");
+    if (fault_log.size() > 0) begin
+      fault_event_t last = fault_log[$];
+      check(
+          last.kind == FAULT_META_FETCH && last.line_addr == target && last.internal
+            && last.slot == slot_t'(KEY_IDS),
+          "fetch fault entry fields");
+    end
+    one_op(7, 8, 1'b0, status);
+    check(status == CTR_OK, "read after a failed tag fetch not answered OK");
+    // write again and fail its write-back
+    bresp_error_once[target] = 1;
+    one_op(7, 8, 1'b1, status);
+    faults = faults_seen;
+    for (int k = 1; k < 24 && bresp_error_once[target] > 0; k++) begin
+      one_op(page_idx_t'(7 + k * (TAG_SETS / 8)), 8, 1'b1, status);
+    end
+    drain("failed write-back");
+    tick(10);
+    check(bresp_error_once[target] == 0, "tag line was not written back again");
+    check(faults_seen == faults + 1, "no single fault for a failed tag write-back");
+    if (fault_log.size() > 0) begin
+      fault_event_t last = fault_log[$];
+      check(last.kind == FAULT_META_WRITE && last.line_addr == target && last.internal,
+            "write-back fault entry fields");
+    end
+    tag_unknown[7][8] = 1'b1;
+    test_end("tag_memory_errors", checks_before);
+  endtask
+
+  // initializations with traffic running
+  task automatic test_init_under_traffic(int unsigned rounds);
+    int unsigned checks_before = checks;
+    test_begin("init_under_traffic");
+    write_percent = 60;
+    pages = MDC_SETS;
+    for (int r = 0; r < rounds; r++) begin
+      new_ops = 1'b1;
+      tick($urandom_range(200, 2000));
+      tree_initialize(r % 2 == 1);
+    end
+    drain("init under traffic");
+    test_end("init_under_traffic", checks_before);
+  endtask
+
+  initial begin
+    int unsigned seed;
+    string seed_name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("seed_name=%s", seed_name)) seed_name = "default";
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    $display("[mde] seed %s (%0d), %0d trackers, %0d pages, %0d cache lines", seed_name, seed,
+             TRACKERS, 1 << PAGES_LOG2, MDC_LINES);
+    cfg = '0;
+    cfg.tag_base = TAG_BASE;
+    lookup_valid = 1'b0;
+    incr_valid = 1'b0;
+    tag_valid = 1'b0;
+    ctr_held = 1'b0;
+    tree_cmd = 1'b0;
+    zeroize_valid = 1'b0;
+    zeroize_slot = '0;
+    epoch_valid = 1'b0;
+    epoch = '0;
+    mem_req_ready = 1'b0;
+    mem_wbeat_ready = 1'b0;
+    mem_rbeat_valid = 1'b0;
+    mem_bresp_valid = 1'b0;
+    mem_rbeat = '0;
+    mem_bresp = '0;
+    lookup_req = '0;
+    incr_req = '0;
+    tag_req = '0;
+    mem_ready_percent = 80;
+    epoch_delay = 3;
+    new_ops = 1'b0;
+    write_percent = 50;
+    pages = 4;
+    for (int e = 0; e < ENTRIES; e++) begin
+      entry[e].state = ENTRY_IDLE;
+    end
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    tick(3);
+
+    test_not_ready_after_reset();
+    test_hit_latency();
+    test_random("random_small_footprint", 3000, 50, 4);
+    test_random("random_cache_footprint", 6000, 60, MDC_SETS);
+    test_no_space();
+    test_tag_errors();
+    test_init_under_traffic(4);
+    test_random("random_after_init", 3000, 50, MDC_SETS);
+
+    $display("[mde] %0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

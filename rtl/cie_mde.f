@@ -1,0 +1,9 @@
+rtl/lib/cie_ram_1r1w.sv
+rtl/lib/cie_fifo.sv
+rtl/mdc/cie_mdc_pkg.sv
+rtl/mdc/cie_mdc_lines.sv
+rtl/mdc/cie_mdc_tags.sv
+rtl/mdc/cie_mdc.sv
+rtl/mde/cie_mde_pkg.sv
+rtl/mde/cie_mde_mem.sv
+rtl/mde/cie_mde.sv

@@ -1,0 +1,833 @@
+// Metadata engine
+
+module cie_mde
+  import cie_pkg::*;
+  import cie_mdc_pkg::*;
+  import cie_mde_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // tracker counter interface
+    input  logic             trk_mde_lookup_valid_i,
+    output logic             mde_trk_lookup_ready_o,
+    input  ctr_lookup_t      trk_mde_lookup_i,
+    output logic             mde_trk_answer_valid_o,
+    output ctr_answer_t      mde_trk_answer_o,
+    input  logic             trk_mde_incr_valid_i,
+    output logic             mde_trk_incr_ready_o,
+    input  ctr_incr_t        trk_mde_incr_i,
+    output logic             mde_trk_incr_answer_valid_o,
+    output ctr_incr_answer_t mde_trk_incr_answer_o,
+    input  logic             trk_mde_tag_valid_i,
+    output logic             mde_trk_tag_ready_o,
+    input  ctr_tag_write_t   trk_mde_tag_i,
+    input  logic             trk_mde_ctr_held_i,
+
+    // memory port
+    output logic       mde_mem_req_valid_o,
+    output mem_req_t   mde_mem_req_o,
+    input  logic       mem_mde_req_ready_i,
+    output logic       mde_mem_wbeat_valid_o,
+    output mem_wbeat_t mde_mem_wbeat_o,
+    input  logic       mem_mde_wbeat_ready_i,
+    input  logic       mem_mde_rbeat_valid_i,
+    input  mem_rbeat_t mem_mde_rbeat_i,
+    input  logic       mem_mde_bresp_valid_i,
+    input  mem_bresp_t mem_mde_bresp_i,
+
+    // Counter block and node tags. No fetched line is verified yet, so the
+    // tagger answers and the other metadata bases are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic             mde_tag_req_valid_o,
+    input  logic             tag_mde_req_ready_i,
+    output meta_tag_req_t    mde_tag_req_o,
+    input  logic             tag_mde_answer_valid_i,
+    input  meta_tag_answer_t tag_mde_answer_i,
+
+    // configuration and tree control
+    input  lookup_cfg_t        regs_mde_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic               regs_mde_tree_cmd_i,
+    input  logic               ks_zeroize_valid_i,
+    input  slot_t              ks_zeroize_slot_i,
+    output logic               mde_tree_ready_o,
+    output logic               mde_tree_init_busy_o,
+    output logic               mde_tree_failed_o,
+    output logic               mde_ctr_open_o,
+    output logic               mde_tree_init_o,
+    output logic        [95:0] mde_ks_epoch_o,
+    output logic               mde_rng_epoch_req_o,
+    input  logic               rng_mde_epoch_valid_i,
+    input  logic        [95:0] rng_mde_epoch_i,
+
+    // fault log and counters
+    output logic         mde_fault_valid_o,
+    output fault_event_t mde_fault_o,
+    output mde_count_t   mde_count_o
+);
+
+  typedef logic [TRACKERS-1:0] trk_vec_t;
+
+  function automatic trk_idx_t trk_first(trk_vec_t vector);
+    trk_idx_t index = '0;
+    for (int t = TRACKERS - 1; t >= 0; t--) begin
+      if (vector[t]) begin
+        index = trk_idx_t'(t);
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic logic [LINE_BIT_W-1:0] minor_offset(line_idx_t line);
+    return LINE_BIT_W'(MINOR_BASE) + LINE_BIT_W'(line) * LINE_BIT_W'(MINOR_W);
+  endfunction
+
+  function automatic logic [LINE_BIT_W-1:0] slot_offset(slot_idx_t slot);
+    return LINE_BIT_W'(SLOT_BASE) + LINE_BIT_W'(slot) * LINE_BIT_W'(NODE_TAG_W);
+  endfunction
+
+  // slices that hold a field of the given width at a bit offset
+  function automatic slice_vec_t field_slices(logic [LINE_BIT_W-1:0] offset, int unsigned width);
+    slice_vec_t slices = '0;
+    slices[offset[LINE_BIT_W-1:6]] = 1'b1;
+    if (32'(offset[5:0]) + width > SLICE_W) begin
+      slices[offset[LINE_BIT_W-1:6]+1'b1] = 1'b1;
+    end
+    return slices;
+  endfunction
+
+  function automatic field_t field_extract(line_data_t data, logic [LINE_BIT_W-1:0] offset);
+    logic [2*SLICE_W-1:0] window;
+    window = {data[offset[LINE_BIT_W-1:6]+1'b1], data[offset[LINE_BIT_W-1:6]]};
+    return field_t'(window >> offset[5:0]);
+  endfunction
+
+  // tree state
+  init_state_e                               init_state_q;
+  logic                                      ready_q;
+  logic                                      failed_q;
+  logic                                      open;
+  logic                                      init_start;
+  logic                                      init_quiet;
+  logic               [                95:0] epoch_q;
+  node_tag_t                                 root_q                  [      TREE_ARITY];
+
+  // Answer valids follow fixed latencies, and no dirty line is evicted yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      mdc_lookup_answer_valid;
+  logic                                      mdc_update_answer_valid;
+  logic                                      mdc_read_answer_valid;
+  logic                                      tag_answer_valid;
+  logic                                      mdc_evict_valid;
+  mdc_evict_t                                mdc_evict;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // metadata cache ports
+  logic                                      mdc_lookup_valid;
+  mdc_lookup_t                               mdc_lookup;
+  // The held flag of a lookup answer is not used, because no line is held.
+  /* verilator lint_off UNUSEDSIGNAL */
+  mdc_lookup_answer_t                        mdc_lookup_answer;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                      mdc_update_valid;
+  logic                                      mdc_update_ready;
+  mdc_update_t                               mdc_update;
+  mdc_update_answer_t                        mdc_update_answer;
+  logic                                      mdc_read_valid;
+  logic                                      mdc_read_ready;
+  mdc_read_t                                 mdc_read;
+  mdc_read_answer_t                          mdc_read_answer;
+  logic                                      mdc_fill_valid;
+  logic                                      mdc_fill_ready;
+  mdc_fill_t                                 mdc_fill;
+  logic                                      mdc_fill_refused;
+  logic                                      mdc_invalidate;
+  logic                                      tag_fill_valid;
+  logic                                      tag_fill_ready;
+  tag_fill_t                                 tag_fill;
+  logic                                      tag_fill_take;
+  logic                                      tag_lookup_valid;
+  logic                                      tag_lookup_ready;
+  tag_lookup_t                               tag_lookup;
+  tag_answer_t                               tag_answer;
+  logic                                      tag_writeback_valid;
+  logic                                      tag_writeback_ready;
+  tag_writeback_t                            tag_writeback;
+  logic                                      tag_ack_valid;
+  tag_hold_idx_t                             tag_ack_entry;
+
+  // lookups waiting off the pipeline
+  wait_state_e                               wait_state_q            [        TRACKERS];
+  wait_entry_t                               wait_entry_q            [        TRACKERS];
+  trk_vec_t                                  replay_ready;
+  trk_idx_t                                  replay_idx;
+  logic                                      replay_take;
+
+  // lookup pipeline
+  logic                                      walk_lookup;
+  logic                                      walk_read;
+  logic                                      lookup_take;
+  logic                                      p0_valid;
+  pipe_req_t                                 p0_req;
+  logic                                      p1_valid_q;
+  pipe_req_t                                 p1_req_q;
+  logic                                      p1_skip;
+  logic                                      p1_read;
+  logic                                      p1_miss;
+  logic                                      p1_walk_start;
+  logic                                      p1_wait;
+  wait_state_e                               p1_wait_state;
+  logic                                      p2_valid_q;
+  pipe_req_t                                 p2_req_q;
+  logic                                      p2_skip_q;
+  mdc_line_t                                 p2_line_q;
+  logic                                      p2_retry;
+  major_t                                    p2_major;
+  minor_t                                    p2_minor;
+  logic                                      p3_valid_q;
+  pipe_req_t                                 p3_req_q;
+  logic                                      p3_skip_q;
+  mdc_line_t                                 p3_line_q;
+  major_t                                    p3_major_q;
+  minor_t                                    p3_minor_q;
+  logic                                      p3_need_tag;
+  logic                                      p3_retry;
+  logic                                      p4_valid_q;
+  pipe_req_t                                 p4_req_q;
+  logic                                      p4_skip_q;
+  logic                                      p4_tag_q;
+  mdc_line_t                                 p4_line_q;
+  major_t                                    p4_major_q;
+  minor_t                                    p4_minor_q;
+  logic                                      p4_answer;
+  logic                                      p4_wait;
+  wait_state_e                               p4_wait_state;
+  logic                                      p4_fetch;
+  ctr_answer_t                               answer;
+  logic                                      answer_valid_q;
+  ctr_answer_t                               answer_q;
+  mdc_line_t                                 handle_q                [        TRACKERS];
+
+  // walk
+  walk_state_e                               walk_state_q;
+  page_idx_t                                 walk_page_q;
+  level_t                                    walk_level_q;
+  mdc_line_t                                 walk_line_q;
+  logic                                      walk_fail_q;
+  logic                                      walk_refused_q;
+  logic               [         SLICE_W-1:0] walk_slot_value;
+
+  // increments
+  logic                                      incr_take;
+  logic                                      incr_update;
+  logic               [CTR_INCR_LATENCY-1:0] incr_valid_q;
+  logic               [CTR_INCR_LATENCY-1:0] incr_issued_q;
+  trk_idx_t                                  incr_idx_q              [CTR_INCR_LATENCY];
+
+  // memory side
+  logic                                      mem_quiet;
+  logic                                      count_tag_fetch;
+  logic                                      count_meta_write;
+
+  assign open = ready_q && init_state_q == INIT_IDLE && !failed_q;
+
+  // replay waiting lookups ahead of new ones
+  always_comb begin
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      replay_ready[t] = wait_state_q[t] inside {WAIT_RETRY, WAIT_FAULT}
+          || (!open && wait_state_q[t] != WAIT_NONE);
+    end
+  end
+
+  assign replay_idx = trk_first(replay_ready);
+  assign walk_lookup = walk_state_q == WALK_PROBE;
+  assign walk_read = walk_state_q == WALK_READ;
+  assign replay_take = |replay_ready && !walk_lookup;
+  assign mde_trk_lookup_ready_o = rst_ni && !walk_lookup && !(|replay_ready);
+  assign lookup_take = trk_mde_lookup_valid_i && mde_trk_lookup_ready_o;
+  assign p0_valid = replay_take || lookup_take;
+
+  always_comb begin
+    if (replay_take) begin
+      p0_req = '{
+          idx: replay_idx,
+          page: wait_entry_q[replay_idx].page,
+          line: wait_entry_q[replay_idx].line,
+          write: wait_entry_q[replay_idx].write,
+          missed: wait_entry_q[replay_idx].missed,
+          fault: wait_state_q[replay_idx] == WAIT_FAULT
+      };
+    end else begin
+      p0_req = '{
+          idx: trk_mde_lookup_i.idx,
+          page: trk_mde_lookup_i.page,
+          line: trk_mde_lookup_i.line,
+          write: trk_mde_lookup_i.write,
+          missed: 1'b0,
+          fault: 1'b0
+      };
+    end
+  end
+
+  // P0: look up the counter block, or a walk level
+  assign mdc_lookup_valid = walk_lookup || p0_valid;
+  assign mdc_lookup = '{
+          key: walk_lookup ? level_key(walk_level_q, walk_page_q) : level_key('0, p0_req.page),
+          hold: 1'b0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      p4_valid_q <= 1'b0;
+    end else begin
+      p1_valid_q <= p0_valid;
+      p2_valid_q <= p1_valid_q && !p1_wait;
+      p3_valid_q <= p2_valid_q && !p2_retry;
+      p4_valid_q <= p3_valid_q && !p3_retry;
+    end
+  end
+
+  // P1: read the major and the minor of a hit, or start or join a walk
+  assign p1_skip = p1_req_q.fault || !open;
+  assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !walk_read;
+  assign p1_miss = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_MISS;
+  assign p1_walk_start = p1_miss && walk_state_q == WALK_IDLE;
+
+  always_comb begin
+    p1_wait = 1'b0;
+    p1_wait_state = WAIT_RETRY;
+    if (p1_valid_q && !p1_skip) begin
+      if (mdc_lookup_answer.status == LOOKUP_HIT) begin
+        p1_wait = !(p1_read && mdc_read_ready);
+      end else if (mdc_lookup_answer.status == LOOKUP_MISS) begin
+        p1_wait = 1'b1;
+        p1_wait_state = walk_state_q == WALK_END ? WAIT_RETRY : WAIT_WALK;
+      end else begin
+        p1_wait = 1'b1;
+      end
+    end
+  end
+
+  assign mdc_read_valid = walk_read || p1_read;
+
+  always_comb begin
+    if (walk_read) begin
+      mdc_read = '{
+          line: walk_line_q,
+          key: level_key(walk_level_q, walk_page_q),
+          slices:
+          field_slices
+          (
+            slot_offset(parent_slot(walk_level_q - 1'b1, walk_page_q)), NODE_TAG_W
+          )
+      };
+    end else begin
+      mdc_read = '{
+          line: mdc_lookup_answer.line,
+          key: level_key('0, p1_req_q.page),
+          slices: field_slices(minor_offset(p1_req_q.line), MINOR_W) | slice_vec_t'(1)
+      };
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p0_valid) begin
+      p1_req_q <= p0_req;
+    end
+    if (p1_valid_q) begin
+      p2_req_q  <= p1_req_q;
+      p2_skip_q <= p1_skip;
+      p2_line_q <= mdc_lookup_answer.line;
+    end
+  end
+
+  // P2: take the major and the minor from the read
+  assign p2_retry = p2_valid_q && !p2_skip_q && !mdc_read_answer.hit;
+  assign p2_major = mdc_read_answer.data[0];
+  assign p2_minor = minor_t'(field_extract(mdc_read_answer.data, minor_offset(p2_req_q.line)));
+
+  always_ff @(posedge clk_i) begin
+    if (p2_valid_q) begin
+      p3_req_q   <= p2_req_q;
+      p3_skip_q  <= p2_skip_q;
+      p3_line_q  <= p2_line_q;
+      p3_major_q <= p2_major;
+      p3_minor_q <= p2_minor;
+    end
+  end
+
+  // P3: a read of a written line looks up its tag
+  assign p3_need_tag = p3_valid_q && !p3_skip_q && open && !p3_req_q.write
+      && (p3_major_q != '0 || p3_minor_q != '0);
+  assign tag_lookup_valid = p3_need_tag;
+  assign tag_lookup = '{page: p3_req_q.page, line: p3_req_q.line};
+  assign p3_retry = p3_need_tag && !tag_lookup_ready;
+
+  always_ff @(posedge clk_i) begin
+    if (p3_valid_q) begin
+      p4_req_q   <= p3_req_q;
+      p4_skip_q  <= p3_skip_q;
+      p4_tag_q   <= p3_need_tag;
+      p4_line_q  <= p3_line_q;
+      p4_major_q <= p3_major_q;
+      p4_minor_q <= p3_minor_q;
+    end
+  end
+
+  // P4: answer, or wait for the tag line
+  always_comb begin
+    p4_answer = p4_valid_q;
+    p4_wait = 1'b0;
+    p4_wait_state = WAIT_RETRY;
+    p4_fetch = p4_valid_q && p4_tag_q && tag_answer.status == TAG_MISS;
+    if (p4_valid_q && p4_tag_q && open && tag_answer.status != TAG_HIT) begin
+      p4_answer = 1'b0;
+      p4_wait   = 1'b1;
+      // A fill of the slot taken now has already woken its waiters.
+      if (tag_answer.status inside {TAG_MISS, TAG_PENDING}
+          && !(tag_fill_take && tag_fill.slot == tag_answer.slot)) begin
+        p4_wait_state = WAIT_TAG;
+      end
+    end
+  end
+
+  always_comb begin
+    answer = '{
+        idx: p4_req_q.idx,
+        status: CTR_OK,
+        major: p4_major_q,
+        minor: p4_minor_q,
+        tag: tag_answer.tag
+    };
+    if (!open || (p4_skip_q && !p4_req_q.fault)) begin
+      answer.status = CTR_UNAVAILABLE;
+    end else if (p4_req_q.fault) begin
+      answer.status = CTR_FAULT;
+    end
+    if (!p4_tag_q || answer.status != CTR_OK) begin
+      answer.tag = '0;
+    end
+    if (answer.status != CTR_OK) begin
+      answer.major = '0;
+      answer.minor = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_valid_q <= 1'b0;
+    end else begin
+      answer_valid_q <= p4_answer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p4_answer) begin
+      answer_q <= answer;
+    end
+    if (p4_answer && answer.status == CTR_OK) begin
+      handle_q[p4_req_q.idx] <= p4_line_q;
+    end
+  end
+
+  assign mde_trk_answer_valid_o = answer_valid_q;
+  assign mde_trk_answer_o = answer_q;
+
+  // waiting lookups: wake, replay and park
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        wait_state_q[t] <= WAIT_NONE;
+      end
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (walk_state_q == WALK_END && wait_state_q[t] == WAIT_WALK) begin
+          wait_state_q[t] <= walk_fail_q && wait_entry_q[t].page == walk_page_q ? WAIT_FAULT
+              : WAIT_RETRY;
+        end
+        if (tag_fill_take && wait_state_q[t] == WAIT_TAG
+            && wait_entry_q[t].slot == tag_fill.slot) begin
+          wait_state_q[t] <= tag_fill.error ? WAIT_FAULT : WAIT_RETRY;
+        end
+      end
+      if (replay_take) begin
+        wait_state_q[replay_idx] <= WAIT_NONE;
+      end
+      if (p1_valid_q && p1_wait) begin
+        wait_state_q[p1_req_q.idx] <= p1_wait_state;
+      end
+      if (p2_retry) begin
+        wait_state_q[p2_req_q.idx] <= WAIT_RETRY;
+      end
+      if (p3_retry) begin
+        wait_state_q[p3_req_q.idx] <= WAIT_RETRY;
+      end
+      if (p4_wait) begin
+        wait_state_q[p4_req_q.idx] <= p4_wait_state;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_valid_q && p1_wait) begin
+      wait_entry_q[p1_req_q.idx] <= '{
+          page: p1_req_q.page,
+          line: p1_req_q.line,
+          write: p1_req_q.write,
+          missed: p1_req_q.missed || p1_miss,
+          slot: '0
+      };
+    end
+    if (p2_retry) begin
+      wait_entry_q[p2_req_q.idx] <= '{
+          page: p2_req_q.page,
+          line: p2_req_q.line,
+          write: p2_req_q.write,
+          missed: p2_req_q.missed,
+          slot: '0
+      };
+    end
+    if (p3_retry) begin
+      wait_entry_q[p3_req_q.idx] <= '{
+          page: p3_req_q.page,
+          line: p3_req_q.line,
+          write: p3_req_q.write,
+          missed: p3_req_q.missed,
+          slot: '0
+      };
+    end
+    if (p4_wait) begin
+      wait_entry_q[p4_req_q.idx] <= '{
+          page: p4_req_q.page,
+          line: p4_req_q.line,
+          write: p4_req_q.write,
+          missed: p4_req_q.missed,
+          slot: tag_answer.slot
+      };
+    end
+  end
+
+  // Walk: probe upward to the first cached level or the root, then create
+  // the pristine levels below it as zero lines. A fill is refused rather
+  // than evict a dirty line, because dirty lines are not written back yet.
+  always_comb begin
+    walk_slot_value = SLICE_W'(field_extract(mdc_read_answer.data, slot_offset(
+                                             parent_slot(walk_level_q - 1'b1, walk_page_q))) &
+                               ((SLICE_W'(1) << NODE_TAG_W) - 1'b1));
+  end
+
+  assign mdc_fill_valid = walk_state_q == WALK_FILL;
+  assign mdc_fill = '{
+          key: level_key(walk_level_q, walk_page_q),
+          dirty: 1'b0,
+          keep_dirty: 1'b1,
+          data: '0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_state_q   <= WALK_IDLE;
+      walk_page_q    <= '0;
+      walk_level_q   <= '0;
+      walk_line_q    <= '0;
+      walk_fail_q    <= 1'b0;
+      walk_refused_q <= 1'b0;
+    end else begin
+      unique case (walk_state_q)
+        WALK_IDLE: begin
+          if (p1_walk_start) begin
+            walk_state_q <= WALK_PROBE;
+            walk_page_q  <= p1_req_q.page;
+            walk_level_q <= '0;
+            walk_fail_q  <= 1'b0;
+          end
+        end
+        WALK_PROBE: begin
+          if (init_state_q != INIT_IDLE) begin
+            walk_state_q <= WALK_END;
+            walk_fail_q  <= 1'b1;
+          end else begin
+            walk_state_q <= WALK_ANSWER;
+          end
+        end
+        WALK_ANSWER: begin
+          unique case (mdc_lookup_answer.status)
+            LOOKUP_HIT: begin
+              if (walk_level_q == '0) begin
+                walk_state_q <= WALK_END;
+              end else begin
+                walk_state_q <= WALK_READ;
+                walk_line_q  <= mdc_lookup_answer.line;
+              end
+            end
+            LOOKUP_MISS: begin
+              if (walk_level_q != level_t'(TOP_LEVEL)) begin
+                walk_state_q <= WALK_PROBE;
+                walk_level_q <= walk_level_q + 1'b1;
+              end else if (root_q[parent_slot(walk_level_q, walk_page_q)] == '0) begin
+                walk_state_q <= WALK_FILL;
+              end else begin
+                walk_state_q <= WALK_END;
+                walk_fail_q  <= 1'b1;
+              end
+            end
+            default: walk_state_q <= WALK_PROBE;
+          endcase
+        end
+        WALK_READ: begin
+          if (mdc_read_ready) begin
+            walk_state_q <= WALK_SLOT;
+          end
+        end
+        WALK_SLOT: begin
+          if (!mdc_read_answer.hit) begin
+            walk_state_q <= WALK_PROBE;
+            walk_level_q <= '0;
+          end else if (walk_slot_value == '0) begin
+            walk_state_q <= WALK_FILL;
+            walk_level_q <= walk_level_q - 1'b1;
+          end else begin
+            walk_state_q <= WALK_END;
+            walk_fail_q  <= 1'b1;
+          end
+        end
+        WALK_FILL: begin
+          if (mdc_fill_ready) begin
+            walk_state_q   <= WALK_FILL_WAIT;
+            walk_refused_q <= 1'b0;
+          end
+        end
+        WALK_FILL_WAIT: begin
+          if (mdc_fill_refused) begin
+            walk_refused_q <= 1'b1;
+          end
+          if (mdc_fill_ready) begin
+            if (walk_level_q == '0) begin
+              walk_state_q <= WALK_END;
+              walk_fail_q  <= walk_refused_q;
+            end else begin
+              walk_state_q <= WALK_FILL;
+              walk_level_q <= walk_level_q - 1'b1;
+            end
+          end
+        end
+        WALK_END: walk_state_q <= WALK_IDLE;
+        default:  walk_state_q <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  // Increment: the handle of the entry's write lookup names the line, and
+  // the cache checks the key and the major before it writes.
+  assign mde_trk_incr_ready_o = rst_ni && (!open || mdc_update_ready);
+  assign incr_take = trk_mde_incr_valid_i && mde_trk_incr_ready_o;
+  assign incr_update = incr_take && open;
+  assign mdc_update_valid = incr_update;
+  assign mdc_update = '{
+          line: handle_q[trk_mde_incr_i.idx],
+          key: level_key('0, trk_mde_incr_i.page),
+          op: FIELD_INCREMENT,
+          offset: minor_offset(trk_mde_incr_i.line),
+          width_m1: FIELD_WIDTH_W'(MINOR_W - 1),
+          value: trk_mde_incr_i.major,
+          check_major: 1'b1
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      incr_valid_q  <= '0;
+      incr_issued_q <= '0;
+    end else begin
+      incr_valid_q  <= {incr_valid_q[CTR_INCR_LATENCY-2:0], incr_take};
+      incr_issued_q <= {incr_issued_q[CTR_INCR_LATENCY-2:0], incr_update};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (incr_take) begin
+      incr_idx_q[0] <= trk_mde_incr_i.idx;
+    end
+    for (int unsigned s = 1; s < CTR_INCR_LATENCY; s++) begin
+      if (incr_valid_q[s-1]) begin
+        incr_idx_q[s] <= incr_idx_q[s-1];
+      end
+    end
+  end
+
+  always_comb begin
+    mde_trk_incr_answer_valid_o = incr_valid_q[CTR_INCR_LATENCY-1];
+    mde_trk_incr_answer_o = '{
+        idx: incr_idx_q[CTR_INCR_LATENCY-1],
+        status: CTR_INCR_RETRY,
+        minor: minor_t'(mdc_update_answer.old_value)
+    };
+    if (incr_issued_q[CTR_INCR_LATENCY-1]) begin
+      unique case (mdc_update_answer.status)
+        UPDATE_DONE: begin
+          mde_trk_incr_answer_o.status = CTR_INCR_OK;
+          mde_trk_incr_answer_o.minor  = minor_t'(mdc_update_answer.old_value) + 1'b1;
+        end
+        UPDATE_OVERFLOW: mde_trk_incr_answer_o.status = CTR_INCR_OVERFLOW;
+        default: mde_trk_incr_answer_o.status = CTR_INCR_RETRY;
+      endcase
+    end
+  end
+
+  // tree initialization
+  assign init_start = init_state_q == INIT_IDLE
+      && (regs_mde_tree_cmd_i || (ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(KEY_IDS)));
+  // Lookups that entered the pipeline after the start answer CTR_UNAVAILABLE
+  // without touching a tag line, so only the walk and memory must finish.
+  assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_state_q == WALK_IDLE
+      && incr_valid_q == '0 && mem_quiet;
+  assign mdc_invalidate = init_state_q == INIT_DROP;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_state_q <= INIT_IDLE;
+      ready_q <= 1'b0;
+      failed_q <= 1'b0;
+      epoch_q <= '0;
+      for (int unsigned s = 0; s < TREE_ARITY; s++) begin
+        root_q[s] <= '0;
+      end
+    end else begin
+      unique case (init_state_q)
+        INIT_IDLE: begin
+          if (init_start) begin
+            init_state_q <= INIT_DRAIN;
+            ready_q <= 1'b0;
+          end
+        end
+        INIT_DRAIN: begin
+          if (init_quiet) begin
+            init_state_q <= INIT_DROP;
+          end
+        end
+        INIT_DROP: init_state_q <= INIT_EPOCH;
+        INIT_EPOCH: begin
+          if (rng_mde_epoch_valid_i) begin
+            init_state_q <= INIT_IDLE;
+            epoch_q <= rng_mde_epoch_i;
+            ready_q <= 1'b1;
+            failed_q <= 1'b0;
+            for (int unsigned s = 0; s < TREE_ARITY; s++) begin
+              root_q[s] <= '0;
+            end
+          end
+        end
+        default:   init_state_q <= INIT_IDLE;
+      endcase
+    end
+  end
+
+  assign mde_tree_ready_o = ready_q;
+  assign mde_tree_init_busy_o = init_state_q != INIT_IDLE;
+  assign mde_tree_failed_o = failed_q;
+  assign mde_ctr_open_o = open;
+  assign mde_tree_init_o = init_state_q == INIT_DROP;
+  assign mde_ks_epoch_o = epoch_q;
+  assign mde_rng_epoch_req_o = init_state_q == INIT_EPOCH;
+
+  // Counter blocks and nodes are created pristine and never fetched yet, so
+  // no tag is computed.
+  assign mde_tag_req_valid_o = 1'b0;
+  assign mde_tag_req_o = '0;
+
+  // metadata cache
+  cie_mdc u_mdc (
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_ni),
+      .eng_mdc_lookup_valid_i       (mdc_lookup_valid),
+      .eng_mdc_lookup_i             (mdc_lookup),
+      .mdc_eng_lookup_valid_o       (mdc_lookup_answer_valid),
+      .mdc_eng_lookup_o             (mdc_lookup_answer),
+      .eng_mdc_release_valid_i      (1'b0),
+      .eng_mdc_release_line_i       ('0),
+      .eng_mdc_update_valid_i       (mdc_update_valid),
+      .mdc_eng_update_ready_o       (mdc_update_ready),
+      .eng_mdc_update_i             (mdc_update),
+      .mdc_eng_update_answer_valid_o(mdc_update_answer_valid),
+      .mdc_eng_update_answer_o      (mdc_update_answer),
+      .eng_mdc_read_valid_i         (mdc_read_valid),
+      .mdc_eng_read_ready_o         (mdc_read_ready),
+      .eng_mdc_read_i               (mdc_read),
+      .mdc_eng_read_answer_valid_o  (mdc_read_answer_valid),
+      .mdc_eng_read_answer_o        (mdc_read_answer),
+      .eng_mdc_fill_valid_i         (mdc_fill_valid),
+      .mdc_eng_fill_ready_o         (mdc_fill_ready),
+      .eng_mdc_fill_i               (mdc_fill),
+      .mdc_eng_evict_valid_o        (mdc_evict_valid),
+      .eng_mdc_evict_ready_i        (1'b0),
+      .mdc_eng_evict_o              (mdc_evict),
+      .mdc_eng_fill_refused_o       (mdc_fill_refused),
+      .eng_mdc_invalidate_i         (mdc_invalidate),
+      .eng_mdc_tag_write_valid_i    (trk_mde_tag_valid_i),
+      .mdc_eng_tag_write_ready_o    (mde_trk_tag_ready_o),
+      .eng_mdc_tag_write_i          (trk_mde_tag_i),
+      .eng_mdc_tag_fill_valid_i     (tag_fill_valid),
+      .mdc_eng_tag_fill_ready_o     (tag_fill_ready),
+      .eng_mdc_tag_fill_i           (tag_fill),
+      .eng_mdc_tag_lookup_valid_i   (tag_lookup_valid),
+      .mdc_eng_tag_lookup_ready_o   (tag_lookup_ready),
+      .eng_mdc_tag_lookup_i         (tag_lookup),
+      .mdc_eng_tag_answer_valid_o   (tag_answer_valid),
+      .mdc_eng_tag_answer_o         (tag_answer),
+      .mdc_eng_tag_writeback_valid_o(tag_writeback_valid),
+      .eng_mdc_tag_writeback_ready_i(tag_writeback_ready),
+      .mdc_eng_tag_writeback_o      (tag_writeback),
+      .eng_mdc_tag_ack_valid_i      (tag_ack_valid),
+      .eng_mdc_tag_ack_entry_i      (tag_ack_entry),
+      .eng_mdc_tag_invalidate_i     (mdc_invalidate)
+  );
+
+  assign tag_fill_take = tag_fill_valid && tag_fill_ready;
+
+  // tag line fetches and write-backs
+  cie_mde_mem u_mem (
+      .clk_i                        (clk_i),
+      .rst_ni                       (rst_ni),
+      .tag_base_i                   (regs_mde_cfg_i.tag_base),
+      .drop_i                       (mdc_invalidate),
+      .fetch_valid_i                (p4_fetch),
+      .fetch_slot_i                 (tag_answer.slot),
+      .fetch_key_i                  ({p4_req_q.page, p4_req_q.line[LINE_INDEX_W-1:SLICE_IDX_W]}),
+      .mde_mdc_tag_fill_valid_o     (tag_fill_valid),
+      .mdc_mde_tag_fill_ready_i     (tag_fill_ready),
+      .mde_mdc_tag_fill_o           (tag_fill),
+      .mdc_mde_tag_writeback_valid_i(tag_writeback_valid),
+      .mde_mdc_tag_writeback_ready_o(tag_writeback_ready),
+      .mdc_mde_tag_writeback_i      (tag_writeback),
+      .mde_mdc_tag_ack_valid_o      (tag_ack_valid),
+      .mde_mdc_tag_ack_entry_o      (tag_ack_entry),
+      .mde_mem_req_valid_o          (mde_mem_req_valid_o),
+      .mde_mem_req_o                (mde_mem_req_o),
+      .mem_mde_req_ready_i          (mem_mde_req_ready_i),
+      .mde_mem_wbeat_valid_o        (mde_mem_wbeat_valid_o),
+      .mde_mem_wbeat_o              (mde_mem_wbeat_o),
+      .mem_mde_wbeat_ready_i        (mem_mde_wbeat_ready_i),
+      .mem_mde_rbeat_valid_i        (mem_mde_rbeat_valid_i),
+      .mem_mde_rbeat_i              (mem_mde_rbeat_i),
+      .mem_mde_bresp_valid_i        (mem_mde_bresp_valid_i),
+      .mem_mde_bresp_i              (mem_mde_bresp_i),
+      .quiet_o                      (mem_quiet),
+      .count_tag_fetch_o            (count_tag_fetch),
+      .count_meta_write_o           (count_meta_write),
+      .mde_fault_valid_o            (mde_fault_valid_o),
+      .mde_fault_o                  (mde_fault_o)
+  );
+
+  // miss counters
+  assign mde_count_o = '{
+          ctr_hit: p4_answer && answer.status == CTR_OK && !p4_req_q.missed,
+          ctr_miss: p1_miss && !p1_req_q.missed,
+          meta_fetch: 1'b0,
+          tag_fetch: count_tag_fetch,
+          meta_write: count_meta_write
+      };
+
+endmodule

@@ -1,0 +1,101 @@
+// Metadata engine types
+
+package cie_mde_pkg;
+  import cie_pkg::*;
+  import cie_mdc_pkg::*;
+
+  // tree levels: 0 is the counter block, TOP_LEVEL the node under the root
+  localparam int unsigned TOP_LEVEL = TREE_LEVELS;
+  localparam int unsigned LEVEL_W = 3;
+  localparam int unsigned SLOT_IDX_W = 3;
+  localparam int unsigned MINOR_BASE = 64;
+  localparam int unsigned SLOT_BASE = 64;
+
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
+  typedef logic [NODE_TAG_W-1:0] node_tag_t;
+
+  // first line of each level in the tree area, level 1 at zero
+  function automatic logic [META_INDEX_W-1:0] level_base(level_t level);
+    logic [META_INDEX_W-1:0] base = '0;
+    for (int unsigned l = 1; l < TOP_LEVEL; l++) begin
+      if (l < 32'(level)) begin
+        base = base + (META_INDEX_W'(1) << (PAGES_LOG2 - 3 * l));
+      end
+    end
+    return base;
+  endfunction
+
+  // cache key of the counter block (level 0) or node above a page
+  function automatic meta_key_t level_key(level_t level, page_idx_t page);
+    meta_key_t key;
+    if (level == '0) begin
+      key.kind  = MDC_COUNTER;
+      key.index = META_INDEX_W'(page);
+    end else begin
+      key.kind  = MDC_NODE;
+      key.index = level_base(level) + META_INDEX_W'(page >> (3 * 32'(level)));
+    end
+    return key;
+  endfunction
+
+  // slot of the level's block or node in its parent, or in the root
+  function automatic slot_idx_t parent_slot(level_t level, page_idx_t page);
+    return slot_idx_t'(page >> (3 * 32'(level)));
+  endfunction
+
+  // lookup pipeline request, fault set for one answered CTR_FAULT
+  typedef struct packed {
+    trk_idx_t idx;
+    page_idx_t page;
+    line_idx_t line;
+    logic write;
+    logic missed;
+    logic fault;
+  } pipe_req_t;
+
+  // lookups waiting off the pipeline, one per tracker entry
+  typedef enum logic [2:0] {
+    WAIT_NONE  = 3'd0,
+    WAIT_RETRY = 3'd1,
+    WAIT_WALK  = 3'd2,
+    WAIT_TAG   = 3'd3,
+    WAIT_FAULT = 3'd4
+  } wait_state_e;
+
+  typedef struct packed {
+    page_idx_t page;
+    line_idx_t line;
+    logic write;
+    logic missed;
+    tag_fetch_idx_t slot;
+  } wait_entry_t;
+
+  // walk of one counter block, probing upward and creating pristine levels
+  typedef enum logic [2:0] {
+    WALK_IDLE = 3'd0,
+    WALK_PROBE = 3'd1,
+    WALK_ANSWER = 3'd2,
+    WALK_READ = 3'd3,
+    WALK_SLOT = 3'd4,
+    WALK_FILL = 3'd5,
+    WALK_FILL_WAIT = 3'd6,
+    WALK_END = 3'd7
+  } walk_state_e;
+
+  // tree initialization
+  typedef enum logic [1:0] {
+    INIT_IDLE  = 2'd0,
+    INIT_DRAIN = 2'd1,
+    INIT_DROP  = 2'd2,
+    INIT_EPOCH = 2'd3
+  } init_state_e;
+
+  // tag line write-back
+  typedef enum logic [1:0] {
+    WB_IDLE = 2'd0,
+    WB_ADDR = 2'd1,
+    WB_DATA = 2'd2
+  } wb_state_e;
+
+endpackage
