@@ -32,6 +32,7 @@ rtl/keys/cie_keystore_shares.sv
 rtl/keys/cie_keystore.sv
 rtl/pkc/cie_pkc_pkg.sv
 rtl/pkc/cie_pkc_waiters.sv
+rtl/pkc/cie_pkc_tagger.sv
 rtl/pkc/cie_pkc.sv
 rtl/tracker/cie_tracker_pkg.sv
 rtl/tracker/cie_tracker_arbiter.sv

@@ -15,12 +15,17 @@ module cie_aes_side_arb
     output block_t                       side_trk_data_o,
     output logic    [AES_SIDE_TAG_W-1:0] side_trk_tag_o,
 
-    // page-key cache installs, in free cycles
-    input  logic    pkc_aes_side_valid_i,
-    output logic    aes_pkc_side_ready_o,
-    input  key256_t pkc_aes_side_key_i,
-    output logic    aes_pkc_side_done_o,
-    output key256_t aes_pkc_side_final_pair_o,
+    // page-key cache ops in free cycles: key expansions and single blocks
+    input  logic                         pkc_aes_side_valid_i,
+    output logic                         aes_pkc_side_ready_o,
+    input  key256_t                      pkc_aes_side_key_i,
+    input  block_t                       pkc_aes_side_data_i,
+    input  logic                         pkc_aes_side_final_key_i,
+    input  logic    [AES_SIDE_TAG_W-1:0] pkc_aes_side_tag_i,
+    output logic                         aes_pkc_side_valid_o,
+    output block_t                       aes_pkc_side_data_o,
+    output logic    [AES_SIDE_TAG_W-1:0] aes_pkc_side_tag_o,
+    output key256_t                      aes_pkc_side_final_pair_o,
 
     // pipeline side lane, one more tag bit for the client
     output logic                       arb_aes_side_valid_o,
@@ -57,10 +62,10 @@ module cie_aes_side_arb
   // issue mux, the tracker wins
   assign arb_aes_side_valid_o = trk_side_valid_i || pkc_grant;
   assign arb_aes_side_key_o = trk_side_valid_i ? trk_side_key_i : pkc_aes_side_key_i;
-  assign arb_aes_side_data_o = trk_side_valid_i ? trk_side_data_i : '0;
-  assign arb_aes_side_final_key_o = !trk_side_valid_i;
+  assign arb_aes_side_data_o = trk_side_valid_i ? trk_side_data_i : pkc_aes_side_data_i;
+  assign arb_aes_side_final_key_o = !trk_side_valid_i && pkc_aes_side_final_key_i;
   assign arb_aes_side_tag_o = trk_side_valid_i ? {CLIENT_TRACKER, trk_side_tag_i}
-                                               : {CLIENT_PKC, {AES_SIDE_TAG_W{1'b0}}};
+                                               : {CLIENT_PKC, pkc_aes_side_tag_i};
 
   // route results by the client bit
   assign result_pkc = aes_arb_side_tag_i[AES_SIDE_TAG_W] == CLIENT_PKC;
@@ -69,7 +74,9 @@ module cie_aes_side_arb
   assign side_trk_data_o = aes_arb_side_data_i;
   assign side_trk_tag_o = aes_arb_side_tag_i[AES_SIDE_TAG_W-1:0];
 
-  assign aes_pkc_side_done_o = aes_arb_side_final_key_valid_i && result_pkc;
+  assign aes_pkc_side_valid_o = aes_arb_side_valid_i && result_pkc;
+  assign aes_pkc_side_data_o = aes_arb_side_data_i;
+  assign aes_pkc_side_tag_o = aes_arb_side_tag_i[AES_SIDE_TAG_W-1:0];
   assign aes_pkc_side_final_pair_o = aes_arb_side_final_key_i;
 
 endmodule

@@ -12,7 +12,9 @@ module cie_aes_side_arb_checker
     input logic                    side_trk_valid_o,
     input logic                    pkc_aes_side_valid_i,
     input logic                    aes_pkc_side_ready_o,
-    input logic                    aes_pkc_side_done_o,
+    input logic                    pkc_aes_side_final_key_i,
+    input logic                    aes_pkc_side_valid_o,
+    input logic                    aes_arb_side_final_key_valid_i,
     input logic                    arb_aes_side_valid_o,
     input logic                    arb_aes_side_final_key_o,
     input logic [AES_SIDE_TAG_W:0] arb_aes_side_tag_o
@@ -27,6 +29,7 @@ module cie_aes_side_arb_checker
   logic pkc_grant;
   logic [LATENCY-1:0] trk_issue_q;
   logic [LATENCY-1:0] pkc_issue_q;
+  logic [LATENCY-1:0] pkc_final_q;
 
   always @(posedge clk_i) begin
     reset_held_q <= !rst_ni;
@@ -39,9 +42,11 @@ module cie_aes_side_arb_checker
     if (!rst_ni) begin
       trk_issue_q <= '0;
       pkc_issue_q <= '0;
+      pkc_final_q <= '0;
     end else begin
       trk_issue_q <= {trk_issue_q[LATENCY-2:0], trk_side_valid_i};
       pkc_issue_q <= {pkc_issue_q[LATENCY-2:0], pkc_grant};
+      pkc_final_q <= {pkc_final_q[LATENCY-2:0], pkc_grant && pkc_aes_side_final_key_i};
     end
   end
 
@@ -57,7 +62,7 @@ module cie_aes_side_arb_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pkc_grant |-> arb_aes_side_valid_o && arb_aes_side_tag_o[AES_SIDE_TAG_W]
-      && arb_aes_side_final_key_o)
+      && arb_aes_side_final_key_o == pkc_aes_side_final_key_i)
   else $error("cache side op not issued with its client bit and final-key flag");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -70,20 +75,26 @@ module cie_aes_side_arb_checker
   else $error("tracker side result not matching its issue");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      aes_pkc_side_done_o == pkc_issue_q[LATENCY-1])
+      aes_pkc_side_valid_o == pkc_issue_q[LATENCY-1])
   else $error("cache side result not matching its issue");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aes_arb_side_final_key_valid_i == pkc_final_q[LATENCY-1])
+  else $error("final round key pair not matching a cache key expansion");
 
 endmodule
 
 bind cie_aes_side_arb cie_aes_side_arb_checker u_aes_side_arb_checker (
-    .clk_i                   (clk_i),
-    .rst_ni                  (rst_ni),
-    .trk_side_valid_i        (trk_side_valid_i),
-    .side_trk_valid_o        (side_trk_valid_o),
-    .pkc_aes_side_valid_i    (pkc_aes_side_valid_i),
-    .aes_pkc_side_ready_o    (aes_pkc_side_ready_o),
-    .aes_pkc_side_done_o     (aes_pkc_side_done_o),
-    .arb_aes_side_valid_o    (arb_aes_side_valid_o),
-    .arb_aes_side_final_key_o(arb_aes_side_final_key_o),
-    .arb_aes_side_tag_o      (arb_aes_side_tag_o)
+    .clk_i                         (clk_i),
+    .rst_ni                        (rst_ni),
+    .trk_side_valid_i              (trk_side_valid_i),
+    .side_trk_valid_o              (side_trk_valid_o),
+    .pkc_aes_side_valid_i          (pkc_aes_side_valid_i),
+    .aes_pkc_side_ready_o          (aes_pkc_side_ready_o),
+    .pkc_aes_side_final_key_i      (pkc_aes_side_final_key_i),
+    .aes_pkc_side_valid_o          (aes_pkc_side_valid_o),
+    .aes_arb_side_final_key_valid_i(aes_arb_side_final_key_valid_i),
+    .arb_aes_side_valid_o          (arb_aes_side_valid_o),
+    .arb_aes_side_final_key_o      (arb_aes_side_final_key_o),
+    .arb_aes_side_tag_o            (arb_aes_side_tag_o)
 );

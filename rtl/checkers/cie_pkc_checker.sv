@@ -8,27 +8,40 @@ module cie_pkc_checker
 #(
     parameter int unsigned ENTRIES = PKC_ENTRIES
 ) (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         trk_pkc_lookup_valid_i,
-    input logic                         pkc_trk_lookup_ready_o,
-    input trk_idx_t                     trk_pkc_lookup_idx_i,
-    input logic                         pkc_trk_answer_valid_o,
-    input pkc_answer_t                  pkc_trk_answer_o,
-    input logic                         trk_pkc_release_valid_i,
-    input pkc_idx_t                     trk_pkc_release_entry_i,
-    input logic                         pkc_ks_derive_valid_o,
-    input logic                         ks_pkc_derive_ready_i,
-    input ks_derive_req_t               pkc_ks_derive_o,
-    input logic                         pkc_aes_side_valid_o,
-    input logic                         aes_pkc_side_ready_i,
-    input logic           [ENTRIES-1:0] entry_valid_q,
-    input logic           [ENTRIES-1:0] entry_ready_q,
-    input logic           [ENTRIES-1:0] entry_pinned,
-    input logic           [ENTRIES-1:0] free_vec,
-    input logic           [ENTRIES-1:0] evict_vec,
-    input logic                         alloc_s2,
-    input pkc_idx_t                     victim_entry
+    input logic                                                        clk_i,
+    input logic                                                        rst_ni,
+    input logic                                                        trk_pkc_lookup_valid_i,
+    input logic                                                        pkc_trk_lookup_ready_o,
+    input trk_idx_t                                                    trk_pkc_lookup_idx_i,
+    input logic                                                        pkc_trk_answer_valid_o,
+    input pkc_answer_t                                                 pkc_trk_answer_o,
+    input logic                                                        trk_pkc_release_valid_i,
+    input pkc_idx_t                                                    trk_pkc_release_entry_i,
+    input logic                                                        pkc_ks_derive_valid_o,
+    input logic                                                        ks_pkc_derive_ready_i,
+    input ks_derive_req_t                                              pkc_ks_derive_o,
+    input logic                                                        pkc_aes_side_valid_o,
+    input logic                                                        aes_pkc_side_ready_i,
+    input logic           [                               ENTRIES-1:0] entry_valid_q,
+    input logic           [                               ENTRIES-1:0] entry_ready_q,
+    input logic           [                               ENTRIES-1:0] entry_pinned,
+    input logic           [                               ENTRIES-1:0] free_vec,
+    input logic           [                               ENTRIES-1:0] evict_vec,
+    input logic                                                        alloc_s2,
+    input pkc_idx_t                                                    victim_entry,
+    input logic           [                               ENTRIES-1:0] entry_kill,
+    input logic           [                               ENTRIES-1:0] entry_ctr_q,
+    input logic                                                        mde_tree_init_i,
+    input logic                                                        ks_zeroize_valid_i,
+    input logic                                                        pkc_cnt_key_miss_o,
+    input logic                                                        mde_tag_req_valid_i,
+    input logic                                                        tag_mde_req_ready_o,
+    input logic                                                        tag_mde_answer_valid_o,
+    input logic                                                        aes_pkc_side_valid_i,
+    input logic           [AES_SIDE_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] side_tag_upper,
+    input logic                                                        ghash_pkc_valid_i,
+    input logic                                                        ghash_side,
+    input logic           [   GHASH_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] ghash_tag_upper
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -38,6 +51,8 @@ module cie_pkc_checker
   logic lookup_accept;
   logic [TRACKERS-1:0] asked_q;
   logic answer_ready;
+  logic tag_accept;
+  logic [7:0] tags_open_q;
 
   always @(posedge clk_i) begin
     reset_held_q <= !rst_ni;
@@ -61,9 +76,21 @@ module cie_pkc_checker
     end
   end
 
+  // tag requests without their answer
+  assign tag_accept = mde_tag_req_valid_i && tag_mde_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tags_open_q <= '0;
+    end else begin
+      tags_open_q <= tags_open_q + 8'(tag_accept) - 8'(tag_mde_answer_valid_o);
+    end
+  end
+
   // quiet in reset
   assert property (@(posedge clk_i) reset_held_q && !rst_ni |-> !pkc_trk_lookup_ready_o
-      && !pkc_trk_answer_valid_o && !pkc_ks_derive_valid_o && !pkc_aes_side_valid_o)
+      && !pkc_trk_answer_valid_o && !pkc_ks_derive_valid_o && !pkc_aes_side_valid_o
+      && !tag_mde_answer_valid_o)
   else $error("ready or valid high in reset");
 
   // one answer per lookup
@@ -111,9 +138,38 @@ module cie_pkc_checker
   else $error("derivation request changed before it was taken");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pkc_ks_derive_valid_o |-> pkc_ks_derive_o.xts && pkc_ks_derive_o.job.op == MDU_OP_DERIVE
-      && pkc_ks_derive_o.job.blocks_m1 == 2'd3)
-  else $error("derivation request that is not a four-block XTS pair");
+      pkc_ks_derive_valid_o |-> pkc_ks_derive_o.job.op == MDU_OP_DERIVE
+      && pkc_ks_derive_o.job.blocks_m1 == (pkc_ks_derive_o.xts ? 2'd3 : 2'd1))
+  else $error("derivation request that is neither a four-block XTS pair nor a two-block key");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pkc_ks_derive_valid_o && !pkc_ks_derive_o.xts |-> pkc_ks_derive_o.job.block[0][127:120]
+      inside {8'h10, 8'h20, 8'h21})
+  else $error("counter-mode derivation with a domain other than 0x10, 0x20 or 0x21");
+
+  // a miss starts one derivation
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pkc_cnt_key_miss_o |=> pkc_ks_derive_valid_o)
+  else $error("key miss counted without a derivation request");
+
+  // XTS pairs stay across a tree initialization
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mde_tree_init_i && !ks_zeroize_valid_i |-> (entry_kill & ~entry_ctr_q) == '0)
+  else $error("tree initialization withdrew an XTS pair");
+
+  // results come back with the tags the cache gave them
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      aes_pkc_side_valid_i |-> side_tag_upper == '0)
+  else $error("side-lane result with a tag the cache never issued");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ghash_pkc_valid_i |-> ghash_side && ghash_tag_upper == '0)
+  else $error("GHASH result for the cache from the data port or with a foreign tag");
+
+  // tag answers leave one per request, in order
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tag_mde_answer_valid_o |-> tags_open_q != '0 || tag_accept)
+  else $error("tag answer without a request");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pkc_aes_side_valid_o && !aes_pkc_side_ready_i |=> pkc_aes_side_valid_o)
@@ -144,5 +200,18 @@ bind cie_pkc cie_pkc_checker #(
     .free_vec               (free_vec),
     .evict_vec              (evict_vec),
     .alloc_s2               (alloc_s2),
-    .victim_entry           (victim_entry)
+    .victim_entry           (victim_entry),
+    .entry_kill             (entry_kill),
+    .entry_ctr_q            (entry_ctr_q),
+    .mde_tree_init_i        (mde_tree_init_i),
+    .ks_zeroize_valid_i     (ks_zeroize_valid_i),
+    .pkc_cnt_key_miss_o     (pkc_cnt_key_miss_o),
+    .mde_tag_req_valid_i    (mde_tag_req_valid_i),
+    .tag_mde_req_ready_o    (tag_mde_req_ready_o),
+    .tag_mde_answer_valid_o (tag_mde_answer_valid_o),
+    .aes_pkc_side_valid_i   (aes_pkc_side_valid_i),
+    .side_tag_upper         (aes_pkc_side_tag_i[AES_SIDE_TAG_W-1:cie_pkc_pkg::TAG_SLOT_W+1]),
+    .ghash_pkc_valid_i      (ghash_pkc_valid_i),
+    .ghash_side             (ghash_pkc_result_i.side),
+    .ghash_tag_upper        (ghash_pkc_result_i.tag[GHASH_TAG_W-1:cie_pkc_pkg::TAG_SLOT_W+1])
 );

@@ -20,5 +20,3 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*mdu_busy*"
 // rst_ni is the synchronized reset: ready outputs are gated with it and the bound checkers sample it, both on purpose.
 lint_off -rule SYNCASYNCNET -file "rtl/*" -match "*rst_ni*"
 
-// The page-key cache serves XTS pairs only so far and ignores the counter-mode fields of a lookup.
-lint_off -rule UNUSEDSIGNAL -file "rtl/pkc/cie_pkc.sv" -match "*lookup_s2_q*"

@@ -25,6 +25,7 @@ module cie_pkc
     input  logic          trk_pkc_data_rd_valid_i,
     input  pkc_idx_t      trk_pkc_data_rd_entry_i,
     output xts_data_key_t pkc_trk_data_key_o,
+    output ctr_data_key_t pkc_trk_ctr_data_o,
 
     // derivations through the key store
     output logic                         pkc_ks_derive_valid_o,
@@ -32,33 +33,78 @@ module cie_pkc
     output ks_derive_req_t               pkc_ks_derive_o,
     input  gen_t           [  SLOTS-1:0] ks_pkc_gen_i,
     input  logic           [KEY_IDS-1:0] ks_pkc_xts_valid_i,
+    input  logic           [  SLOTS-1:0] ks_pkc_ctr_valid_i,
     output logic           [  SLOTS-1:0] pkc_ks_slot_pinned_o,
     input  logic                         ks_zeroize_valid_i,
     input  slot_t                        ks_zeroize_slot_i,
     input  logic                         mdu_pkc_key_valid_i,
     input  mdu_session_t                 mdu_pkc_key_i,
+    input  logic                         mde_tree_init_i,
 
-    // install through the AES side lane: final round key pair of K1
-    output logic    pkc_aes_side_valid_o,
-    input  logic    aes_pkc_side_ready_i,
-    output key256_t pkc_aes_side_key_o,
-    input  logic    aes_pkc_side_done_i,
-    input  key256_t aes_pkc_side_final_pair_i,
+    // AES side lane: XTS key expansion, H and the tagger's E_K(J0)
+    output logic                         pkc_aes_side_valid_o,
+    input  logic                         aes_pkc_side_ready_i,
+    output key256_t                      pkc_aes_side_key_o,
+    output block_t                       pkc_aes_side_data_o,
+    output logic                         pkc_aes_side_final_key_o,
+    output logic    [AES_SIDE_TAG_W-1:0] pkc_aes_side_tag_o,
+    input  logic                         aes_pkc_side_valid_i,
+    input  block_t                       aes_pkc_side_data_i,
+    input  logic    [AES_SIDE_TAG_W-1:0] aes_pkc_side_tag_i,
+    input  key256_t                      aes_pkc_side_final_pair_i,
 
-    // key-wait limit
-    input logic [31:0] regs_pkc_key_wait_limit_i,
-    input logic        rng_pkc_stalled_i
+    // GHASH side port: H powers, L*H and metadata tags
+    output logic          pkc_ghash_valid_o,
+    input  logic          ghash_pkc_ready_i,
+    output ghash_req_t    pkc_ghash_req_o,
+    input  logic          ghash_pkc_valid_i,
+    input  ghash_result_t ghash_pkc_result_i,
+
+    // counter block and node tags for the metadata engine
+    input  logic             mde_tag_req_valid_i,
+    output logic             tag_mde_req_ready_o,
+    input  meta_tag_req_t    mde_tag_req_i,
+    output logic             tag_mde_answer_valid_o,
+    output meta_tag_answer_t tag_mde_answer_o,
+
+    // key-wait limit and miss counter
+    input  logic [31:0] regs_pkc_key_wait_limit_i,
+    input  logic        rng_pkc_stalled_i,
+    output logic        pkc_cnt_key_miss_o
 );
 
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned SLOT_SPAN = 2 ** SLOT_W;
+  localparam int unsigned XTS_BANK_W = $bits(xts_data_key_t);
+  localparam int unsigned CTR_BANK_W = $bits(ctr_data_key_t);
+  localparam int unsigned BANK_W = (CTR_BANK_W > XTS_BANK_W) ? CTR_BANK_W : XTS_BANK_W;
+  localparam int unsigned POWER_STEPS = 4;
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned POWER_IDX_W = 2;
+  localparam logic CLIENT_INSTALL = 1'b0;
+  localparam logic CLIENT_TAGGER = 1'b1;
 
   typedef logic [ENTRIES-1:0] entry_vec_t;
   typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [BANK_W-1:0] bank_word_t;
+  typedef logic [STEP_W-1:0] step_t;
 
   // check the size against the pins that can be held at once
   if (ENTRIES > PKC_ENTRIES || ENTRIES < 2) begin : gen_entries_check
     $error("ENTRIES must lie between 2 and PKC_ENTRIES");
+  end
+  if (PKC_ENTRIES < TRACKERS + 2 * WALK_SLOTS + 4) begin : gen_build_entries_check
+    $error(
+        "PKC_ENTRIES %0d is below TRACKERS + 2 * WALK_SLOTS + 4 = %0d",
+        PKC_ENTRIES,
+        TRACKERS + 2 * WALK_SLOTS + 4
+    );
+  end
+  if (TAG_SLOTS > 2 * WALK_SLOTS + 4) begin : gen_tag_slots_check
+    $error("TAG_SLOTS %0d pins more than the entry rule leaves", TAG_SLOTS);
+  end
+  if (SEQ_W < 1) begin : gen_seq_check
+    $error("MDU_TAG_W leaves no sequence bits beside the entry index");
   end
 
   // lowest set bit of an entry vector
@@ -84,23 +130,33 @@ module cie_pkc
   entry_vec_t                     entry_valid_q;
   entry_vec_t                     entry_ready_q;
   entry_vec_t                     entry_need_q;
-  pkc_tag_t                       entry_tag_q         [ENTRIES];
-  pin_count_t                     entry_pins_q        [ENTRIES];
+  entry_vec_t                     entry_ctr_q;
+  entry_vec_t                     entry_again_q;
+  pkc_tag_t                       entry_tag_q         [    ENTRIES];
+  pin_count_t                     entry_pins_q        [    ENTRIES];
   entry_vec_t                     entry_pinned;
   entry_vec_t                     entry_kill;
 
-  // key withdrawal per slot
+  // key state per slot, padded to every slot number
   gen_t           [    SLOTS-1:0] gen_q;
-  logic           [SLOT_SPAN-1:0] kill_slot;
+  gen_t           [SLOT_SPAN-1:0] gen_span;
+  logic           [SLOT_SPAN-1:0] xts_valid_span;
+  logic           [SLOT_SPAN-1:0] ctr_valid_span;
+  logic           [SLOT_SPAN-1:0] gen_moved;
+  logic           [SLOT_SPAN-1:0] kill_xts;
+  logic           [SLOT_SPAN-1:0] kill_ctr;
 
   // lookup pipeline
   logic                           lookup_ready_q;
+  logic                           lookup_take;
+  pkc_request_t                   request_in;
   logic                           lookup_valid_s1_q;
-  pkc_lookup_t                    lookup_s1_q;
+  pkc_request_t                   request_s1_q;
   pkc_tag_t                       tag_s1;
   entry_vec_t                     match_s1;
   logic                           lookup_valid_s2_q;
-  pkc_lookup_t                    lookup_s2_q;
+  waiter_idx_t                    waiter_s2_q;
+  logic                           ctr_s2_q;
   pkc_tag_t                       tag_s2_q;
   entry_vec_t                     match_s2_q;
   entry_vec_t                     match_s2;
@@ -122,10 +178,16 @@ module cie_pkc
   wait_state_e                    attach_state;
   pkc_idx_t                       attach_entry;
   logic                           attach_pin;
+  logic                           waiter_answer_valid;
+  wait_answer_t                   waiter_answer;
 
-  // pins given back
+  // pins taken and given back, the taken ones and error answers a cycle late
+  logic                           attach_pin_valid_q;
+  pkc_idx_t                       attach_pin_entry_q;
   logic                           pick_unpin_valid;
   pkc_idx_t                       pick_unpin_entry;
+  logic                           pick_unpin_valid_q;
+  pkc_idx_t                       pick_unpin_entry_q;
   logic                           late_unpin_valid;
   pkc_idx_t                       late_unpin_entry;
 
@@ -136,26 +198,65 @@ module cie_pkc
   logic                           derive_live_q;
   logic                           derive_load;
   pkc_idx_t                       derive_pick;
+  logic                           derive_ctr;
   seq_t                           seq_q;
   logic                           outstanding_q;
   pkc_idx_t                       outstanding_entry_q;
   logic           [MDU_TAG_W-1:0] outstanding_tag_q;
   logic                           stall_seen_q;
+  logic                           moved_seen_q;
   logic                           retry;
   logic                           result_take;
 
-  // install through the side lane
+  // install: side lane, then the H powers on the GHASH side port
   logic                           install_busy_q;
+  logic                           install_ctr_q;
   logic                           install_side_q;
+  logic                           install_ghash_q;
   logic                           install_live_q;
   pkc_idx_t                       install_entry_q;
   key256_t                        install_k1_q;
   key256_t                        install_k2_q;
-  logic                           install_done;
+  block_t                         install_h_q;
+  block_t                         install_power_q     [POWER_STEPS];
+  step_t                          install_step_q;
+  logic                           install_side_back;
+  logic                           install_ghash_back;
+  logic                           install_finish;
   logic                           install_write;
   entry_vec_t                     install_onehot;
+  ghash_req_t                     install_ghash_req;
+  key256_t                        issue_write_data;
+  bank_word_t                     data_write_data;
 
-  // withdraw slots on a zeroize or on any generation change
+  // tagger and its shares of the cache
+  logic                           tag_lookup_valid;
+  logic                           tag_lookup_ready;
+  tag_lookup_t                    tag_lookup;
+  logic                           tag_answer_valid;
+  logic                           tag_release_valid;
+  pkc_idx_t                       tag_release_entry;
+  logic                           tag_read_valid;
+  logic                           tag_read_grant;
+  pkc_idx_t                       tag_read_entry;
+  logic                           tag_side_valid;
+  logic                           tag_side_ready;
+  key256_t                        tag_side_key;
+  block_t                         tag_side_data;
+  tag_slot_t                      tag_side_slot;
+  logic                           tag_ghash_valid;
+  logic                           tag_ghash_ready;
+  ghash_req_t                     tag_ghash_req;
+  tag_slot_t                      tag_ghash_slot;
+
+  // bank reads
+  logic                           issue_rd_valid;
+  pkc_idx_t                       issue_rd_entry;
+  logic                           data_rd_valid;
+  pkc_idx_t                       data_rd_entry;
+  bank_word_t                     data_rd_word;
+
+  // key state per slot and the withdrawals it causes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q <= '0;
@@ -164,19 +265,35 @@ module cie_pkc
     end
   end
 
+  // Zeroize withdraws every entry of its slot. A generation change or a tree
+  // initialization withdraws counter-mode entries only, so XTS pairs survive
+  // the tree initialization.
   always_comb begin
-    kill_slot = '0;
+    gen_span = '0;
+    xts_valid_span = '0;
+    ctr_valid_span = '0;
+    gen_moved = '0;
     for (int unsigned s = 0; s < SLOTS; s++) begin
-      kill_slot[s] = (ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(s))
-          || gen_q[s] != ks_pkc_gen_i[s];
+      gen_span[s] = ks_pkc_gen_i[s];
+      ctr_valid_span[s] = ks_pkc_ctr_valid_i[s];
+      gen_moved[s] = gen_q[s] != ks_pkc_gen_i[s];
+    end
+    for (int unsigned s = 0; s < KEY_IDS; s++) begin
+      xts_valid_span[s] = ks_pkc_xts_valid_i[s];
+    end
+    for (int unsigned s = 0; s < SLOT_SPAN; s++) begin
+      kill_xts[s] = ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(s);
+      kill_ctr[s] = kill_xts[s] || gen_moved[s] || mde_tree_init_i;
     end
     for (int unsigned e = 0; e < ENTRIES; e++) begin
-      entry_kill[e]   = kill_slot[entry_tag_q[e].slot];
-      entry_pinned[e] = entry_pins_q[e] != '0;
+      entry_kill[e] = kill_xts[entry_tag_q[e].slot]
+          || (entry_ctr_q[e] && kill_ctr[entry_tag_q[e].slot]);
+      entry_pinned[e] = entry_pins_q[e] != '0
+          || (attach_pin_valid_q && attach_pin_entry_q == pkc_idx_t'(e));
     end
   end
 
-  // accept lookups from the cycle after reset
+  // accept lookups from the cycle after reset, the tracker first
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_ready_q <= 1'b0;
@@ -186,29 +303,52 @@ module cie_pkc
   end
 
   assign pkc_trk_lookup_ready_o = lookup_ready_q;
+  assign tag_lookup_ready = lookup_ready_q && !trk_pkc_lookup_valid_i;
+  assign lookup_take = lookup_ready_q && (trk_pkc_lookup_valid_i || tag_lookup_valid);
 
-  // stage 1: match the XTS pair of the key ID against every entry
+  always_comb begin
+    request_in = '0;
+    if (trk_pkc_lookup_valid_i) begin
+      request_in.waiter = waiter_idx_t'(trk_pkc_lookup_i.idx);
+      request_in.ctr = trk_pkc_lookup_i.ctr;
+      request_in.tag.slot = slot_t'(trk_pkc_lookup_i.key_id);
+      if (trk_pkc_lookup_i.ctr) begin
+        request_in.tag.domain = DOMAIN_CTR_LINE;
+        request_in.tag.object = OBJECT_W'(trk_pkc_lookup_i.page);
+        request_in.tag.epoch  = trk_pkc_lookup_i.major;
+      end else begin
+        request_in.tag.domain = DOMAIN_XTS;
+      end
+    end else begin
+      request_in.waiter = waiter_idx_t'(TRACKERS) + waiter_idx_t'(tag_lookup.slot);
+      request_in.ctr = 1'b1;
+      request_in.tag.slot = TREE_SLOT;
+      request_in.tag.domain = tag_lookup.kind == META_NODE ? DOMAIN_CTR_NODE : DOMAIN_CTR_BLOCK;
+      request_in.tag.object = tag_lookup.object;
+      request_in.tag.epoch = tag_lookup.epoch;
+    end
+  end
+
+  // stage 1: match the context against every entry
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_valid_s1_q <= 1'b0;
     end else begin
-      lookup_valid_s1_q <= trk_pkc_lookup_valid_i && lookup_ready_q;
+      lookup_valid_s1_q <= lookup_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (trk_pkc_lookup_valid_i && lookup_ready_q) begin
-      lookup_s1_q <= trk_pkc_lookup_i;
+    if (lookup_take) begin
+      request_s1_q <= request_in;
     end
   end
 
-  assign tag_s1 = '{
-          slot: slot_t'(lookup_s1_q.key_id),
-          domain: DOMAIN_XTS,
-          object: '0,
-          epoch: '0,
-          gen: ks_pkc_gen_i[lookup_s1_q.key_id]
-      };
+  // XTS pairs carry no generation, so only a zeroize withdraws them
+  always_comb begin
+    tag_s1 = request_s1_q.tag;
+    tag_s1.gen = request_s1_q.ctr ? gen_span[request_s1_q.tag.slot] : '0;
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < ENTRIES; e++) begin
@@ -226,7 +366,8 @@ module cie_pkc
 
   always_ff @(posedge clk_i) begin
     if (lookup_valid_s1_q) begin
-      lookup_s2_q <= lookup_s1_q;
+      waiter_s2_q <= request_s1_q.waiter;
+      ctr_s2_q <= request_s1_q.ctr;
       tag_s2_q <= tag_s1;
       match_s2_q <= match_s1;
     end
@@ -241,7 +382,9 @@ module cie_pkc
   assign hit_entry_s2 = first_entry(match_s2);
   assign hit_ready_s2 = |(match_s2 & (entry_ready_q | install_onehot));
   assign join_s2 = prev_alloc_q && prev_tag_q == tag_s2_q;
-  assign no_key_s2 = !ks_pkc_xts_valid_i[lookup_s2_q.key_id] || kill_slot[slot_t'(lookup_s2_q.key_id)];
+  assign no_key_s2 = ctr_s2_q
+      ? !ctr_valid_span[tag_s2_q.slot] || kill_ctr[tag_s2_q.slot]
+      : !xts_valid_span[tag_s2_q.slot] || kill_xts[tag_s2_q.slot];
   assign alloc_s2 = lookup_valid_s2_q && !no_key_s2 && !hit_s2 && !join_s2;
 
   // replace a free entry first, then an installed one nobody pins
@@ -283,29 +426,62 @@ module cie_pkc
   end
 
   // waiters and answers
-  cie_pkc_waiters u_waiters (
+  cie_pkc_waiters #(
+      .SLOT_SPAN(SLOT_SPAN)
+  ) u_waiters (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .attach_valid_i    (attach_valid),
-      .attach_idx_i      (lookup_s2_q.idx),
-      .attach_key_id_i   (lookup_s2_q.key_id),
+      .attach_waiter_i   (waiter_s2_q),
+      .attach_slot_i     (tag_s2_q.slot),
+      .attach_ctr_i      (ctr_s2_q),
       .attach_state_i    (attach_state),
       .attach_entry_i    (attach_entry),
       .attach_pinned_i   (attach_pin),
       .install_valid_i   (install_write),
       .install_entry_i   (install_entry_q),
-      .kill_key_i        (kill_slot[KEY_IDS-1:0]),
-      .zeroize_valid_i   (ks_zeroize_valid_i),
-      .zeroize_slot_i    (ks_zeroize_slot_i),
+      .kill_xts_i        (kill_xts),
+      .kill_ctr_i        (kill_ctr),
       .stalled_i         (rng_pkc_stalled_i),
       .wait_limit_i      (regs_pkc_key_wait_limit_i),
-      .answer_valid_o    (pkc_trk_answer_valid_o),
-      .answer_o          (pkc_trk_answer_o),
+      .answer_valid_o    (waiter_answer_valid),
+      .answer_o          (waiter_answer),
       .pick_unpin_valid_o(pick_unpin_valid),
       .pick_unpin_entry_o(pick_unpin_entry),
       .late_unpin_valid_o(late_unpin_valid),
       .late_unpin_entry_o(late_unpin_entry)
   );
+
+  // split the answers between the tracker and the tagger
+  assign pkc_trk_answer_valid_o = waiter_answer_valid
+      && waiter_answer.waiter < waiter_idx_t'(TRACKERS);
+  assign pkc_trk_answer_o = '{
+          idx: trk_idx_t'(waiter_answer.waiter),
+          status: waiter_answer.status,
+          entry: waiter_answer.entry
+      };
+  assign tag_answer_valid = waiter_answer_valid && waiter_answer.waiter >= waiter_idx_t'(TRACKERS);
+
+  // Register the pins that a lookup takes and an error answer gives back, so
+  // the count update starts from flops. The taken pin already counts in
+  // entry_pinned while it waits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      attach_pin_valid_q <= 1'b0;
+      attach_pin_entry_q <= '0;
+      pick_unpin_valid_q <= 1'b0;
+      pick_unpin_entry_q <= '0;
+    end else begin
+      attach_pin_valid_q <= attach_valid && attach_pin;
+      pick_unpin_valid_q <= pick_unpin_valid;
+      if (attach_valid && attach_pin) begin
+        attach_pin_entry_q <= attach_entry;
+      end
+      if (pick_unpin_valid) begin
+        pick_unpin_entry_q <= pick_unpin_entry;
+      end
+    end
+  end
 
   // entry flags, pins and tags
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -313,21 +489,26 @@ module cie_pkc
       entry_valid_q <= '0;
       entry_ready_q <= '0;
       entry_need_q  <= '0;
+      entry_ctr_q   <= '0;
+      entry_again_q <= '0;
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         entry_pins_q[e] <= '0;
       end
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         entry_pins_q[e] <= entry_pins_q[e]
-            + pin_count_t'(attach_valid && attach_pin && attach_entry == pkc_idx_t'(e))
+            + pin_count_t'(attach_pin_valid_q && attach_pin_entry_q == pkc_idx_t'(e))
+            - pin_count_t'(pick_unpin_valid_q && pick_unpin_entry_q == pkc_idx_t'(e))
             - pin_count_t'(trk_pkc_release_valid_i && trk_pkc_release_entry_i == pkc_idx_t'(e))
-            - pin_count_t'(pick_unpin_valid && pick_unpin_entry == pkc_idx_t'(e))
+            - pin_count_t'(tag_release_valid && tag_release_entry == pkc_idx_t'(e))
             - pin_count_t'(late_unpin_valid && late_unpin_entry == pkc_idx_t'(e));
 
         if (alloc_s2 && victim_entry == pkc_idx_t'(e)) begin
           entry_valid_q[e] <= 1'b1;
           entry_ready_q[e] <= 1'b0;
           entry_need_q[e]  <= 1'b1;
+          entry_ctr_q[e]   <= ctr_s2_q;
+          entry_again_q[e] <= 1'b0;
         end else if (entry_kill[e]) begin
           entry_valid_q[e] <= 1'b0;
           entry_ready_q[e] <= 1'b0;
@@ -337,9 +518,11 @@ module cie_pkc
             entry_ready_q[e] <= 1'b1;
           end
           if (derive_load && derive_pick == pkc_idx_t'(e)) begin
-            entry_need_q[e] <= 1'b0;
+            entry_need_q[e]  <= 1'b0;
+            entry_again_q[e] <= 1'b0;
           end else if (retry && outstanding_entry_q == pkc_idx_t'(e)) begin
-            entry_need_q[e] <= 1'b1;
+            entry_need_q[e]  <= 1'b1;
+            entry_again_q[e] <= 1'b1;
           end
         end
       end
@@ -355,6 +538,7 @@ module cie_pkc
   // Issue one derivation at a time and only while the install register is
   // free, so a result always finds it empty.
   assign derive_pick = first_entry(entry_need_q);
+  assign derive_ctr = entry_ctr_q[derive_pick];
   assign derive_load = !derive_valid_q && !outstanding_q && !install_busy_q && |entry_need_q
       && !entry_kill[derive_pick];
 
@@ -381,13 +565,14 @@ module cie_pkc
     end
   end
 
+  // a counter-mode key takes two blocks of W_C, an XTS pair four of W_X
   always_ff @(posedge clk_i) begin
     if (derive_load) begin
       derive_q.slot <= entry_tag_q[derive_pick].slot;
-      derive_q.xts <= 1'b1;
-      derive_q.gen <= entry_tag_q[derive_pick].gen;
+      derive_q.xts <= !derive_ctr;
+      derive_q.gen <= gen_span[entry_tag_q[derive_pick].slot];
       derive_q.job.op <= MDU_OP_DERIVE;
-      derive_q.job.blocks_m1 <= 2'd3;
+      derive_q.job.blocks_m1 <= derive_ctr ? 2'd1 : 2'd3;
       derive_q.job.tag <= {seq_q, derive_pick};
       for (int unsigned j = 0; j < 4; j++) begin
         derive_q.job.block[j] <= {
@@ -402,14 +587,16 @@ module cie_pkc
 
   assign pkc_ks_derive_valid_o = derive_valid_q;
   assign pkc_ks_derive_o = derive_q;
+  assign pkc_cnt_key_miss_o = derive_load && !entry_again_q[derive_pick];
 
   // Follow the job in the key store. A job that saw a stall may have been
-  // dropped by a health alarm, so it is asked for again once the stall ends,
-  // and the tag change discards a late result of the first attempt.
+  // dropped by a health alarm, and one whose slot changed generation was
+  // dropped or aborted by the key store, so either is asked for again. The
+  // tag change discards a late result of the first attempt.
   assign result_take = mdu_pkc_key_valid_i && outstanding_q
       && mdu_pkc_key_i.tag == outstanding_tag_q && !entry_kill[outstanding_entry_q];
-  assign retry = outstanding_q && stall_seen_q && !rng_pkc_stalled_i && !result_take
-      && !entry_kill[outstanding_entry_q];
+  assign retry = outstanding_q && !result_take && !entry_kill[outstanding_entry_q]
+      && (moved_seen_q || (stall_seen_q && !rng_pkc_stalled_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -432,27 +619,58 @@ module cie_pkc
     end
   end
 
-  // install: side-lane expansion of K1, then both banks
-  assign install_done  = install_busy_q && !install_side_q && aes_pkc_side_done_i;
-  assign install_write = install_done && install_live_q && !entry_kill[install_entry_q];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moved_seen_q <= 1'b0;
+    end else if (derive_load) begin
+      moved_seen_q <= 1'b0;
+    end else if ((derive_valid_q || outstanding_q) && gen_moved[derive_q.slot]) begin
+      moved_seen_q <= 1'b1;
+    end
+  end
+
+  // Install: the side lane expands K1 for an XTS pair or computes H = E_K(0)
+  // for a counter-mode key, then the GHASH side port squares and multiplies
+  // up to H^5 and forms L*H.
+  assign install_side_back = aes_pkc_side_valid_i && aes_pkc_side_tag_i[0] == CLIENT_INSTALL;
+  assign install_ghash_back = ghash_pkc_valid_i && ghash_pkc_result_i.tag[0] == CLIENT_INSTALL;
+  assign install_finish = install_busy_q && (install_ctr_q
+      ? install_ghash_back && install_step_q == step_t'(POWER_STEPS)
+      : install_side_back);
+  assign install_write = install_finish && install_live_q && !entry_kill[install_entry_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_busy_q  <= 1'b0;
+      install_ctr_q   <= 1'b0;
       install_side_q  <= 1'b0;
+      install_ghash_q <= 1'b0;
       install_live_q  <= 1'b0;
       install_entry_q <= '0;
+      install_step_q  <= '0;
     end else begin
       if (result_take) begin
         install_busy_q  <= 1'b1;
+        install_ctr_q   <= entry_ctr_q[outstanding_entry_q];
         install_side_q  <= 1'b1;
         install_live_q  <= 1'b1;
         install_entry_q <= outstanding_entry_q;
+        install_step_q  <= '0;
       end else begin
-        if (pkc_aes_side_valid_o && aes_pkc_side_ready_i) begin
+        if (pkc_aes_side_valid_o && aes_pkc_side_ready_i && install_side_q) begin
           install_side_q <= 1'b0;
         end
-        if (install_done) begin
+        if (install_busy_q && install_ctr_q && install_side_back) begin
+          install_ghash_q <= 1'b1;
+        end
+        if (install_ghash_q && ghash_pkc_ready_i) begin
+          install_ghash_q <= 1'b0;
+        end
+        if (install_busy_q && install_ghash_back) begin
+          install_step_q  <= install_step_q + 1'b1;
+          install_ghash_q <= install_step_q != step_t'(POWER_STEPS);
+        end
+        if (install_finish) begin
           install_busy_q <= 1'b0;
         end
         if (entry_kill[install_entry_q]) begin
@@ -467,12 +685,78 @@ module cie_pkc
       install_k1_q <= {mdu_pkc_key_i.key[0], mdu_pkc_key_i.key[1]};
       install_k2_q <= {mdu_pkc_key_i.key[2], mdu_pkc_key_i.key[3]};
     end
+    if (install_busy_q && install_side_back) begin
+      install_h_q <= aes_pkc_side_data_i;
+    end
+    for (int unsigned step = 0; step < POWER_STEPS; step++) begin
+      if (install_ghash_back && install_step_q == step_t'(step)) begin
+        install_power_q[step] <= ghash_pkc_result_i.hash;
+      end
+    end
   end
 
-  assign pkc_aes_side_valid_o = install_side_q;
-  assign pkc_aes_side_key_o   = install_k1_q;
+  // step s multiplies H^(s+1) by H into H^(s+2), the last step L by H
+  always_comb begin
+    install_ghash_req = '0;
+    install_ghash_req.pair[0].power = install_h_q;
+    if (install_step_q == step_t'(POWER_STEPS)) begin
+      install_ghash_req.pair[0].block = GCM_LENGTH_BLOCK;
+    end else if (install_step_q == '0) begin
+      install_ghash_req.pair[0].block = install_h_q;
+    end else begin
+      install_ghash_req.pair[0].block = install_power_q[POWER_IDX_W'(install_step_q-1'b1)];
+    end
+    install_ghash_req.tag = {{(GHASH_TAG_W - 1) {1'b0}}, CLIENT_INSTALL};
+  end
 
-  // issue bank: K2
+  // side lane, the install first
+  assign tag_side_ready = aes_pkc_side_ready_i && !install_side_q;
+  assign pkc_aes_side_valid_o = install_side_q || tag_side_valid;
+  assign pkc_aes_side_key_o = install_side_q ? install_k1_q : tag_side_key;
+  assign pkc_aes_side_data_o = install_side_q ? '0 : tag_side_data;
+  assign pkc_aes_side_final_key_o = install_side_q && !install_ctr_q;
+  assign pkc_aes_side_tag_o = install_side_q ? {{(AES_SIDE_TAG_W - 1) {1'b0}}, CLIENT_INSTALL}
+                                             : {
+    (AES_SIDE_TAG_W - 1 - TAG_SLOT_W)'(0), tag_side_slot, CLIENT_TAGGER
+  };
+
+  // GHASH side port, the install first
+  assign tag_ghash_ready = ghash_pkc_ready_i && !install_ghash_q;
+  assign pkc_ghash_valid_o = install_ghash_q || tag_ghash_valid;
+
+  always_comb begin
+    if (install_ghash_q) begin
+      pkc_ghash_req_o = install_ghash_req;
+    end else begin
+      pkc_ghash_req_o = tag_ghash_req;
+      pkc_ghash_req_o.tag = {(GHASH_TAG_W - 1 - TAG_SLOT_W)'(0), tag_ghash_slot, CLIENT_TAGGER};
+    end
+  end
+
+  // bank contents per mode
+  always_comb begin
+    ctr_data_key_t ctr_word;
+    ctr_word.power = {
+      install_power_q[0], install_power_q[1], install_power_q[2], install_power_q[3]
+    };
+    ctr_word.length_product = ghash_pkc_result_i.hash;
+    if (install_ctr_q) begin
+      issue_write_data = install_k1_q;
+      data_write_data  = bank_word_t'(ctr_word);
+    end else begin
+      issue_write_data = install_k2_q;
+      data_write_data  = bank_word_t'({install_k1_q, aes_pkc_side_final_pair_i});
+    end
+  end
+
+  // bank reads, the tracker first
+  assign tag_read_grant = tag_read_valid && !trk_pkc_issue_rd_valid_i && !trk_pkc_data_rd_valid_i;
+  assign issue_rd_valid = trk_pkc_issue_rd_valid_i || tag_read_grant;
+  assign issue_rd_entry = trk_pkc_issue_rd_valid_i ? trk_pkc_issue_rd_entry_i : tag_read_entry;
+  assign data_rd_valid  = trk_pkc_data_rd_valid_i || tag_read_grant;
+  assign data_rd_entry  = trk_pkc_data_rd_valid_i ? trk_pkc_data_rd_entry_i : tag_read_entry;
+
+  // issue bank: K2 of a pair, or the counter-mode K
   cie_ram_1r1w #(
       .WIDTH($bits(key256_t)),
       .DEPTH(ENTRIES)
@@ -480,24 +764,67 @@ module cie_pkc
       .clk_i    (clk_i),
       .wr_en_i  (install_write),
       .wr_addr_i(install_entry_q[ENTRY_W-1:0]),
-      .wr_data_i(install_k2_q),
-      .rd_en_i  (trk_pkc_issue_rd_valid_i),
-      .rd_addr_i(trk_pkc_issue_rd_entry_i[ENTRY_W-1:0]),
+      .wr_data_i(issue_write_data),
+      .rd_en_i  (issue_rd_valid),
+      .rd_addr_i(issue_rd_entry[ENTRY_W-1:0]),
       .rd_data_o(pkc_trk_issue_key_o)
   );
 
-  // data bank: K1 and its final round key pair
+  // data bank: K1 and its final round key pair, or the H powers and L*H
   cie_ram_1r1w #(
-      .WIDTH($bits(xts_data_key_t)),
+      .WIDTH(BANK_W),
       .DEPTH(ENTRIES)
   ) u_data_bank (
       .clk_i    (clk_i),
       .wr_en_i  (install_write),
       .wr_addr_i(install_entry_q[ENTRY_W-1:0]),
-      .wr_data_i({install_k1_q, aes_pkc_side_final_pair_i}),
-      .rd_en_i  (trk_pkc_data_rd_valid_i),
-      .rd_addr_i(trk_pkc_data_rd_entry_i[ENTRY_W-1:0]),
-      .rd_data_o(pkc_trk_data_key_o)
+      .wr_data_i(data_write_data),
+      .rd_en_i  (data_rd_valid),
+      .rd_addr_i(data_rd_entry[ENTRY_W-1:0]),
+      .rd_data_o(data_rd_word)
+  );
+
+  assign pkc_trk_data_key_o = xts_data_key_t'(data_rd_word[XTS_BANK_W-1:0]);
+  assign pkc_trk_ctr_data_o = ctr_data_key_t'(data_rd_word[CTR_BANK_W-1:0]);
+
+  // counter block and node tags
+  cie_pkc_tagger u_tagger (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .mde_tag_req_valid_i    (mde_tag_req_valid_i),
+      .tag_mde_req_ready_o    (tag_mde_req_ready_o),
+      .mde_tag_req_i          (mde_tag_req_i),
+      .tag_mde_answer_valid_o (tag_mde_answer_valid_o),
+      .tag_mde_answer_o       (tag_mde_answer_o),
+      .tag_pkc_lookup_valid_o (tag_lookup_valid),
+      .pkc_tag_lookup_ready_i (tag_lookup_ready),
+      .tag_pkc_lookup_o       (tag_lookup),
+      .pkc_tag_answer_valid_i (tag_answer_valid),
+      .pkc_tag_answer_slot_i  (tag_slot_t'(waiter_answer.waiter - waiter_idx_t'(TRACKERS))),
+      .pkc_tag_answer_status_i(waiter_answer.status),
+      .pkc_tag_answer_entry_i (waiter_answer.entry),
+      .tag_pkc_release_valid_o(tag_release_valid),
+      .tag_pkc_release_entry_o(tag_release_entry),
+      .tag_pkc_read_valid_o   (tag_read_valid),
+      .pkc_tag_read_ready_i   (tag_read_grant),
+      .tag_pkc_read_entry_o   (tag_read_entry),
+      .pkc_tag_key_i          (pkc_trk_issue_key_o),
+      .pkc_tag_powers_i       (pkc_trk_ctr_data_o),
+      .tag_side_valid_o       (tag_side_valid),
+      .side_tag_ready_i       (tag_side_ready),
+      .tag_side_key_o         (tag_side_key),
+      .tag_side_data_o        (tag_side_data),
+      .tag_side_slot_o        (tag_side_slot),
+      .side_tag_valid_i       (aes_pkc_side_valid_i && aes_pkc_side_tag_i[0] == CLIENT_TAGGER),
+      .side_tag_slot_i        (aes_pkc_side_tag_i[TAG_SLOT_W:1]),
+      .side_tag_data_i        (aes_pkc_side_data_i),
+      .tag_ghash_valid_o      (tag_ghash_valid),
+      .ghash_tag_ready_i      (tag_ghash_ready),
+      .tag_ghash_req_o        (tag_ghash_req),
+      .tag_ghash_slot_o       (tag_ghash_slot),
+      .ghash_tag_valid_i      (ghash_pkc_valid_i && ghash_pkc_result_i.tag[0] == CLIENT_TAGGER),
+      .ghash_tag_slot_i       (ghash_pkc_result_i.tag[TAG_SLOT_W:1]),
+      .ghash_tag_hash_i       (ghash_pkc_result_i.hash)
   );
 
   // slots with a withdrawn entry still pinned

@@ -6,11 +6,27 @@ package cie_pkc_pkg;
   localparam int unsigned DOMAIN_W = 8;
   localparam int unsigned OBJECT_W = 48;
   localparam int unsigned EPOCH_W = 64;
-  localparam int unsigned PIN_W = $clog2(TRACKERS + 1);
   localparam int unsigned SEQ_W = MDU_TAG_W - PKC_IDX_W;
   localparam int unsigned WAIT_COUNT_W = 32;
 
+  localparam logic [DOMAIN_W-1:0] DOMAIN_CTR_LINE = 8'h10;
   localparam logic [DOMAIN_W-1:0] DOMAIN_XTS = 8'h11;
+  localparam logic [DOMAIN_W-1:0] DOMAIN_CTR_BLOCK = 8'h20;
+  localparam logic [DOMAIN_W-1:0] DOMAIN_CTR_NODE = 8'h21;
+
+  localparam slot_t TREE_SLOT = slot_t'(KEY_IDS);
+
+  // tag requests in flight in the tagger, each holding at most one pin
+  localparam int unsigned TAG_SLOTS = 4;
+  localparam int unsigned TAG_SLOT_W = $clog2(TAG_SLOTS);
+
+  // waiters: one per tracker entry, then one per tagger slot
+  localparam int unsigned WAITERS = TRACKERS + TAG_SLOTS;
+  localparam int unsigned WAITER_W = $clog2(WAITERS);
+  localparam int unsigned PIN_W = $clog2(WAITERS + 1);
+
+  // GHASH length block of a 64-byte AAD and an empty ciphertext, in bits
+  localparam block_t GCM_LENGTH_BLOCK = {64'd512, 64'd0};
 
   // derivation context of one entry
   typedef struct packed {
@@ -22,6 +38,30 @@ package cie_pkc_pkg;
   } pkc_tag_t;
 
   typedef logic [PIN_W-1:0] pin_count_t;
+  typedef logic [TAG_SLOT_W-1:0] tag_slot_t;
+  typedef logic [WAITER_W-1:0] waiter_idx_t;
+
+  // lookup into the cache from either client
+  typedef struct packed {
+    waiter_idx_t waiter;
+    logic ctr;
+    pkc_tag_t tag;
+  } pkc_request_t;
+
+  // lookup of a tree-derived key by the tagger
+  typedef struct packed {
+    tag_slot_t slot;
+    meta_kind_e kind;
+    logic [OBJECT_W-1:0] object;
+    logic [EPOCH_W-1:0] epoch;
+  } tag_lookup_t;
+
+  // answer to a waiter, for the tracker or the tagger
+  typedef struct packed {
+    waiter_idx_t waiter;
+    pkc_status_e status;
+    pkc_idx_t entry;
+  } wait_answer_t;
 
   // state of a lookup between its arrival and its answer
   typedef enum logic [1:0] {

@@ -208,7 +208,12 @@ module cie_top
   logic pkc_aes_side_valid;
   logic aes_pkc_side_ready;
   key256_t pkc_aes_side_key;
-  logic aes_pkc_side_done;
+  block_t pkc_aes_side_data;
+  logic pkc_aes_side_final_key;
+  logic [AES_SIDE_TAG_W-1:0] pkc_aes_side_tag;
+  logic aes_pkc_side_valid;
+  block_t aes_pkc_side_data;
+  logic [AES_SIDE_TAG_W-1:0] aes_pkc_side_tag;
   key256_t aes_pkc_side_final_pair;
 
   logic trk_aes_valid;
@@ -500,6 +505,23 @@ module cie_top
       .trk_pkc_data_rd_valid_i  (trk_pkc_data_rd_valid),
       .trk_pkc_data_rd_entry_i  (trk_pkc_data_rd_entry),
       .pkc_trk_data_key_o       (pkc_trk_data_key),
+      // counter mode, the metadata engine and GHASH are not joined yet
+      /* verilator lint_off PINCONNECTEMPTY */
+      .pkc_trk_ctr_data_o       (),
+      .pkc_ghash_valid_o        (),
+      .pkc_ghash_req_o          (),
+      .tag_mde_req_ready_o      (),
+      .tag_mde_answer_valid_o   (),
+      .tag_mde_answer_o         (),
+      .pkc_cnt_key_miss_o       (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .ghash_pkc_ready_i        (1'b0),
+      .ghash_pkc_valid_i        (1'b0),
+      .ghash_pkc_result_i       ('0),
+      .mde_tag_req_valid_i      (1'b0),
+      .mde_tag_req_i            ('0),
+      .mde_tree_init_i          (1'b0),
+      .ks_pkc_ctr_valid_i       ({ks_regs_status.tree_key_valid, ks_regs_status.key_ctr_valid}),
       .pkc_ks_derive_valid_o    (pkc_ks_derive_valid),
       .ks_pkc_derive_ready_i    (ks_pkc_derive_ready),
       .pkc_ks_derive_o          (pkc_ks_derive),
@@ -513,7 +535,12 @@ module cie_top
       .pkc_aes_side_valid_o     (pkc_aes_side_valid),
       .aes_pkc_side_ready_i     (aes_pkc_side_ready),
       .pkc_aes_side_key_o       (pkc_aes_side_key),
-      .aes_pkc_side_done_i      (aes_pkc_side_done),
+      .pkc_aes_side_data_o      (pkc_aes_side_data),
+      .pkc_aes_side_final_key_o (pkc_aes_side_final_key),
+      .pkc_aes_side_tag_o       (pkc_aes_side_tag),
+      .aes_pkc_side_valid_i     (aes_pkc_side_valid),
+      .aes_pkc_side_data_i      (aes_pkc_side_data),
+      .aes_pkc_side_tag_i       (aes_pkc_side_tag),
       .aes_pkc_side_final_pair_i(aes_pkc_side_final_pair),
       .regs_pkc_key_wait_limit_i(regs_pkc_key_wait_limit),
       .rng_pkc_stalled_i        (rng_regs_status.alarm || !rng_regs_status.seeded)
@@ -533,7 +560,12 @@ module cie_top
       .pkc_aes_side_valid_i          (pkc_aes_side_valid),
       .aes_pkc_side_ready_o          (aes_pkc_side_ready),
       .pkc_aes_side_key_i            (pkc_aes_side_key),
-      .aes_pkc_side_done_o           (aes_pkc_side_done),
+      .pkc_aes_side_data_i           (pkc_aes_side_data),
+      .pkc_aes_side_final_key_i      (pkc_aes_side_final_key),
+      .pkc_aes_side_tag_i            (pkc_aes_side_tag),
+      .aes_pkc_side_valid_o          (aes_pkc_side_valid),
+      .aes_pkc_side_data_o           (aes_pkc_side_data),
+      .aes_pkc_side_tag_o            (aes_pkc_side_tag),
       .aes_pkc_side_final_pair_o     (aes_pkc_side_final_pair),
       .arb_aes_side_valid_o          (arb_aes_side_valid),
       .arb_aes_side_key_o            (arb_aes_side_key),
