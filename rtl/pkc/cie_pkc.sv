@@ -245,6 +245,9 @@ module cie_pkc
   block_t                         tag_side_data;
   tag_slot_t                      tag_side_slot;
   logic                           tag_ghash_valid;
+  logic                           ghash_install_turn;
+  logic                           ghash_wait_q;
+  logic                           ghash_wait_tagger_q;
   logic                           tag_ghash_ready;
   ghash_req_t                     tag_ghash_req;
   tag_slot_t                      tag_ghash_slot;
@@ -663,7 +666,7 @@ module cie_pkc
         if (install_busy_q && install_ctr_q && install_side_back) begin
           install_ghash_q <= 1'b1;
         end
-        if (install_ghash_q && ghash_pkc_ready_i) begin
+        if (install_ghash_q && ghash_pkc_ready_i && ghash_install_turn) begin
           install_ghash_q <= 1'b0;
         end
         if (install_busy_q && install_ghash_back) begin
@@ -720,12 +723,24 @@ module cie_pkc
     (AES_SIDE_TAG_W - 1 - TAG_SLOT_W)'(0), tag_side_slot, CLIENT_TAGGER
   };
 
-  // GHASH side port, the install first
-  assign tag_ghash_ready = ghash_pkc_ready_i && !install_ghash_q;
+  // GHASH side port, the install first. The unit wants a refused op held
+  // unchanged, so the client that was refused keeps the port.
+  assign ghash_install_turn = ghash_wait_q ? !ghash_wait_tagger_q : install_ghash_q;
+  assign tag_ghash_ready = ghash_pkc_ready_i && !ghash_install_turn;
   assign pkc_ghash_valid_o = install_ghash_q || tag_ghash_valid;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghash_wait_q <= 1'b0;
+      ghash_wait_tagger_q <= 1'b0;
+    end else begin
+      ghash_wait_q <= pkc_ghash_valid_o && !ghash_pkc_ready_i;
+      ghash_wait_tagger_q <= !ghash_install_turn;
+    end
+  end
+
   always_comb begin
-    if (install_ghash_q) begin
+    if (ghash_install_turn) begin
       pkc_ghash_req_o = install_ghash_req;
     end else begin
       pkc_ghash_req_o = tag_ghash_req;

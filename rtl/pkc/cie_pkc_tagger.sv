@@ -107,19 +107,19 @@ module cie_pkc_tagger
   endfunction
 
   // slot state
-  tag_state_e                        state_q        [TAG_SLOTS];
-  meta_tag_req_t                     req_q          [TAG_SLOTS];
-  pkc_idx_t                          entry_q        [TAG_SLOTS];
+  tag_state_e                        state_q           [TAG_SLOTS];
+  meta_tag_req_t                     req_q             [TAG_SLOTS];
+  pkc_idx_t                          entry_q           [TAG_SLOTS];
   slot_vec_t                         no_key_q;
-  key256_t                           key_q          [TAG_SLOTS];
-  ctr_data_key_t                     powers_q       [TAG_SLOTS];
+  key256_t                           key_q             [TAG_SLOTS];
+  ctr_data_key_t                     powers_q          [TAG_SLOTS];
   slot_vec_t                         side_need_q;
   slot_vec_t                         side_done_q;
-  block_t                            first_block_q  [TAG_SLOTS];
+  block_t                            first_block_q     [TAG_SLOTS];
   slot_vec_t                         ghash_need_q;
   slot_vec_t                         ghash_done_q;
-  op_idx_t                           op_q           [TAG_SLOTS];
-  block_t                            hash_q         [TAG_SLOTS];
+  op_idx_t                           op_q              [TAG_SLOTS];
+  block_t                            hash_q            [TAG_SLOTS];
   tag_slot_t                         head_q;
   tag_slot_t                         tail_q;
 
@@ -138,6 +138,8 @@ module cie_pkc_tagger
   logic                              side_grant;
   logic                              ghash_grant;
   logic                              answer_take;
+  logic                              ghash_wait_q;
+  tag_slot_t                         ghash_wait_slot_q;
 
   // answer
   block_t                            full_tag;
@@ -157,7 +159,7 @@ module cie_pkc_tagger
   assign lookup_pick = first_slot(lookup_vec);
   assign read_pick = first_slot(read_vec);
   assign side_pick = first_slot(side_vec);
-  assign ghash_pick = first_slot(ghash_vec);
+  assign ghash_pick = ghash_wait_q ? ghash_wait_slot_q : first_slot(ghash_vec);
 
   // take requests into the ring
   assign tag_mde_req_ready_o = state_q[tail_q] == TAG_FREE;
@@ -192,6 +194,19 @@ module cie_pkc_tagger
   assign tag_ghash_valid_o = |ghash_vec;
   assign tag_ghash_slot_o = ghash_pick;
   assign ghash_grant = tag_ghash_valid_o && ghash_tag_ready_i;
+
+  // hold a refused op, the GHASH unit wants it unchanged
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghash_wait_q <= 1'b0;
+      ghash_wait_slot_q <= '0;
+    end else begin
+      ghash_wait_q <= tag_ghash_valid_o && !ghash_tag_ready_i;
+      if (tag_ghash_valid_o) begin
+        ghash_wait_slot_q <= ghash_pick;
+      end
+    end
+  end
 
   always_comb begin
     int unsigned index;

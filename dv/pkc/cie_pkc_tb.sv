@@ -1,0 +1,762 @@
+// Page-key cache testbench
+
+module cie_pkc_tb;
+  import cie_pkg::*;
+  import cie_pkc_pkg::*;
+
+  localparam int unsigned DATA_KEYS = 4;
+  localparam int unsigned PAGES = 4;
+  localparam int unsigned MAJORS = 2;
+  localparam int unsigned TAG_PAGES = 6;
+  localparam int unsigned TAG_EPOCHS = 2;
+  localparam int unsigned DERIVE_LATENCY = 40;
+  localparam int unsigned CYCLE_LIMIT = 400000;
+  localparam int unsigned DRAIN_LIMIT = 20000;
+  localparam int unsigned LANE_LATENCY = cie_aes_pkg::AES_LATENCY;
+
+  typedef logic [LINE_W-1:0] line_t;
+  typedef logic [4*128-1:0] four_blocks_t;
+
+  import "DPI-C" function int cie_pkc_ref_encrypt(
+    input  bit [255:0] key,
+    input  bit [127:0] in,
+    output bit [127:0] out
+  );
+
+  import "DPI-C" function int cie_pkc_ref_kdf(
+    input  bit     [255:0] working_key,
+    input  int             domain,
+    input  longint         object,
+    input  longint         epoch,
+    input  int             blocks,
+    output bit     [511:0] out
+  );
+
+  import "DPI-C" function int cie_pkc_ref_powers(
+    input  bit [255:0] key,
+    output bit [639:0] out
+  );
+
+  import "DPI-C" function int cie_pkc_ref_block_tag(
+    input  bit     [255:0] tree_key,
+    input  longint         page,
+    input  bit     [511:0] line,
+    output longint         tag
+  );
+
+  import "DPI-C" function int cie_pkc_ref_node_tag(
+    input  bit     [255:0] tree_key,
+    input  int             level,
+    input  longint         index,
+    input  bit     [511:0] line,
+    output longint         tag
+  );
+
+  // a lookup waiting for its answer, then for its bank check
+  typedef struct {
+    bit busy;
+    bit ctr;
+    key_id_t key_id;
+    page_addr_t page;
+    major_t major;
+    bit expect_ready;
+  } lookup_t;
+
+  typedef struct {
+    trk_idx_t idx;
+    pkc_idx_t entry;
+  } check_t;
+
+  typedef struct {
+    logic [META_TAG_OP_W-1:0] op;
+    bit no_key;
+    logic [NODE_TAG_W-1:0] value;
+  } tag_expect_t;
+
+  typedef struct {
+    longint unsigned due;
+    logic [MDU_TAG_W-1:0] tag;
+    block_t [3:0] key;
+  } job_t;
+
+  logic clk;
+  logic rst_n;
+  longint unsigned cycle;
+  int unsigned seed;
+  string seed_name;
+  int unsigned passed;
+  int unsigned failed;
+
+  // key store state as the cache sees it
+  key256_t working_xts[SLOTS];
+  key256_t working_ctr[SLOTS];
+  logic [KEY_IDS-1:0] xts_valid;
+  logic [SLOTS-1:0] ctr_valid;
+  gen_t [SLOTS-1:0] gen;
+  job_t jobs[$];
+  int unsigned xts_derivations[KEY_IDS];
+  int unsigned derivations;
+  int unsigned misses;
+
+  // tracker side
+  lookup_t lookups[TRACKERS];
+  check_t checks[$];
+  check_t reading;
+  bit reading_valid;
+  check_t checking;
+  bit checking_valid;
+  tag_expect_t tag_expects[$];
+
+  // traffic switches
+  bit lookups_on;
+  bit neighbours_on;
+  int unsigned lookups_left;
+  int unsigned tags_left;
+  int unsigned ctr_percent;
+  int unsigned answers;
+  int unsigned bank_checks;
+  int unsigned tag_answers;
+  int unsigned no_key_tags;
+
+  // DUT ports
+  logic trk_pkc_lookup_valid;
+  logic pkc_trk_lookup_ready;
+  pkc_lookup_t trk_pkc_lookup;
+  logic pkc_trk_answer_valid;
+  pkc_answer_t pkc_trk_answer;
+  logic trk_pkc_release_valid;
+  pkc_idx_t trk_pkc_release_entry;
+  logic trk_pkc_issue_rd_valid;
+  pkc_idx_t trk_pkc_issue_rd_entry;
+  key256_t pkc_trk_issue_key;
+  logic trk_pkc_data_rd_valid;
+  pkc_idx_t trk_pkc_data_rd_entry;
+  xts_data_key_t pkc_trk_data_key;
+  ctr_data_key_t pkc_trk_ctr_data;
+  logic pkc_ks_derive_valid;
+  logic ks_pkc_derive_ready;
+  ks_derive_req_t pkc_ks_derive;
+  logic [SLOTS-1:0] pkc_ks_slot_pinned;
+  logic ks_zeroize_valid;
+  slot_t ks_zeroize_slot;
+  logic mdu_pkc_key_valid;
+  mdu_session_t mdu_pkc_key;
+  logic mde_tree_init;
+  logic pkc_aes_side_valid;
+  logic aes_pkc_side_ready;
+  key256_t pkc_aes_side_key;
+  block_t pkc_aes_side_data;
+  logic pkc_aes_side_final_key;
+  logic [AES_SIDE_TAG_W-1:0] pkc_aes_side_tag;
+  logic aes_pkc_side_valid;
+  block_t aes_pkc_side_data;
+  logic [AES_SIDE_TAG_W-1:0] aes_pkc_side_tag;
+  key256_t aes_pkc_side_final_pair;
+  logic pkc_ghash_valid;
+  logic ghash_pkc_ready;
+  ghash_req_t pkc_ghash_req;
+  logic ghash_valid;
+  ghash_result_t ghash_result;
+  logic mde_tag_req_valid;
+  logic tag_mde_req_ready;
+  meta_tag_req_t mde_tag_req;
+  logic tag_mde_answer_valid;
+  meta_tag_answer_t tag_mde_answer;
+  logic pkc_cnt_key_miss;
+
+  // busy neighbours on the side lane and the GHASH data port
+  logic trk_side_valid;
+  key256_t trk_side_key;
+  block_t trk_side_data;
+  logic side_trk_valid;
+  block_t side_trk_data;
+  logic [AES_SIDE_TAG_W-1:0] side_trk_tag;
+  logic trk_ghash_valid;
+  ghash_req_t trk_ghash_req;
+  int unsigned trk_side_issued;
+  int unsigned trk_side_back;
+
+  logic arb_aes_side_valid;
+  key256_t arb_aes_side_key;
+  block_t arb_aes_side_data;
+  logic arb_aes_side_final_key;
+  logic [AES_SIDE_TAG_W:0] arb_aes_side_tag;
+  logic aes_arb_side_valid;
+  block_t aes_arb_side_data;
+  logic [AES_SIDE_TAG_W:0] aes_arb_side_tag;
+  logic aes_arb_side_final_key_valid;
+  key256_t aes_arb_side_final_key;
+
+  // clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  cie_pkc u_pkc (
+      .clk_i                    (clk),
+      .rst_ni                   (rst_n),
+      .trk_pkc_lookup_valid_i   (trk_pkc_lookup_valid),
+      .pkc_trk_lookup_ready_o   (pkc_trk_lookup_ready),
+      .trk_pkc_lookup_i         (trk_pkc_lookup),
+      .pkc_trk_answer_valid_o   (pkc_trk_answer_valid),
+      .pkc_trk_answer_o         (pkc_trk_answer),
+      .trk_pkc_release_valid_i  (trk_pkc_release_valid),
+      .trk_pkc_release_entry_i  (trk_pkc_release_entry),
+      .trk_pkc_issue_rd_valid_i (trk_pkc_issue_rd_valid),
+      .trk_pkc_issue_rd_entry_i (trk_pkc_issue_rd_entry),
+      .pkc_trk_issue_key_o      (pkc_trk_issue_key),
+      .trk_pkc_data_rd_valid_i  (trk_pkc_data_rd_valid),
+      .trk_pkc_data_rd_entry_i  (trk_pkc_data_rd_entry),
+      .pkc_trk_data_key_o       (pkc_trk_data_key),
+      .pkc_trk_ctr_data_o       (pkc_trk_ctr_data),
+      .pkc_ks_derive_valid_o    (pkc_ks_derive_valid),
+      .ks_pkc_derive_ready_i    (ks_pkc_derive_ready),
+      .pkc_ks_derive_o          (pkc_ks_derive),
+      .ks_pkc_gen_i             (gen),
+      .ks_pkc_xts_valid_i       (xts_valid),
+      .ks_pkc_ctr_valid_i       (ctr_valid),
+      .pkc_ks_slot_pinned_o     (pkc_ks_slot_pinned),
+      .ks_zeroize_valid_i       (ks_zeroize_valid),
+      .ks_zeroize_slot_i        (ks_zeroize_slot),
+      .mdu_pkc_key_valid_i      (mdu_pkc_key_valid),
+      .mdu_pkc_key_i            (mdu_pkc_key),
+      .mde_tree_init_i          (mde_tree_init),
+      .pkc_aes_side_valid_o     (pkc_aes_side_valid),
+      .aes_pkc_side_ready_i     (aes_pkc_side_ready),
+      .pkc_aes_side_key_o       (pkc_aes_side_key),
+      .pkc_aes_side_data_o      (pkc_aes_side_data),
+      .pkc_aes_side_final_key_o (pkc_aes_side_final_key),
+      .pkc_aes_side_tag_o       (pkc_aes_side_tag),
+      .aes_pkc_side_valid_i     (aes_pkc_side_valid),
+      .aes_pkc_side_data_i      (aes_pkc_side_data),
+      .aes_pkc_side_tag_i       (aes_pkc_side_tag),
+      .aes_pkc_side_final_pair_i(aes_pkc_side_final_pair),
+      .pkc_ghash_valid_o        (pkc_ghash_valid),
+      .ghash_pkc_ready_i        (ghash_pkc_ready),
+      .pkc_ghash_req_o          (pkc_ghash_req),
+      .ghash_pkc_valid_i        (ghash_valid && ghash_result.side),
+      .ghash_pkc_result_i       (ghash_result),
+      .mde_tag_req_valid_i      (mde_tag_req_valid),
+      .tag_mde_req_ready_o      (tag_mde_req_ready),
+      .mde_tag_req_i            (mde_tag_req),
+      .tag_mde_answer_valid_o   (tag_mde_answer_valid),
+      .tag_mde_answer_o         (tag_mde_answer),
+      .regs_pkc_key_wait_limit_i(32'hFFFF_FFFF),
+      .rng_pkc_stalled_i        (1'b0),
+      .pkc_cnt_key_miss_o       (pkc_cnt_key_miss)
+  );
+
+  cie_aes_side_arb u_side_arb (
+      .clk_i                         (clk),
+      .rst_ni                        (rst_n),
+      .trk_side_valid_i              (trk_side_valid),
+      .trk_side_key_i                (trk_side_key),
+      .trk_side_data_i               (trk_side_data),
+      .trk_side_tag_i                ('0),
+      .side_trk_valid_o              (side_trk_valid),
+      .side_trk_data_o               (side_trk_data),
+      .side_trk_tag_o                (side_trk_tag),
+      .pkc_aes_side_valid_i          (pkc_aes_side_valid),
+      .aes_pkc_side_ready_o          (aes_pkc_side_ready),
+      .pkc_aes_side_key_i            (pkc_aes_side_key),
+      .pkc_aes_side_data_i           (pkc_aes_side_data),
+      .pkc_aes_side_final_key_i      (pkc_aes_side_final_key),
+      .pkc_aes_side_tag_i            (pkc_aes_side_tag),
+      .aes_pkc_side_valid_o          (aes_pkc_side_valid),
+      .aes_pkc_side_data_o           (aes_pkc_side_data),
+      .aes_pkc_side_tag_o            (aes_pkc_side_tag),
+      .aes_pkc_side_final_pair_o     (aes_pkc_side_final_pair),
+      .arb_aes_side_valid_o          (arb_aes_side_valid),
+      .arb_aes_side_key_o            (arb_aes_side_key),
+      .arb_aes_side_data_o           (arb_aes_side_data),
+      .arb_aes_side_final_key_o      (arb_aes_side_final_key),
+      .arb_aes_side_tag_o            (arb_aes_side_tag),
+      .aes_arb_side_valid_i          (aes_arb_side_valid),
+      .aes_arb_side_data_i           (aes_arb_side_data),
+      .aes_arb_side_tag_i            (aes_arb_side_tag),
+      .aes_arb_side_final_key_valid_i(aes_arb_side_final_key_valid),
+      .aes_arb_side_final_key_i      (aes_arb_side_final_key)
+  );
+
+  // side lane of the real pipeline, data lanes idle
+  cie_aes_pipeline #(
+      .LANES     (1),
+      .TAG_W     (1),
+      .SIDE_TAG_W(AES_SIDE_TAG_W + 1)
+  ) u_aes (
+      .clk_i                         (clk),
+      .rst_ni                        (rst_n),
+      .trk_aes_valid_i               (1'b0),
+      .trk_aes_decrypt_i             (1'b0),
+      .trk_aes_key_i                 ('0),
+      .trk_aes_data_i                ('0),
+      .trk_aes_pre_xor_i             ('0),
+      .trk_aes_tag_i                 ('0),
+      .aes_trk_post_valid_o          (),
+      .aes_trk_post_tag_o            (),
+      .trk_aes_post_xor_i            ('0),
+      .aes_trk_valid_o               (),
+      .aes_trk_data_o                (),
+      .aes_trk_tag_o                 (),
+      .trk_aes_side_valid_i          (arb_aes_side_valid),
+      .trk_aes_side_key_i            (arb_aes_side_key),
+      .trk_aes_side_data_i           (arb_aes_side_data),
+      .trk_aes_side_final_key_i      (arb_aes_side_final_key),
+      .trk_aes_side_tag_i            (arb_aes_side_tag),
+      .aes_trk_side_valid_o          (aes_arb_side_valid),
+      .aes_trk_side_data_o           (aes_arb_side_data),
+      .aes_trk_side_tag_o            (aes_arb_side_tag),
+      .aes_trk_side_final_key_valid_o(aes_arb_side_final_key_valid),
+      .aes_trk_side_final_key_o      (aes_arb_side_final_key)
+  );
+
+  cie_ghash u_ghash (
+      .clk_i                (clk),
+      .rst_ni               (rst_n),
+      .trk_ghash_valid_i    (trk_ghash_valid),
+      .trk_ghash_req_i      (trk_ghash_req),
+      .side_ghash_valid_i   (pkc_ghash_valid),
+      .ghash_side_ready_o   (ghash_pkc_ready),
+      .side_ghash_req_i     (pkc_ghash_req),
+      .ghash_client_valid_o (ghash_valid),
+      .ghash_client_result_o(ghash_result)
+  );
+
+  function automatic key256_t random_key();
+    key256_t key;
+    for (int w = 0; w < 8; w++) begin
+      key[32*w+:32] = $urandom;
+    end
+    return key;
+  endfunction
+
+  function automatic line_t random_line();
+    line_t line;
+    for (int w = 0; w < LINE_W / 32; w++) begin
+      line[32*w+:32] = $urandom;
+    end
+    return line;
+  endfunction
+
+  task automatic report(bit ok, string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0d: %s", cycle, what);
+    end
+  endtask
+
+  // behavioural key store: take derivations, answer with the working key's blocks
+  always @(posedge clk) begin
+    ks_pkc_derive_ready <= ($urandom % 4) != 0;
+    mdu_pkc_key_valid   <= 1'b0;
+    if (rst_n && pkc_ks_derive_valid && ks_pkc_derive_ready) begin
+      ks_derive_req_t request;
+      bit fresh;
+      request = pkc_ks_derive;
+      fresh = request.gen == gen[request.slot] && (request.xts
+          ? request.slot < KEY_IDS && xts_valid[request.slot] : ctr_valid[request.slot]);
+      if (fresh) begin
+        job_t job;
+        job.due = cycle + DERIVE_LATENCY + ($urandom % 20);
+        job.tag = request.job.tag;
+        job.key = '0;
+        for (int j = 0; j <= int'(request.job.blocks_m1); j++) begin
+          void'(cie_pkc_ref_encrypt(
+              request.xts ? working_xts[request.slot] : working_ctr[request.slot],
+              request.job.block[j],
+              job.key[j]
+          ));
+        end
+        jobs.push_back(job);
+        derivations++;
+        if (request.xts) begin
+          xts_derivations[request.slot]++;
+        end
+      end
+    end
+    if (jobs.size() != 0 && jobs[0].due <= cycle) begin
+      job_t job;
+      job = jobs.pop_front();
+      mdu_pkc_key_valid <= 1'b1;
+      mdu_pkc_key <= '{tag: job.tag, key: job.key};
+    end
+    if (pkc_cnt_key_miss) begin
+      misses++;
+    end
+  end
+
+  // neighbours that load the side lane and the GHASH data port
+  always @(posedge clk) begin
+    trk_side_valid <= rst_n && neighbours_on && ($urandom % 5) == 0;
+    trk_side_key <= random_key();
+    trk_side_data <= block_t'(random_key());
+    trk_ghash_valid <= rst_n && ($urandom % 4) == 0;
+    trk_ghash_req <= '0;
+    if (rst_n && trk_side_valid) begin
+      trk_side_issued++;
+    end
+    if (side_trk_valid) begin
+      trk_side_back++;
+    end
+  end
+
+  // tracker lookups
+  always @(posedge clk) begin
+    trk_pkc_lookup_valid <= 1'b0;
+    if (rst_n && trk_pkc_lookup_valid && pkc_trk_lookup_ready) begin
+      lookup_t lookup;
+      lookup.busy = 1'b1;
+      lookup.ctr = trk_pkc_lookup.ctr;
+      lookup.key_id = trk_pkc_lookup.key_id;
+      lookup.page = trk_pkc_lookup.page;
+      lookup.major = trk_pkc_lookup.major;
+      lookup.expect_ready = lookup.ctr ? ctr_valid[lookup.key_id] : xts_valid[lookup.key_id];
+      lookups[trk_pkc_lookup.idx] = lookup;
+      lookups_left--;
+    end
+    if (rst_n && lookups_on && lookups_left != 0 && ($urandom % 3) == 0) begin
+      int unsigned idx;
+      idx = $urandom % TRACKERS;
+      if (!lookups[idx].busy && !(trk_pkc_lookup_valid && trk_pkc_lookup.idx == trk_idx_t'(idx)))
+          begin
+        trk_pkc_lookup_valid <= 1'b1;
+        trk_pkc_lookup.idx <= trk_idx_t'(idx);
+        trk_pkc_lookup.key_id <= key_id_t'($urandom % DATA_KEYS);
+        trk_pkc_lookup.ctr <= ($urandom % 100) < ctr_percent;
+        trk_pkc_lookup.page <= page_addr_t'(28'h0ABC_000 + $urandom % PAGES);
+        trk_pkc_lookup.major <= major_t'(64'h1234_5678_0000_0000 + $urandom % MAJORS);
+      end
+    end
+  end
+
+  // answers: a READY one is checked against the banks, then released
+  always @(posedge clk) begin
+    trk_pkc_issue_rd_valid <= 1'b0;
+    trk_pkc_data_rd_valid  <= 1'b0;
+    trk_pkc_release_valid  <= 1'b0;
+    if (rst_n && pkc_trk_answer_valid) begin
+      lookup_t lookup;
+      lookup = lookups[pkc_trk_answer.idx];
+      answers++;
+      report(lookup.busy, $sformatf("answer for idle tracker %0d", pkc_trk_answer.idx));
+      report((pkc_trk_answer.status == PKC_READY) == lookup.expect_ready, $sformatf(
+             "tracker %0d status %s, expected %s",
+             pkc_trk_answer.idx,
+             pkc_trk_answer.status.name(),
+             lookup.expect_ready ? "READY" : "NO_KEY"
+             ));
+      if (pkc_trk_answer.status == PKC_READY) begin
+        checks.push_back('{idx: pkc_trk_answer.idx, entry: pkc_trk_answer.entry});
+      end else begin
+        lookups[pkc_trk_answer.idx].busy = 1'b0;
+      end
+    end
+    if (checking_valid) begin
+      lookup_t lookup;
+      bit [511:0] derived;
+      bit [639:0] powers;
+      lookup = lookups[checking.idx];
+      if (lookup.ctr) begin
+        void'(cie_pkc_ref_kdf(
+            working_ctr[lookup.key_id],
+            'h10,
+            longint'(lookup.page),
+            longint'(lookup.major),
+            2,
+            derived
+        ));
+        void'(cie_pkc_ref_powers(derived[511:256], powers));
+        report(pkc_trk_issue_key == derived[511:256], $sformatf(
+               "tracker %0d counter-mode K %h, expected %h",
+               checking.idx,
+               pkc_trk_issue_key,
+               derived[511:256]
+               ));
+        report(
+            pkc_trk_ctr_data == powers, $sformatf(
+            "tracker %0d H powers and L*H %h, expected %h", checking.idx, pkc_trk_ctr_data, powers
+            ));
+      end else begin
+        void'(cie_pkc_ref_kdf(working_xts[lookup.key_id], 'h11, 0, 0, 4, derived));
+        report(pkc_trk_issue_key == derived[255:0], $sformatf("tracker %0d XTS K2", checking.idx));
+        report(pkc_trk_data_key.key == derived[511:256], $sformatf(
+               "tracker %0d XTS K1", checking.idx));
+      end
+      bank_checks++;
+      trk_pkc_release_valid <= 1'b1;
+      trk_pkc_release_entry <= checking.entry;
+      lookups[checking.idx].busy = 1'b0;
+    end
+    checking_valid <= reading_valid;
+    checking <= reading;
+    reading_valid <= 1'b0;
+    if (checks.size() != 0 && !reading_valid && ($urandom % 2) == 0) begin
+      reading = checks.pop_front();
+      reading_valid <= 1'b1;
+      trk_pkc_issue_rd_valid <= 1'b1;
+      trk_pkc_issue_rd_entry <= reading.entry;
+      trk_pkc_data_rd_valid <= 1'b1;
+      trk_pkc_data_rd_entry <= reading.entry;
+    end
+  end
+
+  // tag requests and their expected answers
+  always @(posedge clk) begin
+    if (rst_n && mde_tag_req_valid && tag_mde_req_ready) begin
+      tag_expect_t expected;
+      longint tag;
+      expected.op = mde_tag_req.op;
+      expected.no_key = !ctr_valid[KEY_IDS];
+      if (mde_tag_req.kind == META_BLOCK) begin
+        void'(cie_pkc_ref_block_tag(working_ctr[KEY_IDS], longint'(mde_tag_req.object),
+                                    mde_tag_req.content, tag));
+      end else begin
+        void'(cie_pkc_ref_node_tag(
+            working_ctr[KEY_IDS],
+            int'(mde_tag_req.object >> 40),
+            longint'(mde_tag_req.object[39:0]),
+            mde_tag_req.content,
+            tag
+        ));
+      end
+      expected.value = expected.no_key ? '0 : tag[NODE_TAG_W-1:0];
+      tag_expects.push_back(expected);
+      mde_tag_req_valid <= 1'b0;
+      tags_left--;
+    end
+    if (rst_n && tags_left != 0 && !(mde_tag_req_valid && !tag_mde_req_ready)
+        && ($urandom % 6) == 0) begin
+      meta_tag_req_t request;
+      line_t content;
+      content = random_line();
+      request.op = META_TAG_OP_W'($urandom);
+      if ($urandom % 2) begin
+        int unsigned sum;
+        request.kind = META_BLOCK;
+        content[63:0] = 64'h0000_0001_0000_0000 + 64'($urandom % TAG_EPOCHS);
+        sum = 0;
+        for (int n = 0; n < LINES_PER_PAGE; n++) begin
+          sum += int'(content[64+7*n+:7]);
+        end
+        request.object = 48'($urandom % TAG_PAGES);
+        request.epoch  = content[63:0];
+        request.nonce  = 16'(sum);
+      end else begin
+        logic [63:0] version;
+        request.kind = META_NODE;
+        version = 64'(($urandom % TAG_EPOCHS) * 128 + $urandom % 128);
+        content[63:0] = version;
+        request.object = {8'(1 + $urandom % 3), 40'($urandom % TAG_PAGES)};
+        request.epoch = version >> 7;
+        request.nonce = 16'(version[6:0]);
+      end
+      request.content = content;
+      mde_tag_req <= request;
+      mde_tag_req_valid <= 1'b1;
+    end
+    if (rst_n && tag_mde_answer_valid) begin
+      tag_expect_t expected;
+      tag_answers++;
+      if (tag_expects.size() == 0) begin
+        report(1'b0, "tag answer without a request");
+      end else begin
+        expected = tag_expects.pop_front();
+        report(
+            tag_mde_answer.op == expected.op && tag_mde_answer.no_key == expected.no_key
+               && tag_mde_answer.value == expected.value,
+            $sformatf(
+            "tag answer op %0d no_key %0d value %h, expected op %0d no_key %0d value %h",
+            tag_mde_answer.op,
+            tag_mde_answer.no_key,
+            tag_mde_answer.value,
+            expected.op,
+            expected.no_key,
+            expected.value
+            ));
+        if (expected.no_key) begin
+          no_key_tags++;
+        end
+      end
+    end
+  end
+
+  function automatic bit quiet();
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (lookups[i].busy) begin
+        return 1'b0;
+      end
+    end
+    return lookups_left == 0 && tags_left == 0 && tag_expects.size() == 0 && jobs.size() == 0
+        && checks.size() == 0 && !reading_valid && !checking_valid && !trk_pkc_lookup_valid && !mde_tag_req_valid
+        && !pkc_ks_derive_valid;
+  endfunction
+
+  task automatic run_traffic(string name, int unsigned lookup_count, int unsigned tag_count);
+    longint unsigned start;
+    $display("[pkc] %s: %0d lookups, %0d tag requests", name, lookup_count, tag_count);
+    lookups_left = lookup_count;
+    tags_left = tag_count;
+    lookups_on = 1'b1;
+    start = cycle;
+    do begin
+      @(posedge clk);
+    end while (!quiet() && cycle - start < DRAIN_LIMIT);
+    report(quiet(), $sformatf("%s did not drain in %0d cycles", name, DRAIN_LIMIT));
+    repeat (20) @(posedge clk);
+    lookups_on = 1'b0;
+    $display("[pkc] %s: done at cycle %0d, %0d answers, %0d bank checks, %0d tag answers", name,
+             cycle, answers, bank_checks, tag_answers);
+  endtask
+
+  // zeroize a slot as the key store does: broadcast and new generation together
+  task automatic zeroize(slot_t slot);
+    ks_zeroize_valid <= 1'b1;
+    ks_zeroize_slot <= slot;
+    gen[slot] <= gen[slot] + 1'b1;
+    if (slot < KEY_IDS) begin
+      xts_valid[slot] <= 1'b0;
+    end
+    ctr_valid[slot] <= 1'b0;
+    @(posedge clk);
+    ks_zeroize_valid <= 1'b0;
+  endtask
+
+  initial begin
+    int unsigned xts_before  [KEY_IDS];
+    int unsigned tree_misses;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    if (!$value$plusargs("seed_name=%s", seed_name)) begin
+      seed_name = "default";
+    end
+    void'($urandom(seed));
+    $display("[pkc] seed %s (%0d), %0d entries, %0d trackers, %0d GHASH multipliers", seed_name,
+             seed, PKC_ENTRIES, TRACKERS, GHASH_MULTS);
+
+    rst_n = 1'b0;
+    cycle = 0;
+    passed = 0;
+    failed = 0;
+    derivations = 0;
+    misses = 0;
+    trk_side_issued = 0;
+    trk_side_back = 0;
+    lookups_on = 1'b0;
+    neighbours_on = 1'b1;
+    lookups_left = 0;
+    tags_left = 0;
+    ctr_percent = 80;
+    reading_valid = 1'b0;
+    checking_valid = 1'b0;
+    mde_tag_req_valid = 1'b0;
+    mde_tag_req = '0;
+    mde_tree_init = 1'b0;
+    ks_zeroize_valid = 1'b0;
+    ks_zeroize_slot = '0;
+    trk_pkc_lookup = '0;
+    trk_pkc_release_entry = '0;
+    trk_pkc_issue_rd_entry = '0;
+    trk_pkc_data_rd_entry = '0;
+    mdu_pkc_key = '0;
+    gen = '0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      working_xts[s] = random_key();
+      working_ctr[s] = random_key();
+    end
+    for (int k = 0; k < int'(KEY_IDS); k++) begin
+      xts_derivations[k] = 0;
+    end
+    for (int i = 0; i < int'(TRACKERS); i++) begin
+      lookups[i].busy = 1'b0;
+    end
+    xts_valid = '0;
+    ctr_valid = '0;
+    for (int k = 0; k < int'(DATA_KEYS); k++) begin
+      xts_valid[k] = 1'b1;
+      ctr_valid[k] = k != 3;
+    end
+    ctr_valid[KEY_IDS] = 1'b1;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // keys of every kind, key ID 3 without W_C
+    run_traffic("mixed lookups and tags", 600, 80);
+    report(misses == derivations, $sformatf(
+           "%0d misses counted for %0d derivations", misses, derivations));
+
+    // tree initialization: XTS pairs stay, counter-mode keys go
+    $display("[pkc] tree initialization");
+    for (int k = 0; k < int'(KEY_IDS); k++) begin
+      xts_before[k] = xts_derivations[k];
+    end
+    mde_tree_init <= 1'b1;
+    @(posedge clk);
+    mde_tree_init <= 1'b0;
+    for (int s = 0; s < int'(SLOTS); s++) begin
+      gen[s] <= gen[s] + 1'b1;
+      working_ctr[s] = random_key();
+    end
+    ctr_valid <= '0;
+    repeat (10) @(posedge clk);
+
+    // the tree key comes back, key ID 0 is reloaded (a zeroize first), the others keep W_X only
+    ctr_valid[KEY_IDS] <= 1'b1;
+    zeroize(slot_t'(0));
+    working_xts[0] = random_key();
+    xts_valid[0] <= 1'b1;
+    ctr_valid[0] <= 1'b1;
+    repeat (4) @(posedge clk);
+    ctr_percent = 50;
+    run_traffic("after the tree initialization", 400, 40);
+    for (int k = 1; k < int'(DATA_KEYS); k++) begin
+      report(xts_derivations[k] == xts_before[k], $sformatf(
+             "key ID %0d derived its XTS pair again after the tree initialization", k));
+    end
+    report(xts_derivations[0] == xts_before[0] + 1, $sformatf(
+           "key ID 0 derived its XTS pair %0d times after its reload",
+           xts_derivations[0] - xts_before[0]
+           ));
+
+    // zeroize of the tree key: tags answer no_key
+    $display("[pkc] tree key zeroize");
+    zeroize(KEY_IDS);
+    tree_misses = misses;
+    repeat (4) @(posedge clk);
+    no_key_tags = 0;
+    run_traffic("tags without the tree key", 100, 20);
+    report(no_key_tags == 20, $sformatf("%0d of 20 tag requests answered no_key", no_key_tags));
+
+    neighbours_on = 1'b0;
+    repeat (LANE_LATENCY + 2) @(posedge clk);
+    report(trk_side_issued == trk_side_back, $sformatf(
+           "%0d tracker side ops issued, %0d came back", trk_side_issued, trk_side_back));
+    $display("[pkc] %0d derivations, %0d misses, %0d answers, %0d bank checks, %0d tag answers",
+             derivations, misses, answers, bank_checks, tag_answers);
+    if (failed == 0) begin
+      $display("[pkc] %0d passed", passed);
+      $display("PASS pkc");
+    end else begin
+      $display("[pkc] %0d passed, %0d failed", passed, failed);
+      $display("FAIL pkc");
+    end
+    $finish;
+  end
+
+  // stop a hung run
+  always @(posedge clk) begin
+    if (cycle > CYCLE_LIMIT) begin
+      $display("FAIL pkc: cycle limit %0d reached", CYCLE_LIMIT);
+      $finish;
+    end
+  end
+
+endmodule
