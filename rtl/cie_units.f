@@ -26,6 +26,9 @@ rtl/front/cie_axi_front_wdata.sv
 rtl/front/cie_axi_front_rdata.sv
 rtl/front/cie_axi_front_bresp.sv
 rtl/front/cie_axi_front.sv
+rtl/regs/cie_fault_log.sv
+rtl/regs/cie_lockdown.sv
+rtl/regs/cie_counters.sv
 rtl/regs/cie_regfile.sv
 rtl/regs/cie_region_lookup.sv
 rtl/keys/cie_keystore_shares.sv

@@ -47,6 +47,31 @@ module cie_regfile
 
     // page-key cache
     output logic [31:0] regs_pkc_key_wait_limit_o,
+    input  logic        pkc_cnt_key_miss_i,
+
+    // metadata engine and tree
+    output logic       regs_mde_tree_cmd_o,
+    input  logic       mde_regs_tree_ready_i,
+    input  logic       mde_regs_tree_init_busy_i,
+    input  logic       mde_regs_tree_failed_i,
+    input  mde_count_t mde_count_i,
+    input  logic       reenc_cnt_overflow_i,
+
+    // fault sources
+    input logic         trk_fault_valid_i,
+    input fault_event_t trk_fault_i,
+    input logic         mde_fault_valid_i,
+    input fault_event_t mde_fault_i,
+
+    // answered runs
+    input logic       trk_cnt_read_valid_i,
+    input run_event_t trk_cnt_read_i,
+    input logic       trk_cnt_write_valid_i,
+    input run_event_t trk_cnt_write_i,
+
+    // lockdown
+    output logic    flt_ks_lock_valid_o,
+    output key_id_t flt_ks_lock_key_id_o,
 
     // interrupt
     output logic ime_irq_o
@@ -60,6 +85,10 @@ module cie_regfile
   localparam int unsigned COUNTERS = 13;
   localparam int unsigned RCT_CUTOFF_W = 16;
   localparam int unsigned APT_CUTOFF_W = 11;
+  localparam int unsigned COUNTER_INDEX_W = 4;
+  localparam int unsigned FAULT_LOG_DEPTH = 16;
+  localparam int unsigned FAULT_COUNT_W = $clog2(FAULT_LOG_DEPTH + 1);
+  localparam int unsigned FAULT_LOST_W = 16;
 
   typedef logic [APB_DATA_W-1:0] word_t;
 
@@ -70,6 +99,7 @@ module cie_regfile
 
   // STATUS bits
   localparam int unsigned STATUS_TREE_READY = 0;
+  localparam int unsigned STATUS_TREE_FAILED = 1;
   localparam int unsigned STATUS_HEALTH_ALARM = 2;
   localparam int unsigned STATUS_STARTUP_DONE = 3;
   localparam int unsigned STATUS_KEY_BUSY = 4;
@@ -77,7 +107,14 @@ module cie_regfile
 
   // IRQ_STATUS bits
   localparam int unsigned IRQ_HEALTH_ALARM = 0;
+  localparam int unsigned IRQ_FAULT_LOGGED = 1;
+  localparam int unsigned IRQ_FAULT_LOST = 2;
   localparam int unsigned IRQ_KEY_DONE = 3;
+  localparam int unsigned IRQ_LOCKDOWN = 4;
+
+  // FAULT_POP bits
+  localparam int unsigned FAULT_POP_ENTRY = 0;
+  localparam int unsigned FAULT_POP_CLEAR_LOST = 1;
 
   // KEY_CMD operations
   localparam logic [1:0] KEY_OP_LOAD = 2'd1;
@@ -140,7 +177,9 @@ module cie_regfile
     SEL_REGION,
     SEL_KEY_CMD,
     SEL_KEY_SHARE,
-    SEL_HEALTH_CTRL
+    SEL_HEALTH_CTRL,
+    SEL_TREE_CMD,
+    SEL_FAULT_POP
   } reg_sel_e;
 
   // transfer decoded in the setup phase
@@ -206,6 +245,22 @@ module cie_regfile
   logic [LOCKDOWN_W-1:0] key_ctr_valid_word;
   logic [LOCKDOWN_W-1:0] key_locked_word;
   logic [LOCKDOWN_W-1:0] key_busy_word;
+  word_t fault_count_word;
+  word_t fault_data0_word;
+  word_t fault_data1_word;
+  word_t counter_word[2**COUNTER_INDEX_W];
+
+  // fault log, lockdown and counters
+  logic [FAULT_COUNT_W-1:0] fault_count;
+  logic [FAULT_LOST_W-1:0] fault_lost;
+  fault_event_t fault_head;
+  logic fault_logged;
+  logic fault_dropped;
+  logic fault_pop;
+  logic fault_clear_lost;
+  logic key_zeroize;
+  logic [KEY_IDS-1:0] key_locking;
+  logic [COUNTERS-1:0][APB_DATA_W-1:0] counter_value;
 
   // writable bits of each base, which is aligned to its own area size
   function automatic addr_t area_mask(area_e area);
@@ -263,6 +318,27 @@ module cie_regfile
     rng_regs_status_i.apt_fail,
     rng_regs_status_i.rct_fail
   });
+  assign fault_count_word = word_t'({fault_lost, 11'b0, fault_count});
+  assign fault_data0_word = {fault_head.line_addr[APB_DATA_W-LINE_OFFSET_W-1:0], 6'b0};
+  assign fault_data1_word = {
+    fault_count != '0,
+    fault_head.internal,
+    2'b0,
+    fault_head.kind,
+    fault_head.write,
+    7'(fault_head.slot),
+    8'(fault_head.id),
+    fault_head.line_addr[LINE_ADDR_W-1-:ADDR_W-APB_DATA_W]
+  };
+
+  for (genvar c = 0; c < 2 ** COUNTER_INDEX_W; c++) begin : g_counter_word
+    if (c < COUNTERS) begin : g_present
+      assign counter_word[c] = counter_value[c];
+    end else begin : g_absent
+      assign counter_word[c] = '0;
+    end
+  end
+
   assign lockdown_write_mask = LOCKDOWN_MASK & ((decode_q.sel == SEL_LOCKDOWN_EN_HI)
       ? {strobe_mask, word_t'(0)} : {word_t'(0), strobe_mask});
 
@@ -279,13 +355,14 @@ module cie_regfile
 
   // decode the address in the setup phase
   always_comb begin
-    logic  read_only;
-    logic  refused;
-    logic  key_command;
-    logic  tree_command;
-    logic  key_load;
-    logic  tree_slot;
-    logic  counter_slot;
+    logic read_only;
+    logic refused;
+    logic key_command;
+    logic tree_command;
+    logic key_load;
+    logic tree_slot;
+    logic counter_slot;
+    key_id_t key_id;
     word_t write_value;
 
     decode = '0;
@@ -297,6 +374,7 @@ module cie_regfile
     tree_slot = 1'b0;
     tree_command = 1'b0;
     counter_slot = (apb_ime_paddr_i[7:2] < 6'(COUNTERS));
+    key_id = '0;
 
     unique casez (apb_ime_paddr_i)
       REG_CAP0: begin
@@ -402,18 +480,28 @@ module cie_regfile
         read_only = 1'b1;
       end
 
-      // commands checked here, carried out by units not built yet
+      // tree and fault log
       REG_TREE_CMD: begin
+        decode.sel   = SEL_TREE_CMD;
         tree_command = 1'b1;
       end
       REG_FAULT_POP: begin
+        decode.sel = SEL_FAULT_POP;
       end
-
-      // state of units not built yet reads zero
-      REG_FAULT_COUNT, REG_FAULT_DATA0, REG_FAULT_DATA1: begin
+      REG_FAULT_COUNT: begin
+        decode.rdata = fault_count_word;
+        read_only = 1'b1;
+      end
+      REG_FAULT_DATA0: begin
+        decode.rdata = fault_data0_word;
+        read_only = 1'b1;
+      end
+      REG_FAULT_DATA1: begin
+        decode.rdata = fault_data1_word;
         read_only = 1'b1;
       end
       12'b0001_????_??00: begin
+        decode.rdata = counter_word[apb_ime_paddr_i[COUNTER_INDEX_W+1:2]];
         read_only = 1'b1;
         decode.error = !counter_slot;
       end
@@ -473,12 +561,13 @@ module cie_regfile
     if (key_command) begin
       key_load = (write_value[KEY_CMD_OP_LSB+:2] == KEY_OP_LOAD);
       tree_slot = (write_value[7:0] == 8'(KEY_IDS));
+      key_id = write_value[KEY_ID_W-1:0];
       refused = (write_value[7:0] > 8'(KEY_IDS))
           || !(write_value[KEY_CMD_OP_LSB+:2] inside {KEY_OP_LOAD, KEY_OP_ZEROIZE})
           || (key_load && (status[STATUS_KEY_BUSY] || status[STATUS_TREE_INIT_BUSY]))
           || (key_load && tree_slot && !status[STATUS_TREE_READY])
           || (key_load && !tree_slot
-              && ks_regs_status_i.key_locked[write_value[KEY_ID_W-1:0]]);
+              && (ks_regs_status_i.key_locked[key_id] || key_locking[key_id]));
     end
     if (tree_command) begin
       refused = write_value[0] && (!status[STATUS_STARTUP_DONE] || status[STATUS_KEY_BUSY]
@@ -643,14 +732,20 @@ module cie_regfile
   always_comb begin
     irq_event = '0;
     irq_event[IRQ_HEALTH_ALARM] = rng_regs_alarm_event_i;
+    irq_event[IRQ_FAULT_LOGGED] = fault_logged;
+    irq_event[IRQ_FAULT_LOST] = fault_dropped;
     irq_event[IRQ_KEY_DONE] = ks_regs_load_done_i;
+    irq_event[IRQ_LOCKDOWN] = flt_ks_lock_valid_o;
   end
 
   always_comb begin
     status = '0;
+    status[STATUS_TREE_READY] = mde_regs_tree_ready_i;
+    status[STATUS_TREE_FAILED] = mde_regs_tree_failed_i;
     status[STATUS_HEALTH_ALARM] = rng_regs_status_i.alarm;
     status[STATUS_STARTUP_DONE] = rng_regs_status_i.startup_done;
     status[STATUS_KEY_BUSY] = ks_regs_status_i.load_busy;
+    status[STATUS_TREE_INIT_BUSY] = mde_regs_tree_init_busy_i;
   end
 
   assign areas_enabled = area_base_q[AREA_CTR][0] && area_base_q[AREA_TAG][0]
@@ -683,6 +778,66 @@ module cie_regfile
           slot: masked_pwdata[SLOT_W-1:0],
           op: key_cmd_op_e'(masked_pwdata[KEY_CMD_OP_LSB+:2])
       };
+
+  // tree initialization command
+  assign regs_mde_tree_cmd_o = write_done && (decode_q.sel == SEL_TREE_CMD) && masked_pwdata[0];
+
+  // fault log
+  assign fault_pop = write_done && (decode_q.sel == SEL_FAULT_POP)
+      && masked_pwdata[FAULT_POP_ENTRY];
+  assign fault_clear_lost = write_done && (decode_q.sel == SEL_FAULT_POP)
+      && masked_pwdata[FAULT_POP_CLEAR_LOST];
+
+  cie_fault_log #(
+      .DEPTH(FAULT_LOG_DEPTH)
+  ) u_fault_log (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .trk_fault_valid_i    (trk_fault_valid_i),
+      .trk_fault_i          (trk_fault_i),
+      .mde_fault_valid_i    (mde_fault_valid_i),
+      .mde_fault_i          (mde_fault_i),
+      .regs_flt_pop_i       (fault_pop),
+      .regs_flt_clear_lost_i(fault_clear_lost),
+      .flt_regs_count_o     (fault_count),
+      .flt_regs_lost_o      (fault_lost),
+      .flt_regs_head_o      (fault_head),
+      .flt_regs_logged_o    (fault_logged),
+      .flt_regs_dropped_o   (fault_dropped)
+  );
+
+  // lockdown
+  assign key_zeroize = regs_ks_cmd_valid_o && (regs_ks_cmd_o.op == KEY_CMD_ZEROIZE);
+
+  cie_lockdown u_lockdown (
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .trk_fault_valid_i       (trk_fault_valid_i),
+      .trk_fault_i             (trk_fault_i),
+      .mde_fault_valid_i       (mde_fault_valid_i),
+      .mde_fault_i             (mde_fault_i),
+      .regs_flt_lock_enable_i  (lockdown_en_q),
+      .ks_flt_locked_i         (ks_regs_status_i.key_locked),
+      .regs_flt_zeroize_valid_i(key_zeroize),
+      .regs_flt_zeroize_slot_i (regs_ks_cmd_o.slot),
+      .flt_ks_lock_valid_o     (flt_ks_lock_valid_o),
+      .flt_ks_lock_key_id_o    (flt_ks_lock_key_id_o),
+      .flt_regs_locked_o       (key_locking)
+  );
+
+  // traffic and miss counters
+  cie_counters u_counters (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .trk_cnt_read_valid_i (trk_cnt_read_valid_i),
+      .trk_cnt_read_i       (trk_cnt_read_i),
+      .trk_cnt_write_valid_i(trk_cnt_write_valid_i),
+      .trk_cnt_write_i      (trk_cnt_write_i),
+      .mde_count_i          (mde_count_i),
+      .pkc_cnt_key_miss_i   (pkc_cnt_key_miss_i),
+      .reenc_cnt_overflow_i (reenc_cnt_overflow_i),
+      .cnt_regs_value_o     (counter_value)
+  );
 
   // A clear while no alarm is set has no effect.
   assign regs_rng_alarm_clear_o = write_done && (decode_q.sel == SEL_HEALTH_CTRL)

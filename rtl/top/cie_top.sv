@@ -311,6 +311,13 @@ module cie_top
   );
 
   // APB register file
+  // verilator lint_off UNUSEDSIGNAL
+  // The metadata engine and the key store's lock input are not connected yet.
+  logic regs_mde_tree_cmd;
+  logic flt_ks_lock_valid;
+  key_id_t flt_ks_lock_key_id;
+  // verilator lint_on UNUSEDSIGNAL
+
   cie_regfile u_regfile (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
@@ -342,6 +349,23 @@ module cie_top
       .ks_regs_status_i          (ks_regs_status),
       .ks_regs_load_done_i       (ks_regs_load_done),
       .regs_pkc_key_wait_limit_o (regs_pkc_key_wait_limit),
+      .pkc_cnt_key_miss_i        (1'b0),
+      .regs_mde_tree_cmd_o       (regs_mde_tree_cmd),
+      .mde_regs_tree_ready_i     (1'b0),
+      .mde_regs_tree_init_busy_i (1'b0),
+      .mde_regs_tree_failed_i    (1'b0),
+      .mde_count_i               ('0),
+      .reenc_cnt_overflow_i      (1'b0),
+      .trk_fault_valid_i         (1'b0),
+      .trk_fault_i               ('0),
+      .mde_fault_valid_i         (1'b0),
+      .mde_fault_i               ('0),
+      .trk_cnt_read_valid_i      (1'b0),
+      .trk_cnt_read_i            ('0),
+      .trk_cnt_write_valid_i     (1'b0),
+      .trk_cnt_write_i           ('0),
+      .flt_ks_lock_valid_o       (flt_ks_lock_valid),
+      .flt_ks_lock_key_id_o      (flt_ks_lock_key_id),
       .ime_irq_o                 (ime_irq_o)
   );
 
