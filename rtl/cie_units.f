@@ -46,4 +46,12 @@ rtl/tracker/cie_tracker_xts.sv
 rtl/tracker/cie_tracker_land.sv
 rtl/tracker/cie_tracker.sv
 rtl/mem/cie_mem_port.sv
+rtl/ghash/cie_ghash.sv
+rtl/mdc/cie_mdc_pkg.sv
+rtl/mdc/cie_mdc_lines.sv
+rtl/mdc/cie_mdc_tags.sv
+rtl/mdc/cie_mdc.sv
+rtl/mde/cie_mde_pkg.sv
+rtl/mde/cie_mde_mem.sv
+rtl/mde/cie_mde.sv
 rtl/top/cie_top.sv
