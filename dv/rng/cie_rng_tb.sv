@@ -95,7 +95,10 @@ module cie_rng_tb;
       .mdu_rng_take_i(mdu_take),
       .rng_kst_bits_o(kst_bits),
       .rng_kst_valid_o(kst_valid),
-      .kst_rng_take_i(kst_take)
+      .kst_rng_take_i(kst_take),
+      .mde_rng_epoch_req_i(1'b0),
+      .rng_mde_epoch_valid_o(),
+      .rng_mde_epoch_o()
   );
 
   // Trivium instance driven directly for the published vectors

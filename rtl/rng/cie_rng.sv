@@ -22,11 +22,17 @@ module cie_rng
     // Only the checker reads the key store take, because a word that is not
     // taken is dropped anyway.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                              kst_rng_take_i
+    input  logic                              kst_rng_take_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              mde_rng_epoch_req_i,
+    output logic                              rng_mde_epoch_valid_o,
+    output logic        [               95:0] rng_mde_epoch_o
 );
 
   localparam int unsigned INSTANCES = cie_pkg::DRBG_INSTANCES;
+  localparam int unsigned EPOCH_W = 96;
+  localparam int unsigned EPOCH_WORDS = (EPOCH_W + cie_pkg::RAND_W - 1) / cie_pkg::RAND_W;
+  localparam int unsigned EPOCH_COUNT_W = $clog2(EPOCH_WORDS + 1);
 
   logic health_pool_valid;
   logic health_pool_bit;
@@ -42,6 +48,10 @@ module cie_rng
   logic drbg_startup_done;
   logic drbg_valid;
   logic [cie_pkg::RAND_W-1:0] drbg_bits;
+  logic epoch_take;
+  logic epoch_done_q;
+  logic [EPOCH_COUNT_W-1:0] epoch_words_q;
+  logic [EPOCH_W-1:0] epoch_q;
 
   // sampling and health tests
   cie_rng_health u_health (
@@ -101,7 +111,34 @@ module cie_rng
   assign rng_mdu_bits_o = drbg_bits;
   assign rng_mdu_valid_o = drbg_valid;
   assign rng_kst_bits_o = drbg_bits;
-  assign rng_kst_valid_o = drbg_valid && !mdu_rng_take_i;
+  assign rng_kst_valid_o = drbg_valid && !mdu_rng_take_i && !epoch_take;
+
+  // The tree epoch takes whole words after the masked unit and ahead of the
+  // key store, so that no bit of it is used anywhere else.
+  assign epoch_take = mde_rng_epoch_req_i && drbg_valid && !mdu_rng_take_i && !epoch_done_q
+      && epoch_words_q != EPOCH_COUNT_W'(EPOCH_WORDS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_done_q  <= 1'b0;
+      epoch_words_q <= '0;
+    end else if (epoch_done_q) begin
+      epoch_done_q  <= 1'b0;
+      epoch_words_q <= '0;
+    end else if (epoch_take) begin
+      epoch_words_q <= epoch_words_q + 1'b1;
+      epoch_done_q  <= epoch_words_q == EPOCH_COUNT_W'(EPOCH_WORDS - 1);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (epoch_take) begin
+      epoch_q <= EPOCH_W'({epoch_q, drbg_bits});
+    end
+  end
+
+  assign rng_mde_epoch_valid_o = epoch_done_q;
+  assign rng_mde_epoch_o = epoch_q;
 
   assign rng_regs_status_o = '{
           alarm: health_alarm,

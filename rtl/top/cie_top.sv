@@ -160,6 +160,11 @@ module cie_top
   logic [RAND_W-1:0] rng_kst_bits;
   logic rng_kst_valid;
   logic kst_rng_take;
+  // The tree epoch port waits for the metadata engine.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic rng_mde_epoch_valid;
+  logic [95:0] rng_mde_epoch;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic regs_ks_share_we;
   logic [3:0] regs_ks_share_word;
@@ -426,7 +431,10 @@ module cie_top
       .mdu_rng_take_i            (mdu_rng_take),
       .rng_kst_bits_o            (rng_kst_bits),
       .rng_kst_valid_o           (rng_kst_valid),
-      .kst_rng_take_i            (kst_rng_take)
+      .kst_rng_take_i            (kst_rng_take),
+      .mde_rng_epoch_req_i       (1'b0),
+      .rng_mde_epoch_valid_o     (rng_mde_epoch_valid),
+      .rng_mde_epoch_o           (rng_mde_epoch)
   );
 
   // masked derivation unit
