@@ -9,6 +9,8 @@ module cie_mde_tb;
   localparam int unsigned HIT_LATENCY = 5;
   localparam int unsigned ENTRIES = (TRACKERS < 16) ? TRACKERS : 16;
   localparam addr_t TAG_BASE = addr_t'(1) << 36;
+  localparam addr_t CTR_BASE = addr_t'(1) << 37;
+  localparam addr_t TREE_BASE = addr_t'(1) << 38;
 
   logic clk;
   logic rst_n;
@@ -40,6 +42,9 @@ module cie_mde_tb;
   mem_bresp_t mem_bresp;
   logic meta_tag_req_valid;
   meta_tag_req_t meta_tag_req;
+  logic meta_tag_ready;
+  logic meta_tag_answer_valid;
+  meta_tag_answer_t meta_tag_answer;
   lookup_cfg_t cfg;
   logic tree_cmd;
   logic zeroize_valid;
@@ -85,10 +90,10 @@ module cie_mde_tb;
       .mem_mde_bresp_valid_i      (mem_bresp_valid),
       .mem_mde_bresp_i            (mem_bresp),
       .mde_tag_req_valid_o        (meta_tag_req_valid),
-      .tag_mde_req_ready_i        (1'b1),
+      .tag_mde_req_ready_i        (meta_tag_ready),
       .mde_tag_req_o              (meta_tag_req),
-      .tag_mde_answer_valid_i     (1'b0),
-      .tag_mde_answer_i           ('0),
+      .tag_mde_answer_valid_i     (meta_tag_answer_valid),
+      .tag_mde_answer_i           (meta_tag_answer),
       .regs_mde_cfg_i             (cfg),
       .regs_mde_tree_cmd_i        (tree_cmd),
       .ks_zeroize_valid_i         (zeroize_valid),
@@ -204,7 +209,9 @@ module cie_mde_tb;
   bit init_seen;
   fault_event_t fault_log[$];
 
-  // memory model: tags by line and slot, outstanding accesses per line
+  // memory model: counter blocks and nodes by line, tags by line and slot
+  line_data_t meta_image[line_addr_t];
+  int unsigned meta_reads;
   data_tag_t memory[line_addr_t][SLICES];
   int unsigned reads_out[line_addr_t];
   int unsigned writes_out[line_addr_t];
@@ -241,6 +248,164 @@ module cie_mde_tb;
       end
     end
     return memory[line_addr][slot];
+  endfunction
+
+  // Behavioural tagger: any keyed function serves, because the engine only
+  // compares its answers with parent slots built here with the same function.
+  typedef struct {
+    meta_tag_answer_t answer;
+    longint unsigned  due;
+  } tag_pending_t;
+
+  tag_pending_t tag_pending[$];
+  bit tagger_no_key;
+  int unsigned tag_requests;
+
+  function automatic logic [NODE_TAG_W-1:0] tag_function(
+      meta_kind_e kind, logic [47:0] object, logic [63:0] epoch_value, logic [15:0] nonce,
+      logic [LINE_W-1:0] content);
+    logic [63:0] h = 64'hcbf2_9ce4_8422_2325 ^ {ks_epoch[31:0], ks_epoch[95:64]};
+    h = (h ^ 64'(kind)) * 64'h0000_0100_0000_01b3;
+    h = (h ^ 64'(object)) * 64'h0000_0100_0000_01b3;
+    h = (h ^ epoch_value) * 64'h0000_0100_0000_01b3;
+    h = (h ^ 64'(nonce)) * 64'h0000_0100_0000_01b3;
+    for (int k = 0; k < LINE_W / 64; k++) begin
+      h = (h ^ content[k*64+:64]) * 64'h0000_0100_0000_01b3;
+      h = h ^ (h >> 29);
+    end
+    return h[NODE_TAG_W-1:0] == '0 ? NODE_TAG_W'(1) : h[NODE_TAG_W-1:0];
+  endfunction
+
+  task automatic tagger_step();
+    meta_tag_answer_valid = 1'b0;
+    if (tag_pending.size() > 0 && tag_pending[0].due <= cycle) begin
+      meta_tag_answer_valid = 1'b1;
+      meta_tag_answer = tag_pending[0].answer;
+      void'(tag_pending.pop_front());
+    end
+    meta_tag_ready = $urandom_range(99) < 70;
+  endtask
+
+  task automatic tagger_accept();
+    if (meta_tag_req_valid && meta_tag_ready) begin
+      tag_pending_t pending;
+      pending.answer = '{
+          op: meta_tag_req.op,
+          no_key: tagger_no_key,
+          value:
+          tagger_no_key
+          ?
+          '0
+          :
+          tag_function
+          (
+              meta_tag_req.kind,
+              meta_tag_req.object,
+              meta_tag_req.epoch,
+              meta_tag_req.nonce,
+              meta_tag_req.content
+          )
+      };
+      pending.due = cycle + longint'($urandom_range(2, 8));
+      if (tag_pending.size() > 0 && tag_pending[$].due > pending.due) begin
+        pending.due = tag_pending[$].due;
+      end
+      tag_pending.push_back(pending);
+      tag_requests++;
+    end
+  endtask
+
+  function automatic line_addr_t block_addr(page_idx_t page);
+    return line_addr_t'(CTR_BASE >> LINE_OFFSET_W) | line_addr_t'(page);
+  endfunction
+
+  function automatic longint unsigned level_first_line(int level);
+    longint unsigned base = 0;
+    for (int l = 1; l < level; l++) begin
+      base += longint'(1) << (PAGES_LOG2 - 3 * l);
+    end
+    return base;
+  endfunction
+
+  function automatic line_addr_t node_addr(int level, page_idx_t page);
+    return line_addr_t'(TREE_BASE >> LINE_OFFSET_W) |
+        line_addr_t'(level_first_line(level) + (longint'(page) >> (3 * level)));
+  endfunction
+
+  // Write a tree image for the given pages into DRAM, with random counters,
+  // and return the root slots. Nodes off the pages' paths stay pristine.
+  typedef logic [NODE_TAG_W-1:0] root_t[TREE_ARITY];
+
+  task automatic build_image(page_idx_t image_pages[$], output root_t root);
+    logic [LINE_W-1:0] lines[line_addr_t];
+    for (int s = 0; s < TREE_ARITY; s++) begin
+      root[s] = '0;
+    end
+    foreach (image_pages[i]) begin
+      page_idx_t page = image_pages[i];
+      logic [LINE_W-1:0] block = '0;
+      block[63:0] = 64'($urandom_range(3));
+      for (int n = 0; n < LINES_PER_PAGE; n++) begin
+        minor_t minor = minor_t'($urandom_range(100));
+        block[64+7*n+:7] = minor;
+        counter_model[page][line_idx_t'(n)] = '{major: block[63:0], minor: minor};
+        tag_unknown[page][line_idx_t'(n)] = 1'b1;
+      end
+      lines[block_addr(page)] = block;
+    end
+    // nodes bottom-up, each holding the tags of its children in the image
+    for (int level = 1; level <= TREE_LEVELS; level++) begin
+      foreach (image_pages[i]) begin
+        page_idx_t  page = image_pages[i];
+        line_addr_t addr = node_addr(level, page);
+        if (!lines.exists(addr)) begin
+          logic [LINE_W-1:0] node = '0;
+          node[63:0]  = 64'($urandom_range(300));
+          lines[addr] = node;
+        end
+      end
+      foreach (image_pages[i]) begin
+        page_idx_t page = image_pages[i];
+        line_addr_t child = level == 1 ? block_addr(page) : node_addr(level - 1, page);
+        logic [NODE_TAG_W-1:0] child_tag;
+        int unsigned slot = int'((longint'(page) >> (3 * (level - 1))) & 7);
+        if (level == 1) begin
+          child_tag = tag_function(META_BLOCK, 48'(page), lines[child][63:0],
+                                   minor_sum(lines[child]), lines[child]);
+        end else begin
+          child_tag = tag_function(
+              META_NODE,
+              (48'(level - 1) << 40) | 48'(longint'(page) >> (3 * (level - 1))),
+              64'(lines[child][63:7]),
+              16'(lines[child][6:0]),
+              lines[child]
+          );
+        end
+        lines[node_addr(level, page)][64+56*slot+:56] = child_tag;
+      end
+    end
+    foreach (image_pages[i]) begin
+      page_idx_t  page = image_pages[i];
+      line_addr_t top = node_addr(TREE_LEVELS, page);
+      root[int'((longint'(page)>>(3*TREE_LEVELS))&7)] = tag_function(
+          META_NODE,
+          (48'(TREE_LEVELS) << 40) | 48'(longint'(page) >> (3 * TREE_LEVELS)),
+          64'(lines[top][63:7]),
+          16'(lines[top][6:0]),
+          lines[top]
+      );
+    end
+    foreach (lines[addr]) begin
+      meta_image[addr] = lines[addr];
+    end
+  endtask
+
+  function automatic logic [15:0] minor_sum(logic [LINE_W-1:0] block);
+    logic [15:0] sum = '0;
+    for (int n = 0; n < LINES_PER_PAGE; n++) begin
+      sum += 16'(block[64+7*n+:7]);
+    end
+    return sum;
   endfunction
 
   // RNG
@@ -442,7 +607,16 @@ module cie_mde_tb;
         mem_read_t read = mem_read_q[pick];
         data_t data;
         for (int k = 0; k < DATA_W / 64; k++) begin
-          data[k*64+:64] = memory_tag(read.line_addr, read.beat * (DATA_W / 64) + k);
+          if (read.id[MEM_ID_W-1-:2] == MEM_CLASS_META) begin
+            if (!meta_image.exists(read.line_addr)) begin
+              meta_image[read.line_addr] = line_data_t'({
+                $urandom(), $urandom(), $urandom(), $urandom()
+              });
+            end
+            data[k*64+:64] = meta_image[read.line_addr][read.beat*(DATA_W/64)+k];
+          end else begin
+            data[k*64+:64] = memory_tag(read.line_addr, read.beat * (DATA_W / 64) + k);
+          end
         end
         mem_rbeat_valid = 1'b1;
         mem_rbeat = '{id: read.id, beat: beat_idx_t'(read.beat), data: data, error: read.error};
@@ -465,7 +639,13 @@ module cie_mde_tb;
   task automatic memory_accept();
     if (mem_req_valid && mem_req_ready) begin
       line_addr_t addr = mem_req.line_addr;
-      check(mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_TAG, "memory access outside the tag class");
+      check(
+          mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_TAG || (mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_META
+            && !mem_req.write),
+          "memory access outside the tag class or a metadata write");
+      if (mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_META) begin
+        meta_reads++;
+      end
       check((writes_out.exists(addr) ? writes_out[addr] : 0) == 0, $sformatf(
             "access to tag line %h while a write to it is outstanding", addr));
       if (mem_req.write) begin
@@ -556,10 +736,12 @@ module cie_mde_tb;
       end
       rng_step();
       memory_step();
+      tagger_step();
       tracker_step(write_percent, pages, new_ops);
       #1;
       tracker_accept();
       memory_accept();
+      tagger_accept();
     end
   end
 
@@ -825,6 +1007,86 @@ module cie_mde_tb;
     test_end("init_under_traffic", checks_before);
   endtask
 
+  // Fresh tree whose root authenticates a DRAM image of a few pages. The
+  // root is set by hierarchical reference, because only write-backs set it.
+  task automatic image_tree(page_idx_t image_pages[$]);
+    root_t root;
+    tree_initialize(1'b0);
+    meta_image.delete();
+    build_image(image_pages, root);
+    for (int s = 0; s < TREE_ARITY; s++) begin
+      u_dut.root_q[s] = root[s];
+    end
+  endtask
+
+  task automatic test_fetch_verified();
+    int unsigned checks_before = checks;
+    int unsigned fetches = meta_reads;
+    page_idx_t image_pages[$] = '{3, 4, 11, 200};
+    test_begin("fetch_verified");
+    image_tree(image_pages);
+    foreach (image_pages[i]) begin
+      ctr_status_e status;
+      one_op(image_pages[i], line_idx_t'(i * 5), 1'b0, status);
+      check(status == CTR_OK, $sformatf("read of fetched page %0d failed", image_pages[i]));
+      one_op(image_pages[i], line_idx_t'(i * 5 + 1), 1'b1, status);
+      check(status == CTR_OK, $sformatf("write to fetched page %0d failed", image_pages[i]));
+    end
+    // a page next to an image page, under the same L1 node, is pristine
+    begin
+      ctr_status_e status;
+      one_op(5, 7, 1'b0, status);
+      check(status == CTR_OK, "read of a pristine page beside the image failed");
+    end
+    check(meta_reads > fetches, "no metadata fetch for a page in the image");
+    $display("[mde] fetch_verified: %0d metadata fetches, %0d tag requests", meta_reads - fetches,
+             tag_requests);
+    test_end("fetch_verified", checks_before);
+  endtask
+
+  // tamper with one level of a page's path and expect a fault of the given type
+  task automatic test_fetch_fault(string name, int level, int how, fault_type_e kind);
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{9, 17};
+    line_addr_t target;
+    int unsigned faults;
+    ctr_status_e status;
+    test_begin(name);
+    image_tree(image_pages);
+    target = level == 0 ? block_addr(17) : node_addr(level, 17);
+    if (how == 0) begin
+      meta_image[target][0] = meta_image[target][0] ^ 64'h100;
+    end else if (how == 1) begin
+      read_error_once[target] = 1;
+    end else begin
+      tagger_no_key = 1'b1;
+    end
+    faults = faults_seen;
+    allow_fault = 1'b1;
+    one_op(17, 2, 1'b0, status);
+    allow_fault   = 1'b0;
+    tagger_no_key = 1'b0;
+    tick(10);
+    check(status == CTR_FAULT, $sformatf("%s: lookup not answered CTR_FAULT", name));
+    check(faults_seen == faults + 1, $sformatf(
+          "%s: %0d faults, expected one", name, faults_seen - faults));
+    if (fault_log.size() > 0) begin
+      fault_event_t last = fault_log[$];
+      check(last.kind == kind && last.internal && last.slot == slot_t'(KEY_IDS), $sformatf(
+            "%s: fault type %0d, expected %0d", name, last.kind, kind));
+      if (how != 2) begin
+        check(last.line_addr == target, $sformatf(
+              "%s: fault address %h, expected %h", name, last.line_addr, target));
+      end
+    end
+    // the other page of the image still verifies when its path is intact
+    if (level == 0 || how == 2) begin
+      one_op(9, 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf("%s: untouched page failed", name));
+    end
+    test_end(name, checks_before);
+  endtask
+
   initial begin
     int unsigned seed;
     string seed_name;
@@ -836,6 +1098,12 @@ module cie_mde_tb;
              TRACKERS, 1 << PAGES_LOG2, MDC_LINES);
     cfg = '0;
     cfg.tag_base = TAG_BASE;
+    cfg.ctr_base = CTR_BASE;
+    cfg.tree_base = TREE_BASE;
+    meta_tag_ready = 1'b0;
+    meta_tag_answer_valid = 1'b0;
+    meta_tag_answer = '0;
+    tagger_no_key = 1'b0;
     lookup_valid = 1'b0;
     incr_valid = 1'b0;
     tag_valid = 1'b0;
@@ -874,6 +1142,13 @@ module cie_mde_tb;
     test_no_space();
     test_tag_errors();
     test_init_under_traffic(4);
+    test_fetch_verified();
+    test_fetch_fault("block_tag_mismatch", 0, 0, FAULT_BLOCK_TAG);
+    test_fetch_fault("node_tag_mismatch", 1, 0, FAULT_NODE_TAG);
+    test_fetch_fault("top_node_tag_mismatch", TREE_LEVELS, 0, FAULT_NODE_TAG);
+    test_fetch_fault("node_fetch_error", 2, 1, FAULT_META_FETCH);
+    test_fetch_fault("block_fetch_error", 0, 1, FAULT_META_FETCH);
+    test_fetch_fault("tagger_no_key", 0, 2, FAULT_KEY_WAIT);
     test_random("random_after_init", 3000, 50, MDC_SETS);
 
     $display("[mde] %0d passed, %0d failed", passed, failed);

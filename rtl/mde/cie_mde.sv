@@ -36,16 +36,16 @@ module cie_mde
     input  logic       mem_mde_bresp_valid_i,
     input  mem_bresp_t mem_mde_bresp_i,
 
-    // Counter block and node tags. No fetched line is verified yet, so the
-    // tagger answers and the other metadata bases are not read.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // counter block and node tags
     output logic             mde_tag_req_valid_o,
     input  logic             tag_mde_req_ready_i,
     output meta_tag_req_t    mde_tag_req_o,
     input  logic             tag_mde_answer_valid_i,
     input  meta_tag_answer_t tag_mde_answer_i,
 
-    // configuration and tree control
+    // Configuration and tree control. The protected window and the default
+    // policy are applied by the region lookup, not here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  lookup_cfg_t        regs_mde_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic               regs_mde_tree_cmd_i,
@@ -210,13 +210,19 @@ module cie_mde
   mdc_line_t                                 handle_q                [        TRACKERS];
 
   // walk
-  walk_state_e                               walk_state_q;
-  page_idx_t                                 walk_page_q;
-  level_t                                    walk_level_q;
-  mdc_line_t                                 walk_line_q;
-  logic                                      walk_fail_q;
-  logic                                      walk_refused_q;
-  logic               [         SLICE_W-1:0] walk_slot_value;
+  logic                                      walk_idle;
+  logic                                      walk_end;
+  logic                                      walk_fail;
+  page_idx_t                                 walk_page;
+  meta_key_t                                 walk_lookup_key;
+  mdc_read_t                                 walk_read_req;
+  logic                                      meta_fetch_valid;
+  mem_req_t                                  meta_fetch;
+  logic                                      meta_fetch_ready;
+  logic                                      walk_fault_valid;
+  fault_event_t                              walk_fault;
+  logic                                      mem_fault_valid;
+  fault_event_t                              mem_fault;
 
   // increments
   logic                                      incr_take;
@@ -228,6 +234,7 @@ module cie_mde
   // memory side
   logic                                      mem_quiet;
   logic                                      count_tag_fetch;
+  logic                                      count_meta_fetch;
   logic                                      count_meta_write;
 
   assign open = ready_q && init_state_q == INIT_IDLE && !failed_q;
@@ -241,8 +248,6 @@ module cie_mde
   end
 
   assign replay_idx = trk_first(replay_ready);
-  assign walk_lookup = walk_state_q == WALK_PROBE;
-  assign walk_read = walk_state_q == WALK_READ;
   assign replay_take = |replay_ready && !walk_lookup;
   assign mde_trk_lookup_ready_o = rst_ni && !walk_lookup && !(|replay_ready);
   assign lookup_take = trk_mde_lookup_valid_i && mde_trk_lookup_ready_o;
@@ -273,7 +278,7 @@ module cie_mde
   // P0: look up the counter block, or a walk level
   assign mdc_lookup_valid = walk_lookup || p0_valid;
   assign mdc_lookup = '{
-          key: walk_lookup ? level_key(walk_level_q, walk_page_q) : level_key('0, p0_req.page),
+          key: walk_lookup ? walk_lookup_key : level_key('0, p0_req.page),
           hold: 1'b0
       };
 
@@ -295,7 +300,7 @@ module cie_mde
   assign p1_skip = p1_req_q.fault || !open;
   assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !walk_read;
   assign p1_miss = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_MISS;
-  assign p1_walk_start = p1_miss && walk_state_q == WALK_IDLE;
+  assign p1_walk_start = p1_miss && walk_idle;
 
   always_comb begin
     p1_wait = 1'b0;
@@ -305,7 +310,7 @@ module cie_mde
         p1_wait = !(p1_read && mdc_read_ready);
       end else if (mdc_lookup_answer.status == LOOKUP_MISS) begin
         p1_wait = 1'b1;
-        p1_wait_state = walk_state_q == WALK_END ? WAIT_RETRY : WAIT_WALK;
+        p1_wait_state = walk_end ? WAIT_RETRY : WAIT_WALK;
       end else begin
         p1_wait = 1'b1;
       end
@@ -316,15 +321,7 @@ module cie_mde
 
   always_comb begin
     if (walk_read) begin
-      mdc_read = '{
-          line: walk_line_q,
-          key: level_key(walk_level_q, walk_page_q),
-          slices:
-          field_slices
-          (
-            slot_offset(parent_slot(walk_level_q - 1'b1, walk_page_q)), NODE_TAG_W
-          )
-      };
+      mdc_read = walk_read_req;
     end else begin
       mdc_read = '{
           line: mdc_lookup_answer.line,
@@ -445,8 +442,8 @@ module cie_mde
       end
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (walk_state_q == WALK_END && wait_state_q[t] == WAIT_WALK) begin
-          wait_state_q[t] <= walk_fail_q && wait_entry_q[t].page == walk_page_q ? WAIT_FAULT
+        if (walk_end && wait_state_q[t] == WAIT_WALK) begin
+          wait_state_q[t] <= walk_fail && wait_entry_q[t].page == walk_page ? WAIT_FAULT
               : WAIT_RETRY;
         end
         if (tag_fill_take && wait_state_q[t] == WAIT_TAG
@@ -511,116 +508,6 @@ module cie_mde
     end
   end
 
-  // Walk: probe upward to the first cached level or the root, then create
-  // the pristine levels below it as zero lines. A fill is refused rather
-  // than evict a dirty line, because dirty lines are not written back yet.
-  always_comb begin
-    walk_slot_value = SLICE_W'(field_extract(mdc_read_answer.data, slot_offset(
-                                             parent_slot(walk_level_q - 1'b1, walk_page_q))) &
-                               ((SLICE_W'(1) << NODE_TAG_W) - 1'b1));
-  end
-
-  assign mdc_fill_valid = walk_state_q == WALK_FILL;
-  assign mdc_fill = '{
-          key: level_key(walk_level_q, walk_page_q),
-          dirty: 1'b0,
-          keep_dirty: 1'b1,
-          data: '0
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      walk_state_q   <= WALK_IDLE;
-      walk_page_q    <= '0;
-      walk_level_q   <= '0;
-      walk_line_q    <= '0;
-      walk_fail_q    <= 1'b0;
-      walk_refused_q <= 1'b0;
-    end else begin
-      unique case (walk_state_q)
-        WALK_IDLE: begin
-          if (p1_walk_start) begin
-            walk_state_q <= WALK_PROBE;
-            walk_page_q  <= p1_req_q.page;
-            walk_level_q <= '0;
-            walk_fail_q  <= 1'b0;
-          end
-        end
-        WALK_PROBE: begin
-          if (init_state_q != INIT_IDLE) begin
-            walk_state_q <= WALK_END;
-            walk_fail_q  <= 1'b1;
-          end else begin
-            walk_state_q <= WALK_ANSWER;
-          end
-        end
-        WALK_ANSWER: begin
-          unique case (mdc_lookup_answer.status)
-            LOOKUP_HIT: begin
-              if (walk_level_q == '0) begin
-                walk_state_q <= WALK_END;
-              end else begin
-                walk_state_q <= WALK_READ;
-                walk_line_q  <= mdc_lookup_answer.line;
-              end
-            end
-            LOOKUP_MISS: begin
-              if (walk_level_q != level_t'(TOP_LEVEL)) begin
-                walk_state_q <= WALK_PROBE;
-                walk_level_q <= walk_level_q + 1'b1;
-              end else if (root_q[parent_slot(walk_level_q, walk_page_q)] == '0) begin
-                walk_state_q <= WALK_FILL;
-              end else begin
-                walk_state_q <= WALK_END;
-                walk_fail_q  <= 1'b1;
-              end
-            end
-            default: walk_state_q <= WALK_PROBE;
-          endcase
-        end
-        WALK_READ: begin
-          if (mdc_read_ready) begin
-            walk_state_q <= WALK_SLOT;
-          end
-        end
-        WALK_SLOT: begin
-          if (!mdc_read_answer.hit) begin
-            walk_state_q <= WALK_PROBE;
-            walk_level_q <= '0;
-          end else if (walk_slot_value == '0) begin
-            walk_state_q <= WALK_FILL;
-            walk_level_q <= walk_level_q - 1'b1;
-          end else begin
-            walk_state_q <= WALK_END;
-            walk_fail_q  <= 1'b1;
-          end
-        end
-        WALK_FILL: begin
-          if (mdc_fill_ready) begin
-            walk_state_q   <= WALK_FILL_WAIT;
-            walk_refused_q <= 1'b0;
-          end
-        end
-        WALK_FILL_WAIT: begin
-          if (mdc_fill_refused) begin
-            walk_refused_q <= 1'b1;
-          end
-          if (mdc_fill_ready) begin
-            if (walk_level_q == '0) begin
-              walk_state_q <= WALK_END;
-              walk_fail_q  <= walk_refused_q;
-            end else begin
-              walk_state_q <= WALK_FILL;
-              walk_level_q <= walk_level_q - 1'b1;
-            end
-          end
-        end
-        WALK_END: walk_state_q <= WALK_IDLE;
-        default:  walk_state_q <= WALK_IDLE;
-      endcase
-    end
-  end
-
   // Increment: the handle of the entry's write lookup names the line, and
   // the cache checks the key and the major before it writes.
   assign mde_trk_incr_ready_o = rst_ni && (!open || mdc_update_ready);
@@ -682,7 +569,7 @@ module cie_mde
       && (regs_mde_tree_cmd_i || (ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(KEY_IDS)));
   // Lookups that entered the pipeline after the start answer CTR_UNAVAILABLE
   // without touching a tag line, so only the walk and memory must finish.
-  assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_state_q == WALK_IDLE
+  assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_idle
       && incr_valid_q == '0 && mem_quiet;
   assign mdc_invalidate = init_state_q == INIT_DROP;
 
@@ -733,10 +620,49 @@ module cie_mde
   assign mde_ks_epoch_o = epoch_q;
   assign mde_rng_epoch_req_o = init_state_q == INIT_EPOCH;
 
-  // Counter blocks and nodes are created pristine and never fetched yet, so
-  // no tag is computed.
-  assign mde_tag_req_valid_o = 1'b0;
-  assign mde_tag_req_o = '0;
+  // counter walk
+  cie_mde_walk u_walk (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .ctr_base_i            (regs_mde_cfg_i.ctr_base),
+      .tree_base_i           (regs_mde_cfg_i.tree_base),
+      .root_i                (root_q),
+      .abort_i               (init_state_q != INIT_IDLE),
+      .start_i               (p1_walk_start),
+      .start_page_i          (p1_req_q.page),
+      .idle_o                (walk_idle),
+      .end_o                 (walk_end),
+      .fail_o                (walk_fail),
+      .page_o                (walk_page),
+      .lookup_o              (walk_lookup),
+      .lookup_key_o          (walk_lookup_key),
+      .lookup_answer_i       (mdc_lookup_answer),
+      .read_o                (walk_read),
+      .read_req_o            (walk_read_req),
+      .read_ready_i          (mdc_read_ready),
+      .read_answer_i         (mdc_read_answer),
+      .fill_valid_o          (mdc_fill_valid),
+      .fill_o                (mdc_fill),
+      .fill_ready_i          (mdc_fill_ready),
+      .fill_refused_i        (mdc_fill_refused),
+      .fetch_valid_o         (meta_fetch_valid),
+      .fetch_o               (meta_fetch),
+      .fetch_ready_i         (meta_fetch_ready),
+      .rbeat_valid_i         (mem_mde_rbeat_valid_i),
+      .rbeat_i               (mem_mde_rbeat_i),
+      .mde_tag_req_valid_o   (mde_tag_req_valid_o),
+      .tag_mde_req_ready_i   (tag_mde_req_ready_i),
+      .mde_tag_req_o         (mde_tag_req_o),
+      .tag_mde_answer_valid_i(tag_mde_answer_valid_i),
+      .tag_mde_answer_i      (tag_mde_answer_i),
+      .fault_valid_o         (walk_fault_valid),
+      .fault_o               (walk_fault),
+      .fault_take_i          (!mem_fault_valid)
+  );
+
+  // memory faults first, the walk's waits
+  assign mde_fault_valid_o = mem_fault_valid || walk_fault_valid;
+  assign mde_fault_o = mem_fault_valid ? mem_fault : walk_fault;
 
   // metadata cache
   cie_mdc u_mdc (
@@ -817,15 +743,19 @@ module cie_mde
       .quiet_o                      (mem_quiet),
       .count_tag_fetch_o            (count_tag_fetch),
       .count_meta_write_o           (count_meta_write),
-      .mde_fault_valid_o            (mde_fault_valid_o),
-      .mde_fault_o                  (mde_fault_o)
+      .meta_fetch_valid_i           (meta_fetch_valid),
+      .meta_fetch_i                 (meta_fetch),
+      .meta_fetch_ready_o           (meta_fetch_ready),
+      .count_meta_fetch_o           (count_meta_fetch),
+      .mde_fault_valid_o            (mem_fault_valid),
+      .mde_fault_o                  (mem_fault)
   );
 
   // miss counters
   assign mde_count_o = '{
           ctr_hit: p4_answer && answer.status == CTR_OK && !p4_req_q.missed,
           ctr_miss: p1_miss && !p1_req_q.missed,
-          meta_fetch: 1'b0,
+          meta_fetch: count_meta_fetch,
           tag_fetch: count_tag_fetch,
           meta_write: count_meta_write
       };

@@ -16,6 +16,11 @@ module cie_mde_mem
     input tag_fetch_idx_t fetch_slot_i,
     input tag_key_t       fetch_key_i,
 
+    // counter block and node fetches of the walk
+    input  logic     meta_fetch_valid_i,
+    input  mem_req_t meta_fetch_i,
+    output logic     meta_fetch_ready_o,
+
     // tag array fills, write-backs and acknowledges
     output logic           mde_mdc_tag_fill_valid_o,
     input  logic           mdc_mde_tag_fill_ready_i,
@@ -41,6 +46,7 @@ module cie_mde_mem
     // status, events and faults
     output logic         quiet_o,
     output logic         count_tag_fetch_o,
+    output logic         count_meta_fetch_o,
     output logic         count_meta_write_o,
     output logic         mde_fault_valid_o,
     output fault_event_t mde_fault_o
@@ -147,9 +153,11 @@ module cie_mde_mem
 
   assign {queue_slot, queue_key} = queue_out_data;
 
-  // issue a write-back address first, then fetches
+  // issue a write-back address first, then metadata fetches, then tag fetches
   assign wb_aw_take = wb_state_q == WB_ADDR && mem_mde_req_ready_i;
-  assign queue_pop = queue_out_valid && wb_state_q != WB_ADDR && mem_mde_req_ready_i;
+  assign meta_fetch_ready_o = wb_state_q != WB_ADDR && mem_mde_req_ready_i;
+  assign queue_pop = queue_out_valid && wb_state_q != WB_ADDR && !meta_fetch_valid_i
+      && mem_mde_req_ready_i;
 
   always_comb begin
     mde_mem_req_valid_o = 1'b0;
@@ -159,6 +167,9 @@ module cie_mde_mem
       mde_mem_req_o.id = {MEM_CLASS_TAG, 1'b1, (MEM_ID_INDEX_W - 1)'(wb_q.entry)};
       mde_mem_req_o.line_addr = tag_line_addr(tag_base_i, wb_q.key);
       mde_mem_req_o.write = 1'b1;
+    end else if (meta_fetch_valid_i) begin
+      mde_mem_req_valid_o = 1'b1;
+      mde_mem_req_o = meta_fetch_i;
     end else if (queue_out_valid) begin
       mde_mem_req_valid_o = 1'b1;
       mde_mem_req_o.id = {MEM_CLASS_TAG, 1'b0, (MEM_ID_INDEX_W - 1)'(queue_slot)};
@@ -166,6 +177,7 @@ module cie_mde_mem
   end
 
   assign count_tag_fetch_o = queue_pop;
+  assign count_meta_fetch_o = meta_fetch_valid_i && meta_fetch_ready_o;
   assign count_meta_write_o = wb_aw_take;
 
   // gather read beats per slot

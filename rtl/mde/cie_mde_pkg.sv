@@ -71,16 +71,18 @@ package cie_mde_pkg;
     tag_fetch_idx_t slot;
   } wait_entry_t;
 
-  // walk of one counter block, probing upward and creating pristine levels
-  typedef enum logic [2:0] {
-    WALK_IDLE = 3'd0,
-    WALK_PROBE = 3'd1,
-    WALK_ANSWER = 3'd2,
-    WALK_READ = 3'd3,
-    WALK_SLOT = 3'd4,
-    WALK_FILL = 3'd5,
-    WALK_FILL_WAIT = 3'd6,
-    WALK_END = 3'd7
+  // walk of one counter block
+  typedef enum logic [3:0] {
+    WALK_IDLE = 4'd0,
+    WALK_PROBE = 4'd1,
+    WALK_ANSWER = 4'd2,
+    WALK_READ = 4'd3,
+    WALK_SLOT = 4'd4,
+    WALK_VERIFY = 4'd5,
+    WALK_FILL = 4'd6,
+    WALK_FILL_WAIT = 4'd7,
+    WALK_DRAIN = 4'd8,
+    WALK_END = 4'd9
   } walk_state_e;
 
   // tree initialization

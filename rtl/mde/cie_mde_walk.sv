@@ -1,0 +1,492 @@
+// Metadata engine counter walk
+
+module cie_mde_walk
+  import cie_pkg::*;
+  import cie_mdc_pkg::*;
+  import cie_mde_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input addr_t ctr_base_i,
+    input addr_t tree_base_i,
+    input node_tag_t root_i[TREE_ARITY],
+    input logic abort_i,
+
+    // start and end, one walk at a time
+    input  logic      start_i,
+    input  page_idx_t start_page_i,
+    output logic      idle_o,
+    output logic      end_o,
+    output logic      fail_o,
+    output page_idx_t page_o,
+
+    // metadata cache: the lookup and read ports when owned, and the fill port
+    output logic               lookup_o,
+    output meta_key_t          lookup_key_o,
+    // no line is held, so the held flag of an answer is not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mdc_lookup_answer_t lookup_answer_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic               read_o,
+    output mdc_read_t          read_req_o,
+    input  logic               read_ready_i,
+    input  mdc_read_answer_t   read_answer_i,
+    output logic               fill_valid_o,
+    output mdc_fill_t          fill_o,
+    input  logic               fill_ready_i,
+    input  logic               fill_refused_i,
+
+    // metadata line fetches
+    output logic       fetch_valid_o,
+    output mem_req_t   fetch_o,
+    input  logic       fetch_ready_i,
+    input  logic       rbeat_valid_i,
+    input  mem_rbeat_t rbeat_i,
+
+    // tags of fetched lines
+    output logic             mde_tag_req_valid_o,
+    input  logic             tag_mde_req_ready_i,
+    output meta_tag_req_t    mde_tag_req_o,
+    input  logic             tag_mde_answer_valid_i,
+    input  meta_tag_answer_t tag_mde_answer_i,
+
+    // one fault per walk, held until taken
+    output logic         fault_valid_o,
+    output fault_event_t fault_o,
+    input  logic         fault_take_i
+);
+
+  localparam int unsigned LEVELS = TOP_LEVEL + 1;
+  localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
+  localparam int unsigned SLICES_PER_BEAT = DATA_W / SLICE_W;
+  localparam int unsigned SUM_GROUPS = 8;
+  localparam int unsigned GROUP_SUM_W = MINOR_W + 3;
+  localparam int unsigned MINOR_SUM_W = MINOR_W + 6;
+
+  typedef logic [LEVELS-1:0] level_vec_t;
+  typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
+
+  // The metadata areas are aligned to their sizes, so their low base bits are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_addr_t meta_line_addr(addr_t ctr_base, addr_t tree_base, meta_key_t key);
+    if (key.kind == MDC_COUNTER) begin
+      return {ctr_base[ADDR_W-1:CTR_AREA_LOG2], key.index[PAGES_LOG2-1:0]};
+    end
+    return {tree_base[ADDR_W-1:TREE_AREA_LOG2], key.index[TREE_AREA_LOG2-LINE_OFFSET_W-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic level_t level_first(level_vec_t vector);
+    level_t level = '0;
+    for (int l = 0; l < LEVELS; l++) begin
+      if (vector[l]) begin
+        level = level_t'(l);
+      end
+    end
+    return level;
+  endfunction
+
+  function automatic node_tag_t slot_tag(line_data_t data, slot_idx_t slot);
+    logic [LINE_W-1:0] line;
+    line = data;
+    return line[SLOT_BASE+32'(slot)*NODE_TAG_W+:NODE_TAG_W];
+  endfunction
+
+  walk_state_e                    state_q;
+  page_idx_t                      page_q;
+  level_t                         level_q;
+  logic                           top_root_q;
+  mdc_line_t                      line_q;
+  node_tag_t                      parent_tag_q;
+  logic                           pristine_q;
+  logic                           fail_q;
+  logic                           refused_q;
+  logic                           fetching_q;
+  level_t                         fetch_level_q;
+
+  // fetched lines and their tags, per level
+  level_vec_t                     out_q;
+  level_vec_t                     done_q;
+  level_vec_t                     error_q;
+  level_vec_t                     tag_sent_q;
+  level_vec_t                     tag_done_q;
+  level_vec_t                     no_key_q;
+  beat_count_t                    beats_q        [    LEVELS];
+  line_data_t                     data_q         [    LEVELS];
+  node_tag_t                      tag_q          [    LEVELS];
+  level_t                         rbeat_level;
+  logic                           rbeat_meta;
+  level_vec_t                     tag_candidates;
+  level_t                         tag_level;
+  logic                           tag_take;
+  level_t                         answer_level;
+
+  // sum of the minors of the fetched block, two stages
+  logic         [GROUP_SUM_W-1:0] group_sum_q    [SUM_GROUPS];
+  logic         [MINOR_SUM_W-1:0] minor_sum_q;
+  logic         [            1:0] sum_age_q;
+  logic         [     LINE_W-1:0] block_line;
+
+  // verification of the current level
+  logic                           verify_ready;
+  logic                           verify_error;
+  logic                           verify_no_key;
+  logic                           verify_match;
+  node_tag_t                      child_tag;
+  logic                           settled;
+  level_t                         slot_below;
+  node_tag_t                      slot_below_tag;
+
+  // fault
+  logic                           fault_valid_q;
+  fault_event_t                   fault_q;
+
+  assign idle_o = state_q == WALK_IDLE;
+  assign end_o = state_q == WALK_END;
+  assign fail_o = fail_q;
+  assign page_o = page_q;
+  assign lookup_o = state_q == WALK_PROBE;
+  assign lookup_key_o = level_key(level_q, page_q);
+  assign read_o = state_q == WALK_READ;
+  assign read_req_o = '{line: line_q, key: level_key(level_q, page_q), slices: '1};
+
+  // fill a verified line, or a pristine one as zeros
+  assign fill_valid_o = state_q == WALK_FILL;
+  assign fill_o = '{
+          key: level_key(level_q, page_q),
+          dirty: 1'b0,
+          keep_dirty: 1'b1,
+          data: pristine_q ? '0 : data_q[level_q]
+      };
+
+  // fetch every missing level, the highest first
+  assign fetch_valid_o = fetching_q && !fail_q;
+  assign fetch_o = '{
+          id: {MEM_CLASS_META, MEM_ID_INDEX_W'(fetch_level_q)},
+          line_addr: meta_line_addr(ctr_base_i, tree_base_i, level_key(fetch_level_q, page_q)),
+          write: 1'b0
+      };
+
+  assign rbeat_meta = rbeat_valid_i && rbeat_i.id[MEM_ID_W-1-:2] == MEM_CLASS_META;
+  assign rbeat_level = level_t'(rbeat_i.id[LEVEL_W-1:0]);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_q   <= '0;
+      done_q  <= '0;
+      error_q <= '0;
+      for (int unsigned l = 0; l < LEVELS; l++) begin
+        beats_q[l] <= '0;
+      end
+    end else begin
+      if (state_q == WALK_IDLE) begin
+        done_q  <= '0;
+        error_q <= '0;
+      end
+      if (fetch_valid_o && fetch_ready_i) begin
+        out_q[fetch_level_q]   <= 1'b1;
+        beats_q[fetch_level_q] <= '0;
+      end
+      if (rbeat_meta) begin
+        beats_q[rbeat_level] <= beats_q[rbeat_level] + 1'b1;
+        if (rbeat_i.error) begin
+          error_q[rbeat_level] <= 1'b1;
+        end
+        if (beats_q[rbeat_level] == beat_count_t'(BEATS - 1)) begin
+          out_q[rbeat_level]  <= 1'b0;
+          done_q[rbeat_level] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rbeat_meta) begin
+      for (int unsigned b = 0; b < BEATS; b++) begin
+        if (rbeat_i.beat == beat_idx_t'(b)) begin
+          data_q[rbeat_level][b*SLICES_PER_BEAT+:SLICES_PER_BEAT] <= rbeat_i.data;
+        end
+      end
+    end
+  end
+
+  // The block tag needs the sum of its 64 minors, added in groups of eight
+  // and then across the groups, so its request waits two cycles after the data.
+  assign block_line = data_q[0];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned g = 0; g < SUM_GROUPS; g++) begin
+      logic [GROUP_SUM_W-1:0] group;
+      group = '0;
+      for (int unsigned m = 0; m < 8; m++) begin
+        group = group + GROUP_SUM_W'(block_line[MINOR_BASE+(8*g+m)*MINOR_W+:MINOR_W]);
+      end
+      group_sum_q[g] <= group;
+    end
+    minor_sum_q <= MINOR_SUM_W'(group_sum_q[0]) + MINOR_SUM_W'(group_sum_q[1])
+        + MINOR_SUM_W'(group_sum_q[2]) + MINOR_SUM_W'(group_sum_q[3])
+        + MINOR_SUM_W'(group_sum_q[4]) + MINOR_SUM_W'(group_sum_q[5])
+        + MINOR_SUM_W'(group_sum_q[6]) + MINOR_SUM_W'(group_sum_q[7]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_age_q <= '0;
+    end else if (rbeat_meta && rbeat_level == '0) begin
+      sum_age_q <= '0;
+    end else if (sum_age_q != 2'd2) begin
+      sum_age_q <= sum_age_q + 1'b1;
+    end
+  end
+
+  // tag requests as lines arrive, the highest level first
+  always_comb begin
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      tag_candidates[l] = done_q[l] && !error_q[l] && !tag_sent_q[l] && !fail_q
+          && state_q != WALK_DRAIN          && (l != 0 || sum_age_q == 2'd2);
+    end
+  end
+
+  assign tag_level = level_first(tag_candidates);
+  assign mde_tag_req_valid_o = |tag_candidates;
+  assign tag_take = mde_tag_req_valid_o && tag_mde_req_ready_i;
+
+  always_comb begin
+    logic [LINE_W-1:0] line;
+    line = data_q[tag_level];
+    mde_tag_req_o = '{
+        op: META_TAG_OP_W'(tag_level),
+        kind: tag_level == '0 ? META_BLOCK : META_NODE,
+        object: '0,
+        epoch: '0,
+        nonce: '0,
+        content: line
+    };
+    if (tag_level == '0) begin
+      mde_tag_req_o.object = 48'(page_q);
+      mde_tag_req_o.epoch  = line[MAJOR_W-1:0];
+      mde_tag_req_o.nonce  = 16'(minor_sum_q);
+    end else begin
+      mde_tag_req_o.object = (48'(tag_level) << 40) | 48'(page_q >> (3 * 32'(tag_level)));
+      mde_tag_req_o.epoch  = 64'(line[63:7]);
+      mde_tag_req_o.nonce  = 16'(line[6:0]);
+    end
+  end
+
+  assign answer_level = level_t'(tag_mde_answer_i.op);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_sent_q <= '0;
+      tag_done_q <= '0;
+      no_key_q   <= '0;
+    end else begin
+      if (state_q == WALK_IDLE) begin
+        tag_sent_q <= '0;
+        tag_done_q <= '0;
+        no_key_q   <= '0;
+      end
+      if (tag_take) begin
+        tag_sent_q[tag_level] <= 1'b1;
+      end
+      if (tag_mde_answer_valid_i) begin
+        tag_done_q[answer_level] <= 1'b1;
+        no_key_q[answer_level]   <= tag_mde_answer_i.no_key;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_mde_answer_valid_i) begin
+      tag_q[answer_level] <= tag_mde_answer_i.value;
+    end
+  end
+
+  // verify the current level against its parent's slot
+  assign verify_ready = done_q[level_q] && (error_q[level_q] || tag_done_q[level_q]);
+  assign verify_error = error_q[level_q];
+  assign verify_no_key = no_key_q[level_q];
+  assign verify_match = tag_q[level_q] == parent_tag_q;
+  assign child_tag = slot_tag(data_q[level_q], parent_slot(level_q - 1'b1, page_q));
+  assign slot_below = top_root_q ? level_q : level_q - 1'b1;
+  assign slot_below_tag = top_root_q ? parent_tag_q : slot_tag(
+      read_answer_i.data, parent_slot(slot_below, page_q)
+  );
+  assign settled = out_q == '0 && tag_sent_q == (tag_done_q & tag_sent_q) && !fetching_q;
+
+  // Walk: probe upward to the first cached level or the root. A zero slot
+  // makes every level below pristine, created as zero lines without a fetch.
+  // Otherwise every missing level is fetched at once and verified from the
+  // top down. A fill is refused rather than evict a dirty line.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= WALK_IDLE;
+      page_q        <= '0;
+      level_q       <= '0;
+      top_root_q    <= 1'b0;
+      line_q        <= '0;
+      parent_tag_q  <= '0;
+      pristine_q    <= 1'b0;
+      fail_q        <= 1'b0;
+      refused_q     <= 1'b0;
+      fetching_q    <= 1'b0;
+      fetch_level_q <= '0;
+      fault_valid_q <= 1'b0;
+      fault_q       <= '0;
+    end else begin
+      if (fault_valid_q && fault_take_i) begin
+        fault_valid_q <= 1'b0;
+      end
+      if (fetch_valid_o && fetch_ready_i) begin
+        if (fetch_level_q == '0) begin
+          fetching_q <= 1'b0;
+        end else begin
+          fetch_level_q <= fetch_level_q - 1'b1;
+        end
+      end
+      unique case (state_q)
+        WALK_IDLE: begin
+          if (start_i) begin
+            state_q    <= WALK_PROBE;
+            page_q     <= start_page_i;
+            level_q    <= '0;
+            fail_q     <= 1'b0;
+            pristine_q <= 1'b0;
+          end
+        end
+        WALK_PROBE: begin
+          if (abort_i) begin
+            state_q <= WALK_DRAIN;
+            fail_q  <= 1'b1;
+          end else begin
+            state_q <= WALK_ANSWER;
+          end
+        end
+        WALK_ANSWER: begin
+          unique case (lookup_answer_i.status)
+            LOOKUP_HIT: begin
+              if (level_q == '0) begin
+                state_q <= WALK_DRAIN;
+              end else begin
+                state_q <= WALK_READ;
+                line_q <= lookup_answer_i.line;
+                top_root_q <= 1'b0;
+              end
+            end
+            LOOKUP_MISS: begin
+              if (level_q != level_t'(TOP_LEVEL)) begin
+                state_q <= WALK_PROBE;
+                level_q <= level_q + 1'b1;
+              end else begin
+                state_q      <= WALK_SLOT;
+                top_root_q   <= 1'b1;
+                parent_tag_q <= root_i[parent_slot(level_q, page_q)];
+              end
+            end
+            default: state_q <= WALK_PROBE;
+          endcase
+        end
+        WALK_READ: begin
+          if (read_ready_i) begin
+            state_q <= WALK_SLOT;
+          end
+        end
+        WALK_SLOT: begin
+          // the slot of the first cached level, or of the root, for the level below
+          if (!top_root_q && !read_answer_i.hit) begin
+            state_q <= WALK_PROBE;
+            level_q <= '0;
+          end else begin
+            parent_tag_q <= slot_below_tag;
+            level_q <= slot_below;
+            if (slot_below_tag == '0) begin
+              state_q    <= WALK_FILL;
+              pristine_q <= 1'b1;
+            end else begin
+              state_q       <= WALK_VERIFY;
+              fetching_q    <= 1'b1;
+              fetch_level_q <= slot_below;
+            end
+          end
+        end
+        WALK_VERIFY: begin
+          if (verify_ready) begin
+            if (verify_error || verify_no_key || !verify_match) begin
+              state_q <= WALK_DRAIN;
+              fail_q <= 1'b1;
+              fault_valid_q <= 1'b1;
+              fault_q <= '{
+                  kind:
+                  verify_error
+                  ?
+                  FAULT_META_FETCH
+                  :
+                  verify_no_key
+                  ?
+                  FAULT_KEY_WAIT
+                  :
+                  level_q
+                  == '0 ?
+                  FAULT_BLOCK_TAG
+                  :
+                  FAULT_NODE_TAG,
+                  line_addr: meta_line_addr(ctr_base_i, tree_base_i, level_key(level_q, page_q)),
+                  slot: slot_t'(KEY_IDS),
+                  id: '0,
+                  write: 1'b0,
+                  internal: 1'b1
+              };
+            end else begin
+              state_q <= WALK_FILL;
+            end
+          end
+        end
+        WALK_FILL: begin
+          if (fill_ready_i) begin
+            state_q   <= WALK_FILL_WAIT;
+            refused_q <= 1'b0;
+          end
+        end
+        WALK_FILL_WAIT: begin
+          if (fill_refused_i) begin
+            refused_q <= 1'b1;
+          end
+          if (fill_ready_i) begin
+            if (level_q == '0) begin
+              state_q <= WALK_DRAIN;
+              fail_q  <= refused_q;
+            end else begin
+              level_q <= level_q - 1'b1;
+              if (pristine_q) begin
+                state_q <= WALK_FILL;
+              end else begin
+                parent_tag_q <= child_tag;
+                if (child_tag == '0) begin
+                  state_q    <= WALK_FILL;
+                  pristine_q <= 1'b1;
+                end else begin
+                  state_q <= WALK_VERIFY;
+                end
+              end
+            end
+          end
+        end
+        WALK_DRAIN: begin
+          // wait for every fetch and tag answer of this walk, and its fault
+          if (fetching_q) begin
+            fetching_q <= 1'b0;
+          end else if (settled && !fault_valid_q) begin
+            state_q <= WALK_END;
+          end
+        end
+        WALK_END: state_q <= WALK_IDLE;
+        default:  state_q <= WALK_IDLE;
+      endcase
+    end
+  end
+
+  assign fault_valid_o = fault_valid_q;
+  assign fault_o = fault_q;
+
+endmodule
