@@ -52,13 +52,13 @@ Ports
      - unpins a held line
    * - Update
      - answer 2 cycles after the request; ``ready`` is low only in eviction read and install cycles
-     - writes or increments a field of 1 to 64 bits at any bit offset, touching at most two slices; answers ``DONE`` or ``OVERFLOW`` with the old field, or ``GONE`` without a write
+     - writes or increments a field of 1 to 64 bits at any bit offset, touching at most two slices; answers ``DONE`` or ``OVERFLOW`` with the old field, or ``GONE`` without a write. With ``check_major`` set, slice 0 is read as well and the update answers ``GONE`` without a write unless slice 0 equals ``value``
    * - Read
      - data 1 cycle after the read; ``ready`` is low when an update or eviction read needs a requested slice at another line
      - returns the requested slices and whether the line still held the key
    * - Fill
      - visible to lookups 2 cycles after acceptance when a free or clean way exists, later behind a dirty victim
-     - the line is written whole, clean or dirty as requested
+     - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped
    * - Eviction
      - valid 3 cycles after the victim choice, held until taken
      - key and 64 bytes of a dirty victim; the fill installs in the cycle after the handoff
@@ -103,6 +103,9 @@ Ports
    * - Acknowledge
      - frees the hold entry at the next edge
      - give the ``entry`` of the write-back
+   * - Invalidate
+     - one cycle
+     - clears every line, fetch slot, hold entry and waiting write or fill. You must give it only while no tag line fetch or write-back is outstanding in memory
 
 
 A write and a fill wait in separate registers, and the fill goes first, so a write that waits for a way in its set never holds up the fills that free it.
@@ -112,14 +115,85 @@ Hold and fetch rules
 
 An evicted dirty tag line moves to the hold and serves lookups until memory acknowledges its write. A lookup of a tag that the held copy does not have answers ``BUSY``, so the line is not fetched while its write is outstanding, and a line whose older copy is in the hold is not evicted a second time (RULE_TAG_HOLD). A dirty line with a fetch outstanding is not evicted, so no write-back of a line is issued while a fetch of it is outstanding, and the fill merges into the on-chip copy (RULE_TAG_FETCH_ORDER).
 
+Metadata engine
+===============
+
+The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``) and its memory side (``cie_mde_mem``).
+
+Lookups
+-------
+
+A lookup runs through a five-stage pipeline that never stalls. It looks up the page's counter block, reads the major and the line's minor, and, for a read whose counter is not (0, 0), looks up the line's tag. The answer is given exactly 5 cycles after the lookup is accepted when the block and the tag are on chip, and for a write or a zero counter whenever the block is on chip. A lookup that cannot finish in the pipeline waits in a table with one entry per tracker entry and is looked up again later:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - The lookup waits for
+   * - Counter block not cached
+     - the end of the walk, which it starts if the walk is idle
+   * - Tag line not cached
+     - the fill of the tag line fetch that it started or joined
+   * - Cache port taken, fill of the block in progress, tag array busy
+     - nothing, it is looked up again at once
+
+Waiting lookups are looked up again ahead of new ones, lowest tracker entry first. Answers come in any order and carry the tracker entry. A write lookup leaves the line handle of its block with its tracker entry for the increment. Give ``write`` low on the lookup of a partial write, because only a read lookup returns the stored tag.
+
+Increments
+----------
+
+An increment is answered exactly ``CTR_INCR_LATENCY`` (2) cycles after it is accepted. It increments the minor in place through the line handle of the entry's last write lookup, and the cache checks the block's key and major in the same operation. The answer is OK with the new minor, OVERFLOW without a change at minor 127, or RETRY when the block has left the cache or is at another major, and then you must look the line up again. An increment is refused (``ready`` low) only in the cache's eviction read and install cycles.
+
+Walks
+-----
+
+One walk runs at a time, and the lookups of every page wait for it. It probes the counter block and then each node above it until it finds one on chip, or reaches the root. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
+
+Verified and pristine lines are installed clean. A fill that would evict a dirty line is refused, because dirty counter blocks and nodes are not written back yet. A refused node is dropped, and a refused counter block ends the walk with every lookup of its page answered ``CTR_FAULT`` and no fault logged.
+
+Tag lines
+---------
+
+A tag write from the tracker goes into the tag-line array without a fetch. A dirty tag line that leaves the array is written back with strobes for its dirty tags (ID class ``MEM_CLASS_TAG``, index 8 + hold entry), and a missing tag line is fetched (index the fetch slot). Write-back addresses go first, then walk fetches, then tag line fetches. The tag of line ``n`` is 64-bit slice ``n mod 8`` of its tag line, and tag byte 0 is bits 7 to 0.
+
+Tree initialization
+-------------------
+
+A TREE_CMD write or a zeroize of the tree key slot starts an initialization when none runs. Waiting and new lookups are answered ``CTR_UNAVAILABLE``, and increments RETRY. The engine waits until ``trk_mde_ctr_held_i`` is low, no tag write is offered, the walk is idle and no fetch or write-back is outstanding. It then pulses ``mde_tree_init_o`` for one cycle and clears both arrays without a write-back, asks the randomness unit for a 96-bit epoch, and on its arrival clears the root and the failed state and sets the tree ready. After reset the tree is not ready until the first initialization.
+
+Faults and counters
+-------------------
+
+Faults are raised with the internal bit, the tree key slot and the address of the metadata line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Raised when
+   * - 2, 3
+     - a fetched counter block or node does not match its parent's slot
+   * - 4
+     - a counter block, node or tag line fetch returns an error
+   * - 5
+     - a tag line write-back returns an error; the hold entry is released
+   * - 8
+     - the tagger answers ``no_key`` for a fetched line
+
+The lookups that wait on a failed walk or tag line fetch are answered ``CTR_FAULT``. The miss counters count a hit for every OK answer of a lookup that never missed its block, a miss once per lookup that started or joined a walk, every metadata and tag line fetch at its address handshake, and every tag line write-back at its address handshake.
+
 Testbench
 =========
 
 ``make test-mdc`` builds ``dv/mdc/cie_mdc_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mdc_seeds.txt``. The bench keeps its own model of the lines on chip, the newest value of every tag and the memory copy, and checks every answer against it. Directed tests name the rule they check. Add ``+trace`` to a run to print every request and answer.
 
+``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference, because nothing else sets it yet. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench.
+
 Limits
 ======
 
 - Neither array has been through synthesis with the ASAP7 library, so the 450 MHz target is not shown. The deepest path is the update merge in the second update cycle (slice select, field extract, increment, field insert), 55 two-input gate levels in a Yosys generic mapping with the RAMs cut out.
-- Invalidate-all clears the counter-and-node array only. The tag-line array and its hold keep their contents across a tree initialization.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
+- Dirty counter blocks and nodes are never written back, so the root and every parent slot stay zero in normal use, and a page whose counter block finds its set full of dirty blocks is answered ``CTR_FAULT``. The eviction buffer, write-back chains and the tree-failed state are not built.
+- One walk runs at a time, so misses of different pages are served one after another. There are no walk slots and no pending-fetch table, which a single walk does not need.
+- The engine has not been through synthesis.

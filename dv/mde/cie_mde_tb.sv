@@ -203,6 +203,9 @@ module cie_mde_tb;
   int unsigned faults_seen;
   int unsigned fault_answers;
   int unsigned increments;
+  int unsigned incr_retries;
+  int unsigned overflows;
+  major_t major_offset;
   int unsigned last_latency;
   bit allow_unavailable;
   bit allow_fault;
@@ -500,10 +503,13 @@ module cie_mde_tb;
         end else if (incr_answer.status == CTR_INCR_OVERFLOW) begin
           counter_t now = counter_of(entry[e].page, entry[e].line);
           check(now.minor == 7'h7F, "overflow below minor 127");
+          overflows++;
           line_busy[entry[e].page][entry[e].line] = 1'b0;
           entry[e].state = ENTRY_IDLE;
           done_ops++;
         end else begin
+          incr_retries++;
+          major_offset   = '0;
           entry[e].state = ENTRY_LOOKUP;
         end
       end
@@ -557,7 +563,7 @@ module cie_mde_tb;
             idx: trk_idx_t'(e),
             page: entry[e].page,
             line: entry[e].line,
-            major: entry[e].major
+            major: entry[e].major + major_offset
         };
       end
       if (!tag_valid && entry[e].state == ENTRY_TAG) begin
@@ -1087,6 +1093,31 @@ module cie_mde_tb;
     test_end(name, checks_before);
   endtask
 
+  // an increment at another major retries, and one at minor 127 overflows
+  task automatic test_increment_limits();
+    int unsigned checks_before = checks;
+    int unsigned retries = incr_retries;
+    ctr_status_e status;
+    test_begin("increment_limits");
+    major_offset = major_t'(1);
+    one_op(6, 33, 1'b1, status);
+    check(status == CTR_OK && incr_retries == retries + 1,
+          "increment at a stale major not answered RETRY once");
+    check(counter_of(6, 33).minor == 1, "minor not 1 after the retried write");
+    for (int w = 1; w < 127; w++) begin
+      one_op(6, 33, 1'b1, status);
+    end
+    check(counter_of(6, 33).minor == 127, "minor not 127 after 127 writes");
+    begin
+      int unsigned before_overflows = overflows;
+      one_op(6, 33, 1'b1, status);
+      check(overflows == before_overflows + 1, "write at minor 127 not answered OVERFLOW");
+      one_op(6, 33, 1'b0, status);
+      check(status == CTR_OK, "read after an overflow failed");
+    end
+    test_end("increment_limits", checks_before);
+  endtask
+
   initial begin
     int unsigned seed;
     string seed_name;
@@ -1104,6 +1135,7 @@ module cie_mde_tb;
     meta_tag_answer_valid = 1'b0;
     meta_tag_answer = '0;
     tagger_no_key = 1'b0;
+    major_offset = '0;
     lookup_valid = 1'b0;
     incr_valid = 1'b0;
     tag_valid = 1'b0;
@@ -1137,6 +1169,7 @@ module cie_mde_tb;
 
     test_not_ready_after_reset();
     test_hit_latency();
+    test_increment_limits();
     test_random("random_small_footprint", 3000, 50, 4);
     test_random("random_cache_footprint", 6000, 60, MDC_SETS);
     test_no_space();
