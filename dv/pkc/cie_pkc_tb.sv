@@ -59,7 +59,7 @@ module cie_pkc_tb;
     key_id_t key_id;
     page_addr_t page;
     major_t major;
-    bit expect_ready;
+    pkc_status_e expect_status;
   } lookup_t;
 
   typedef struct {
@@ -109,6 +109,10 @@ module cie_pkc_tb;
 
   // traffic switches
   bit lookups_on;
+  logic stalled;
+  logic stalled_q;
+  logic [31:0] wait_limit;
+  int unsigned key_offset;
   bit neighbours_on;
   int unsigned lookups_left;
   int unsigned tags_left;
@@ -246,8 +250,8 @@ module cie_pkc_tb;
       .mde_tag_req_i            (mde_tag_req),
       .tag_mde_answer_valid_o   (tag_mde_answer_valid),
       .tag_mde_answer_o         (tag_mde_answer),
-      .regs_pkc_key_wait_limit_i(32'hFFFF_FFFF),
-      .rng_pkc_stalled_i        (1'b0),
+      .regs_pkc_key_wait_limit_i(wait_limit),
+      .rng_pkc_stalled_i        (stalled),
       .pkc_cnt_key_miss_o       (pkc_cnt_key_miss)
   );
 
@@ -381,7 +385,12 @@ module cie_pkc_tb;
         end
       end
     end
-    if (jobs.size() != 0 && jobs[0].due <= cycle) begin
+    // a health alarm drops the job in the masked unit
+    stalled_q <= stalled;
+    if (stalled_q && !stalled) begin
+      jobs.delete();
+    end
+    if (!stalled && jobs.size() != 0 && jobs[0].due <= cycle) begin
       job_t job;
       job = jobs.pop_front();
       mdu_pkc_key_valid <= 1'b1;
@@ -417,7 +426,11 @@ module cie_pkc_tb;
       lookup.key_id = trk_pkc_lookup.key_id;
       lookup.page = trk_pkc_lookup.page;
       lookup.major = trk_pkc_lookup.major;
-      lookup.expect_ready = lookup.ctr ? ctr_valid[lookup.key_id] : xts_valid[lookup.key_id];
+      if (lookup.ctr ? !ctr_valid[lookup.key_id] : !xts_valid[lookup.key_id]) begin
+        lookup.expect_status = PKC_NO_KEY;
+      end else begin
+        lookup.expect_status = stalled ? PKC_TIMEOUT : PKC_READY;
+      end
       lookups[trk_pkc_lookup.idx] = lookup;
       lookups_left--;
     end
@@ -431,7 +444,7 @@ module cie_pkc_tb;
         trk_pkc_lookup.key_id <= key_id_t'($urandom % DATA_KEYS);
         trk_pkc_lookup.ctr <= ($urandom % 100) < ctr_percent;
         trk_pkc_lookup.page <= page_addr_t'(28'h0ABC_000 + $urandom % PAGES);
-        trk_pkc_lookup.major <= major_t'(64'h1234_5678_0000_0000 + $urandom % MAJORS);
+        trk_pkc_lookup.major <= major_t'(64'h1234_5678_0000_0000 + key_offset + $urandom % MAJORS);
       end
     end
   end
@@ -446,11 +459,11 @@ module cie_pkc_tb;
       lookup = lookups[pkc_trk_answer.idx];
       answers++;
       report(lookup.busy, $sformatf("answer for idle tracker %0d", pkc_trk_answer.idx));
-      report((pkc_trk_answer.status == PKC_READY) == lookup.expect_ready, $sformatf(
+      report(pkc_trk_answer.status == lookup.expect_status, $sformatf(
              "tracker %0d status %s, expected %s",
              pkc_trk_answer.idx,
              pkc_trk_answer.status.name(),
-             lookup.expect_ready ? "READY" : "NO_KEY"
+             lookup.expect_status.name()
              ));
       if (pkc_trk_answer.status == PKC_READY) begin
         checks.push_back('{idx: pkc_trk_answer.idx, entry: pkc_trk_answer.entry});
@@ -513,7 +526,7 @@ module cie_pkc_tb;
       tag_expect_t expected;
       longint tag;
       expected.op = mde_tag_req.op;
-      expected.no_key = !ctr_valid[KEY_IDS];
+      expected.no_key = !ctr_valid[KEY_IDS] || stalled;
       if (mde_tag_req.kind == META_BLOCK) begin
         void'(cie_pkc_ref_block_tag(working_ctr[KEY_IDS], longint'(mde_tag_req.object),
                                     mde_tag_req.content, tag));
@@ -540,7 +553,7 @@ module cie_pkc_tb;
       if ($urandom % 2) begin
         int unsigned sum;
         request.kind = META_BLOCK;
-        content[63:0] = 64'h0000_0001_0000_0000 + 64'($urandom % TAG_EPOCHS);
+        content[63:0] = 64'h0000_0001_0000_0000 + 64'(key_offset + $urandom % TAG_EPOCHS);
         sum = 0;
         for (int n = 0; n < LINES_PER_PAGE; n++) begin
           sum += int'(content[64+7*n+:7]);
@@ -551,7 +564,7 @@ module cie_pkc_tb;
       end else begin
         logic [63:0] version;
         request.kind = META_NODE;
-        version = 64'(($urandom % TAG_EPOCHS) * 128 + $urandom % 128);
+        version = 64'((key_offset + $urandom % TAG_EPOCHS) * 128 + $urandom % 128);
         content[63:0] = version;
         request.object = {8'(1 + $urandom % 3), 40'($urandom % TAG_PAGES)};
         request.epoch = version >> 7;
@@ -593,7 +606,8 @@ module cie_pkc_tb;
         return 1'b0;
       end
     end
-    return lookups_left == 0 && tags_left == 0 && tag_expects.size() == 0 && jobs.size() == 0
+    return lookups_left == 0 && tags_left == 0 && tag_expects.size() == 0
+        && (stalled || jobs.size() == 0)
         && checks.size() == 0 && !reading_valid && !checking_valid && !trk_pkc_lookup_valid && !mde_tag_req_valid
         && !pkc_ks_derive_valid;
   endfunction
@@ -654,6 +668,10 @@ module cie_pkc_tb;
     lookups_left = 0;
     tags_left = 0;
     ctr_percent = 80;
+    stalled = 1'b0;
+    stalled_q = 1'b0;
+    wait_limit = 32'hFFFF_FFFF;
+    key_offset = 0;
     reading_valid = 1'b0;
     checking_valid = 1'b0;
     mde_tag_req_valid = 1'b0;
@@ -734,6 +752,23 @@ module cie_pkc_tb;
     no_key_tags = 0;
     run_traffic("tags without the tree key", 100, 20);
     report(no_key_tags == 20, $sformatf("%0d of 20 tag requests answered no_key", no_key_tags));
+
+    // key-wait limit: fresh keys during a stall time out, then derive once it ends
+    $display("[pkc] key-wait limit");
+    working_ctr[KEY_IDS] = random_key();
+    ctr_valid[KEY_IDS] <= 1'b1;
+    key_offset  = 16;
+    ctr_percent = 100;
+    wait_limit <= 32'd60;
+    stalled <= 1'b1;
+    repeat (4) @(posedge clk);
+    no_key_tags = 0;
+    run_traffic("fresh keys through a stall", 120, 16);
+    report(no_key_tags == 16, $sformatf("%0d of 16 tag requests timed out", no_key_tags));
+    stalled <= 1'b0;
+    wait_limit <= 32'hFFFF_FFFF;
+    repeat (4) @(posedge clk);
+    run_traffic("the same keys after the stall", 200, 30);
 
     neighbours_on = 1'b0;
     repeat (LANE_LATENCY + 2) @(posedge clk);
