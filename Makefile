@@ -13,12 +13,13 @@ FORMAT_SOURCES := $(shell find rtl dv -type f \( -name '*.sv' -o -name '*.svh' \
 FORMAT_FILES ?= $(FORMAT_SOURCES)
 
 # units tested on their own until they join the top: name and top module
-UNITS := aes rng mdu ghash mdc
+UNITS := aes rng mdu ghash mdc pkc
 UNIT_TOP_aes := cie_aes_pipeline
 UNIT_TOP_rng := cie_rng
 UNIT_TOP_mdu := cie_mdu
 UNIT_TOP_ghash := cie_ghash
 UNIT_TOP_mdc := cie_mdc
+UNIT_TOP_pkc := cie_pkc
 unit_sources = rtl/build/$(2)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv -f rtl/cie_$(1).f \
   rtl/checkers/cie_$(1)_checker.sv
 

@@ -6,9 +6,8 @@ PKC_DV_WORK ?= $(PKC_DV_REPO)/build/pkc/sim
 PKC_TEST_SEED_NAME ?= amber
 PKC_TEST_SEED ?= 6151
 PKC_TEST_BUILDS ?= large small
-PKC_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/lib/cie_ram_1r1w.sv -f rtl/cie_aes.f rtl/aes/cie_aes_side_arb.sv \
-  -f rtl/cie_ghash.f rtl/pkc/cie_pkc_pkg.sv rtl/pkc/cie_pkc_waiters.sv rtl/pkc/cie_pkc_tagger.sv \
-  rtl/pkc/cie_pkc.sv rtl/checkers/cie_aes_checker.sv rtl/checkers/cie_aes_side_arb_checker.sv \
+PKC_TEST_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_aes.f rtl/aes/cie_aes_side_arb.sv -f rtl/cie_ghash.f \
+  -f rtl/cie_pkc.f rtl/checkers/cie_aes_checker.sv rtl/checkers/cie_aes_side_arb_checker.sv \
   rtl/checkers/cie_ghash_checker.sv rtl/checkers/cie_pkc_checker.sv dv/pkc/cie_pkc_tb.sv \
   dv/pkc/cie_pkc_ref.c dv/model/cie_crypto.c dv/model/cie_ctr.c
 PKC_VERILATOR_FLAGS = --binary --timing --assert -j 2 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --x-assign unique --x-initial unique \
