@@ -510,6 +510,15 @@ module cie_pkc_tb;
     checking_valid <= reading_valid;
     checking <= reading;
     reading_valid <= 1'b0;
+    // reads of other tracker entries keep either bank busy at random
+    if (rst_n && neighbours_on && ($urandom % 3) == 0) begin
+      trk_pkc_issue_rd_valid <= 1'b1;
+      trk_pkc_issue_rd_entry <= pkc_idx_t'($urandom % PKC_ENTRIES);
+    end
+    if (rst_n && neighbours_on && ($urandom % 3) == 0) begin
+      trk_pkc_data_rd_valid <= 1'b1;
+      trk_pkc_data_rd_entry <= pkc_idx_t'($urandom % PKC_ENTRIES);
+    end
     if (checks.size() != 0 && !reading_valid && ($urandom % 2) == 0) begin
       reading = checks.pop_front();
       reading_valid <= 1'b1;

@@ -132,8 +132,8 @@ module cie_pkc
   entry_vec_t                     entry_need_q;
   entry_vec_t                     entry_ctr_q;
   entry_vec_t                     entry_again_q;
-  pkc_tag_t                       entry_tag_q         [    ENTRIES];
-  pin_count_t                     entry_pins_q        [    ENTRIES];
+  pkc_tag_t                       entry_tag_q          [    ENTRIES];
+  pin_count_t                     entry_pins_q         [    ENTRIES];
   entry_vec_t                     entry_pinned;
   entry_vec_t                     entry_kill;
 
@@ -218,7 +218,7 @@ module cie_pkc
   key256_t                        install_k1_q;
   key256_t                        install_k2_q;
   block_t                         install_h_q;
-  block_t                         install_power_q     [POWER_STEPS];
+  block_t                         install_power_q      [POWER_STEPS];
   step_t                          install_step_q;
   logic                           install_side_back;
   logic                           install_ghash_back;
@@ -236,8 +236,10 @@ module cie_pkc
   logic                           tag_answer_valid;
   logic                           tag_release_valid;
   pkc_idx_t                       tag_release_entry;
-  logic                           tag_read_valid;
-  logic                           tag_read_grant;
+  logic                           tag_key_read_valid;
+  logic                           tag_power_read_valid;
+  logic                           tag_key_read_grant;
+  logic                           tag_power_read_grant;
   pkc_idx_t                       tag_read_entry;
   logic                           tag_side_valid;
   logic                           tag_side_ready;
@@ -765,11 +767,12 @@ module cie_pkc
   end
 
   // bank reads, the tracker first
-  assign tag_read_grant = tag_read_valid && !trk_pkc_issue_rd_valid_i && !trk_pkc_data_rd_valid_i;
-  assign issue_rd_valid = trk_pkc_issue_rd_valid_i || tag_read_grant;
+  assign tag_key_read_grant = tag_key_read_valid && !trk_pkc_issue_rd_valid_i;
+  assign tag_power_read_grant = tag_power_read_valid && !trk_pkc_data_rd_valid_i;
+  assign issue_rd_valid = trk_pkc_issue_rd_valid_i || tag_key_read_grant;
   assign issue_rd_entry = trk_pkc_issue_rd_valid_i ? trk_pkc_issue_rd_entry_i : tag_read_entry;
-  assign data_rd_valid  = trk_pkc_data_rd_valid_i || tag_read_grant;
-  assign data_rd_entry  = trk_pkc_data_rd_valid_i ? trk_pkc_data_rd_entry_i : tag_read_entry;
+  assign data_rd_valid = trk_pkc_data_rd_valid_i || tag_power_read_grant;
+  assign data_rd_entry = trk_pkc_data_rd_valid_i ? trk_pkc_data_rd_entry_i : tag_read_entry;
 
   // issue bank: K2 of a pair, or the counter-mode K
   cie_ram_1r1w #(
@@ -804,42 +807,44 @@ module cie_pkc
 
   // counter block and node tags
   cie_pkc_tagger u_tagger (
-      .clk_i                  (clk_i),
-      .rst_ni                 (rst_ni),
-      .mde_tag_req_valid_i    (mde_tag_req_valid_i),
-      .tag_mde_req_ready_o    (tag_mde_req_ready_o),
-      .mde_tag_req_i          (mde_tag_req_i),
-      .tag_mde_answer_valid_o (tag_mde_answer_valid_o),
-      .tag_mde_answer_o       (tag_mde_answer_o),
-      .tag_pkc_lookup_valid_o (tag_lookup_valid),
-      .pkc_tag_lookup_ready_i (tag_lookup_ready),
-      .tag_pkc_lookup_o       (tag_lookup),
-      .pkc_tag_answer_valid_i (tag_answer_valid),
-      .pkc_tag_answer_slot_i  (tag_slot_t'(waiter_answer.waiter - waiter_idx_t'(TRACKERS))),
-      .pkc_tag_answer_status_i(waiter_answer.status),
-      .pkc_tag_answer_entry_i (waiter_answer.entry),
-      .tag_pkc_release_valid_o(tag_release_valid),
-      .tag_pkc_release_entry_o(tag_release_entry),
-      .tag_pkc_read_valid_o   (tag_read_valid),
-      .pkc_tag_read_ready_i   (tag_read_grant),
-      .tag_pkc_read_entry_o   (tag_read_entry),
-      .pkc_tag_key_i          (pkc_trk_issue_key_o),
-      .pkc_tag_powers_i       (pkc_trk_ctr_data_o),
-      .tag_side_valid_o       (tag_side_valid),
-      .side_tag_ready_i       (tag_side_ready),
-      .tag_side_key_o         (tag_side_key),
-      .tag_side_data_o        (tag_side_data),
-      .tag_side_slot_o        (tag_side_slot),
-      .side_tag_valid_i       (aes_pkc_side_valid_i && aes_pkc_side_tag_i[0] == CLIENT_TAGGER),
-      .side_tag_slot_i        (aes_pkc_side_tag_i[TAG_SLOT_W:1]),
-      .side_tag_data_i        (aes_pkc_side_data_i),
-      .tag_ghash_valid_o      (tag_ghash_valid),
-      .ghash_tag_ready_i      (tag_ghash_ready),
-      .tag_ghash_req_o        (tag_ghash_req),
-      .tag_ghash_slot_o       (tag_ghash_slot),
-      .ghash_tag_valid_i      (ghash_pkc_valid_i && ghash_pkc_result_i.tag[0] == CLIENT_TAGGER),
-      .ghash_tag_slot_i       (ghash_pkc_result_i.tag[TAG_SLOT_W:1]),
-      .ghash_tag_hash_i       (ghash_pkc_result_i.hash)
+      .clk_i                     (clk_i),
+      .rst_ni                    (rst_ni),
+      .mde_tag_req_valid_i       (mde_tag_req_valid_i),
+      .tag_mde_req_ready_o       (tag_mde_req_ready_o),
+      .mde_tag_req_i             (mde_tag_req_i),
+      .tag_mde_answer_valid_o    (tag_mde_answer_valid_o),
+      .tag_mde_answer_o          (tag_mde_answer_o),
+      .tag_pkc_lookup_valid_o    (tag_lookup_valid),
+      .pkc_tag_lookup_ready_i    (tag_lookup_ready),
+      .tag_pkc_lookup_o          (tag_lookup),
+      .pkc_tag_answer_valid_i    (tag_answer_valid),
+      .pkc_tag_answer_slot_i     (tag_slot_t'(waiter_answer.waiter - waiter_idx_t'(TRACKERS))),
+      .pkc_tag_answer_status_i   (waiter_answer.status),
+      .pkc_tag_answer_entry_i    (waiter_answer.entry),
+      .tag_pkc_release_valid_o   (tag_release_valid),
+      .tag_pkc_release_entry_o   (tag_release_entry),
+      .tag_pkc_key_read_valid_o  (tag_key_read_valid),
+      .pkc_tag_key_read_ready_i  (!trk_pkc_issue_rd_valid_i),
+      .tag_pkc_power_read_valid_o(tag_power_read_valid),
+      .pkc_tag_power_read_ready_i(!trk_pkc_data_rd_valid_i),
+      .tag_pkc_read_entry_o      (tag_read_entry),
+      .pkc_tag_key_i             (pkc_trk_issue_key_o),
+      .pkc_tag_powers_i          (pkc_trk_ctr_data_o),
+      .tag_side_valid_o          (tag_side_valid),
+      .side_tag_ready_i          (tag_side_ready),
+      .tag_side_key_o            (tag_side_key),
+      .tag_side_data_o           (tag_side_data),
+      .tag_side_slot_o           (tag_side_slot),
+      .side_tag_valid_i          (aes_pkc_side_valid_i && aes_pkc_side_tag_i[0] == CLIENT_TAGGER),
+      .side_tag_slot_i           (aes_pkc_side_tag_i[TAG_SLOT_W:1]),
+      .side_tag_data_i           (aes_pkc_side_data_i),
+      .tag_ghash_valid_o         (tag_ghash_valid),
+      .ghash_tag_ready_i         (tag_ghash_ready),
+      .tag_ghash_req_o           (tag_ghash_req),
+      .tag_ghash_slot_o          (tag_ghash_slot),
+      .ghash_tag_valid_i         (ghash_pkc_valid_i && ghash_pkc_result_i.tag[0] == CLIENT_TAGGER),
+      .ghash_tag_slot_i          (ghash_pkc_result_i.tag[TAG_SLOT_W:1]),
+      .ghash_tag_hash_i          (ghash_pkc_result_i.hash)
   );
 
   // slots with a withdrawn entry still pinned

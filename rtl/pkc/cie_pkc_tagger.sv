@@ -25,9 +25,11 @@ module cie_pkc_tagger
     output logic        tag_pkc_release_valid_o,
     output pkc_idx_t    tag_pkc_release_entry_o,
 
-    // bank reads, data one cycle after the grant
-    output logic          tag_pkc_read_valid_o,
-    input  logic          pkc_tag_read_ready_i,
+    // bank reads in cycles the tracker leaves free, data one cycle after the grant
+    output logic          tag_pkc_key_read_valid_o,
+    input  logic          pkc_tag_key_read_ready_i,
+    output logic          tag_pkc_power_read_valid_o,
+    input  logic          pkc_tag_power_read_ready_i,
     output pkc_idx_t      tag_pkc_read_entry_o,
     input  key256_t       pkc_tag_key_i,
     input  ctr_data_key_t pkc_tag_powers_i,
@@ -134,7 +136,14 @@ module cie_pkc_tagger
   tag_slot_t                         ghash_pick;
   logic                              accept;
   logic                              lookup_grant;
-  logic                              read_grant;
+  logic                              key_grant;
+  logic                              power_grant;
+  logic                              read_finish;
+  slot_vec_t                         key_asked_q;
+  slot_vec_t                         power_asked_q;
+  logic                              key_load_q;
+  logic                              power_load_q;
+  tag_slot_t                         load_slot_q;
   logic                              side_grant;
   logic                              ghash_grant;
   logic                              answer_take;
@@ -175,12 +184,42 @@ module cie_pkc_tagger
       };
   assign lookup_grant = tag_pkc_lookup_valid_o && pkc_tag_lookup_ready_i;
 
-  // read K and the powers, then give the pin back
-  assign tag_pkc_read_valid_o = |read_vec;
+  // Read K and the powers of one slot at a time, each bank when the tracker
+  // leaves it free, then give the pin back.
   assign tag_pkc_read_entry_o = entry_q[read_pick];
-  assign read_grant = tag_pkc_read_valid_o && pkc_tag_read_ready_i;
-  assign tag_pkc_release_valid_o = read_grant;
+  assign tag_pkc_key_read_valid_o = |read_vec && !key_asked_q[read_pick];
+  assign tag_pkc_power_read_valid_o = |read_vec && !power_asked_q[read_pick];
+  assign key_grant = tag_pkc_key_read_valid_o && pkc_tag_key_read_ready_i;
+  assign power_grant = tag_pkc_power_read_valid_o && pkc_tag_power_read_ready_i;
+  assign read_finish = |read_vec && (key_asked_q[read_pick] || key_grant)
+      && (power_asked_q[read_pick] || power_grant);
+  assign tag_pkc_release_valid_o = read_finish;
   assign tag_pkc_release_entry_o = entry_q[read_pick];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_asked_q <= '0;
+      power_asked_q <= '0;
+      key_load_q <= 1'b0;
+      power_load_q <= 1'b0;
+      load_slot_q <= '0;
+    end else begin
+      key_load_q   <= key_grant;
+      power_load_q <= power_grant;
+      if (|read_vec) begin
+        load_slot_q <= read_pick;
+      end
+      for (int unsigned s = 0; s < TAG_SLOTS; s++) begin
+        if (state_q[s] != TAG_READ) begin
+          key_asked_q[s]   <= 1'b0;
+          power_asked_q[s] <= 1'b0;
+        end else if (read_pick == tag_slot_t'(s)) begin
+          key_asked_q[s]   <= key_asked_q[s] || key_grant;
+          power_asked_q[s] <= power_asked_q[s] || power_grant;
+        end
+      end
+    end
+  end
 
   // E_K(J0)
   assign tag_side_valid_o = |side_vec;
@@ -267,7 +306,7 @@ module cie_pkc_tagger
             end
           end
           TAG_READ: begin
-            if (read_grant && read_pick == tag_slot_t'(s)) begin
+            if (read_finish && read_pick == tag_slot_t'(s)) begin
               state_q[s] <= TAG_LOAD;
             end
           end
@@ -319,8 +358,10 @@ module cie_pkc_tagger
       if (accept && tail_q == tag_slot_t'(s)) begin
         req_q[s] <= mde_tag_req_i;
       end
-      if (state_q[s] == TAG_LOAD) begin
+      if (key_load_q && load_slot_q == tag_slot_t'(s)) begin
         key_q[s] <= pkc_tag_key_i;
+      end
+      if (power_load_q && load_slot_q == tag_slot_t'(s)) begin
         powers_q[s] <= pkc_tag_powers_i;
       end
       if (side_tag_valid_i && side_tag_slot_i == tag_slot_t'(s)) begin
