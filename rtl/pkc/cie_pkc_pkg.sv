@@ -17,7 +17,7 @@ package cie_pkc_pkg;
   localparam slot_t TREE_SLOT = slot_t'(KEY_IDS);
 
   // tag requests in flight in the tagger, each holding at most one pin
-  localparam int unsigned TAG_SLOTS = 4;
+  localparam int unsigned TAG_SLOTS = (TRACKERS >= 64) ? 4 : 2;
   localparam int unsigned TAG_SLOT_W = $clog2(TAG_SLOTS);
 
   // waiters: one per tracker entry, then one per tagger slot
