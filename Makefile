@@ -90,6 +90,7 @@ include dv/rng/rng.mk
 include dv/mdu/mdu.mk
 include dv/ghash/ghash.mk
 include dv/mdc/mdc.mk
+include dv/regs/regs.mk
 include syn/aes_stage/aes_stage.mk
 include syn/synth.mk
 include dv/murphi/murphi.mk
@@ -99,7 +100,7 @@ test-model:
 	$(MAKE) --no-print-directory -C dv/model test vectors
 
 # model and unit testbenches first, then the top-level suite
-test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-top
+test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-regs test-top
 
 # apply every deliberate test bug of the mutant table to a copy and run its catching test
 mutants:
