@@ -1501,11 +1501,19 @@ tag is not checked. The fault log types are listed with FAULT_DATA1 below.
 Fault log
 ---------
 
-The fault log is a FIFO of 16 entries. An entry is pushed for every case
-that has a type in the table above. When the FIFO is full, a new entry is
-dropped and the lost count in FAULT_COUNT is incremented (it saturates at
-65,535). FAULT_DATA0 and FAULT_DATA1 show the oldest entry, and writing one
-to FAULT_POP bit 0 removes it. While the log is empty both read as zero.
+The fault log is a FIFO of 16 entries in both builds. An entry is pushed for
+every case that has a type in the table above. When the FIFO is full, a new
+entry is dropped and the lost count in FAULT_COUNT is incremented (it
+saturates at 65,535). FAULT_DATA0 and FAULT_DATA1 show the oldest entry, and
+writing one to FAULT_POP bit 0 removes it. While the log is empty both read
+as zero, and a pop has no effect.
+
+Up to two entries can arrive in one cycle. An entry raised by a request on
+its data line is pushed ahead of an entry raised by the metadata engine in
+the same cycle. Room is judged on the fill at the start of the cycle, so an
+entry that arrives while the log holds 16 entries is lost even if a pop
+takes effect in the same cycle. Writing one to FAULT_POP bit 1 clears the
+lost count. Entries lost in the cycle of the clear are counted after it.
 
 An entry raised by the metadata engine or by a re-encryption job, rather
 than by a request, has the internal bit set and its AXI ID and write bit
@@ -1540,7 +1548,8 @@ writing one to it.
      - A LOAD command finishes, installed or aborted
    * - 4
      - Lockdown
-     - A key ID is locked
+     - A key ID is locked. A data tag mismatch on a key ID that is already
+       locked does not lock it again and does not set the bit.
 
 Counters
 --------
@@ -1978,7 +1987,9 @@ Register fields
        tree key. A larger slot is refused.
    * -
      - 9:8
-     - Operation: 1 LOAD, 2 ZEROIZE. Other values are refused.
+     - Operation: 1 LOAD, 2 ZEROIZE. Other values are refused. A LOAD of a
+       key ID is refused from the cycle in which a data tag mismatch arrives
+       that will lock it, before KEY_LOCKED is set.
    * - KEY_STATUS
      - 0
      - Tree key valid

@@ -62,6 +62,8 @@
 #define CIE_REG_CNT_META_WRITES      0x128u
 #define CIE_REG_CNT_KEY_MISSES       0x12Cu
 #define CIE_REG_CNT_OVERFLOWS        0x130u
+#define CIE_REG_CNT(i)               (0x100u + 4u * (uint32_t)(i))
+#define CIE_COUNTERS                 13u
 
 /* Region table, n below CAP0.REGIONS */
 #define CIE_REG_REGION_BASE(n)       (0x400u + 16u * (uint32_t)(n))
@@ -163,6 +165,10 @@
 #define CIE_HEALTH_STATUS_STARTUP    (1u << 2)
 #define CIE_HEALTH_STATUS_SEEDED     (1u << 3)
 #define CIE_HEALTH_CTRL_CLEAR_ALARM  (1u << 0)
+
+/* Fault log, the same in both builds */
+#define CIE_FAULT_LOG_DEPTH          16u
+#define CIE_FAULT_LOST_MAX           0xFFFFu
 
 /* FAULT_COUNT */
 #define CIE_FAULT_COUNT_ENTRIES_SHIFT  0u
