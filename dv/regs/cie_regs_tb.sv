@@ -472,6 +472,27 @@ module cie_regs_tb;
     reg_write(REG_KEY_CMD, 32'h200 | 32'(locked));
     reg_write(REG_KEY_CMD, load);
     reg_write(REG_IRQ_STATUS, 32'h10);
+
+    $display("[regs] two key IDs locked in one cycle, lowest first");
+    begin
+      key_id_t high = key_id_t'(KEY_IDS - 1);
+      key_id_t low = key_id_t'($urandom_range(KEY_IDS - 2));
+      fault_event_t other = random_fault(1'b0);
+      enable = (64'd1 << high) | (64'd1 << low);
+      reg_write(REG_LOCKDOWN_EN_LO, enable[31:0]);
+      reg_write(REG_LOCKDOWN_EN_HI, enable[63:32]);
+      locks.delete();
+      mismatch.slot = slot_t'(high);
+      other.kind = FAULT_DATA_TAG;
+      other.slot = slot_t'(low);
+      faults(1'b1, mismatch, 1'b1, other);
+      wait_cycles(LOCK_WAIT);
+      check(locks.size() == 2 && locks[0] == low && locks[1] == high, $sformatf(
+            "%0d locks after mismatches on key IDs %0d and %0d", locks.size(), low, high));
+      reg_write(REG_KEY_CMD, 32'h100 | 32'(high), 1'b1);
+      reg_write(REG_KEY_CMD, 32'h100 | 32'(low), 1'b1);
+    end
+    reg_write(REG_IRQ_STATUS, 32'h10);
     reg_write(REG_LOCKDOWN_EN_LO, 32'd0);
     reg_write(REG_LOCKDOWN_EN_HI, 32'd0);
     reg_write(REG_IRQ_ENABLE, 32'h0);

@@ -28,6 +28,8 @@ module cie_lockdown
     output logic [KEY_IDS-1:0] flt_regs_locked_o
 );
 
+  localparam int unsigned LEVELS = $clog2(KEY_IDS);
+
   logic [KEY_IDS-1:0] mismatch;
   logic [KEY_IDS-1:0] request;
   logic [KEY_IDS-1:0] pending_q;
@@ -35,6 +37,8 @@ module cie_lockdown
   logic [KEY_IDS-1:0] grant;
   logic [KEY_IDS-1:0] issued;
   logic [KEY_IDS-1:0] zeroized;
+  logic [LEVELS:0][KEY_IDS-1:0] node_valid;
+  key_id_t [LEVELS:0][KEY_IDS-1:0] node_key_id;
   logic pick_valid;
   key_id_t pick;
   logic lock_valid_q;
@@ -53,17 +57,25 @@ module cie_lockdown
   // on one key gives one lock and one interrupt.
   assign request = mismatch & regs_flt_lock_enable_i & ~locked_q & ~ks_flt_locked_i;
 
-  // pick the lowest waiting key ID
+  // pick the lowest waiting key ID through a tree of pairwise choices
   always_comb begin
-    pick_valid = 1'b0;
-    pick = '0;
-    for (int k = KEY_IDS - 1; k >= 0; k--) begin
-      if (pending_q[k]) begin
-        pick_valid = 1'b1;
-        pick = key_id_t'(k);
+    node_valid  = '0;
+    node_key_id = '0;
+    for (int k = 0; k < KEY_IDS; k++) begin
+      node_valid[0][k]  = pending_q[k];
+      node_key_id[0][k] = key_id_t'(k);
+    end
+    for (int level = 1; level <= LEVELS; level++) begin
+      for (int n = 0; n < (KEY_IDS >> level); n++) begin
+        node_valid[level][n] = node_valid[level-1][2*n] || node_valid[level-1][2*n+1];
+        node_key_id[level][n] = node_valid[level-1][2*n]
+            ? node_key_id[level-1][2*n] : node_key_id[level-1][2*n+1];
       end
     end
   end
+
+  assign pick_valid = node_valid[LEVELS][0];
+  assign pick = node_key_id[LEVELS][0];
 
   assign grant = pick_valid ? (KEY_IDS'(1) << pick) : '0;
 
