@@ -94,6 +94,7 @@ include dv/ghash/ghash.mk
 include dv/pkc/pkc.mk
 include dv/mdc/mdc.mk
 include dv/mde/mde.mk
+include dv/regs/regs.mk
 include syn/aes_stage/aes_stage.mk
 include syn/synth.mk
 include dv/murphi/murphi.mk
@@ -103,7 +104,7 @@ test-model:
 	$(MAKE) --no-print-directory -C dv/model test vectors
 
 # model and unit testbenches first, then the top-level suite
-test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-mde test-pkc test-top
+test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-mde test-pkc test-regs test-top
 
 # apply every deliberate test bug of the mutant table to a copy and run its catching test
 mutants:
