@@ -20,7 +20,8 @@ module cie_fifo #(
     output logic [COUNT_W-1:0] count_o
 );
 
-  logic [WIDTH-1:0] slot_q[DEPTH];
+  // Keep the slots packed, so synthesis maps them to flops and never to a memory.
+  logic [DEPTH-1:0][WIDTH-1:0] slot_q;
   logic [PTR_W-1:0] wr_ptr_q;
   logic [PTR_W-1:0] rd_ptr_q;
   logic [COUNT_W-1:0] count_q;
