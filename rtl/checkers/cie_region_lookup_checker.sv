@@ -12,6 +12,7 @@ module cie_region_lookup_checker
     input line_req_t                 fe_lkp_req_i,
     input region_t     [REGIONS-1:0] regs_lkp_region_i,
     input lookup_cfg_t               regs_lkp_cfg_i,
+    input logic                      mde_lkp_ctr_open_i,
     input logic                      lkp_trk_req_valid_o,
     input trk_req_t                  lkp_trk_req_o
 );
@@ -28,6 +29,7 @@ module cie_region_lookup_checker
   logic region_hit;
   logic area_hit;
   logic window_hit;
+  logic ctr_open;
 
   // test an address against one aligned area and its enable bit
   function automatic logic in_area(line_addr_t line_addr, addr_t base, int unsigned size_log2);
@@ -46,6 +48,7 @@ module cie_region_lookup_checker
       fe_lkp_req_i.line_addr, regs_lkp_cfg_i.tree_base, TREE_AREA_LOG2
   );
   assign window_hit = in_area(fe_lkp_req_i.line_addr, regs_lkp_cfg_i.prot_base, PROT_WINDOW_LOG2);
+  assign ctr_open = window_hit && mde_lkp_ctr_open_i;
 
   always_comb begin
     region_hit = 1'b0;
@@ -74,13 +77,13 @@ module cie_region_lookup_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fe_lkp_req_valid_i && area_hit |-> ##LOOKUP_STAGES lkp_trk_req_o.attr.access_fault);
 
-  // outside every area only the policy rules fault
+  // outside every area only the policy rules fault, counter mode needs the window and an open tree
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fe_lkp_req_valid_i && !area_hit && window_hit |-> ##LOOKUP_STAGES
+    fe_lkp_req_valid_i && !area_hit && ctr_open |-> ##LOOKUP_STAGES
         lkp_trk_req_o.attr.access_fault == (lkp_trk_req_o.attr.policy == POLICY_RESERVED));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fe_lkp_req_valid_i && !area_hit && !window_hit |-> ##LOOKUP_STAGES
+    fe_lkp_req_valid_i && !area_hit && !ctr_open |-> ##LOOKUP_STAGES
         lkp_trk_req_o.attr.access_fault
             == (lkp_trk_req_o.attr.policy inside {POLICY_CTR, POLICY_RESERVED}));
 
@@ -102,6 +105,7 @@ bind cie_region_lookup cie_region_lookup_checker u_region_lookup_checker (
     .fe_lkp_req_i       (fe_lkp_req_i),
     .regs_lkp_region_i  (regs_lkp_region_i),
     .regs_lkp_cfg_i     (regs_lkp_cfg_i),
+    .mde_lkp_ctr_open_i (mde_lkp_ctr_open_i),
     .lkp_trk_req_valid_o(lkp_trk_req_valid_o),
     .lkp_trk_req_o      (lkp_trk_req_o)
 );

@@ -14,6 +14,9 @@ module cie_region_lookup
     input region_t     [REGIONS-1:0] regs_lkp_region_i,
     input lookup_cfg_t               regs_lkp_cfg_i,
 
+    // counter-mode lines may be attributed
+    input logic mde_lkp_ctr_open_i,
+
     // attributed requests to the tracker, LOOKUP_STAGES cycles later
     output logic     lkp_trk_req_valid_o,
     output trk_req_t lkp_trk_req_o
@@ -35,6 +38,7 @@ module cie_region_lookup
   logic tag_area_hit;
   logic tree_area_hit;
   logic window_hit_s1;
+  logic ctr_open_s1;
 
   logic valid_s1_q;
   line_req_t req_s1_q;
@@ -42,7 +46,7 @@ module cie_region_lookup
   line_attr_t [GROUPS-1:0] group_attr_s1_q;
   line_attr_t default_attr_s1_q;
   logic area_fault_s1_q;
-  logic window_hit_s1_q;
+  logic ctr_open_s1_q;
 
   logic [GROUPS-1:0] group_pick_s2;
   line_attr_t region_attr_s2;
@@ -107,6 +111,9 @@ module cie_region_lookup
       && (fe_lkp_req_i.line_addr[LINE_ADDR_W-1:PROT_WINDOW_LOG2-LINE_OFFSET_W]
           == regs_lkp_cfg_i.prot_base[ADDR_W-1:PROT_WINDOW_LOG2]);
 
+  // admit counter mode only inside the window of a ready tree
+  assign ctr_open_s1 = window_hit_s1 && mde_lkp_ctr_open_i;
+
   // stage 1 registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -127,7 +134,7 @@ module cie_region_lookup
           access_fault: 1'b0
       };
       area_fault_s1_q <= ctr_area_hit || tag_area_hit || tree_area_hit;
-      window_hit_s1_q <= window_hit_s1;
+      ctr_open_s1_q <= ctr_open_s1;
     end
   end
 
@@ -153,7 +160,7 @@ module cie_region_lookup
     attr_s2 = (|group_hit_s1_q) ? region_attr_s2 : default_attr_s1_q;
     attr_s2.access_fault = area_fault_s1_q
         || (attr_s2.policy == POLICY_RESERVED)
-        || ((attr_s2.policy == POLICY_CTR) && !window_hit_s1_q);
+        || ((attr_s2.policy == POLICY_CTR) && !ctr_open_s1_q);
   end
 
   // stage 2 registers
