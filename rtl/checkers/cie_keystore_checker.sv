@@ -9,8 +9,12 @@ module cie_keystore_checker
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         regs_ks_cmd_valid_i,
+    input logic                         mde_ks_tree_init_i,
+    input logic           [       95:0] mde_ks_epoch_i,
+    input logic                         flt_ks_lock_valid_i,
+    input key_id_t                      flt_ks_lock_key_id_i,
     // verilator lint_off UNUSEDSIGNAL
-    // The lock flags and the last LOAD fields need no property of their own.
+    // The slot of the last LOAD needs no property of its own.
     input ks_status_t                   ks_regs_status_o,
     // verilator lint_on UNUSEDSIGNAL
     input logic                         ks_regs_load_done_o,
@@ -20,6 +24,7 @@ module cie_keystore_checker
     input logic                         mdu_ks_req_ready_i,
     input mdu_op_e                      ks_mdu_req_op_i,
     input slot_t                        ks_mdu_req_slot_i,
+    input block_t         [        1:0] ks_mdu_req_block_i,
     input key256_t        [ SHARES-1:0] ks_mdu_key_shares_o,
     input logic                         ks_mdu_abort_o,
     input logic                         mdu_ks_work_valid_i,
@@ -41,6 +46,10 @@ module cie_keystore_checker
   logic job_open_q;
   slot_t job_slot_q;
   logic [SLOTS-1:0] busy;
+  logic [KEY_IDS-1:0] lock_seen_q;
+  logic lock_broadcast;
+  logic cmd_valid_q;
+  key_id_t zeroize_key;
 
   always @(posedge clk_i) begin
     reset_held_q <= !rst_ni;
@@ -62,6 +71,33 @@ module cie_keystore_checker
     end
   end
 
+  // A lock is broadcast in a cycle that follows no key command.
+  assign lock_broadcast = ks_zeroize_valid_o && !cmd_valid_q;
+  assign zeroize_key = key_id_t'(ks_zeroize_slot_o);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmd_valid_q <= 1'b0;
+    end else begin
+      cmd_valid_q <= regs_ks_cmd_valid_i;
+    end
+  end
+
+  // follow lock requests until their zeroize is broadcast
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_seen_q <= '0;
+    end else begin
+      for (int key = 0; key < KEY_IDS; key++) begin
+        if (flt_ks_lock_valid_i && (flt_ks_lock_key_id_i == key_id_t'(key))) begin
+          lock_seen_q[key] <= 1'b1;
+        end else if (lock_broadcast && (ks_zeroize_slot_o == slot_t'(key))) begin
+          lock_seen_q[key] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // no request, take or broadcast in reset
   assert property (@(posedge clk_i) !rst_ni && reset_held_q |->
       !ks_mdu_req_valid_o && !ks_pkc_derive_ready_o && !ks_zeroize_valid_o && !ks_mdu_abort_o
@@ -80,9 +116,12 @@ module cie_keystore_checker
   // fresh bits taken only when offered
   assert property (@(posedge clk_i) disable iff (!rst_ni) kst_rng_take_o |-> rng_kst_valid_i);
 
-  // abort only for the running job's slot, with its zeroize
+  // abort only for the running job's slot with its zeroize, or on a tree initialization
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ks_mdu_abort_o |-> job_open_q && ks_zeroize_valid_o && (job_slot_q == ks_zeroize_slot_o));
+    ks_mdu_abort_o |-> job_open_q
+        && ((ks_zeroize_valid_o && (job_slot_q == ks_zeroize_slot_o)) || $past(
+      mde_ks_tree_init_i
+  )));
 
   // zeroize broadcast lasts exactly one cycle and follows a command
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -90,7 +129,44 @@ module cie_keystore_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) ks_zeroize_valid_o |-> $past(
       regs_ks_cmd_valid_i
-  ));
+  ) || ((ks_zeroize_slot_o < slot_t'(KEY_IDS)) && lock_seen_q[zeroize_key]));
+
+  // a lock zeroizes its key ID and sets its lock flag
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lock_broadcast |-> (ks_zeroize_slot_o < slot_t'(KEY_IDS))
+        && ks_regs_status_o.key_locked[zeroize_key]);
+
+  // the flag clears only by a zeroize command of its key ID
+  for (genvar key = 0; key < KEY_IDS; key++) begin : g_lock
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+        ks_regs_status_o.key_locked[key]
+    ) && !ks_regs_status_o.key_locked[key] |-> ks_zeroize_valid_o && !lock_broadcast &&
+        (ks_zeroize_slot_o == slot_t'(key)));
+
+    // Key commands take at least two APB cycles, so a lock waits a few cycles at most.
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $rose(
+        lock_seen_q[key]
+    ) |-> ##[1:4*KEY_IDS] !lock_seen_q[key]);
+  end
+
+  // a tree initialization ends every counter-mode key and a running LOAD
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      mde_ks_tree_init_i
+  ) && !$past(
+      regs_ks_cmd_valid_i
+  ) |-> (ks_regs_status_o.key_ctr_valid == '0) && !ks_regs_status_o.tree_key_valid &&
+      !ks_regs_status_o.load_busy);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mde_ks_tree_init_i && ks_regs_status_o.load_busy |=> ks_regs_load_done_o
+        && ks_regs_status_o.load_aborted);
+
+  // counter-mode activations carry the tree epoch
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ks_mdu_req_valid_o && (ks_mdu_req_op_i == MDU_OP_ACTIVATE)
+        && (ks_mdu_req_block_i[0][127:120] == 8'h01) |->
+      (ks_mdu_req_block_i[0][95:0] == mde_ks_epoch_i)
+          && (ks_mdu_req_block_i[1][95:0] == mde_ks_epoch_i));
 
   // a zeroized slot has the busy bit set
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -122,13 +198,16 @@ module cie_keystore_checker
 
     assign zeroize_hit = ks_zeroize_valid_o && (ks_zeroize_slot_o == slot_t'(slot));
 
-    // generation advances by one on every zeroize and never otherwise
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      zeroize_hit |-> ks_pkc_gen_o[slot] == gen_t'($past(
+    // generation advances by one on every zeroize and tree initialization, never otherwise
+    assert property (@(posedge clk_i) disable iff (!rst_ni) zeroize_hit || $past(
+        mde_ks_tree_init_i
+    ) |-> ks_pkc_gen_o[slot] == gen_t'($past(
         ks_pkc_gen_o[slot]
     ) + 1'b1));
 
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !zeroize_hit |-> $stable(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !zeroize_hit && !$past(
+        mde_ks_tree_init_i
+    ) |-> $stable(
         ks_pkc_gen_o[slot]
     ));
 
@@ -141,6 +220,13 @@ module cie_keystore_checker
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         zeroize_hit |-> !ks_pkc_xts_valid_o[slot] && !ks_regs_status_o.key_valid[slot]
             && !ks_regs_status_o.key_ctr_valid[slot]);
+
+      // XTS working keys survive a tree initialization
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+          mde_ks_tree_init_i
+      ) && !zeroize_hit |-> $stable(
+          ks_pkc_xts_valid_o[slot]
+      ));
     end else begin : g_tree
       assert property (@(posedge clk_i) disable iff (!rst_ni)
         zeroize_hit |-> !ks_regs_status_o.tree_key_valid);
@@ -153,6 +239,10 @@ bind cie_keystore cie_keystore_checker u_keystore_checker (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .regs_ks_cmd_valid_i  (regs_ks_cmd_valid_i),
+    .mde_ks_tree_init_i   (mde_ks_tree_init_i),
+    .mde_ks_epoch_i       (mde_ks_epoch_i),
+    .flt_ks_lock_valid_i  (flt_ks_lock_valid_i),
+    .flt_ks_lock_key_id_i (flt_ks_lock_key_id_i),
     .ks_regs_status_o     (ks_regs_status_o),
     .ks_regs_load_done_o  (ks_regs_load_done_o),
     .kst_rng_take_o       (kst_rng_take_o),
@@ -161,6 +251,7 @@ bind cie_keystore cie_keystore_checker u_keystore_checker (
     .mdu_ks_req_ready_i   (mdu_ks_req_ready_i),
     .ks_mdu_req_op_i      (ks_mdu_req_o.op),
     .ks_mdu_req_slot_i    (ks_mdu_req_o.tag[SLOT_W-1:0]),
+    .ks_mdu_req_block_i   (ks_mdu_req_o.block[1:0]),
     .ks_mdu_key_shares_o  (ks_mdu_key_shares_o),
     .ks_mdu_abort_o       (ks_mdu_abort_o),
     .mdu_ks_work_valid_i  (mdu_ks_work_valid_i),

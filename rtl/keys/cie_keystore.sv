@@ -15,8 +15,14 @@ module cie_keystore
     output ks_status_t        ks_regs_status_o,
     output logic              ks_regs_load_done_o,
 
-    // tree state, not built yet
-    input logic tree_ks_ready_i,
+    // tree state and control from the metadata engine
+    input logic        tree_ks_ready_i,
+    input logic        mde_ks_tree_init_i,
+    input logic [95:0] mde_ks_epoch_i,
+
+    // key ID locks from the fault log
+    input logic    flt_ks_lock_valid_i,
+    input key_id_t flt_ks_lock_key_id_i,
 
     // fresh bits for share refresh
     input  logic [RAND_W-1:0] rng_kst_bits_i,
@@ -52,11 +58,6 @@ module cie_keystore
   localparam int unsigned LOADED_SHARES = 2;
   localparam slot_t TREE_SLOT = slot_t'(KEY_IDS);
 
-  // The tree epoch has no input until the tree exists. W_C is computed only
-  // while tree_ks_ready_i is high, which the top ties low, so A_C never
-  // leaves with this zero epoch.
-  localparam logic [95:0] TREE_EPOCH = '0;
-
   typedef enum logic [1:0] {
     LOAD_IDLE  = 2'd0,
     LOAD_ISSUE = 2'd1,
@@ -79,9 +80,9 @@ module cie_keystore
     $error("share RAM entry is {slot, ctr}, ENTRY_W %0d must be SLOT_W + 1", ENTRY_W);
   end
 
-  function automatic block_t activation_block(logic ctr, logic index);
+  function automatic block_t activation_block(logic ctr, logic index, logic [95:0] epoch);
     if (ctr) begin
-      return {8'h01, 7'b0, index, 16'h0, TREE_EPOCH};
+      return {8'h01, 7'b0, index, 16'h0, epoch};
     end
     return {8'h02, 7'b0, index, 112'h0};
   endfunction
@@ -95,6 +96,10 @@ module cie_keystore
   logic [SLOTS-1:0] ctr_valid_q;
   logic [SLOTS-1:0] busy_q;
   gen_t [SLOTS-1:0] gen_q;
+
+  // key ID locks
+  logic [KEY_IDS-1:0] lock_pending_q;
+  logic [KEY_IDS-1:0] locked_q;
 
   // zeroize broadcast and its settle stage
   logic zeroize_valid_q;
@@ -121,7 +126,12 @@ module cie_keystore
   logic cmd_load;
   logic cmd_zeroize;
   slot_t cmd_slot;
+  logic cmd_wipe;
+  logic lock_apply;
+  key_id_t lock_key;
   logic zeroize_now;
+  slot_t zeroize_slot;
+  logic withdraw_late;
   logic load_abort;
   logic load_running;
 
@@ -156,9 +166,46 @@ module cie_keystore
   assign load_running = (load_state_q != LOAD_IDLE);
 
   // A LOAD into a slot that holds a key zeroizes it first.
-  assign zeroize_now = cmd_zeroize
-      || (cmd_load && (key_valid_q[cmd_slot] || ctr_valid_q[cmd_slot]));
-  assign load_abort = cmd_zeroize && load_running && (cmd_slot == load_slot_q);
+  assign cmd_wipe = cmd_zeroize || (cmd_load && (key_valid_q[cmd_slot] || ctr_valid_q[cmd_slot]));
+
+  // A lock waits for a cycle without a key command, so one zeroize runs at a
+  // time and a LOAD accepted beside the lock is aborted by it.
+  assign lock_apply = (lock_pending_q != '0) && !regs_ks_cmd_valid_i;
+
+  always_comb begin
+    lock_key = '0;
+    for (int key = KEY_IDS - 1; key >= 0; key--) begin
+      if (lock_pending_q[key]) begin
+        lock_key = key_id_t'(key);
+      end
+    end
+  end
+
+  assign zeroize_now = cmd_wipe || lock_apply;
+  assign zeroize_slot = lock_apply ? slot_t'(lock_key) : cmd_slot;
+  assign load_abort = load_running
+      && ((zeroize_now && (zeroize_slot == load_slot_q)) || mde_ks_tree_init_i);
+
+  // hold lock requests, a command zeroize of the key ID clears its lock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_pending_q <= '0;
+      locked_q <= '0;
+    end else begin
+      for (int key = 0; key < KEY_IDS; key++) begin
+        if (flt_ks_lock_valid_i && (flt_ks_lock_key_id_i == key_id_t'(key))) begin
+          lock_pending_q[key] <= 1'b1;
+        end else if (lock_apply && (lock_key == key_id_t'(key))) begin
+          lock_pending_q[key] <= 1'b0;
+        end
+        if (lock_apply && (lock_key == key_id_t'(key))) begin
+          locked_q[key] <= 1'b1;
+        end else if (cmd_zeroize && (cmd_slot == slot_t'(key))) begin
+          locked_q[key] <= 1'b0;
+        end
+      end
+    end
+  end
 
   // share words, byte 4i of the key in bits 7:0 of word i
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -194,16 +241,22 @@ module cie_keystore
   assign derive_try = issue_open && (load_state_q != LOAD_ISSUE) && pkc_ks_derive_valid_i;
   assign derive_fresh = (derive.gen == gen_q[derive.slot])
       && (derive.xts ? key_valid_q[derive.slot] : ctr_valid_q[derive.slot])
-      && !(zeroize_now && (cmd_slot == derive.slot));
+      && !mde_ks_tree_init_i;
   assign derive_read = derive_try && derive_fresh;
   assign derive_issue = derive_read && read_grant;
 
   // stale requests are taken and dropped, the cache sees the generation change
   assign derive_drop = derive_try && !derive_fresh;
 
+  // A derivation read in the cycle of a zeroize of its slot is withdrawn
+  // in the next cycle, which keeps the key command off the share RAM port.
+  assign withdraw_late = !pending_activate_q && zeroize_valid_q
+      && (zeroize_slot_q == pending_slot_q);
+
   // request stage
-  assign accept = pending_q && mdu_ks_req_ready_i;
-  assign withdraw = pending_q && zeroize_now && (cmd_slot == pending_slot_q);
+  assign accept = ks_mdu_req_valid_o && mdu_ks_req_ready_i;
+  assign withdraw = pending_q
+      && ((zeroize_now && (zeroize_slot == pending_slot_q)) || withdraw_late || mde_ks_tree_init_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -229,23 +282,23 @@ module cie_keystore
     activation_req = '0;
     activation_req.op = MDU_OP_ACTIVATE;
     activation_req.blocks_m1 = 2'd1;
-    activation_req.block[0] = activation_block(load_ctr_q, 1'b0);
-    activation_req.block[1] = activation_block(load_ctr_q, 1'b1);
+    activation_req.block[0] = activation_block(load_ctr_q, 1'b0, mde_ks_epoch_i);
+    activation_req.block[1] = activation_block(load_ctr_q, 1'b1, mde_ks_epoch_i);
     activation_req.tag = MDU_TAG_W'(load_tag);
   end
 
   // Shares stay at zero outside a request, so no key share toggles the bus
   // while nothing is offered.
-  assign ks_mdu_req_valid_o = pending_q;
+  assign ks_mdu_req_valid_o = pending_q && !withdraw_late;
   assign ks_mdu_req_o = pending_activate_q ? activation_req : derive.job;
 
   always_comb begin
     ks_mdu_key_shares_o = '0;
-    if (pending_q && pending_activate_q) begin
+    if (ks_mdu_req_valid_o && pending_activate_q) begin
       for (int unsigned share = 0; share < LOADED_SHARES; share++) begin
         ks_mdu_key_shares_o[share] = load_key_q[share];
       end
-    end else if (pending_q) begin
+    end else if (ks_mdu_req_valid_o) begin
       ks_mdu_key_shares_o = read_shares;
     end
   end
@@ -266,7 +319,8 @@ module cie_keystore
     end else begin
       job_active_q <= job_active_d;
       job_slot_q <= job_slot_d;
-      abort_q <= zeroize_now && job_active_d && (job_slot_d == cmd_slot);
+      abort_q <= job_active_d
+          && ((zeroize_now && (job_slot_d == zeroize_slot)) || mde_ks_tree_init_i);
     end
   end
 
@@ -325,13 +379,14 @@ module cie_keystore
     end
   end
 
-  // slot state, a zeroize overrides a LOAD finishing in the same cycle
+  // Slot state. A zeroize or a tree initialization overrides a LOAD
+  // finishing in the same cycle, and both together advance the generation once.
   for (genvar slot = 0; slot < SLOTS; slot++) begin : g_slot
     logic zeroize_hit;
     logic finish_hit;
     logic settling;
 
-    assign zeroize_hit = zeroize_now && (cmd_slot == slot_t'(slot));
+    assign zeroize_hit = zeroize_now && (zeroize_slot == slot_t'(slot));
     assign finish_hit = load_finish && (load_slot_q == slot_t'(slot));
     assign settling = (zeroize_valid_q && (zeroize_slot_q == slot_t'(slot)))
         || (settle_valid_q && (settle_slot_q == slot_t'(slot)));
@@ -344,6 +399,9 @@ module cie_keystore
         gen_q[slot] <= '0;
       end else if (zeroize_hit) begin
         key_valid_q[slot] <= 1'b0;
+        ctr_valid_q[slot] <= 1'b0;
+        gen_q[slot] <= gen_q[slot] + 1'b1;
+      end else if (mde_ks_tree_init_i) begin
         ctr_valid_q[slot] <= 1'b0;
         gen_q[slot] <= gen_q[slot] + 1'b1;
       end else if (finish_hit) begin
@@ -382,7 +440,7 @@ module cie_keystore
       zeroize_valid_q <= zeroize_now;
       settle_valid_q  <= zeroize_valid_q;
       if (zeroize_now) begin
-        zeroize_slot_q <= cmd_slot;
+        zeroize_slot_q <= zeroize_slot;
       end
       if (zeroize_valid_q) begin
         settle_slot_q <= zeroize_slot_q;
@@ -399,7 +457,7 @@ module cie_keystore
   ) u_shares (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .ks_work_valid_i (work_hit && !load_abort),
+      .ks_work_valid_i (work_hit),
       .ks_work_entry_i (ENTRY_W'({load_slot_q, load_ctr_q})),
       .ks_work_shares_i(mdu_ks_work_shares_i),
       .ks_read_valid_i (derive_read),
@@ -417,11 +475,10 @@ module cie_keystore
   assign ks_pkc_gen_o = gen_q;
   assign ks_pkc_xts_valid_o = key_valid_q[KEY_IDS-1:0];
 
-  // No lock source exists before the data tag check, so no key ID is locked.
   assign ks_regs_status_o = '{
           key_valid: key_valid_q[KEY_IDS-1:0],
           key_ctr_valid: ctr_valid_q[KEY_IDS-1:0],
-          key_locked: '0,
+          key_locked: locked_q,
           key_busy: busy_q[KEY_IDS-1:0],
           tree_key_valid: ctr_valid_q[KEY_IDS],
           tree_key_busy: busy_q[KEY_IDS],
