@@ -17,6 +17,15 @@ module cie_mem_port_checker
     input mem_rbeat_t       mem_trk_rbeat_o,
     input logic             mem_trk_bresp_valid_o,
     input mem_bresp_t       mem_trk_bresp_o,
+    input logic             mde_mem_req_valid_i,
+    input mem_req_t         mde_mem_req_i,
+    input logic             mem_mde_req_ready_o,
+    input logic             mde_mem_wbeat_valid_i,
+    input logic             mem_mde_wbeat_ready_o,
+    input logic             mem_mde_rbeat_valid_o,
+    input mem_rbeat_t       mem_mde_rbeat_o,
+    input logic             mem_mde_bresp_valid_o,
+    input mem_bresp_t       mem_mde_bresp_o,
     input logic             ime_mem_awvalid_o,
     input logic             mem_ime_awready_i,
     input mem_id_t          ime_mem_awid_o,
@@ -71,15 +80,53 @@ module cie_mem_port_checker
   int unsigned r_beat;
   logic r_error;
   logic b_error;
+  logic r_meta;
+  logic b_meta;
+  logic trk_write_fire;
+  logic mde_write_fire;
+  logic trk_w_fire;
+  logic mde_w_fire;
+  int unsigned client_beats_q;
+
+  // client of every accepted write in order, 1 for the metadata engine
+  bit write_client_q[$];
 
   assign aw_fire = ime_mem_awvalid_o && mem_ime_awready_i;
   assign ar_fire = ime_mem_arvalid_o && mem_ime_arready_i;
-  assign w_fire  = ime_mem_wvalid_o && mem_ime_wready_i;
-  assign r_fire  = mem_ime_rvalid_i && ime_mem_rready_o;
-  assign b_fire  = mem_ime_bvalid_i && ime_mem_bready_o;
-  assign r_beat  = r_beats_q[mem_ime_rid_i];
+  assign w_fire = ime_mem_wvalid_o && mem_ime_wready_i;
+  assign r_fire = mem_ime_rvalid_i && ime_mem_rready_o;
+  assign b_fire = mem_ime_bvalid_i && ime_mem_bready_o;
+  assign r_beat = r_beats_q[mem_ime_rid_i];
   assign r_error = mem_ime_rresp_i inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
   assign b_error = mem_ime_bresp_i inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
+  assign r_meta = mem_ime_rid_i[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META};
+  assign b_meta = mem_ime_bid_i[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META};
+  assign trk_write_fire = trk_mem_req_valid_i && mem_trk_req_ready_o && trk_mem_req_i.write;
+  assign mde_write_fire = mde_mem_req_valid_i && mem_mde_req_ready_o && mde_mem_req_i.write;
+  assign trk_w_fire = trk_mem_wbeat_valid_i && mem_trk_wbeat_ready_o;
+  assign mde_w_fire = mde_mem_wbeat_valid_i && mem_mde_wbeat_ready_o;
+
+  // follow the clients' writes in acceptance order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_client_q.delete();
+      client_beats_q <= 0;
+    end else begin
+      if ((trk_w_fire || mde_w_fire) && (write_client_q.size() != 0)) begin
+        if (client_beats_q == BEATS - 1) begin
+          void'(write_client_q.pop_front());
+          client_beats_q <= 0;
+        end else begin
+          client_beats_q <= client_beats_q + 1;
+        end
+      end
+      if (mde_write_fire) begin
+        write_client_q.push_back(1'b1);
+      end else if (trk_write_fire) begin
+        write_client_q.push_back(1'b0);
+      end
+    end
+  end
 
   // count write beats and outstanding bursts per ID
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,6 +165,9 @@ module cie_mem_port_checker
 
   assert property (@(posedge clk_i) !rst_ni && reset_held_q |-> !mem_trk_req_ready_o && !mem_trk_wbeat_ready_o
       && !mem_trk_rbeat_valid_o && !mem_trk_bresp_valid_o);
+
+  assert property (@(posedge clk_i) !rst_ni && reset_held_q |-> !mem_mde_req_ready_o && !mem_mde_wbeat_ready_o
+      && !mem_mde_rbeat_valid_o && !mem_mde_bresp_valid_o);
 
   // responses always accepted after reset
   assert property (@(posedge clk_i) rst_ni && $past(
@@ -193,6 +243,60 @@ module cie_mem_port_checker
       b_fire && (mem_ime_bid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA)
   ));
 
+  // metadata class returns reach the metadata engine next cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_fire && r_meta |=> mem_mde_rbeat_valid_o && !mem_trk_rbeat_valid_o
+        && (mem_mde_rbeat_o.id == $past(
+      mem_ime_rid_i
+  )) && (mem_mde_rbeat_o.data == $past(
+      mem_ime_rdata_i
+  )) && (mem_mde_rbeat_o.error == $past(
+      r_error
+  )) && (32'(mem_mde_rbeat_o.beat) == $past(
+      r_beat
+  )));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    b_fire && b_meta |=> mem_mde_bresp_valid_o && !mem_trk_bresp_valid_o
+        && (mem_mde_bresp_o.id == $past(
+      mem_ime_bid_i
+  )) && (mem_mde_bresp_o.error == $past(
+      b_error
+  )));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_mde_rbeat_valid_o |-> $past(
+      r_fire && r_meta
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_mde_bresp_valid_o |-> $past(
+      b_fire && b_meta
+  ));
+
+  // metadata requests win over data requests of the same direction
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mde_mem_req_valid_i && trk_mem_req_valid_i
+        && (mde_mem_req_i.write == trk_mem_req_i.write) |-> !mem_trk_req_ready_o);
+
+  // the metadata engine uses its own ID classes
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mde_mem_req_valid_i |-> mde_mem_req_i.id[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META});
+
+  // W beats are taken from the client of the oldest write still owed beats
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(trk_w_fire && mde_w_fire));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_w_fire || mde_w_fire |-> (write_client_q.size() != 0)
+        && (write_client_q[0] == mde_w_fire));
+
+  // metadata inputs follow valid/ready
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mde_mem_req_valid_i && !mem_mde_req_ready_o |=> mde_mem_req_valid_i && $stable(
+      mde_mem_req_i
+  ));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mde_mem_wbeat_valid_i && !mem_mde_wbeat_ready_o |=> mde_mem_wbeat_valid_i);
+
   // tracker inputs follow valid/ready
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_mem_req_valid_i && !mem_trk_req_ready_o |=> trk_mem_req_valid_i && $stable(
@@ -216,6 +320,15 @@ bind cie_mem_port cie_mem_port_checker u_mem_port_checker (
     .mem_trk_rbeat_o      (mem_trk_rbeat_o),
     .mem_trk_bresp_valid_o(mem_trk_bresp_valid_o),
     .mem_trk_bresp_o      (mem_trk_bresp_o),
+    .mde_mem_req_valid_i  (mde_mem_req_valid_i),
+    .mde_mem_req_i        (mde_mem_req_i),
+    .mem_mde_req_ready_o  (mem_mde_req_ready_o),
+    .mde_mem_wbeat_valid_i(mde_mem_wbeat_valid_i),
+    .mem_mde_wbeat_ready_o(mem_mde_wbeat_ready_o),
+    .mem_mde_rbeat_valid_o(mem_mde_rbeat_valid_o),
+    .mem_mde_rbeat_o      (mem_mde_rbeat_o),
+    .mem_mde_bresp_valid_o(mem_mde_bresp_valid_o),
+    .mem_mde_bresp_o      (mem_mde_bresp_o),
     .ime_mem_awvalid_o    (ime_mem_awvalid_o),
     .mem_ime_awready_i    (mem_ime_awready_i),
     .ime_mem_awid_o       (ime_mem_awid_o),

@@ -18,6 +18,18 @@ module cie_mem_port
     output logic       mem_trk_bresp_valid_o,
     output mem_bresp_t mem_trk_bresp_o,
 
+    // requests from the metadata engine
+    input  logic       mde_mem_req_valid_i,
+    input  mem_req_t   mde_mem_req_i,
+    output logic       mem_mde_req_ready_o,
+    input  logic       mde_mem_wbeat_valid_i,
+    input  mem_wbeat_t mde_mem_wbeat_i,
+    output logic       mem_mde_wbeat_ready_o,
+    output logic       mem_mde_rbeat_valid_o,
+    output mem_rbeat_t mem_mde_rbeat_o,
+    output logic       mem_mde_bresp_valid_o,
+    output mem_bresp_t mem_mde_bresp_o,
+
     // memory write address
     output logic          ime_mem_awvalid_o,
     input  logic          mem_ime_awready_i,
@@ -58,8 +70,11 @@ module cie_mem_port
     input  logic          mem_ime_rlast_i
 );
 
-  // Two entries let each queue take and send one item per cycle.
+  // Two entries let each queue take and send one item per cycle. The W order
+  // queue holds a line from its AW until its last beat is taken, and it is
+  // deeper than the tracker's write queue, so it rarely holds back an AW.
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned ORDER_DEPTH = 32;
   localparam int unsigned MEM_IDS = 2 ** MEM_ID_W;
 
   typedef struct packed {
@@ -68,9 +83,15 @@ module cie_mem_port
   } line_cmd_t;
 
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int unsigned ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
 
   logic accept;
 
+  logic mde_aw;
+  logic mde_ar;
+  logic trk_aw;
+  logic trk_ar;
+  logic aw_open;
   logic aw_push;
   logic aw_in_ready;
   line_cmd_t aw_in;
@@ -82,30 +103,59 @@ module cie_mem_port
   mem_wbeat_t w_head;
   logic w_last;
 
+  logic order_in_ready;
+  logic order_valid;
+  logic order_mde;
+  logic order_pop;
+  logic w_in_valid;
+  logic w_in_ready;
+  logic w_in_last;
+  mem_wbeat_t w_in;
+
   logic r_take;
   logic b_take;
   beat_idx_t r_beat;
-  logic rbeat_valid_q;
-  mem_rbeat_t rbeat_q;
-  logic bresp_valid_q;
-  mem_bresp_t bresp_q;
+  logic r_valid_q;
+  mem_id_t r_id_q;
+  beat_idx_t r_beat_q;
+  data_t r_data_q;
+  logic [1:0] r_resp_q;
+  logic b_valid_q;
+  mem_id_t b_id_q;
+  logic [1:0] b_resp_q;
+  logic r_meta;
+  logic b_meta;
+  mem_rbeat_t rbeat;
+  mem_bresp_t bresp;
 
   // verilator lint_off UNUSEDSIGNAL
   // The occupancy outputs of the queues are not needed here.
   logic [QUEUE_COUNT_W-1:0] aw_count;
   logic [QUEUE_COUNT_W-1:0] ar_count;
   logic [QUEUE_COUNT_W-1:0] w_count;
+  logic [ORDER_COUNT_W-1:0] order_count;
   // verilator lint_on UNUSEDSIGNAL
 
   // hold R and B ready low in reset; rst_ni is already synchronized
   assign accept = rst_ni;
 
-  // steer requests into the address queues
-  assign aw_push = trk_mem_req_valid_i && trk_mem_req_i.write && aw_in_ready;
-  assign ar_push = trk_mem_req_valid_i && !trk_mem_req_i.write && ar_in_ready;
-  assign mem_trk_req_ready_o = trk_mem_req_i.write ? aw_in_ready : ar_in_ready;
-  assign aw_in = '{id: trk_mem_req_i.id, line_addr: trk_mem_req_i.line_addr};
-  assign ar_in = aw_in;
+  // steer requests into the address queues, the metadata engine first
+  assign mde_aw = mde_mem_req_valid_i && mde_mem_req_i.write;
+  assign mde_ar = mde_mem_req_valid_i && !mde_mem_req_i.write;
+  assign trk_aw = trk_mem_req_valid_i && trk_mem_req_i.write;
+  assign trk_ar = trk_mem_req_valid_i && !trk_mem_req_i.write;
+  assign aw_open = aw_in_ready && order_in_ready;
+
+  assign aw_push = (mde_aw || trk_aw) && aw_open;
+  assign ar_push = (mde_ar || trk_ar) && ar_in_ready;
+  assign mem_mde_req_ready_o = mde_mem_req_i.write ? aw_open : ar_in_ready;
+  assign mem_trk_req_ready_o = trk_mem_req_i.write ? (aw_open && !mde_aw) : (ar_in_ready && !mde_ar);
+  assign aw_in = mde_aw ?
+      '{id: mde_mem_req_i.id, line_addr: mde_mem_req_i.line_addr}
+      : '{id: trk_mem_req_i.id, line_addr: trk_mem_req_i.line_addr};
+  assign ar_in = mde_ar ?
+      '{id: mde_mem_req_i.id, line_addr: mde_mem_req_i.line_addr}
+      : '{id: trk_mem_req_i.id, line_addr: trk_mem_req_i.line_addr};
 
   // write address
   cie_fifo #(
@@ -151,17 +201,56 @@ module cie_mem_port
   assign ime_mem_arsize_o = 3'(BEAT_SIZE);
   assign ime_mem_arburst_o = AXI_BURST_INCR;
 
-  // Write data is not held back for its AW, because an AXI master must not
-  // wait for AWREADY before WVALID. Both queues keep the tracker's order.
+  // note the client of every queued AW
+  cie_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (aw_push),
+      .in_ready_o (order_in_ready),
+      .in_data_i  (mde_aw),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop),
+      .out_data_o (order_mde),
+      .count_o    (order_count)
+  );
+
+  // Take W beats from the client of the oldest AW whose beats are still due.
+  // A beat waits only for its own AW to enter the queue, never for AWREADY,
+  // because an AXI master must not wait for AWREADY before WVALID.
+  assign w_in_valid = order_valid && (order_mde ? mde_mem_wbeat_valid_i : trk_mem_wbeat_valid_i);
+  assign w_in = order_mde ? mde_mem_wbeat_i : trk_mem_wbeat_i;
+  assign mem_mde_wbeat_ready_o = order_valid && order_mde && w_in_ready;
+  assign mem_trk_wbeat_ready_o = order_valid && !order_mde && w_in_ready;
+  assign order_pop = w_in_valid && w_in_ready && w_in_last;
+
+  if (BEATS > 1) begin : g_w_in_count
+    beat_idx_t w_in_beat_q;
+
+    assign w_in_last = (w_in_beat_q == beat_idx_t'(BEATS - 1));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        w_in_beat_q <= '0;
+      end else if (w_in_valid && w_in_ready) begin
+        w_in_beat_q <= w_in_last ? '0 : w_in_beat_q + 1'b1;
+      end
+    end
+  end else begin : g_w_in_single
+    assign w_in_last = 1'b1;
+  end
+
   cie_fifo #(
       .WIDTH($bits(mem_wbeat_t)),
       .DEPTH(QUEUE_DEPTH)
   ) u_w_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (trk_mem_wbeat_valid_i),
-      .in_ready_o (mem_trk_wbeat_ready_o),
-      .in_data_i  (trk_mem_wbeat_i),
+      .in_valid_i (w_in_valid),
+      .in_ready_o (w_in_ready),
+      .in_data_i  (w_in),
       .out_valid_o(ime_mem_wvalid_o),
       .out_ready_i(mem_ime_wready_i),
       .out_data_o (w_head),
@@ -221,38 +310,52 @@ module cie_mem_port
     assign r_beat = '0;
   end
 
-  // route returns by class
+  // Take R and B into registers first. Only the valid flags have an enable
+  // (the reset), so the memory inputs drive no wide enable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rbeat_valid_q <= 1'b0;
-      bresp_valid_q <= 1'b0;
+      r_valid_q <= 1'b0;
+      b_valid_q <= 1'b0;
     end else begin
-      rbeat_valid_q <= r_take && (mem_ime_rid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
-      bresp_valid_q <= b_take && (mem_ime_bid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
+      r_valid_q <= r_take;
+      b_valid_q <= b_take;
     end
   end
 
-  // register return payloads, SLVERR and DECERR both count as errors
   always_ff @(posedge clk_i) begin
-    if (r_take) begin
-      rbeat_q <= '{
-          id: mem_ime_rid_i,
-          beat: r_beat,
-          data: mem_ime_rdata_i,
-          error: (mem_ime_rresp_i == AXI_RESP_SLVERR) || (mem_ime_rresp_i == AXI_RESP_DECERR)
-      };
-    end
-    if (b_take) begin
-      bresp_q <= '{
-          id: mem_ime_bid_i,
-          error: (mem_ime_bresp_i == AXI_RESP_SLVERR) || (mem_ime_bresp_i == AXI_RESP_DECERR)
-      };
-    end
+    r_id_q   <= mem_ime_rid_i;
+    r_beat_q <= r_beat;
+    r_data_q <= mem_ime_rdata_i;
+    r_resp_q <= mem_ime_rresp_i;
+    b_id_q   <= mem_ime_bid_i;
+    b_resp_q <= mem_ime_bresp_i;
   end
 
-  assign mem_trk_rbeat_valid_o = rbeat_valid_q;
-  assign mem_trk_rbeat_o = rbeat_q;
-  assign mem_trk_bresp_valid_o = bresp_valid_q;
-  assign mem_trk_bresp_o = bresp_q;
+  // SLVERR and DECERR both count as errors
+  assign rbeat = '{
+          id: r_id_q,
+          beat: r_beat_q,
+          data: r_data_q,
+          error: (r_resp_q == AXI_RESP_SLVERR) || (r_resp_q == AXI_RESP_DECERR)
+      };
+  assign bresp = '{
+          id: b_id_q,
+          error: (b_resp_q == AXI_RESP_SLVERR) || (b_resp_q == AXI_RESP_DECERR)
+      };
+
+  // route returns by ID class
+  assign r_meta = (r_id_q[MEM_ID_W-1-:2] == MEM_CLASS_TAG)
+      || (r_id_q[MEM_ID_W-1-:2] == MEM_CLASS_META);
+  assign b_meta = (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_TAG)
+      || (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_META);
+
+  assign mem_trk_rbeat_valid_o = r_valid_q && (r_id_q[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
+  assign mem_trk_rbeat_o = rbeat;
+  assign mem_trk_bresp_valid_o = b_valid_q && (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
+  assign mem_trk_bresp_o = bresp;
+  assign mem_mde_rbeat_valid_o = r_valid_q && r_meta;
+  assign mem_mde_rbeat_o = rbeat;
+  assign mem_mde_bresp_valid_o = b_valid_q && b_meta;
+  assign mem_mde_bresp_o = bresp;
 
 endmodule
