@@ -306,6 +306,7 @@ module cie_top
       .fe_lkp_req_i       (fe_lkp_req),
       .regs_lkp_region_i  (regs_lkp_region),
       .regs_lkp_cfg_i     (regs_lkp_cfg),
+      .mde_lkp_ctr_open_i (1'b0),
       .lkp_trk_req_valid_o(lkp_trk_req_valid),
       .lkp_trk_req_o      (lkp_trk_req)
   );
@@ -462,6 +463,10 @@ module cie_top
       .ks_regs_status_o     (ks_regs_status),
       .ks_regs_load_done_o  (ks_regs_load_done),
       .tree_ks_ready_i      (1'b0),
+      .mde_ks_tree_init_i   (1'b0),
+      .mde_ks_epoch_i       ('0),
+      .flt_ks_lock_valid_i  (1'b0),
+      .flt_ks_lock_key_id_i ('0),
       .rng_kst_bits_i       (rng_kst_bits),
       .rng_kst_valid_i      (rng_kst_valid),
       .kst_rng_take_o       (kst_rng_take),
@@ -580,6 +585,8 @@ module cie_top
   );
 
   // memory port
+  // The metadata engine is not connected yet, so its outputs stay open.
+  /* verilator lint_off PINCONNECTEMPTY */
   cie_mem_port u_mem_port (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -593,6 +600,16 @@ module cie_top
       .mem_trk_rbeat_o      (mem_trk_rbeat),
       .mem_trk_bresp_valid_o(mem_trk_bresp_valid),
       .mem_trk_bresp_o      (mem_trk_bresp),
+      .mde_mem_req_valid_i  (1'b0),
+      .mde_mem_req_i        ('0),
+      .mem_mde_req_ready_o  (),
+      .mde_mem_wbeat_valid_i(1'b0),
+      .mde_mem_wbeat_i      ('0),
+      .mem_mde_wbeat_ready_o(),
+      .mem_mde_rbeat_valid_o(),
+      .mem_mde_rbeat_o      (),
+      .mem_mde_bresp_valid_o(),
+      .mem_mde_bresp_o      (),
       .ime_mem_awvalid_o    (ime_mem_awvalid_o),
       .mem_ime_awready_i    (mem_ime_awready_i),
       .ime_mem_awid_o       (ime_mem_awid_o),
@@ -623,6 +640,7 @@ module cie_top
       .mem_ime_rresp_i      (mem_ime_rresp_i),
       .mem_ime_rlast_i      (mem_ime_rlast_i)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // memory attributes, fixed: normal non-exclusive, data, secure
   assign ime_mem_awlock_o  = 1'b0;
