@@ -132,12 +132,14 @@ def pin_unit(pin):
     return head if head in UNITS else "top"
 
 
-def read_timing(sta_log, build):
-    prefix = f"sta {build}: "
+def read_timing(sta_log, build, tool):
+    prefix = f"{tool} {build}: "
     summary = {"paths": []}
     patterns = [
         (re.compile(r"registers (\d+)$"), "registers"),
         (re.compile(r"worst path$"), None),
+        (re.compile(r"repair_design$"), None),
+        (re.compile(r"cells (\d+) before repair, (\d+) after$"), "cells"),
         (re.compile(r"worst slack (-?[0-9.]+)$"), "worst_slack"),
         (re.compile(r"tns (-?[0-9.]+)$"), "tns"),
         (re.compile(r"listed (\d+) endpoints, (\d+) failing$"), "listed"),
@@ -159,6 +161,9 @@ def read_timing(sta_log, build):
                 if key == "listed":
                     summary["listed"] = int(match.group(1))
                     summary["failing"] = int(match.group(2))
+                elif key == "cells":
+                    summary["cells_before"] = int(match.group(1))
+                    summary["cells_after"] = int(match.group(2))
                 elif key == "done":
                     summary["done"] = True
                 elif key:
@@ -166,12 +171,50 @@ def read_timing(sta_log, build):
                 break
         else:
             raise ReportError(f"unparsed timing line: {line}")
-    for key in ("registers", "worst_slack", "tns", "listed", "done"):
+    required = ["registers", "worst_slack", "tns", "listed", "done"]
+    if tool == "repair":
+        required.append("cells_before")
+    for key in required:
         if key not in summary:
             raise ReportError(f"timing log {sta_log} has no {key} line")
     if len(summary["paths"]) != summary["listed"]:
         raise ReportError("timing log path count does not match its summary")
     return summary
+
+
+def emit_timing(emit, timing, title):
+    emit(title)
+    emit("")
+    emit(f"Worst slack {timing['worst_slack']:.1f} ps, total negative slack {timing['tns']:.1f} ps, "
+         f"{timing['failing']} failing endpoints among the {timing['listed']} worst listed, "
+         f"{int(timing['registers'])} registers.")
+    emit("")
+    groups = {}
+    for slack, start, end in timing["paths"]:
+        if slack >= 0:
+            continue
+        key = (pin_unit(start), pin_unit(end))
+        group = groups.setdefault(key, {"count": 0, "worst": (slack, start, end)})
+        group["count"] += 1
+        if slack < group["worst"][0]:
+            group["worst"] = (slack, start, end)
+    if groups:
+        emit("Failing endpoints by start and end unit")
+        emit("")
+        emit(f"| {'From':<22} | {'To':<22} | {'Endpoints':>9} | {'Worst':>8} | Worst path |")
+        emit(f"|{'-' * 24}|{'-' * 24}|{'-' * 11}|{'-' * 10}|{'-' * 12}|")
+        for (start_unit, end_unit), group in sorted(groups.items(), key=lambda item: item[1]["worst"][0]):
+            slack, start, end = group["worst"]
+            emit(f"| {UNITS.get(start_unit, start_unit):<22} | {UNITS.get(end_unit, end_unit):<22} "
+                 f"| {group['count']:>9} | {slack:>8.1f} | {start} -> {end} |")
+        emit("")
+    emit(f"Worst {PATH_ROWS} endpoints")
+    emit("")
+    emit(f"| {'Slack':>8} | Start | End |")
+    emit(f"|{'-' * 10}|{'-' * 7}|{'-' * 5}|")
+    for slack, start, end in timing["paths"][:PATH_ROWS]:
+        emit(f"| {slack:>8.1f} | {start} | {end} |")
+    emit("")
 
 
 def main():
@@ -180,6 +223,7 @@ def main():
     parser.add_argument("--dir", required=True)
     parser.add_argument("--synth-seconds", type=int, required=True)
     parser.add_argument("--sta-seconds", type=int, required=True)
+    parser.add_argument("--repair-seconds", type=int, required=True)
     parser.add_argument("--check-masked", action="store_true")
     args = parser.parse_args()
 
@@ -191,15 +235,16 @@ def main():
     if missing:
         raise ReportError(f"no area for macros {missing}")
     areas = read_areas(out / "stat.json", cell_areas, macros)
-    timing = read_timing(out / "sta.log", args.build)
+    timing = read_timing(out / "sta.log", args.build, "sta")
+    repaired = read_timing(out / "repair.log", args.build, "repair")
 
     lines = []
     emit = lines.append
-    total_seconds = args.synth_seconds + args.sta_seconds
+    total_seconds = args.synth_seconds + args.sta_seconds + args.repair_seconds
     emit(f"Caen-IME {args.build} build, ASAP7 RVT slow corner (SS, 0.63 V, 100 C), 2222 ps clock")
     emit("")
     emit(f"Run time: synthesis {args.synth_seconds} s, timing {args.sta_seconds} s, "
-         f"total {total_seconds} s")
+         f"repair and timing {args.repair_seconds} s, total {total_seconds} s")
     emit("")
 
     # area per unit
@@ -268,40 +313,14 @@ def main():
          f"area, limit {100.0 * MASKED_LIMIT:.0f}% on the small build.")
     emit("")
 
-    # timing
-    emit("Setup timing, data pins only (recovery and removal off, reset tree unbuffered)")
+    # timing of the netlist as synthesized, then after repair_design
+    emit_timing(emit, timing, "Setup timing after synthesis, data pins only "
+                "(recovery and removal off, reset tree unbuffered)")
+    emit_timing(emit, repaired, "Setup timing after repair_design (buffering and sizing for "
+                "slew and capacitance, cells unplaced, no wire load)")
+    emit(f"repair_design took the netlist from {repaired['cells_before']} to "
+         f"{repaired['cells_after']} cells.")
     emit("")
-    emit(f"Worst slack {timing['worst_slack']:.1f} ps, total negative slack {timing['tns']:.1f} ps, "
-         f"{timing['failing']} failing endpoints among the {timing['listed']} worst listed, "
-         f"{int(timing['registers'])} registers.")
-    emit("")
-    groups = {}
-    for slack, start, end in timing["paths"]:
-        if slack >= 0:
-            continue
-        key = (pin_unit(start), pin_unit(end))
-        group = groups.setdefault(key, {"count": 0, "worst": (slack, start, end)})
-        group["count"] += 1
-        if slack < group["worst"][0]:
-            group["worst"] = (slack, start, end)
-    if groups:
-        emit("Failing endpoints by start and end unit")
-        emit("")
-        emit(f"| {'From':<22} | {'To':<22} | {'Endpoints':>9} | {'Worst':>8} | Worst path |")
-        emit(f"|{'-' * 24}|{'-' * 24}|{'-' * 11}|{'-' * 10}|{'-' * 12}|")
-        for (start_unit, end_unit), group in sorted(groups.items(), key=lambda item: item[1]["worst"][0]):
-            slack, start, end = group["worst"]
-            emit(f"| {UNITS.get(start_unit, start_unit):<22} | {UNITS.get(end_unit, end_unit):<22} "
-                 f"| {group['count']:>9} | {slack:>8.1f} | {start} -> {end} |")
-        emit("")
-    emit(f"Worst {PATH_ROWS} endpoints")
-    emit("")
-    emit(f"| {'Slack':>8} | Start | End |")
-    emit(f"|{'-' * 10}|{'-' * 7}|{'-' * 5}|")
-    for slack, start, end in timing["paths"][:PATH_ROWS]:
-        emit(f"| {slack:>8.1f} | {start} | {end} |")
-    emit("")
-
     text = "\n".join(lines)
     print(text)
     (out / "report.txt").write_text(text + "\n")
