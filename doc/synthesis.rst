@@ -2,9 +2,9 @@
 Whole-design synthesis
 ======================
 
-``make synth`` synthesizes both builds with Yosys (slang front end) on the ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 °C) and times them with OpenSTA at 2222 ps. It reads the same file lists as simulation (``rtl/cie_large.f``, ``rtl/cie_small.f``) without the checkers, plus ``syn/macros.f``, which adds the macro tiling and the macro models. ``make synth-large`` and ``make synth-small`` run one build. The target runs outside CI and needs ``FLOW_HOME`` pointing at an OpenROAD flow with the ASAP7 platform.
+``make synth`` synthesizes both builds with Yosys (slang front end) on the ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 °C) and times them with OpenSTA at 2222 ps. OpenROAD then buffers and sizes the netlist for the library's slew and capacitance limits, and the repaired netlist is timed again with the same constraints. It reads the same file lists as simulation (``rtl/cie_large.f``, ``rtl/cie_small.f``) without the checkers, plus ``syn/macros.f``, which adds the macro tiling and the macro models. ``make synth-large`` and ``make synth-small`` run one build. The target runs outside CI and needs ``openroad`` on the path and ``FLOW_HOME`` pointing at an OpenROAD flow with the ASAP7 platform.
 
-Each build writes its results to ``build/synth/<build>/``:
+Each build writes its results to ``build/synth/<build>/``. Set ``SYNTH_ROOT`` to write them to another folder under ``build/``.
 
 .. list-table::
    :header-rows: 1
@@ -18,7 +18,11 @@ Each build writes its results to ``build/synth/<build>/``:
    * - ``stat.txt``, ``stat.json``
      - Yosys cell statistics per module
    * - ``sta.log``
-     - OpenSTA log with the worst path in full
+     - OpenSTA log of the synthesized netlist, with the worst path in full
+   * - ``repair.log``
+     - OpenROAD log of the repair and of the timing after it, with the worst path in full
+   * - ``cie_top_repaired.v``
+     - netlist after the repair
    * - ``yosys.log``
      - synthesis log
 
@@ -30,7 +34,22 @@ The units below ``cie_top``, the DRBG of the randomness unit and each AES stage 
 
 Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when the flow defines ``CIE_RAM_MACROS``, and synthesis stops if a larger array is left in flops. Two-port arrays use the 1R1W register-file macros (``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``). One-port arrays use the SRAM macros (``fakeram7_128x64``, ``fakeram_32x46``, ``fakeram_256x128``, ``fakeram7_64x256``). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
 
+The flop FIFO (``cie_fifo``) keeps its slots in a packed array, so Yosys never infers a memory for it, whatever its width.
+
 The macro models in ``syn/macros/`` hold their read data until the next read, as the flop model does. The platform's own Verilog models differ (they drive X on an idle cycle, and the register-file model has one port), so they are not used. ``make test-ram`` compares the macro tiling with the flop model for every shape used, and ``make synth`` runs it first.
+
+Repair before timing
+--------------------
+
+The synthesized netlist has no buffer trees, so a register enable over a 512-bit word is driven by one cell. Placement would buffer such nets first, so the timing that matters is the one after buffering. ``syn/repair.tcl`` runs these steps in OpenROAD on the netlist that OpenSTA timed:
+
+1. Read the ASAP7 technology LEF, the RVT standard-cell LEF, the LEF of each macro and the same liberty files as synthesis, link ``cie_top`` and read ``syn/constraint.sdc``.
+2. Set the platform's layer and wire RC (``setRC.tcl``) and create a floorplan at 40% utilization, only so the resizer has rows for the cells it adds. No cell is placed, so no wire parasitics are estimated and only pin loads count.
+3. Mark the same cells as in synthesis as not to be used (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``).
+4. Run ``repair_design -verbose`` with its default margins. It inserts buffers and resizes cells where a net breaks the library's maximum slew or capacitance. No maximum fanout is set, and ``repair_timing`` is not run, so no logic is restructured, cloned or swapped.
+5. Time the result as OpenSTA does (data pins only, recovery and removal off) and write ``cie_top_repaired.v``.
+
+Because wires are not counted, the repaired figures are optimistic for long nets and pessimistic for paths that placement would fix with ``repair_timing``.
 
 Timing constraints
 ==================
@@ -42,7 +61,7 @@ Only data pins are timed, because the reset tree is not buffered before placemen
 Checks
 ======
 
-``make synth`` fails when a tool, the platform or a library is missing, when an array above the limit is left in flops, when a line of the timing log is not understood or a section is missing, and when the masked derivation unit with its DRBG takes 15% or more of the small build's standard-cell area. The masked figure counts the masked derivation unit (``u_mdu``) and the randomness unit's DRBG (``u_rng.u_drbg``, with its Trivium cores), without the health tests and the seed pool.
+``make synth`` fails when a tool, the platform or a library is missing, when Yosys, OpenSTA or OpenROAD fails or the repair log does not reach its last line, when an array above the limit is left in flops, when a line of the timing log is not understood or a section is missing, and when the masked derivation unit with its DRBG takes 15% or more of the small build's standard-cell area. The masked figure counts the masked derivation unit (``u_mdu``) and the randomness unit's DRBG (``u_rng.u_drbg``, with its Trivium cores), without the health tests and the seed pool.
 
 Results
 =======
