@@ -123,19 +123,19 @@ module cie_region_lookup
     end
   end
 
+  // Stage 1 data registers load every cycle and are read only behind
+  // valid_s1_q, so the front end's request does not fan out to their enables.
   always_ff @(posedge clk_i) begin
-    if (fe_lkp_req_valid_i) begin
-      req_s1_q <= fe_lkp_req_i;
-      group_hit_s1_q <= group_hit_s1;
-      group_attr_s1_q <= group_attr_s1;
-      default_attr_s1_q <= '{
-          policy: regs_lkp_cfg_i.default_policy,
-          key_id: regs_lkp_cfg_i.default_key_id,
-          access_fault: 1'b0
-      };
-      area_fault_s1_q <= ctr_area_hit || tag_area_hit || tree_area_hit;
-      ctr_open_s1_q <= ctr_open_s1;
-    end
+    req_s1_q <= fe_lkp_req_i;
+    group_hit_s1_q <= group_hit_s1;
+    group_attr_s1_q <= group_attr_s1;
+    default_attr_s1_q <= '{
+        policy: regs_lkp_cfg_i.default_policy,
+        key_id: regs_lkp_cfg_i.default_key_id,
+        access_fault: 1'b0
+    };
+    area_fault_s1_q <= ctr_area_hit || tag_area_hit || tree_area_hit;
+    ctr_open_s1_q <= ctr_open_s1;
   end
 
   // pick the lowest-numbered group with a hit
