@@ -86,6 +86,10 @@ struct run {
   unsigned ctr_serial;
   int ctr_pristine;
   int ctr_tamper;
+
+  /* fault log entry of the run, and whether it may wait out the key-wait limit */
+  unsigned fault_serial;
+  int wait_state;
 };
 
 struct burst {
@@ -152,6 +156,7 @@ struct mem_access {
   run_t *option[MEM_OPTIONS];
   unsigned beats;
   int error;
+  uint64_t error_time;
   int data_done;
   int in_b_queue;
   uint8_t data[LINE_BYTES];
@@ -1105,6 +1110,7 @@ static void run_attach(run_t *run)
   run->fault = attr.access_fault || attr.key_fault;
   run->needs_mem = !run->fault;
   run->either = !run->fault && attr.key_either;
+  run->wait_state = run->fault ? CIE_WAIT_NONE : attr.key_wait;
   run->key_generation = attr.key_generation;
   memcpy(run->key1, attr.key1, CIE_KEY_BYTES);
   memcpy(run->key2, attr.key2, CIE_KEY_BYTES);
@@ -1112,6 +1118,7 @@ static void run_attach(run_t *run)
   /* a read sees every write accepted before it, including those still waiting for data */
   run->ctr_serial = cie_regs_tree_serial();
   if (run->policy == CIE_POLICY_CTR && !run->fault) {
+    cie_regs_ctr_looked_up();
     ctr_line(run->line_addr);
     run->ctr_pristine = !entry->ctr_written;
   }
@@ -1141,6 +1148,71 @@ unsigned cie_model_ar(uint64_t time, unsigned id, uint64_t addr, unsigned len, u
   }
   burst_queue_push(&read_queue[id % id_count], burst);
   return 0;
+}
+
+/* Fault log events */
+
+static void fault_memory(uint64_t time, run_t *run)
+{
+  cie_fault_t fault;
+
+  if (run->fault_serial != 0) {
+    return;
+  }
+  fault.line_addr = run->line_addr;
+  fault.id = run->burst->id;
+  fault.key_slot = run->key_id;
+  fault.slot_known = run->policy != CIE_POLICY_BYPASS;
+  fault.write = run->burst->write;
+  fault.type = CIE_FAULT_DATA_MEMORY;
+  run->fault_serial = cie_regs_fault_detect(time, &fault);
+}
+
+/* A run answered SLVERR that waited for its key through an alarm hit the key-wait limit, unless
+ * something else could also have failed it. */
+static void fault_response(uint64_t time, run_t *run, int error, int sole_wait)
+{
+  if (error && run->wait_state != CIE_WAIT_NONE && run->fault_serial == 0) {
+    if (run->wait_state == CIE_WAIT_ALARM && sole_wait && !run->mem_error) {
+      cie_fault_t fault;
+
+      fault.line_addr = run->line_addr;
+      fault.id = run->burst->id;
+      fault.key_slot = run->key_id;
+      fault.slot_known = 1;
+      fault.write = run->burst->write;
+      fault.type = CIE_FAULT_KEY_WAIT;
+      run->fault_serial = cie_regs_fault_detect(run->burst->time, &fault);
+    } else {
+      cie_regs_fault_doubt();
+    }
+  }
+  if (run->fault_serial != 0) {
+    cie_regs_fault_settle(time, run->fault_serial);
+  }
+}
+
+/* A failed B names no line, so a key-wait fault is only predicted for a burst whose one waiting
+ * run is the only possible cause. */
+static void fault_write_response(uint64_t time, burst_t *burst, unsigned resp)
+{
+  unsigned waiting = 0;
+  int other_cause = 0;
+  unsigned i;
+
+  for (i = 0; i < burst->run_count; i++) {
+    const run_t *run = &burst->runs[i];
+
+    if (run->wait_state != CIE_WAIT_NONE && run->fault_serial == 0) {
+      waiting++;
+    } else if (run->fault || run->mem_error || run->either || run->unchecked) {
+      other_cause = 1;
+    }
+  }
+  for (i = 0; i < burst->run_count; i++) {
+    fault_response(time, &burst->runs[i], resp >= RESP_ERROR_MIN && !burst->illegal,
+                   waiting == 1 && !other_cause);
+  }
 }
 
 /* Traffic counters */
@@ -1360,6 +1432,9 @@ static void xts_data_complete(run_t *run)
  * has not reached memory may still be dropped, so the image it left is taken back. */
 static void key_drop_run(run_t *run)
 {
+  if (run->wait_state != CIE_WAIT_NONE) {
+    run->wait_state = CIE_WAIT_MIXED;
+  }
   if (run->burst->write) {
     if (run->mem_assigned) {
       return;
@@ -1730,6 +1805,9 @@ unsigned cie_model_r(uint64_t time, unsigned id, const uint8_t *data, unsigned r
 
   /* count a run at its last beat */
   if (run != NULL ? beat + 1 == run->first_beat + run->beats : error_chunk_end(burst, beat)) {
+    if (run != NULL) {
+      fault_response(time, run, resp >= RESP_ERROR_MIN, 1);
+    }
     count(CIE_CNT_READ, 1, 1);
     if (resp >= RESP_ERROR_MIN) {
       count(CIE_CNT_ERROR, 1, 1);
@@ -1767,6 +1845,7 @@ unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
     count(CIE_CNT_WRITE, (int)((burst->len + ERROR_RUN_BEATS) / ERROR_RUN_BEATS), 0);
     count(CIE_CNT_ERROR, (int)((burst->len + ERROR_RUN_BEATS) / ERROR_RUN_BEATS), 0);
   }
+  fault_write_response(time, burst, resp);
   for (i = 0; i < burst->run_count; i++) {
     run_t *run = &burst->runs[i];
     int error = run->fault || run->mem_error;
@@ -2159,9 +2238,15 @@ unsigned cie_model_mem_r(uint64_t time, unsigned id, const uint8_t *data, unsign
   }
   memcpy(access->data + access->beats * strb_w, data, strb_w);
   access->beats++;
+  if (resp >= RESP_ERROR_MIN && !access->error) {
+    access->error_time = time;
+  }
   access->error |= resp >= RESP_ERROR_MIN;
   if (access->beats < beats_per_line) {
     return 0;
+  }
+  if (access->error && access->mem_class == 0 && access->run != NULL) {
+    fault_memory(access->error_time, access->run);
   }
 
   entry = line_find(access->line_addr, 1);
@@ -2453,6 +2538,9 @@ unsigned cie_model_mem_b(uint64_t time, unsigned id, unsigned resp)
     /* After a failed write the DRAM content of the written bytes is unknown. */
     if (run->mem_error) {
       mark_unknown(run, run->mask);
+      if (access->mem_class == 0) {
+        fault_memory(time, run);
+      }
     }
   }
   if (resp >= RESP_ERROR_MIN) {

@@ -65,6 +65,20 @@
 #define KEY_STATUS_TREE_VALID 0x01u
 #define IRQ_KEY_DONE 0x08u
 
+#define IRQ_FAULT_LOGGED 0x02u
+#define IRQ_FAULT_LOST 0x04u
+#define IRQ_LOCKDOWN 0x10u
+#define COUNTER_CTR_FIRST 6
+#define COUNTER_KEY_MISSES 11
+
+#define FAULT_ENTRIES 16u
+#define FAULT_LOST_MAX 65535u
+#define FAULT_RECORDS 64u
+
+/* The specification does not say how soon after a line's response its fault shows in the log,
+ * so an entry is only taken as logged this long after the response (scoreboard time, ns). */
+#define FAULT_SETTLE_TIME 40u
+
 /* A healthy raw bit never holds one value this long, a stuck one trips the repetition test. */
 #define STUCK_ENTROPY_CYCLES 40
 
@@ -96,6 +110,8 @@ typedef struct {
   int zeroize_started;
   int memory_errors;
   int health_alarm;
+  int locked;
+  int ctr_lookups;
 } history_t;
 
 /* A key slot as far as the ports have shown it. A lookup during LOADING may find the key or not. */
@@ -143,11 +159,46 @@ typedef struct {
   int last_raw_bit;
 } keys_t;
 
+/* A fault seen at the ports, logged by the engine at some time from earliest to latest. Records
+ * are kept in the order the model saw them, and the engine's order may differ while their
+ * windows overlap. */
+typedef struct {
+  cie_fault_t fault;
+  unsigned serial;
+  uint64_t earliest;
+  uint64_t latest;
+  int settled;
+  int kept;
+  int confirmed;
+  int folded;
+} fault_record_t;
+
+/* Interrupt bit fed by fault events: set for sure after a logged event that started after the
+ * last clear, clear for sure when every event ended before it. */
+typedef struct {
+  uint64_t clear_time;
+  uint64_t done_earliest;
+  uint64_t done_latest;
+  int done_any;
+  int loose;
+} fault_irq_t;
+
+typedef struct {
+  fault_record_t records[FAULT_RECORDS];
+  unsigned count;
+  unsigned serial;
+  uint32_t lost;
+  int loose;
+  fault_irq_t logged;
+  fault_irq_t overflow;
+} fault_log_t;
+
 static cie_model_config_t config;
 static regs_t regs;
 static history_t history;
 static keys_t keys;
 static tree_t tree;
+static fault_log_t faults;
 static uint32_t counter_setup[CIE_CNT_TRAFFIC];
 
 static unsigned report_value(uint64_t time, const char *channel, unsigned addr, const char *what,
@@ -196,6 +247,7 @@ void cie_regs_reset(void)
   keys_reset();
   memset(&regs, 0, sizeof regs);
   memset(&history, 0, sizeof history);
+  memset(&faults, 0, sizeof faults);
   memset(counter_setup, 0, sizeof counter_setup);
   regs.key_wait_limit = 4096;
   regs.entropy_cfg = 0x00000808;
@@ -459,6 +511,7 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
   attr.access_fault = 0;
   attr.key_fault = 0;
   attr.key_either = 0;
+  attr.key_wait = CIE_WAIT_NONE;
   attr.key_generation = 0;
 
   if (area_hit(AREA_CTR, addr) || area_hit(AREA_TAG, addr) || area_hit(AREA_TREE, addr)) {
@@ -485,6 +538,9 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
     /* A key pair never used before may be waiting for a derivation stopped by an alarm. */
     attr.key_fault = key->state == KEY_EMPTY;
     attr.key_either = key->state == KEY_LOADING || (keys.alarm_possible && !key->pair_used);
+    if (keys.alarm_possible && !key->pair_used && key->state != KEY_EMPTY) {
+      attr.key_wait = key->state == KEY_READY ? CIE_WAIT_ALARM : CIE_WAIT_MIXED;
+    }
     attr.key_generation = key->generation;
     memcpy(attr.key1, key->key1, CIE_KEY_BYTES);
     memcpy(attr.key2, key->key2, CIE_KEY_BYTES);
@@ -497,9 +553,377 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
     attr.key_either = key->ctr_state == KEY_LOADING || key->ctr_doubt ||
                       tree_key->ctr_state == KEY_LOADING || tree.doubt ||
                       (keys.alarm_possible && !key->ctr_used);
+    if (keys.alarm_possible && !key->ctr_used && !attr.key_fault) {
+      attr.key_wait = CIE_WAIT_MIXED;
+    }
     attr.key_generation = key->ctr_generation;
   }
   return attr;
+}
+
+/* Fault log */
+
+static uint32_t fault_data0(const cie_fault_t *fault)
+{
+  return (uint32_t)(fault->line_addr << 6);
+}
+
+static uint32_t fault_data1(const cie_fault_t *fault)
+{
+  return (1u << 31) | ((fault->type & 15u) << 24) | ((fault->write ? 1u : 0u) << 23) |
+         ((fault->key_slot & 0x7fu) << 16) | ((fault->id & 0xffu) << 8) |
+         (uint32_t)((fault->line_addr >> 26) & 0xffu);
+}
+
+static uint32_t fault_data1_mask(const cie_fault_t *fault)
+{
+  return fault->slot_known ? ~0u : ~(0x7fu << 16);
+}
+
+static int fault_done(const fault_record_t *record, uint64_t time)
+{
+  return record->settled && time >= record->latest;
+}
+
+static void fault_irq_fold(fault_irq_t *irq, const fault_record_t *record)
+{
+  if (!irq->done_any || record->earliest > irq->done_earliest) {
+    irq->done_earliest = record->earliest;
+  }
+  if (!irq->done_any || record->latest > irq->done_latest) {
+    irq->done_latest = record->latest;
+  }
+  irq->done_any = 1;
+}
+
+/* Drop lost records whose window has closed, after folding them into the overflow bit. */
+static void fault_retire(uint64_t time)
+{
+  unsigned kept = 0;
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    fault_record_t *record = &faults.records[index];
+
+    if (!record->kept && fault_done(record, time)) {
+      fault_irq_fold(&faults.overflow, record);
+      continue;
+    }
+    faults.records[kept++] = *record;
+  }
+  faults.count = kept;
+}
+
+static unsigned fault_kept(void)
+{
+  unsigned kept = 0;
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    kept += faults.records[index].kept;
+  }
+  return kept;
+}
+
+static int fault_pending(int kept)
+{
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    if (faults.records[index].kept == kept && !faults.records[index].settled) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static int fault_undone(int kept, uint64_t time)
+{
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    if (faults.records[index].kept == kept && !fault_done(&faults.records[index], time)) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+static int fault_head(void)
+{
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    if (faults.records[index].kept) {
+      return (int)index;
+    }
+  }
+  return -1;
+}
+
+/* Every fault log and interrupt prediction is given up until the log is seen empty again. */
+void cie_regs_fault_doubt(void)
+{
+  faults.loose = 1;
+  faults.logged.loose = 1;
+  faults.overflow.loose = 1;
+}
+
+unsigned cie_regs_fault_detect(uint64_t time, const cie_fault_t *fault)
+{
+  fault_record_t *record;
+
+  fault_retire(time);
+  if (faults.count == FAULT_RECORDS) {
+    cie_regs_fault_doubt();
+    return 0;
+  }
+  record = &faults.records[faults.count++];
+  memset(record, 0, sizeof *record);
+  record->fault = *fault;
+  record->serial = ++faults.serial;
+  record->earliest = time;
+  record->kept = fault_kept() < FAULT_ENTRIES;
+  if (!record->kept && faults.lost < FAULT_LOST_MAX) {
+    faults.lost++;
+  }
+  return record->serial;
+}
+
+void cie_regs_fault_settle(uint64_t time, unsigned serial)
+{
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    fault_record_t *record = &faults.records[index];
+
+    if (record->serial == serial && !record->settled) {
+      record->settled = 1;
+      record->latest = time + FAULT_SETTLE_TIME;
+    }
+  }
+}
+
+/* Value of an interrupt bit fed by fault events: 0, 1, or -1 while it is open */
+static int fault_irq_value(const fault_irq_t *irq, int kept, uint64_t time)
+{
+  if (irq->loose) {
+    return -1;
+  }
+  if (irq->done_any && irq->done_earliest > irq->clear_time) {
+    return 1;
+  }
+  if (fault_undone(kept, time)) {
+    return -1;
+  }
+  return !irq->done_any || irq->done_latest < irq->clear_time ? 0 : -1;
+}
+
+static void fault_irq_clear(fault_irq_t *irq, int kept, uint64_t time)
+{
+  irq->clear_time = time;
+  if (irq->loose && !fault_undone(kept, time)) {
+    irq->loose = 0;
+    irq->done_any = 0;
+  }
+}
+
+/* Fold the kept records whose window has closed into the logged bit, once each. */
+static void fault_fold_logged(uint64_t time)
+{
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    fault_record_t *record = &faults.records[index];
+
+    if (record->kept && fault_done(record, time) && !record->folded) {
+      fault_irq_fold(&faults.logged, record);
+      record->folded = 1;
+    }
+  }
+}
+
+/* Records that the engine may show as the oldest entry: the head, and any later record whose
+ * window opened before the head's closed. */
+static unsigned fault_candidates(uint64_t time, int candidates[FAULT_RECORDS])
+{
+  int head = fault_head();
+  unsigned count = 0;
+  unsigned index;
+
+  if (head < 0 || !fault_done(&faults.records[head], time)) {
+    return 0;
+  }
+  candidates[count++] = head;
+  if (faults.records[head].confirmed) {
+    return count;
+  }
+  for (index = (unsigned)head + 1; index < faults.count; index++) {
+    fault_record_t *record = &faults.records[index];
+
+    if (record->kept && record->earliest <= faults.records[head].latest) {
+      candidates[count++] = (int)index;
+    }
+  }
+  return count;
+}
+
+/* Make a record the head, as the engine showed it first. */
+static void fault_promote(int index)
+{
+  int head = fault_head();
+  fault_record_t record = faults.records[index];
+
+  memmove(&faults.records[head + 1], &faults.records[head],
+          (size_t)(index - head) * sizeof record);
+  faults.records[head] = record;
+  faults.records[head].confirmed = 1;
+}
+
+static unsigned fault_read(uint64_t time, unsigned addr, uint32_t prdata)
+{
+  int candidates[FAULT_RECORDS];
+  unsigned count;
+  unsigned index;
+  int head;
+
+  fault_retire(time);
+  fault_fold_logged(time);
+  if (faults.loose) {
+    /* an empty log with nothing in flight puts the model back in step */
+    if (addr == REG_FAULT_COUNT && (prdata & 0x1fu) == 0 && !fault_undone(1, time) &&
+        !fault_undone(0, time)) {
+      faults.count = 0;
+      faults.lost = prdata >> 16;
+      faults.loose = 0;
+    }
+    return 0;
+  }
+
+  if (addr == REG_FAULT_COUNT) {
+    unsigned fill_high = fault_kept();
+    unsigned fill_low = 0;
+    uint32_t lost_low = faults.lost;
+    uint32_t fill = prdata & 0x1fu;
+    uint32_t lost = prdata >> 16;
+
+    for (index = 0; index < faults.count; index++) {
+      const fault_record_t *record = &faults.records[index];
+
+      if (record->kept && fault_done(record, time)) {
+        fill_low++;
+      }
+      if (!record->kept && !fault_done(record, time) && lost_low > 0 &&
+          lost_low < FAULT_LOST_MAX) {
+        lost_low--;
+      }
+    }
+    if (fill < fill_low || fill > fill_high || lost < lost_low || lost > faults.lost ||
+        (prdata & 0xffe0u) != 0) {
+      return report_value(time, "APB read", addr, "FAULT_COUNT",
+                          (uint64_t)((faults.lost << 16) | fill_high), prdata);
+    }
+    return 0;
+  }
+
+  head = fault_head();
+  if (head < 0) {
+    return prdata != 0 ? report_value(time, "APB read", addr, "empty fault log", 0, prdata) : 0;
+  }
+  count = fault_candidates(time, candidates);
+  if (count == 0) {
+    return 0;
+  }
+  for (index = 0; index < count; index++) {
+    const cie_fault_t *fault = &faults.records[candidates[index]].fault;
+    int match = addr == REG_FAULT_DATA0
+                    ? prdata == fault_data0(fault)
+                    : (prdata & fault_data1_mask(fault)) == (fault_data1(fault) & fault_data1_mask(fault));
+
+    if (match) {
+      if (count > 1) {
+        fault_promote(candidates[index]);
+      }
+      return 0;
+    }
+  }
+  return report_value(time, "APB read", addr, addr == REG_FAULT_DATA0 ? "FAULT_DATA0" : "FAULT_DATA1",
+                      addr == REG_FAULT_DATA0 ? fault_data0(&faults.records[head].fault)
+                                              : fault_data1(&faults.records[head].fault),
+                      prdata);
+}
+
+static void fault_pop(uint64_t time, uint32_t wdata)
+{
+  fault_retire(time);
+  fault_fold_logged(time);
+  if (faults.loose) {
+    return;
+  }
+  if (wdata & 1) {
+    int candidates[FAULT_RECORDS];
+    int head = fault_head();
+
+    if (head >= 0) {
+      /* a pop that races a fault still on its way, or that takes an entry whose place in the
+       * order is open, leaves the log unknown */
+      if (fault_candidates(time, candidates) != 1 ||
+          (fault_kept() == FAULT_ENTRIES && fault_pending(0)) ||
+          (fault_kept() == FAULT_ENTRIES && fault_undone(0, time))) {
+        cie_regs_fault_doubt();
+        return;
+      }
+      faults.count--;
+      memmove(&faults.records[head], &faults.records[head + 1],
+              (faults.count - (unsigned)head) * sizeof faults.records[0]);
+    }
+  }
+  if (wdata & 2) {
+    if (fault_undone(0, time)) {
+      cie_regs_fault_doubt();
+      return;
+    }
+    faults.lost = 0;
+  }
+}
+
+static void fault_irq_write(uint64_t time, uint32_t wdata)
+{
+  fault_retire(time);
+  fault_fold_logged(time);
+  if (wdata & IRQ_FAULT_LOGGED) {
+    fault_irq_clear(&faults.logged, 1, time);
+  }
+  if (wdata & IRQ_FAULT_LOST) {
+    fault_irq_clear(&faults.overflow, 0, time);
+  }
+}
+
+/* Compare IRQ_STATUS bits 1 and 2 with the fault events */
+static unsigned fault_irq_read(uint64_t time, uint32_t prdata)
+{
+  int logged;
+  int lost;
+  unsigned errors = 0;
+
+  fault_retire(time);
+  fault_fold_logged(time);
+  logged = fault_irq_value(&faults.logged, 1, time);
+  lost = fault_irq_value(&faults.overflow, 0, time);
+  if (logged >= 0 && ((prdata & IRQ_FAULT_LOGGED) != 0) != logged) {
+    errors += report_value(time, "APB read", REG_IRQ_STATUS, "IRQ_STATUS fault logged bit",
+                           (uint64_t)logged, (prdata >> 1) & 1);
+  }
+  if (lost >= 0 && ((prdata & IRQ_FAULT_LOST) != 0) != lost) {
+    errors += report_value(time, "APB read", REG_IRQ_STATUS, "IRQ_STATUS fault overflow bit",
+                           (uint64_t)lost, (prdata >> 2) & 1);
+  }
+  return errors;
+}
+
+void cie_regs_ctr_looked_up(void)
+{
+  history.ctr_lookups = 1;
 }
 
 /* APB access */
@@ -542,7 +966,11 @@ static void status_register(reg_info_t *info, unsigned addr)
       }
       break;
     case REG_IRQ_STATUS:
-      info->compare_mask = (history.memory_errors || history.health_alarm) ? ~0x7u : ~0x1u;
+      /* bits 1 and 2 follow the fault log model */
+      info->compare_mask = ~(0x1u | IRQ_FAULT_LOGGED | IRQ_FAULT_LOST);
+      if (history.locked) {
+        info->compare_mask &= ~IRQ_LOCKDOWN;
+      }
       if (history.load_started) {
         info->compare_mask &= ~0x8u;
       }
@@ -561,13 +989,9 @@ static void status_register(reg_info_t *info, unsigned addr)
       info->compare_mask = ~0xfu;
       break;
     case REG_FAULT_COUNT:
-      info->compare_mask = (history.memory_errors || history.health_alarm) ? ~0xffff001fu : ~0u;
-      break;
     case REG_FAULT_DATA0:
-      info->compare_mask = (history.memory_errors || history.health_alarm) ? 0x3fu : ~0u;
-      break;
     case REG_FAULT_DATA1:
-      info->compare_mask = (history.memory_errors || history.health_alarm) ? 0x30000000u : ~0u;
+      info->compare_mask = 0;
       break;
     default:
       break;
@@ -657,9 +1081,13 @@ static reg_info_t reg_decode(unsigned addr)
   if (addr >= REG_COUNTER_BASE && addr <= REG_COUNTER_LAST) {
     unsigned counter = (addr - REG_COUNTER_BASE) / 4;
 
+    /* without counter-mode lines the metadata counters stay zero, and without a LOAD so does
+     * the key miss counter */
     if (counter < CIE_CNT_TRAFFIC) {
       info.compare_mask = 0;
-    } else if (history.load_started || history.tree_started) {
+    } else if (history.ctr_lookups) {
+      info.compare_mask = 0;
+    } else if (counter == COUNTER_KEY_MISSES && history.load_started) {
       info.compare_mask = 0;
     }
     return info;
@@ -826,6 +1254,12 @@ static void write_side_effects(uint64_t time, unsigned addr, uint32_t wdata)
   if (addr == REG_IRQ_STATUS && (wdata & IRQ_KEY_DONE)) {
     keys.irq_done_clear = 1;
   }
+  if (addr == REG_IRQ_STATUS) {
+    fault_irq_write(time, wdata);
+  }
+  if (addr == REG_FAULT_POP) {
+    fault_pop(time, wdata);
+  }
   if (addr == REG_HEALTH_CTRL && (wdata & 1) && keys.alarm_possible) {
     keys.alarm_cleared = 1;
   }
@@ -921,6 +1355,12 @@ unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, u
     errors += report_value(time, channel, addr, "PRDATA", info.value & info.compare_mask,
                            prdata & info.compare_mask);
   }
+  if (addr == REG_FAULT_COUNT || addr == REG_FAULT_DATA0 || addr == REG_FAULT_DATA1) {
+    errors += fault_read(time, addr, prdata);
+  }
+  if (addr == REG_IRQ_STATUS) {
+    errors += fault_irq_read(time, prdata);
+  }
   observe_read(addr & 0xffcu, prdata);
   return errors;
 }
@@ -1004,14 +1444,17 @@ void cie_regs_ctr_doubt(void)
 {
   tree.doubt = 1;
   history.memory_errors++;
+  cie_regs_fault_doubt();
 }
 
 /* A data tag mismatch logs a fault and locks the key ID if its lockdown is enabled. */
 void cie_regs_tag_mismatch(uint64_t time, unsigned key_id)
 {
   history.memory_errors++;
+  cie_regs_fault_doubt();
   if (key_id < config.key_ids && ((regs.lockdown[key_id / 32] >> (key_id % 32)) & 1)) {
     slot_drop(time, key_id);
     keys.slots[key_id].locked = 1;
+    history.locked = 1;
   }
 }

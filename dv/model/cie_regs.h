@@ -27,12 +27,29 @@ enum {
   CIE_CNT_TRAFFIC
 };
 
+/* fault log types the model predicts */
+#define CIE_FAULT_DATA_MEMORY 6
+#define CIE_FAULT_KEY_WAIT 8
+
+/* key-wait outcome of a lookup: none, only through a health alarm, or mixed with other causes */
+enum { CIE_WAIT_NONE, CIE_WAIT_ALARM, CIE_WAIT_MIXED };
+
+typedef struct {
+  uint64_t line_addr;
+  unsigned id;
+  unsigned key_slot;
+  int slot_known;
+  int write;
+  unsigned type;
+} cie_fault_t;
+
 typedef struct {
   int policy;
   unsigned key_id;
   int access_fault;
   int key_fault;
   int key_either;
+  int key_wait;
   unsigned key_generation;
   uint8_t key1[32];
   uint8_t key2[32];
@@ -59,6 +76,11 @@ void cie_regs_layout(cie_ctr_layout_t *layout);
 void cie_regs_ctr_doubt(void);
 int cie_regs_ctr_in_doubt(void);
 void cie_regs_tag_mismatch(uint64_t time, unsigned key_id);
+
+unsigned cie_regs_fault_detect(uint64_t time, const cie_fault_t *fault);
+void cie_regs_fault_settle(uint64_t time, unsigned serial);
+void cie_regs_fault_doubt(void);
+void cie_regs_ctr_looked_up(void);
 
 /* provided by the transaction model */
 void cie_model_counter_bounds(int counter, uint32_t *lower, uint32_t *upper);
