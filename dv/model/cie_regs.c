@@ -189,6 +189,8 @@ typedef struct {
   unsigned serial;
   uint32_t lost;
   int loose;
+  uint32_t seen[2];
+  unsigned seen_valid;
   fault_irq_t logged;
   fault_irq_t overflow;
 } fault_log_t;
@@ -317,10 +319,12 @@ static void tree_init_start(uint64_t time)
 {
   unsigned slot;
 
+  /* no session key survives the new epoch, so XTS pairs are derived again */
   for (slot = 0; slot < MAX_SLOTS; slot++) {
     keys.slots[slot].ctr_state = KEY_EMPTY;
     keys.slots[slot].ctr_generation++;
     keys.slots[slot].ctr_used = 0;
+    keys.slots[slot].pair_used = 0;
   }
   keys.slots[config.key_ids].state = KEY_EMPTY;
   tree.state = TREE_INIT;
@@ -596,7 +600,24 @@ static void fault_irq_fold(fault_irq_t *irq, const fault_record_t *record)
   irq->done_any = 1;
 }
 
-/* Drop lost records whose window has closed, after folding them into the overflow bit. */
+/* A lost record could still have been kept in place of a kept one whose window it overlaps. */
+static int fault_may_swap(const fault_record_t *lost)
+{
+  unsigned index;
+
+  for (index = 0; index < faults.count; index++) {
+    const fault_record_t *record = &faults.records[index];
+
+    if (record->kept && !record->confirmed &&
+        (!record->settled || lost->earliest <= record->latest)) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Fold every record whose window has closed into its interrupt bit once, and drop the lost
+ * records that can no longer trade places with a kept one. */
 static void fault_retire(uint64_t time)
 {
   unsigned kept = 0;
@@ -605,8 +626,15 @@ static void fault_retire(uint64_t time)
   for (index = 0; index < faults.count; index++) {
     fault_record_t *record = &faults.records[index];
 
-    if (!record->kept && fault_done(record, time)) {
-      fault_irq_fold(&faults.overflow, record);
+    if (fault_done(record, time) && !record->folded) {
+      fault_irq_fold(record->kept ? &faults.logged : &faults.overflow, record);
+      record->folded = 1;
+    }
+  }
+  for (index = 0; index < faults.count; index++) {
+    fault_record_t *record = &faults.records[index];
+
+    if (!record->kept && record->folded && !fault_may_swap(record)) {
       continue;
     }
     faults.records[kept++] = *record;
@@ -728,21 +756,6 @@ static void fault_irq_clear(fault_irq_t *irq, int kept, uint64_t time)
   }
 }
 
-/* Fold the kept records whose window has closed into the logged bit, once each. */
-static void fault_fold_logged(uint64_t time)
-{
-  unsigned index;
-
-  for (index = 0; index < faults.count; index++) {
-    fault_record_t *record = &faults.records[index];
-
-    if (record->kept && fault_done(record, time) && !record->folded) {
-      fault_irq_fold(&faults.logged, record);
-      record->folded = 1;
-    }
-  }
-}
-
 /* Records that the engine may show as the oldest entry: the head, and any later record whose
  * window opened before the head's closed. */
 static unsigned fault_candidates(uint64_t time, int candidates[FAULT_RECORDS])
@@ -761,34 +774,59 @@ static unsigned fault_candidates(uint64_t time, int candidates[FAULT_RECORDS])
   for (index = (unsigned)head + 1; index < faults.count; index++) {
     fault_record_t *record = &faults.records[index];
 
-    if (record->kept && record->earliest <= faults.records[head].latest) {
+    if (record->earliest <= faults.records[head].latest) {
       candidates[count++] = (int)index;
     }
   }
   return count;
 }
 
-/* Make a record the head, as the engine showed it first. */
-static void fault_promote(int index)
+/* Make a record the head, as the engine showed it first. A lost record that the engine kept
+ * trades places with the newest kept one. */
+static void fault_promote(int index, int confirmed)
 {
   int head = fault_head();
   fault_record_t record = faults.records[index];
 
+  if (!record.kept) {
+    int last;
+
+    for (last = (int)faults.count - 1; last >= 0; last--) {
+      if (faults.records[last].kept) {
+        faults.records[last].kept = 0;
+        faults.records[last].folded = 0;
+        break;
+      }
+    }
+    record.kept = 1;
+    record.folded = 0;
+  }
   memmove(&faults.records[head + 1], &faults.records[head],
           (size_t)(index - head) * sizeof record);
   faults.records[head] = record;
-  faults.records[head].confirmed = 1;
+  faults.records[head].confirmed = confirmed;
+}
+
+static int fault_fits(const cie_fault_t *fault)
+{
+  uint32_t mask = fault_data1_mask(fault);
+
+  if ((faults.seen_valid & 1) && faults.seen[0] != fault_data0(fault)) {
+    return 0;
+  }
+  return !(faults.seen_valid & 2) || (faults.seen[1] & mask) == (fault_data1(fault) & mask);
 }
 
 static unsigned fault_read(uint64_t time, unsigned addr, uint32_t prdata)
 {
   int candidates[FAULT_RECORDS];
+  int matches[FAULT_RECORDS];
+  unsigned found = 0;
   unsigned count;
   unsigned index;
   int head;
 
   fault_retire(time);
-  fault_fold_logged(time);
   if (faults.loose) {
     /* an empty log with nothing in flight puts the model back in step */
     if (addr == REG_FAULT_COUNT && (prdata & 0x1fu) == 0 && !fault_undone(1, time) &&
@@ -834,29 +872,37 @@ static unsigned fault_read(uint64_t time, unsigned addr, uint32_t prdata)
   if (count == 0) {
     return 0;
   }
-  for (index = 0; index < count; index++) {
-    const cie_fault_t *fault = &faults.records[candidates[index]].fault;
-    int match = addr == REG_FAULT_DATA0
-                    ? prdata == fault_data0(fault)
-                    : (prdata & fault_data1_mask(fault)) == (fault_data1(fault) & fault_data1_mask(fault));
 
-    if (match) {
-      if (count > 1) {
-        fault_promote(candidates[index]);
-      }
-      return 0;
+  /* every read since the last pop must fit one candidate, which then moves to the head */
+  if (addr == REG_FAULT_DATA0) {
+    faults.seen[0] = prdata;
+    faults.seen_valid |= 1;
+  } else {
+    faults.seen[1] = prdata;
+    faults.seen_valid |= 2;
+  }
+  for (index = 0; index < count; index++) {
+    if (fault_fits(&faults.records[candidates[index]].fault)) {
+      matches[found++] = candidates[index];
     }
   }
-  return report_value(time, "APB read", addr, addr == REG_FAULT_DATA0 ? "FAULT_DATA0" : "FAULT_DATA1",
-                      addr == REG_FAULT_DATA0 ? fault_data0(&faults.records[head].fault)
-                                              : fault_data1(&faults.records[head].fault),
-                      prdata);
+  if (found == 0) {
+    const cie_fault_t *fault = &faults.records[head].fault;
+
+    faults.seen_valid = 0;
+    return report_value(time, "APB read", addr,
+                        addr == REG_FAULT_DATA0 ? "FAULT_DATA0" : "FAULT_DATA1",
+                        addr == REG_FAULT_DATA0 ? fault_data0(fault) : fault_data1(fault), prdata);
+  }
+  if (count > 1) {
+    fault_promote(matches[0], found == 1);
+  }
+  return 0;
 }
 
 static void fault_pop(uint64_t time, uint32_t wdata)
 {
   fault_retire(time);
-  fault_fold_logged(time);
   if (faults.loose) {
     return;
   }
@@ -876,6 +922,7 @@ static void fault_pop(uint64_t time, uint32_t wdata)
       faults.count--;
       memmove(&faults.records[head], &faults.records[head + 1],
               (faults.count - (unsigned)head) * sizeof faults.records[0]);
+      faults.seen_valid = 0;
     }
   }
   if (wdata & 2) {
@@ -890,7 +937,6 @@ static void fault_pop(uint64_t time, uint32_t wdata)
 static void fault_irq_write(uint64_t time, uint32_t wdata)
 {
   fault_retire(time);
-  fault_fold_logged(time);
   if (wdata & IRQ_FAULT_LOGGED) {
     fault_irq_clear(&faults.logged, 1, time);
   }
@@ -907,7 +953,6 @@ static unsigned fault_irq_read(uint64_t time, uint32_t prdata)
   unsigned errors = 0;
 
   fault_retire(time);
-  fault_fold_logged(time);
   logged = fault_irq_value(&faults.logged, 1, time);
   lost = fault_irq_value(&faults.overflow, 0, time);
   if (logged >= 0 && ((prdata & IRQ_FAULT_LOGGED) != 0) != logged) {

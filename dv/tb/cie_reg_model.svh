@@ -22,6 +22,17 @@ class cie_reg_model;
   key_t key1[KEY_IDS];
   key_t key2[KEY_IDS];
 
+  // Fault log entry as FAULT_DATA0 and FAULT_DATA1 show it
+  localparam bit [3:0] FAULT_DATA_MEMORY = 4'd6;
+  localparam bit [3:0] FAULT_KEY_WAIT = 4'd8;
+  typedef struct packed {
+    line_addr_t line;
+    bit [7:0] id;
+    bit [6:0] slot;
+    bit write;
+    bit [3:0] kind;
+  } fault_t;
+
   function new();
     reset();
   endfunction
@@ -131,6 +142,31 @@ class cie_reg_model;
     return xts(line) && key_state[key_id(line)] == KEY_EITHER;
   endfunction
 
+  static function bit [31:0] fault_data0(fault_t fault);
+    return {fault.line[25:0], 6'd0};
+  endfunction
+
+  static function bit [31:0] fault_data1(fault_t fault);
+    return {1'b1, 3'b000, fault.kind, fault.write, fault.slot, fault.id, fault.line[33:26]};
+  endfunction
+
+  function fault_t fault_entry(line_addr_t line, bit [7:0] id, bit write, bit [3:0] kind);
+    fault_t fault;
+    fault.line = line;
+    fault.id = id;
+    fault.slot = 7'(key_id(line));
+    fault.write = write;
+    fault.kind = kind;
+    return fault;
+  endfunction
+
+  // Lookup refusals that count in no policy counter
+  function bit access_fault(line_addr_t line);
+    if (in_metadata(line)) return 1'b1;
+    if (policy(line) == POLICY_RESERVED) return 1'b1;
+    return policy(line) == POLICY_CTR && !in_area(prot_base, PROT_WINDOW_LOG2, line);
+  endfunction
+
   // Counter mode is not modelled, so only bypass lines and XTS lines with a key reach memory
   function bit refused(line_addr_t line);
     if (in_metadata(line)) return 1'b1;
@@ -138,4 +174,9 @@ class cie_reg_model;
     return policy(line) != POLICY_BYPASS;
   endfunction
 
+endclass
+
+// Interrupt output, copied from the top every cycle
+class cie_irq_line;
+  static bit level;
 endclass

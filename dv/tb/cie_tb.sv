@@ -230,6 +230,11 @@ module cie_tb;
     cie_scoreboard_totals::mem_wbeats = mem_wbeat_count_o;
   end
 
+  // Interrupt level for the tests
+  always @(posedge clk_i) begin
+    cie_irq_line::level = ime_irq_o;
+  end
+
   // Nothing handshakes while the engine is in reset
   logic [10:0] reset_handshakes;
   assign reset_handshakes = {

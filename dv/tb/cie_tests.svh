@@ -65,6 +65,11 @@ class cie_tests;
       "mixed_return_paths": mixed_return_paths();
       "xts_zeroize_during_activation": xts_zeroize_during_activation();
       "xts_zeroize_during_derivation": xts_zeroize_during_derivation();
+      "fault_log_mem_errors": fault_log_mem_errors();
+      "fault_log_overflow": fault_log_overflow();
+      "traffic_counters": traffic_counters();
+      "tree_init_control": tree_init_control();
+      "key_wait_xts_alarm": key_wait_xts_alarm();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -306,6 +311,8 @@ class cie_tests;
     env.set_area(REG_CTR_BASE_LO, '0, 1'b0);
     env.set_area(REG_TREE_BASE_LO, '0, 1'b0);
     env.set_area(REG_PROT_BASE_LO, '0, 1'b0);
+
+    reg_access_fault_registers();
 
     cie_report::info("bypass traffic still flows");
     bypass_smoke();
@@ -1704,6 +1711,7 @@ class cie_tests;
                       "STATUS %08h: key_busy or tree_failed set with no LOAD run", status));
     cie_report::check((status & STATUS_TREE_INIT_BUSY) != 0, $sformatf(
                       "STATUS %08h: tree_init_busy clear after a tree slot zeroize", status));
+    tree_slot_init_completes();
   endtask
 
   // Read latency
@@ -2485,5 +2493,7 @@ class cie_tests;
     end
     report_outcomes();
   endtask
+
+  `include "cie_tests_fault.svh"
 
 endclass

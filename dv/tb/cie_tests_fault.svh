@@ -1,0 +1,752 @@
+// Fault log, interrupt, counter, tree initialization and key-wait tests
+
+localparam bit [31:0] IRQ_HEALTH = 32'h01;
+localparam bit [31:0] IRQ_FAULT_LOGGED = 32'h02;
+localparam bit [31:0] IRQ_FAULT_LOST = 32'h04;
+localparam bit [31:0] IRQ_FAULT_BITS = 32'h06;
+localparam bit [31:0] STATUS_HEALTH_ALARM = 32'h04;
+localparam int unsigned FAULT_LOG_ENTRIES = 16;
+localparam int unsigned FAULT_SETTLE_CYCLES = 32;
+localparam int unsigned TRAFFIC_COUNTERS = 6;
+localparam int unsigned ALL_COUNTERS = 13;
+localparam int unsigned COUNT_READ = 0;
+localparam int unsigned COUNT_WRITE = 1;
+localparam int unsigned COUNT_ERROR = 2;
+localparam int unsigned COUNT_BYPASS = 3;
+localparam int unsigned COUNT_KEY_MISSES = 11;
+localparam int unsigned ERROR_RUN_BEATS = 64;
+
+function string counter_name(int unsigned counter);
+  case (counter)
+    0: return "CNT_READ_LINES";
+    1: return "CNT_WRITE_LINES";
+    2: return "CNT_ERROR_LINES";
+    3: return "CNT_BYPASS_LINES";
+    4: return "CNT_XTS_LINES";
+    5: return "CNT_CTR_LINES";
+    6: return "CNT_CTR_HITS";
+    7: return "CNT_CTR_MISSES";
+    8: return "CNT_META_FETCHES";
+    9: return "CNT_TAG_FETCHES";
+    10: return "CNT_META_WRITES";
+    11: return "CNT_KEY_MISSES";
+    default: return "CNT_OVERFLOWS";
+  endcase
+endfunction
+
+function bit [APB_ADDR_W-1:0] counter_address(int unsigned counter);
+  return REG_COUNTER_BASE + APB_ADDR_W'(4 * counter);
+endfunction
+
+// Fault log helpers
+
+// Leave the engine time to log a fault after the response of its line
+task fault_settle();
+  env.wait_cycles(FAULT_SETTLE_CYCLES);
+endtask
+
+task expect_fault_count(int unsigned entries, int unsigned lost);
+  bit [31:0] data;
+  env.reg_read(REG_FAULT_COUNT, data);
+  cie_report::check(data == {16'(lost), 11'd0, 5'(entries)}, $sformatf(
+                    "FAULT_COUNT %08h: %0d entries and %0d lost, expected %0d and %0d",
+                    data,
+                    data[4:0],
+                    data[31:16],
+                    entries,
+                    lost
+                    ));
+endtask
+
+function string fault_text(cie_reg_model::fault_t fault);
+  return $sformatf(
+      "line %09h ID %02h slot %0d write %0d type %0d",
+      fault.line,
+      fault.id,
+      fault.slot,
+      fault.write,
+      fault.kind
+  );
+endfunction
+
+task read_fault(output bit [31:0] data0, output bit [31:0] data1);
+  env.reg_read(REG_FAULT_DATA0, data0);
+  env.reg_read(REG_FAULT_DATA1, data1);
+endtask
+
+// Check the oldest entry field by field, then pop it
+task pop_fault(cie_reg_model::fault_t expected);
+  bit [31:0] data0;
+  bit [31:0] data1;
+  read_fault(data0, data1);
+  cie_report::check(data0 == cie_reg_model::fault_data0(expected
+                    ) && data1 == cie_reg_model::fault_data1(expected), $sformatf(
+                    "oldest fault reads DATA1 %08h DATA0 %08h, expected %08h %08h (%s)",
+                    data1,
+                    data0,
+                    cie_reg_model::fault_data1(
+                        expected
+                    ),
+                    cie_reg_model::fault_data0(
+                        expected
+                    ),
+                    fault_text(
+                        expected
+                    )
+                    ));
+  env.reg_write(REG_FAULT_POP, 32'h1);
+endtask
+
+// Pop an entry that must be one of a set, each at most once
+task pop_fault_from(ref cie_reg_model::fault_t expected[$]);
+  bit [31:0] data0;
+  bit [31:0] data1;
+  int found = -1;
+  read_fault(data0, data1);
+  foreach (expected[index]) begin
+    if (data0 == cie_reg_model::fault_data0(
+            expected[index]
+        ) && data1 == cie_reg_model::fault_data1(
+            expected[index]
+        )) begin
+      found = index;
+    end
+  end
+  cie_report::check(
+      found >= 0, $sformatf(
+      "fault entry DATA1 %08h DATA0 %08h is none of the %0d expected", data1, data0, expected.size()
+      ));
+  if (found >= 0) expected.delete(found);
+  env.reg_write(REG_FAULT_POP, 32'h1);
+endtask
+
+task expect_empty_log(int unsigned lost);
+  expect_fault_count(0, lost);
+  env.reg_expect(REG_FAULT_DATA0, 32'd0);
+  env.reg_expect(REG_FAULT_DATA1, 32'd0);
+endtask
+
+// IRQ_STATUS bits under the mask, and ime_irq_o against IRQ_STATUS and IRQ_ENABLE
+task expect_irq(bit [31:0] expected, bit [31:0] mask);
+  bit [31:0] status;
+  bit [31:0] enable;
+  bit level;
+  env.reg_read(REG_IRQ_STATUS, status);
+  env.reg_read(REG_IRQ_ENABLE, enable);
+  cie_report::check((status & mask) == (expected & mask), $sformatf(
+                    "IRQ_STATUS %08h, expected %08h under mask %08h", status, expected, mask));
+  env.wait_cycles(2);
+  level = (status & enable & 32'h1F) != 0;
+  cie_report::check(
+      cie_irq_line::level == level, $sformatf(
+      "ime_irq_o %0d with IRQ_STATUS %08h and IRQ_ENABLE %08h", cie_irq_line::level, status, enable
+      ));
+endtask
+
+// One memory error on one line, and its fault entry at the tail of the log
+task memory_fault(string what, bit write, bit partial, addr_t address, bit [1:0] resp, bit [7:0] id,
+                  ref cie_reg_model::fault_t expected[$]);
+  line_addr_t line = line_of(address);
+  cie_axi_txn txn;
+  cie_report::info($sformatf("%s %s on line %09h, ID %02h", what, resp_name(resp), line, id));
+  if (write) begin
+    // both errors, so that the read of a partial XTS write fails and the line stays unwritten
+    dram.write_error[line] = resp;
+    if (partial) dram.read_error[line] = resp;
+    txn = llc.write(id, address);
+    if (partial) txn.wstrb[0][0] = 1'b0;
+  end else begin
+    dram.read_error[line] = resp;
+    txn = llc.read(id, address);
+  end
+  env.wait_idle();
+  dram.read_error.delete(line);
+  dram.write_error.delete(line);
+  fault_settle();
+  expected.push_back(env.regs.fault_entry(line, id, write, cie_reg_model::FAULT_DATA_MEMORY));
+  expect_fault_count(expected.size(), 0);
+endtask
+
+// Tests
+
+task fault_log_mem_errors();
+  bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+  addr_t bypass_base = TEST_BASE;
+  addr_t xts_base = TEST_BASE + PAGE_BYTES;
+  cie_reg_model::fault_t expected[$];
+
+  cie_report::info("bypass page under key ID 0 and an XTS page under key 1");
+  xts_keys(2);
+  env.set_region(0, page + 1, page + 1, POLICY_XTS, 8'd1);
+  fill_lines(xts_base, 8);
+  expect_empty_log(0);
+  env.reg_write(REG_IRQ_ENABLE, IRQ_FAULT_LOGGED);
+  expect_irq(32'd0, IRQ_FAULT_BITS);
+
+  memory_fault("bypass read", 1'b0, 1'b0, line_address(bypass_base, 0), AXI_RESP_SLVERR, 8'h11,
+               expected);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+
+  cie_report::info("interrupt line follows the enable");
+  env.reg_write(REG_IRQ_ENABLE, IRQ_FAULT_LOST);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+  env.reg_write(REG_IRQ_ENABLE, IRQ_FAULT_LOGGED | IRQ_FAULT_LOST);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+
+  cie_report::info("fault logged bit cleared by writing one");
+  env.reg_write(REG_IRQ_STATUS, IRQ_FAULT_LOST);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+  env.reg_write(REG_IRQ_STATUS, IRQ_FAULT_LOGGED);
+  expect_irq(32'd0, IRQ_FAULT_BITS);
+
+  memory_fault("bypass read", 1'b0, 1'b0, line_address(bypass_base, 1), AXI_RESP_DECERR, 8'h22,
+               expected);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+  env.reg_write(REG_IRQ_STATUS, IRQ_FAULT_LOGGED);
+  memory_fault("bypass write", 1'b1, 1'b0, line_address(bypass_base, 2), AXI_RESP_SLVERR, 8'h33,
+               expected);
+  memory_fault("bypass partial write", 1'b1, 1'b1, line_address(bypass_base, 3), AXI_RESP_DECERR,
+               8'h44, expected);
+  memory_fault("XTS read", 1'b0, 1'b0, line_address(xts_base, 0), AXI_RESP_DECERR, 8'h55, expected);
+  memory_fault("XTS write", 1'b1, 1'b0, line_address(xts_base, 1), AXI_RESP_SLVERR, 8'h66,
+               expected);
+  memory_fault("XTS partial write", 1'b1, 1'b1, line_address(xts_base, 2), AXI_RESP_SLVERR, 8'h77,
+               expected);
+  memory_fault("XTS read", 1'b0, 1'b0, line_address(xts_base, 3), AXI_RESP_SLVERR, 8'hFE, expected);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+
+  cie_report::info("entries pop oldest first");
+  for (int index = 0; index < expected.size(); index++) begin
+    pop_fault(expected[index]);
+    expect_fault_count(expected.size() - index - 1, 0);
+  end
+  expect_empty_log(0);
+
+  cie_report::info("pop of an empty log, and the logged bit stays until cleared");
+  env.reg_write(REG_FAULT_POP, 32'h1);
+  expect_empty_log(0);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+  env.reg_write(REG_IRQ_STATUS, IRQ_FAULT_BITS);
+  expect_irq(32'd0, IRQ_FAULT_BITS);
+
+  cie_report::info("XTS lines without errors read back");
+  read_lines(xts_base, 8);
+  expect_empty_log(0);
+endtask
+
+task fault_log_overflow();
+  int unsigned total = FAULT_LOG_ENTRIES + 4;
+  int unsigned together = FAULT_LOG_ENTRIES + 8;
+  cie_reg_model::fault_t expected[$];
+  cie_reg_model::fault_t pending[$];
+  addr_t base;
+
+  env.reg_write(REG_IRQ_ENABLE, IRQ_FAULT_LOST);
+
+  cie_report::info($sformatf("%0d read errors one after another", total));
+  for (int index = 0; index < int'(total); index++) begin
+    addr_t address = line_address(TEST_BASE, index);
+    bit [7:0] id = random_id();
+    dram.read_error[line_of(address)] = (index % 2) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    void'(llc.read(id, address));
+    env.wait_idle();
+    fault_settle();
+    expected.push_back(env.regs.fault_entry(
+                       line_of(address), id, 1'b0, cie_reg_model::FAULT_DATA_MEMORY));
+    if (index < int'(FAULT_LOG_ENTRIES)) expect_fault_count(index + 1, 0);
+    else expect_fault_count(FAULT_LOG_ENTRIES, index + 1 - FAULT_LOG_ENTRIES);
+    if (index == int'(FAULT_LOG_ENTRIES) - 1) expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+    if (index == int'(FAULT_LOG_ENTRIES)) expect_irq(IRQ_FAULT_BITS, IRQ_FAULT_BITS);
+  end
+  dram.read_error.delete();
+
+  cie_report::info("the sixteen oldest are kept and the lost count stays after the pops");
+  for (int index = 0; index < int'(FAULT_LOG_ENTRIES); index++) pop_fault(expected[index]);
+  expect_empty_log(total - FAULT_LOG_ENTRIES);
+  expect_irq(IRQ_FAULT_BITS, IRQ_FAULT_BITS);
+
+  cie_report::info("lost count cleared through FAULT_POP bit 1");
+  env.reg_write(REG_FAULT_POP, 32'h2);
+  expect_empty_log(0);
+  env.reg_write(REG_IRQ_STATUS, IRQ_FAULT_BITS);
+  expect_irq(32'd0, IRQ_FAULT_BITS);
+
+  cie_report::info($sformatf("%0d read errors in flight together", together));
+  base = line_address(TEST_BASE, 64);
+  for (int index = 0; index < int'(together); index++) begin
+    addr_t address = line_address(base, index);
+    bit [7:0] id = random_id(16);
+    dram.read_error[line_of(address)] = AXI_RESP_SLVERR;
+    void'(llc.read(id, address));
+    pending.push_back(env.regs.fault_entry(
+                      line_of(address), id, 1'b0, cie_reg_model::FAULT_DATA_MEMORY));
+  end
+  env.wait_idle();
+  dram.read_error.delete();
+  fault_settle();
+  expect_fault_count(FAULT_LOG_ENTRIES, together - FAULT_LOG_ENTRIES);
+  expect_irq(IRQ_FAULT_BITS, IRQ_FAULT_BITS);
+  for (int index = 0; index < int'(FAULT_LOG_ENTRIES); index++) pop_fault_from(pending);
+  expect_empty_log(together - FAULT_LOG_ENTRIES);
+
+  cie_report::info("a fault after the log has room again is logged");
+  env.reg_write(REG_IRQ_STATUS, IRQ_FAULT_BITS);
+  expected.delete();
+  memory_fault("bypass read", 1'b0, 1'b0, line_address(base, 0), AXI_RESP_DECERR, 8'h5A, expected);
+  expect_fault_count(1, together - FAULT_LOG_ENTRIES);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+  pop_fault(expected[0]);
+  env.reg_write(REG_FAULT_POP, 32'h3);
+  expect_empty_log(0);
+endtask
+
+// Counters a response adds, by the rules of line runs
+function void count_response(cie_axi_txn txn, ref int unsigned counts[TRAFFIC_COUNTERS]);
+  int unsigned direction = txn.write ? COUNT_WRITE : COUNT_READ;
+  if (txn.illegal) begin
+    int unsigned runs = (txn.beats() + ERROR_RUN_BEATS - 1) / ERROR_RUN_BEATS;
+    counts[direction] += runs;
+    counts[COUNT_ERROR] += runs;
+    return;
+  end
+  foreach (txn.beat_addr[beat]) begin
+    line_addr_t line = line_of(txn.beat_addr[beat]);
+    bit failed;
+    if (beat > 0 && line == line_of(txn.beat_addr[beat-1])) continue;
+    failed = env.regs.refused(line) ||
+        (txn.write ? dram.write_error.exists(line) : dram.read_error.exists(line));
+    counts[direction]++;
+    if (failed) counts[COUNT_ERROR]++;
+    if (!env.regs.access_fault(line)) counts[COUNT_BYPASS+env.regs.policy(line)]++;
+  end
+endfunction
+
+task expect_counters(const ref int unsigned counts[TRAFFIC_COUNTERS]);
+  bit [31:0] data;
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    env.reg_read(counter_address(counter), data);
+    if (counter < int'(TRAFFIC_COUNTERS)) begin
+      cie_report::check(data == counts[counter], $sformatf(
+                        "%s reads %0d, expected %0d", counter_name(counter), data, counts[counter]
+                        ));
+    end else if (counter == int'(COUNT_KEY_MISSES)) begin
+      cie_report::info($sformatf("%s reads %0d", counter_name(counter), data));
+    end else begin
+      cie_report::check(data == 0, $sformatf(
+                        "%s reads %0d without counter-mode lines", counter_name(counter), data));
+    end
+  end
+endtask
+
+// One burst that breaks a rule, a metadata line, or a random legal burst
+function void counter_burst(addr_t base, int unsigned lines);
+  bit write = $urandom_range(1);
+  case ($urandom_range(
+      9
+  ))
+    0:
+    void'(request(
+        write,
+        random_id(
+            16
+        ),
+        line_address(
+            base, $urandom_range(lines - 1)
+        ),
+        $urandom_range(
+            16, 1
+        ),
+        BEAT_SIZE,
+        AXI_BURST_FIXED
+    ));
+    1:
+    void'(request(
+        write,
+        random_id(
+            16
+        ),
+        line_address(
+            base, $urandom_range(lines - 1)
+        ),
+        bad_wrap_lengths[$urandom_range(
+            4
+        )],
+        2,
+        AXI_BURST_WRAP
+    ));
+    2:
+    void'(request(
+        write,
+        random_id(
+            16
+        ),
+        line_address(
+            CTR_AREA, $urandom_range(63)
+        ),
+        $urandom_range(
+            2 * BEATS, 1)
+    ));
+    default: void'(random_burst(write, base, lines, 16));
+  endcase
+endfunction
+
+task traffic_counters();
+  bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+  int unsigned pages = 9;
+  int unsigned lines = pages * PAGE_BYTES / LINE_BYTES;
+  int unsigned counts[TRAFFIC_COUNTERS];
+  bit [31:0] data;
+
+  foreach (counts[counter]) counts[counter] = 0;
+  env.cycle_budget = 800_000;
+
+  cie_report::info("bypass, XTS, reserved, keyless, counter-mode and metadata lines");
+  xts_keys(2);
+  env.set_region(0, page + 2, page + 3, POLICY_XTS, 8'd0);
+  env.set_region(1, page + 4, page + 5, POLICY_XTS, 8'd1);
+  env.set_region(2, page + 6, page + 6, POLICY_RESERVED, 8'd0);
+  env.set_region(3, page + 7, page + 7, POLICY_XTS, 8'd5);
+  env.set_region(4, page + 8, page + 8, POLICY_CTR, 8'd0);
+  env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b1);
+  fill_lines(TEST_BASE + 2 * PAGE_BYTES, 2 * 64);
+  expect_counters(counts);
+
+  cie_report::info("memory errors on bypass and XTS lines");
+  for (int index = 0; index < 6; index++) begin
+    line_addr_t line = line_of(line_address(TEST_BASE, $urandom_range(5 * 64 + 63)));
+    bit [1:0] resp = $urandom_range(1) ? AXI_RESP_SLVERR : AXI_RESP_DECERR;
+    dram.read_error[line]  = resp;
+    dram.write_error[line] = resp;
+  end
+
+  cie_report::info("random traffic with counters read on the way");
+  backpressure_on();
+  llc.keep_finished = 1'b1;
+  for (int count = 0; count < 400; count++) begin
+    counter_burst(TEST_BASE, lines);
+    while (llc.ar_queue.size() + llc.aw_queue.size() > 16) env.wait_cycles(1);
+    if (count % 50 == 0) env.reg_read(counter_address($urandom_range(ALL_COUNTERS - 1)), data);
+  end
+  env.wait_idle();
+
+  cie_report::info("every counter after the traffic");
+  foreach (llc.finished[index]) count_response(llc.finished[index], counts);
+  llc.finished.delete();
+  llc.keep_finished = 1'b0;
+  cie_report::info($sformatf(
+                   "%0d read runs, %0d write runs, %0d errors, %0d bypass, %0d XTS",
+                   counts[COUNT_READ],
+                   counts[COUNT_WRITE],
+                   counts[COUNT_ERROR],
+                   counts[COUNT_BYPASS],
+                   counts[COUNT_BYPASS+1]
+                   ));
+  expect_counters(counts);
+
+  cie_report::info("the fault log holds the memory errors, popped to the end");
+  env.reg_read(REG_FAULT_COUNT, data);
+  cie_report::check(data[4:0] != 0, "no fault logged after memory errors");
+  while (data[4:0] != 0) begin
+    bit [31:0] data0;
+    bit [31:0] data1;
+    read_fault(data0, data1);
+    cie_report::check(
+        data1[31] && data1[27:24] == 4'd6 && dram.read_error.exists({data1[7:0], data0[31:6]}),
+        $sformatf(
+        "fault entry %08h %08h, expected a data memory error on an error line", data1, data0));
+    env.reg_write(REG_FAULT_POP, 32'h3);
+    env.reg_read(REG_FAULT_COUNT, data);
+  end
+  dram.read_error.delete();
+  dram.write_error.delete();
+
+  cie_report::info("reset clears every counter");
+  env.reset();
+  foreach (counts[counter]) counts[counter] = 0;
+  expect_counters(counts);
+  expect_empty_log(0);
+endtask
+
+// Tree initialization
+
+task wait_status(bit [31:0] mask, bit [31:0] expected, string what, int unsigned cycles);
+  bit [31:0] data;
+  env.poll(REG_STATUS, mask, expected, what, cycles, data);
+endtask
+
+// Load the tree key and wait for it, KEY_VALID holds no bit for the tree slot
+task load_tree_key();
+  env.load_key(KEY_IDS, cie_env::random_key(), 1'b0);
+  wait_status(STATUS_KEY_BUSY, 32'd0, "LOAD of the tree key", 20_000);
+  env.reg_expect(REG_KEY_STATUS, {16'd0, 8'(KEY_IDS), 8'h01}, 32'h0000_FF05);
+endtask
+
+task expect_ctr_valid(bit [31:0] expected);
+  env.reg_expect(REG_KEY_CTR_VALID_LO, expected);
+  env.reg_expect(REG_KEY_CTR_VALID_HI, 32'd0);
+endtask
+
+task tree_init_control();
+  bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+  addr_t xts_base = TEST_BASE + PAGE_BYTES;
+  bit [31:0] status;
+  bit seen_busy;
+
+  env.cycle_budget = 600_000;
+
+  cie_report::info("TREE_CMD refused without the areas and before startup");
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b1);
+  env.set_area(REG_TAG_BASE_LO, TAG_AREA, 1'b1);
+  env.set_area(REG_TREE_BASE_LO, TREE_AREA, 1'b0);
+  env.set_area(REG_PROT_BASE_LO, PROT_WINDOW, 1'b1);
+  env.reg_read(REG_STATUS, status);
+  cie_report::check(!status[3], $sformatf("STATUS %08h: startup done right after reset", status));
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.set_area(REG_TREE_BASE_LO, TREE_AREA, 1'b1);
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.reg_write(REG_TREE_CMD, 32'h0);
+
+  cie_report::info("data keys loaded before the tree is ready have no counter-mode key");
+  xts_keys(2);
+  env.reg_expect(REG_KEY_VALID_LO, 32'h3, 32'h3);
+  expect_ctr_valid(32'd0);
+  env.set_region(0, page + 1, page + 1, POLICY_XTS, 8'd0);
+  env.set_region(1, page + 2, page + 2, POLICY_XTS, 8'd1);
+  fill_lines(xts_base, 2 * 64);
+  read_lines(xts_base, 2 * 64);
+
+  cie_report::info("TREE_CMD sets tree_init_busy, then tree_ready");
+  env.reg_write(REG_TREE_CMD, 32'h1);
+  env.reg_read(REG_STATUS, status);
+  seen_busy = status[5];
+  cie_report::check(status[5] || status[0], $sformatf(
+                    "STATUS %08h: neither tree_init_busy nor tree_ready after TREE_CMD", status));
+  wait_status(STATUS_TREE_READY | STATUS_TREE_INIT_BUSY | STATUS_TREE_FAILED, STATUS_TREE_READY,
+              "first tree initialization", 20_000);
+  cie_report::info($sformatf(
+                   "tree_init_busy %s seen on the first read", seen_busy ? "was" : "was not"));
+  env.reg_write(REG_CTR_BASE_LO, {CTR_AREA[31:1], 1'b1}, 1'b1);
+  env.reg_expect(REG_KEY_VALID_LO, 32'h3, 32'h3);
+  expect_ctr_valid(32'd0);
+  env.reg_expect(REG_KEY_STATUS, 32'd0, 32'h1);
+
+  cie_report::info("tree key and a data key loaded on the ready tree");
+  load_tree_key();
+  env.load_key(1, masters[1]);
+  expect_ctr_valid(32'h2);
+  read_lines(xts_base, 2 * 64);
+
+  cie_report::info(
+      "health alarm, then a tree slot zeroize whose initialization waits for its epoch");
+  cie_entropy::stuck_value = $urandom_range(1);
+  cie_entropy::stuck = 1'b1;
+  wait_status(STATUS_HEALTH_ALARM, STATUS_HEALTH_ALARM, "health alarm", 20_000);
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS));
+  wait_status(STATUS_TREE_INIT_BUSY, STATUS_TREE_INIT_BUSY, "tree_init_busy after the zeroize",
+              2_000);
+
+  cie_report::info("refusals and key state while the initialization runs");
+  env.load_key(2, cie_env::random_key(), 1'b0, 1'b1);
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.reg_expect(REG_KEY_VALID_LO, 32'h3, 32'h7);
+  expect_ctr_valid(32'd0);
+  env.reg_expect(REG_KEY_STATUS, 32'd0, 32'h1);
+  env.reg_expect(REG_STATUS, STATUS_TREE_INIT_BUSY | STATUS_HEALTH_ALARM,
+                 STATUS_TREE_INIT_BUSY | STATUS_KEY_BUSY | STATUS_HEALTH_ALARM);
+
+  // No session key survives the new epoch, so XTS lines may wait through the alarm for their
+  // pairs. The limit is raised so that they wait instead of failing.
+  cie_report::info("bypass traffic through the initialization");
+  random_phase(60, TEST_BASE + 8 * PAGE_BYTES, 64, 16);
+  cie_report::info("XTS requests queued during the initialization");
+  env.reg_write(REG_KEY_WAIT_LIMIT, 32'd1_000_000);
+  for (int line = 0; line < 2 * 64; line += 3) begin
+    void'(llc.read(random_id(16), line_address(xts_base, line)));
+  end
+  for (int line = 0; line < 2 * 64; line += 5) begin
+    cie_axi_txn txn = llc.write(random_id(16), line_address(xts_base, line));
+    line_t value = line_pattern(line_of(line_address(xts_base, line)));
+    for (int beat = 0; beat < BEATS; beat++) txn.wdata[beat] = value[beat*DATA_W+:DATA_W];
+  end
+  env.wait_cycles(1_000);
+  env.reg_expect(REG_STATUS, STATUS_TREE_INIT_BUSY, STATUS_TREE_INIT_BUSY);
+
+  cie_report::info("alarm cleared, the initialization ends and the XTS requests complete");
+  cie_entropy::stuck = 1'b0;
+  env.reg_write(REG_HEALTH_CTRL, 32'h1);
+  env.reg_write(REG_IRQ_STATUS, IRQ_HEALTH);
+  wait_status(STATUS_HEALTH_ALARM | STATUS_STARTUP_DONE, STATUS_STARTUP_DONE,
+              "reseed after the alarm clear", 50_000);
+  wait_status(STATUS_TREE_READY | STATUS_TREE_INIT_BUSY | STATUS_TREE_FAILED, STATUS_TREE_READY,
+              "tree initialization after the alarm", 20_000);
+  env.wait_idle();
+  expect_empty_log(0);
+
+  cie_report::info("XTS data reads back across the initialization");
+  read_lines(xts_base, 2 * 64);
+  check_ciphertext(xts_base, 0);
+  check_ciphertext(xts_base + PAGE_BYTES, 1);
+  env.reg_expect(REG_KEY_VALID_LO, 32'h3, 32'h7);
+  expect_ctr_valid(32'd0);
+  env.reg_expect(REG_KEY_STATUS, 32'd0, 32'h1);
+
+  cie_report::info("TREE_CMD refused while a LOAD runs");
+  masters[2] = cie_env::random_key();
+  env.load_key(2, masters[2], 1'b0);
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.wait_key(2);
+  expect_ctr_valid(32'h4);
+  load_tree_key();
+endtask
+
+// The tree slot zeroize of tree_slot_zeroize_starts_init ends once the DRBG is seeded
+task tree_slot_init_completes();
+  cie_report::info("LOAD and TREE_CMD refused while the initialization waits");
+  env.load_key(0, cie_env::random_key(), 1'b0, 1'b1);
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.reg_expect(REG_STATUS, STATUS_TREE_INIT_BUSY, STATUS_TREE_INIT_BUSY | STATUS_TREE_READY);
+
+  cie_report::info("the initialization ends once the DRBG is seeded");
+  env.start_entropy();
+  wait_status(STATUS_TREE_READY | STATUS_TREE_INIT_BUSY | STATUS_TREE_FAILED, STATUS_TREE_READY,
+              "tree initialization after seeding", 20_000);
+  expect_no_keys();
+  load_tree_key();
+endtask
+
+// Key-wait limit
+
+task key_wait_xts_alarm();
+  bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+  addr_t cached_base = TEST_BASE;
+  addr_t waiting_base = TEST_BASE + PAGE_BYTES;
+  int unsigned limit = 400;
+  cie_axi_txn read_txn;
+  cie_axi_txn write_txn;
+  cie_reg_model::fault_t expected[$];
+  bit [31:0] status;
+  longint unsigned deadline;
+
+  env.cycle_budget = 600_000;
+
+  cie_report::info("key 0 in use, key 1 loaded next");
+  env.start_entropy();
+  masters[0] = cie_env::random_key();
+  env.load_key(0, masters[0]);
+  env.set_region(0, page, page, POLICY_XTS, 8'd0);
+  env.set_region(1, page + 1, page + 1, POLICY_XTS, 8'd1);
+  env.reg_write(REG_KEY_WAIT_LIMIT, limit);
+  env.reg_write(REG_IRQ_ENABLE, IRQ_FAULT_LOGGED);
+  fill_lines(cached_base, 16);
+
+  // Raise the alarm within a few cycles of the LOAD's end with a cutoff of two, so that the
+  // derivation of key 1's XTS pair cannot finish first.
+  masters[1] = cie_env::random_key();
+  env.load_key(1, masters[1], 1'b0);
+  deadline = now_cycle() + 20_000;
+  do env.reg_read(REG_STATUS, status); while (status[4] && now_cycle() < deadline);
+  cie_report::check(!status[4], "LOAD of key 1 did not end");
+  env.reg_write(REG_RCT_CUTOFF, 32'd2);
+  cie_entropy::stuck_value = $urandom_range(1);
+  cie_entropy::stuck = 1'b1;
+  env.reg_expect(REG_KEY_VALID_LO, 32'h3, 32'h3);
+  env.regs.key_state[1] = cie_reg_model::KEY_EITHER;
+  wait_status(STATUS_HEALTH_ALARM, STATUS_HEALTH_ALARM, "health alarm", 2_000);
+  env.wait_cycles(64);
+
+  cie_report::info("key 1 requests wait for their pair through the alarm");
+  llc.keep_finished = 1'b1;
+  read_txn = llc.read(8'h5A, line_address(waiting_base, 0));
+  write_txn = llc.write(8'hA5, line_address(waiting_base, 1));
+  read_lines(cached_base, 16);
+  env.wait_idle();
+  llc.finished.delete();
+  llc.keep_finished = 1'b0;
+  cie_report::check(read_txn.done_cycle >= read_txn.accept_cycle + limit, $sformatf(
+                    "key 1 read answered after %0d cycles, the limit is %0d",
+                    read_txn.done_cycle - read_txn.accept_cycle,
+                    limit
+                    ));
+  cie_report::check(write_txn.done_cycle >= write_txn.accept_cycle + limit, $sformatf(
+                    "key 1 write answered after %0d cycles, the limit is %0d",
+                    write_txn.done_cycle - write_txn.accept_cycle,
+                    limit
+                    ));
+  cie_report::check(dram.accesses(line_of(line_address(waiting_base, 1))) == 0,
+                    "key 1 write reached memory through the alarm");
+
+  cie_report::info("two key-wait faults logged");
+  fault_settle();
+  expected.push_back(
+      env.regs.fault_entry(
+      line_of(line_address(waiting_base, 0)), 8'h5A, 1'b0, cie_reg_model::FAULT_KEY_WAIT));
+  expected.push_back(
+      env.regs.fault_entry(
+      line_of(line_address(waiting_base, 1)), 8'hA5, 1'b1, cie_reg_model::FAULT_KEY_WAIT));
+  expect_fault_count(2, 0);
+  expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
+  pop_fault_from(expected);
+  pop_fault_from(expected);
+  expect_empty_log(0);
+
+  cie_report::info("alarm cleared and reseeded, key 1 works");
+  cie_entropy::stuck = 1'b0;
+  env.reg_write(REG_RCT_CUTOFF, 32'd41);
+  env.reg_write(REG_HEALTH_CTRL, 32'h1);
+  env.reg_write(REG_IRQ_STATUS, IRQ_HEALTH | IRQ_FAULT_LOGGED);
+  wait_status(STATUS_HEALTH_ALARM | STATUS_STARTUP_DONE, STATUS_STARTUP_DONE,
+              "reseed after the alarm clear", 50_000);
+  env.regs.key_state[1] = cie_reg_model::KEY_READY;
+  fill_lines(waiting_base, 16);
+  read_lines(waiting_base, 16);
+  check_ciphertext(waiting_base, 1);
+  read_lines(cached_base, 16);
+  expect_empty_log(0);
+  expect_irq(32'd0, IRQ_FAULT_BITS);
+endtask
+
+// Register access rules of the fault log, interrupt and counter registers
+task reg_access_fault_registers();
+  bit [31:0] data;
+
+  cie_report::info("fault log, interrupt and counter registers at reset");
+  expect_empty_log(0);
+  env.reg_expect(REG_FAULT_POP, 32'd0);
+  env.reg_expect(REG_TREE_CMD, 32'd0);
+  env.reg_expect(REG_HEALTH_CTRL, 32'd0);
+  env.reg_expect(REG_IRQ_ENABLE, 32'd0);
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    env.reg_expect(counter_address(counter), 32'd0);
+  end
+
+  cie_report::info("read-only fault and counter registers refuse writes");
+  env.reg_write(REG_FAULT_COUNT, 32'hFFFF_FFFF, 1'b1);
+  env.reg_write(REG_FAULT_DATA0, 32'hFFFF_FFFF, 1'b1);
+  env.reg_write(REG_FAULT_DATA1, 32'hFFFF_FFFF, 1'b1);
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    env.reg_write(counter_address(counter), 32'h1, 1'b1);
+    env.reg_expect(counter_address(counter), 32'd0);
+  end
+  env.reg_read(REG_COUNTER_BASE + 2, data, 1'b1);
+  expect_empty_log(0);
+
+  cie_report::info("IRQ_ENABLE keeps five bits, IRQ_STATUS clears by writing one");
+  env.reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  env.reg_expect(REG_IRQ_ENABLE, 32'h1F);
+  env.reg_write(REG_IRQ_ENABLE, 32'h0000_0015, 1'b0, 4'b0001);
+  env.reg_expect(REG_IRQ_ENABLE, 32'h15);
+  env.reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  expect_irq(32'd0, 32'h1E);
+  env.reg_write(REG_IRQ_ENABLE, 32'd0);
+  expect_irq(32'd0, 32'h1E);
+
+  cie_report::info("FAULT_POP and TREE_CMD writes on an idle engine");
+  env.reg_write(REG_FAULT_POP, 32'h3);
+  env.reg_write(REG_FAULT_POP, 32'hFFFF_FFFF);
+  expect_empty_log(0);
+  env.reg_write(REG_TREE_CMD, 32'd0);
+  env.reg_write(REG_TREE_CMD, 32'h1, 1'b1);
+  env.reg_expect(REG_STATUS, 32'd0, STATUS_TREE_READY | STATUS_TREE_INIT_BUSY);
+endtask
