@@ -408,8 +408,9 @@ task traffic_counters();
   env.set_region(3, page + 7, page + 7, POLICY_XTS, 8'd5);
   env.set_region(4, page + 8, page + 8, POLICY_CTR, 8'd0);
   env.set_area(REG_CTR_BASE_LO, CTR_AREA, 1'b1);
-  fill_lines(TEST_BASE + 2 * PAGE_BYTES, 2 * 64);
   expect_counters(counts);
+  llc.keep_finished = 1'b1;
+  fill_lines(TEST_BASE + 2 * PAGE_BYTES, 2 * 64);
 
   cie_report::info("memory errors on bypass and XTS lines");
   for (int index = 0; index < 6; index++) begin
@@ -421,7 +422,6 @@ task traffic_counters();
 
   cie_report::info("random traffic with counters read on the way");
   backpressure_on();
-  llc.keep_finished = 1'b1;
   for (int count = 0; count < 400; count++) begin
     counter_burst(TEST_BASE, lines);
     while (llc.ar_queue.size() + llc.aw_queue.size() > 16) env.wait_cycles(1);
