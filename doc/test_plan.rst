@@ -52,7 +52,10 @@ Each test below runs on the large and the small build (``make test-top``).
    * - reg_access
      - Capability and version values, reset values, PSLVERR for read-only,
        unmapped and misaligned offsets, key-ID limits, byte strobes, the
-       region refusal rule, base alignment, then traffic.
+       region refusal rule, base alignment, the fault log, counter and
+       interrupt registers (read-only refusals, zero reads of an empty log,
+       IRQ_ENABLE width, writes of one to IRQ_STATUS and FAULT_POP on an
+       idle engine), then traffic.
    * - bypass_incr
      - INCR bursts of 1 to 256 beats, aligned and unaligned.
    * - bypass_wrap
@@ -107,8 +110,10 @@ Each test below runs on the large and the small build (``make test-top``).
        accepted zeroizes, with the key registers unchanged.
    * - tree_slot_zeroize_starts_init
      - A tree slot zeroize starts a tree initialization that waits for its
-       epoch. This is a known failure while tree initialization is not
-       built.
+       epoch while the DRBG is unseeded. LOAD and TREE_CMD are refused while
+       it waits, and it ends with tree_ready once the DRBG is seeded, after
+       which the tree key can be loaded. This is a known failure while tree
+       initialization is not built.
    * - key_load
      - Share and command registers, completion shown on STATUS, KEY_STATUS,
        KEY_VALID and IRQ_STATUS bit 3, zeroize and reload.
@@ -151,6 +156,46 @@ Each test below runs on the large and the small build (``make test-top``).
        requests waiting on it. Requests whose memory access has not started
        get SLVERR and writes leave DRAM unchanged, then a reload and
        accesses to the same pages under the new key (two rounds).
+
+   * - fault_log_mem_errors
+     - SLVERR and DECERR from memory on bypass and XTS reads, whole writes
+       and partial writes, one at a time. Each gives one entry of type 6
+       with the line address, AXI ID, key slot and write bit, the entries
+       pop oldest first, and an empty log reads zero. IRQ_STATUS bit 1 is
+       set by each entry and cleared by writing one, and ``ime_irq_o``
+       follows IRQ_STATUS and IRQ_ENABLE.
+   * - fault_log_overflow
+     - Twenty faults one after another keep the sixteen oldest and count
+       four lost, which stays after the pops until FAULT_POP bit 1 clears
+       it. Then 24 faults in flight together keep 16 and lose 8. IRQ_STATUS
+       bit 2 rises with the first lost entry.
+   * - traffic_counters
+     - Random bypass and XTS traffic under backpressure with error bursts,
+       metadata-area, reserved-policy, counter-mode and keyless lines and
+       memory errors (two seeds). Counters are read during the traffic
+       against the model's bounds. At the end the six traffic counters are
+       compared with the line runs the testbench counts, the metadata
+       counters must read zero, and a reset clears them all.
+   * - tree_init_control
+     - TREE_CMD refusals (areas disabled, startup not done, a LOAD
+       running), the first initialization from TREE_CMD and the base
+       registers locked once the tree is ready. A tree slot zeroize during
+       a health alarm then holds an initialization: LOAD and TREE_CMD are
+       refused, KEY_CTR_VALID and the tree key valid bit clear, KEY_VALID
+       stays, bypass traffic runs and queued XTS requests complete once the
+       alarm is cleared. The XTS data reads back afterwards with the same
+       ciphertext in DRAM (xts_across_tree_init).
+   * - key_wait_xts_alarm
+     - A health alarm raised within a few cycles of a LOAD's end, so that
+       the new key's XTS pair is not derived. A read and a write on that
+       key ID wait at least KEY_WAIT_LIMIT cycles, get SLVERR without a
+       memory write and log two entries of type 8, while a cached key keeps
+       working. After the alarm clear and reseed the key ID works.
+
+The last five are known failures while the fault log, the traffic counters
+and tree initialization are not built (``dv/tests/cases/known_failures.txt``).
+The model takes a fault entry as logged 40 ns after the response of its
+line, and faults whose windows overlap may appear in either order.
 
 Unit testbenches
 ================
@@ -341,9 +386,6 @@ review table names the case each one covers.
    * - tree_init_under_traffic
      - Counter-mode traffic, tree initialization, key reload and traffic to
        the same lines. No (session key, nonce) pair may repeat.
-   * - xts_across_tree_init
-     - XTS data written, tree initialized. The data must read back
-       unchanged.
    * - tag_line_evict_refetch
      - A tag line evicted with its write held in a DRAM model that lets a
        read pass an unacknowledged write. A clean read must not be flagged.
@@ -354,8 +396,7 @@ review table names the case each one covers.
    * - alarm_during_overflow, health_alarm_during_derivation
      - Requests with cached keys continue, others fail at the key-wait
        limit, derivation resumes after clear and reseed. With XTS alone the
-       key-wait limit is not reached, because each key ID needs one
-       derivation only.
+       key-wait limit is reached only by key_wait_xts_alarm.
    * - derive_three_shares
      - In the large build the working key stays in three shares from
        activation to derivation, checked with the second-order TVLA run
