@@ -194,6 +194,8 @@ Each test below runs on the large and the small build (``make test-top``).
 
 The last five are known failures while the fault log, the traffic counters
 and tree initialization are not built (``dv/tests/cases/known_failures.txt``).
+So is health_alarm, because its reads on key 1 reach the key-wait limit and
+the model then expects their faults of type 8 in the log.
 The model takes a fault entry as logged 40 ns after the response of its
 line, and faults whose windows overlap may appear in either order.
 
