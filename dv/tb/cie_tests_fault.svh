@@ -338,54 +338,21 @@ task expect_counters(const ref int unsigned counts[TRAFFIC_COUNTERS]);
   end
 endtask
 
-// One burst that breaks a rule, a metadata line, or a random legal burst
+// One burst that breaks a rule, a metadata line, a WRAP that visits its first line twice, or a
+// random legal burst
 function void counter_burst(addr_t base, int unsigned lines);
   bit write = $urandom_range(1);
-  case ($urandom_range(
-      9
-  ))
-    0:
-    void'(request(
-        write,
-        random_id(
-            16
-        ),
-        line_address(
-            base, $urandom_range(lines - 1)
-        ),
-        $urandom_range(
-            16, 1
-        ),
-        BEAT_SIZE,
-        AXI_BURST_FIXED
-    ));
-    1:
-    void'(request(
-        write,
-        random_id(
-            16
-        ),
-        line_address(
-            base, $urandom_range(lines - 1)
-        ),
-        bad_wrap_lengths[$urandom_range(
-            4
-        )],
-        2,
-        AXI_BURST_WRAP
-    ));
-    2:
-    void'(request(
-        write,
-        random_id(
-            16
-        ),
-        line_address(
-            CTR_AREA, $urandom_range(63)
-        ),
-        $urandom_range(
-            2 * BEATS, 1)
-    ));
+  bit [AXI_ID_W-1:0] id = random_id(16);
+  addr_t line = line_address(base, $urandom_range(lines - 2));
+  int unsigned kind = $urandom_range(11);
+  int unsigned beats = $urandom_range(16, 1);
+  int unsigned wrap_beats = bad_wrap_lengths[$urandom_range(4)];
+  case (kind)
+    0: void'(request(write, id, line, beats, BEAT_SIZE, AXI_BURST_FIXED));
+    1: void'(request(write, id, line, wrap_beats, 2, AXI_BURST_WRAP));
+    2: void'(request(write, id, line, 130 + beats, 7));
+    3: void'(request(write, id, line_address(CTR_AREA, $urandom_range(63)), 2 * BEATS));
+    4: void'(request(write, id, line + 32, 16, 3, AXI_BURST_WRAP));
     default: void'(random_burst(write, base, lines, 16));
   endcase
 endfunction
