@@ -13,7 +13,9 @@ TB_SOURCES := dv/tb/cie_axi_if.sv dv/tb/cie_apb_if.sv dv/tb/cie_reset_if.sv dv/t
 TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/model/*.c dv/model/*.h) \
   $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv rtl/lint/*.vlt) dv/tb.mk
 TB_RTL_LISTS = -f rtl/cie_$(1).f -f rtl/cie_checkers.f
-TB_VFLAGS := --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
+# the tree epoch probe needs the metadata engine
+TB_DEFINES := $(if $(wildcard rtl/mde),+define+CIE_TB_HAS_MDE)
+TB_VFLAGS := $(TB_DEFINES) --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
   -Idv/tb -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lcrypto $(wildcard rtl/lint/waivers.vlt)
 
 # test lists: name, seed name, seed

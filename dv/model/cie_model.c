@@ -133,6 +133,9 @@ struct line_entry {
   uint64_t job_major;
   uint64_t job_lines;
   uint8_t job_minor[CIE_LINES_PER_PAGE];
+  int key_used;
+  unsigned key_generation;
+  uint64_t key_major;
 
   /* Metadata lines keep the tags of their last two images, because a parent can be written
    * back after its child has moved on once more. */
@@ -216,6 +219,13 @@ static uint32_t counter_upper[CIE_CNT_TRAFFIC];
 /* counter-mode job and unchecked writes */
 static line_entry_t *job_page;
 static uint64_t ctr_unchecked;
+
+/* tree epoch as handed over, and the health alarm as the raw bit shows it */
+static uint8_t ctr_epoch[CIE_EPOCH_BYTES];
+static unsigned ctr_stuck_cycles;
+static int ctr_last_raw_bit = -1;
+static int ctr_alarm_possible;
+static int ctr_alarm_cleared;
 
 /* Error reporting */
 
@@ -411,6 +421,7 @@ static line_entry_t *ctr_line(uint64_t line_addr)
     entry->tag_pending = 0;
     entry->major = 0;
     entry->job = 0;
+    entry->key_used = 0;
     entry->meta_written = 0;
     entry->expect_pending = 0;
   }
@@ -420,6 +431,30 @@ static line_entry_t *ctr_line(uint64_t line_addr)
 static line_entry_t *ctr_page(uint64_t line_addr)
 {
   return ctr_line(line_addr & ~(uint64_t)(CIE_LINES_PER_PAGE - 1));
+}
+
+/* A page's session key has served a response, so it is in the page-key cache. */
+static void ctr_key_seen(const run_t *run)
+{
+  line_entry_t *page = ctr_page(run->line_addr);
+
+  if (run->ctr_serial != page->ctr_serial) {
+    return;
+  }
+  page->key_used = 1;
+  page->key_generation = run->key_generation;
+  page->key_major = page->major;
+}
+
+/* A health alarm stops derivation, so a request whose page has not shown its session key under
+ * this generation and major may wait past the key-wait limit. The walk's keys are taken to be
+ * cached with the page's own key. */
+static int ctr_key_may_wait(const run_t *run)
+{
+  line_entry_t *page = ctr_page(run->line_addr);
+
+  return ctr_alarm_possible && (!page->key_used || page->key_generation != run->key_generation ||
+                                page->key_major != page->major || page->job);
 }
 
 static int ctr_session(const uint8_t data_key[CIE_KEY_BYTES], uint64_t line_addr, uint64_t major,
@@ -1114,6 +1149,9 @@ static void run_attach(run_t *run)
   if (run->policy == CIE_POLICY_CTR && !run->fault) {
     ctr_line(run->line_addr);
     run->ctr_pristine = !entry->ctr_written;
+    if (ctr_key_may_wait(run)) {
+      run->either = 1;
+    }
   }
   if (!run->burst->write) {
     int plain = run->policy == CIE_POLICY_CTR && !run->fault;
@@ -1486,9 +1524,43 @@ static void ctr_doubt(void)
   ctr_drop_all();
 }
 
+/* Same rule as the register model: a bit held this long trips the repetition count test. */
+#define CTR_STUCK_CYCLES 40
+#define CTR_REG_STATUS 0x014u
+#define CTR_REG_HEALTH_CTRL 0x0D4u
+#define CTR_STATUS_HEALTH_ALARM 0x04u
+#define CTR_STATUS_STARTUP_DONE 0x08u
+
 void cie_model_entropy(int raw_bit)
 {
   cie_regs_entropy(raw_bit);
+  if (raw_bit == ctr_last_raw_bit) {
+    ctr_stuck_cycles++;
+  } else {
+    ctr_stuck_cycles = 1;
+    ctr_last_raw_bit = raw_bit;
+  }
+  if (ctr_stuck_cycles >= CTR_STUCK_CYCLES) {
+    ctr_alarm_possible = 1;
+    ctr_alarm_cleared = 0;
+  }
+}
+
+/* The alarm is over once a STATUS read after its clear shows the DRBG seeded again. */
+static void ctr_alarm_watch(int write, unsigned addr, uint32_t wdata, uint32_t prdata, int pslverr)
+{
+  if (pslverr) {
+    return;
+  }
+  if (write && addr == CTR_REG_HEALTH_CTRL && (wdata & 1) && ctr_alarm_possible) {
+    ctr_alarm_cleared = 1;
+  }
+  if (!write && addr == CTR_REG_STATUS && ctr_alarm_cleared &&
+      (prdata & CTR_STATUS_STARTUP_DONE) && !(prdata & CTR_STATUS_HEALTH_ALARM) &&
+      ctr_stuck_cycles < CTR_STUCK_CYCLES) {
+    ctr_alarm_possible = 0;
+    ctr_alarm_cleared = 0;
+  }
 }
 
 static void run_data_complete(run_t *run)
@@ -1712,6 +1784,9 @@ unsigned cie_model_r(uint64_t time, unsigned id, const uint8_t *data, unsigned r
         }
         if (run->policy == CIE_POLICY_CTR && resp == RESP_OKAY) {
           cie_regs_ctr_used(run->key_id, run->key_generation);
+          if (!run->ctr_pristine) {
+            ctr_key_seen(run);
+          }
         }
       }
     }
@@ -1782,6 +1857,9 @@ unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
       error = 1;
       uncertain_close(run, 0);
     }
+    if (!error && resp == RESP_OKAY && run->policy == CIE_POLICY_CTR) {
+      ctr_key_seen(run);
+    }
     if (error) {
       expected_resp = RESP_SLVERR;
       count(CIE_CNT_ERROR, 1, 0);
@@ -1817,6 +1895,7 @@ unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
 unsigned cie_model_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, unsigned strb,
                        uint32_t prdata, int pslverr)
 {
+  ctr_alarm_watch(write, addr, wdata, prdata, pslverr);
   return cie_regs_apb(time, write, addr, wdata, strb, prdata, pslverr);
 }
 
@@ -2554,6 +2633,10 @@ void cie_model_reset(uint64_t time)
   memset(counter_lower, 0, sizeof counter_lower);
   memset(counter_upper, 0, sizeof counter_upper);
   job_page = NULL;
+  ctr_alarm_possible = 0;
+  ctr_alarm_cleared = 0;
+  ctr_stuck_cycles = 0;
+  ctr_last_raw_bit = -1;
   cie_regs_reset();
 }
 
@@ -2685,7 +2768,19 @@ unsigned cie_model_outstanding(void)
 
 void cie_model_tree_epoch(const uint8_t epoch[CIE_EPOCH_BYTES])
 {
+  memcpy(ctr_epoch, epoch, CIE_EPOCH_BYTES);
   cie_regs_tree_epoch(epoch);
+}
+
+int cie_model_tree_epoch_known(uint8_t epoch[CIE_EPOCH_BYTES])
+{
+  memcpy(epoch, ctr_epoch, CIE_EPOCH_BYTES);
+  return cie_regs_tree_known();
+}
+
+uint64_t cie_model_nonce_count(void)
+{
+  return (uint64_t)cie_nonce_set_size();
 }
 
 int cie_model_ctr_counter(uint64_t line_addr, uint64_t *major, unsigned *minor)

@@ -54,6 +54,8 @@ unsigned cie_model_outstanding(void);
 void cie_model_entropy(int raw_bit);
 
 void cie_model_tree_epoch(const uint8_t epoch[12]);
+int cie_model_tree_epoch_known(uint8_t epoch[12]);
+uint64_t cie_model_nonce_count(void);
 int cie_model_ctr_counter(uint64_t line_addr, uint64_t *major, unsigned *minor);
 uint64_t cie_model_ctr_unchecked(void);
 unsigned cie_model_ctr_image_check(uint64_t time);

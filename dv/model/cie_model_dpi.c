@@ -230,6 +230,20 @@ void cie_dpi_tree_epoch(const svBitVecVal *epoch)
   cie_model_tree_epoch(bytes);
 }
 
+int cie_dpi_tree_epoch_known(svBitVecVal *epoch)
+{
+  uint8_t bytes[CIE_EPOCH_BYTES];
+  int known = cie_model_tree_epoch_known(bytes);
+
+  pack_bytes(bytes, epoch, CIE_EPOCH_BYTES);
+  return known;
+}
+
+uint64_t cie_dpi_nonce_count(void)
+{
+  return cie_model_nonce_count();
+}
+
 int cie_dpi_ctr_counter(uint64_t line_addr, uint64_t *major, int *minor)
 {
   unsigned value;

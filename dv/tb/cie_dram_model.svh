@@ -116,6 +116,28 @@ class cie_dram_model;
     mem[to_line] = peek(from_line);
   endfunction
 
+  // Counter-mode tag hooks, on the 8-byte tag at a byte address of the tag area
+  function bit [63:0] tag_at(addr_t address);
+    line_t value = peek(line_of(address));
+    return value[address[LINE_OFFSET_W-1:0]*8+:64];
+  endfunction
+
+  function void set_tag(addr_t address, bit [63:0] tag);
+    line_t value = peek(line_of(address));
+    value[address[LINE_OFFSET_W-1:0]*8+:64] = tag;
+    mem[line_of(address)] = value;
+  endfunction
+
+  function void flip_tag_bit(addr_t address, int unsigned bit_index);
+    bit [63:0] tag = tag_at(address);
+    tag[bit_index%64] = ~tag[bit_index%64];
+    set_tag(address, tag);
+  endfunction
+
+  function void copy_tag(addr_t from_address, addr_t to_address);
+    set_tag(to_address, tag_at(from_address));
+  endfunction
+
   function void snapshot(const ref line_addr_t lines[$], ref line_t saved[line_addr_t]);
     saved.delete();
     foreach (lines[index]) saved[lines[index]] = peek(lines[index]);

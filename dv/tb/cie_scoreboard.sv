@@ -215,6 +215,7 @@ module cie_scoreboard
   import "DPI-C" function int unsigned cie_dpi_final(input longint unsigned time_now);
   import "DPI-C" function longint unsigned cie_dpi_response_count();
   import "DPI-C" function int unsigned cie_dpi_outstanding();
+  import "DPI-C" function void cie_dpi_tree_epoch(input bit [95:0] epoch);
 
   // The internal reset ends at the second edge with rst_ni high, and a request held from the
   // first cycle is accepted at the third edge (both together when AR and AW are held, AW
@@ -247,6 +248,22 @@ module cie_scoreboard
   logic [DATA_W+STRB_W:0] mem_w_held_q;
 
   assign error_count_o = errors_q;
+
+  // Tree epoch, taken from the metadata engine's port because no register shows it. Byte j of
+  // the epoch (byte 4 + j of the activation block) is in bits 8j + 7 to 8j.
+  localparam bit [APB_ADDR_W-1:0] StatusAddr = 12'h014;
+  localparam int unsigned StatusTreeReady = 0;
+  localparam int unsigned StatusTreeInitBusy = 5;
+`ifdef CIE_TB_HAS_MDE
+  localparam bit EpochProbe = 1'b1;
+  wire [95:0] tree_epoch = cie_tb.u_dut.u_mde.mde_ks_epoch_o;
+`else
+  localparam bit EpochProbe = 1'b0;
+  wire [95:0] tree_epoch = '0;
+`endif
+  /* verilator lint_off PROCASSINIT */
+  int unsigned epochs_given_q = 0;
+  /* verilator lint_on PROCASSINIT */
 
   // cache, protection and interrupt are not checked here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -320,8 +337,8 @@ module cie_scoreboard
       observe();
     end
     errors_q += cie_dpi_final(now());
-    $display("cie_scoreboard: %0d responses checked, %0d errors", cie_dpi_response_count(),
-             errors_q);
+    $display("cie_scoreboard: %0d responses checked, %0d errors, %0d tree epochs taken",
+             cie_dpi_response_count(), errors_q, epochs_given_q);
   endfunction
 
   function automatic int unsigned outstanding();
@@ -548,7 +565,17 @@ module cie_scoreboard
           int'(ime_apb_prdata_o),
           int'(ime_apb_pslverr_o)
       );
+      hand_over_epoch();
     end
+  endfunction
+
+  // Give the model the epoch once a STATUS read shows the tree initialized and idle
+  function automatic void hand_over_epoch();
+    if (apb_ime_pwrite_i || ime_apb_pslverr_o || apb_ime_paddr_i != StatusAddr) return;
+    if (!ime_apb_prdata_o[StatusTreeReady] || ime_apb_prdata_o[StatusTreeInitBusy]) return;
+    if (!EpochProbe) return;
+    cie_dpi_tree_epoch(tree_epoch);
+    epochs_given_q++;
   endfunction
 
 endmodule

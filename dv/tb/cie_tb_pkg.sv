@@ -39,6 +39,32 @@ package cie_tb_pkg;
     output line_t out_line
   );
 
+  // Counter mode from the C model, for the testbench's own expectations and the nonce set
+  typedef bit [95:0] epoch_t;
+  typedef bit [63:0] tag_t;
+  import "DPI-C" function int cie_dpi_tree_epoch_known(output epoch_t epoch);
+  import "DPI-C" function longint unsigned cie_dpi_nonce_count();
+  import "DPI-C" function longint unsigned cie_dpi_ctr_unchecked();
+  import "DPI-C" function int cie_dpi_ctr_counter(
+    input longint unsigned line_addr,
+    output longint unsigned major,
+    output int minor
+  );
+  import "DPI-C" function int cie_dpi_ctr_working_key(
+    input  key_t   master,
+    input  epoch_t epoch,
+    output key_t   working
+  );
+  import "DPI-C" function int cie_dpi_ctr_line_seal(
+    input key_t data_key,
+    input longint unsigned line_addr,
+    input longint unsigned major,
+    input int minor,
+    input line_t plain,
+    output line_t cipher,
+    output tag_t tag
+  );
+
   // Raw entropy bit, random unless a test holds it stuck
   class cie_entropy;
     static bit stuck;

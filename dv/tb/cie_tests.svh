@@ -65,6 +65,21 @@ class cie_tests;
       "mixed_return_paths": mixed_return_paths();
       "xts_zeroize_during_activation": xts_zeroize_during_activation();
       "xts_zeroize_during_derivation": xts_zeroize_during_derivation();
+      "ctr_smoke": ctr_smoke();
+      "ctr_streaming": ctr_streaming();
+      "ctr_random_mixed": ctr_random_mixed();
+      "ctr_partial_writes": ctr_partial_writes();
+      "ctr_narrow_wrap": ctr_narrow_wrap();
+      "ctr_zero_counter_lines": ctr_zero_counter_lines();
+      "ctr_same_line_rewrite": ctr_same_line_rewrite();
+      "ctr_attack_data_flip": ctr_attack_data_flip();
+      "ctr_attack_tag_flip": ctr_attack_tag_flip();
+      "ctr_attack_splice": ctr_attack_splice();
+      "ctr_attack_replay": ctr_attack_replay();
+      "ctr_lockdown": ctr_lockdown();
+      "ctr_key_wait_alarm": ctr_key_wait_alarm();
+      "perf_ctr_bandwidth": perf_ctr_bandwidth();
+      "perf_ctr_latency": perf_ctr_latency();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2485,5 +2500,7 @@ class cie_tests;
     end
     report_outcomes();
   endtask
+
+  `include "cie_tests_ctr.svh"
 
 endclass
