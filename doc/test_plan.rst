@@ -29,6 +29,15 @@ per-ID order, the shape, address, strobes and data of every memory access,
 register reads, and the quiet ports during reset. The model keeps the set
 of every (session key, nonce) pair and fails on a repeat, across resets too.
 
+No register shows the tree epoch, so the scoreboard reads it from the
+metadata engine's ``mde_ks_epoch_o`` port (byte j of the epoch in bits
+8j + 7 to 8j) whenever a STATUS read shows the tree initialized and idle,
+and hands it to the model. The probe is compiled only when ``rtl/mde``
+exists. Without it the model cannot check counter-mode writes, and every
+counter-mode test fails. Each counter-mode test ends by checking that the
+model checked every counter-mode memory write and that the nonce set grew
+by at least one pair per counter-mode write run.
+
 Every test starts from random initial state (Verilator
 ``+verilator+rand+reset+2``) under a named seed from
 ``dv/tests/cases/tests.txt``, runs on both builds, and is stopped by a
@@ -151,6 +160,53 @@ Each test below runs on the large and the small build (``make test-top``).
        requests waiting on it. Requests whose memory access has not started
        get SLVERR and writes leave DRAM unchanged, then a reload and
        accesses to the same pages under the new key (two rounds).
+   * - ctr_smoke
+     - Counter-mode bring-up (areas, startup, TREE_CMD, tree key, data key,
+       region), whole-line writes read back, and DRAM holding the
+       ciphertext of each line at counter (0, 1) and either its tag or its
+       initial contents in the tag slot.
+   * - ctr_streaming
+     - Write and read streams, a second write stream and an even mix over
+       the resident footprint (16 pages in the large build, 4 in the small
+       build), with sampled lines checked in DRAM.
+   * - ctr_random_mixed
+     - 2,400 random bursts over two counter-mode keys, two XTS keys and a
+       bypass region, with LLC and memory backpressure and memory jitter,
+       then a read-back (two seeds). No clean read may be answered SLVERR
+       and the fault log must stay empty.
+   * - ctr_partial_writes, ctr_narrow_wrap
+     - Random strobes, narrow and unaligned writes on written and
+       never-written lines, narrow INCR bursts, WRAP bursts of every length
+       and size, and a WRAP window that visits its first line twice.
+   * - ctr_zero_counter_lines
+     - Never-written lines read as zeros, a first write takes minor 1 and a
+       partial first write merges into zeros.
+   * - ctr_same_line_rewrite
+     - One line written 130 times with reads between. The 128th write
+       overflows the minor, so the line ends at counter (1, 2) and every
+       other line of the page is re-encrypted at (1, 0), written lines and
+       never-written ones alike.
+   * - ctr_attack_data_flip, ctr_attack_splice, ctr_attack_replay
+     - A flipped ciphertext bit, a line and its tag copied to another line,
+       and an old ciphertext and tag put back after a newer write. The
+       attacked line is answered SLVERR with zero data and logged as type
+       1 with its address, ID and key slot, every other line reads clean,
+       and a whole-line write repairs it.
+   * - ctr_attack_tag_flip
+     - A flipped tag bit. Because the engine may hold the tag line on chip,
+       the flip is made once the tag is in DRAM and other lines are then
+       written until the tag line is fetched again. A read is answered
+       SLVERR exactly when its tag line was fetched after the flip, and the
+       test fails if that never happens.
+   * - ctr_lockdown
+     - A tag mismatch on a key ID with LOCKDOWN_EN set locks it (KEY_LOCKED,
+       IRQ_STATUS bit 4, KEY_VALID and KEY_CTR_VALID clear). Its requests
+       are refused without memory access and a LOAD is refused until a
+       zeroize clears the lock. The reloaded key reads the old lines.
+   * - ctr_key_wait_alarm
+     - Writes to pages without a session key during a health alarm reach
+       the key-wait limit: SLVERR, no memory access, fault type 8. After the
+       alarm is cleared and the DRBG reseeded, the same writes complete.
 
 Unit testbenches
 ================
@@ -222,6 +278,15 @@ when ``make perf`` stops at a missed target.
      - Never, bypass has no target
    * - perf_xts_latency
      - XTS read latency over 64 single-line reads, minimum, mean and maximum
+     - The maximum is above the target
+   * - perf_ctr_bandwidth
+     - Counter-mode reads, writes and an even mix of 20,000 lines each over
+       the resident footprint after a warm-up pass, as a share of bypass on
+       the same footprint shape
+     - A share is below the target
+   * - perf_ctr_latency
+     - Counter-mode read latency over 64 single-line reads of written lines
+       with resident metadata
      - The maximum is above the target
 
 Read latency is counted from the last memory R beat of a line to the last
@@ -320,9 +385,6 @@ review table names the case each one covers.
 
    * - Planned test
      - What it will check
-   * - ctr_first_write, ctr_traffic, ctr_write_bandwidth
-     - The zero-counter fast path, counter-mode traffic with tags, and the
-       counter-mode write bandwidth on a resident footprint.
    * - ctr_overflow_two_writes
      - Two writes at minor 127 on one page with reads in flight.
    * - ctr_overflow_two_partial_writes

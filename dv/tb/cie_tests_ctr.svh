@@ -24,8 +24,9 @@ bit ctr_line_open[line_addr_t];
 bit ctr_key_refused[int unsigned];
 bit ctr_key_open[int unsigned];
 
-// Requests whose expectations are fixed once they are accepted
-cie_axi_txn ctr_waiting[$];
+// Requests whose expectations are fixed once they are accepted, each list in acceptance order
+cie_axi_txn ctr_reads_waiting[$];
+cie_axi_txn ctr_writes_waiting[$];
 longint unsigned ctr_write_runs;
 longint unsigned ctr_read_runs;
 longint unsigned ctr_nonces_before;
@@ -110,14 +111,14 @@ endtask
 function cie_axi_txn ctr_read(bit [AXI_ID_W-1:0] id, addr_t address, int unsigned beats = BEATS,
                               int unsigned size = BEAT_SIZE, bit [1:0] burst = AXI_BURST_INCR);
   cie_axi_txn txn = llc.read(id, address, beats, size, burst);
-  ctr_waiting.push_back(txn);
+  ctr_reads_waiting.push_back(txn);
   return txn;
 endfunction
 
 function cie_axi_txn ctr_write(bit [AXI_ID_W-1:0] id, addr_t address, int unsigned beats = BEATS,
                                int unsigned size = BEAT_SIZE, bit [1:0] burst = AXI_BURST_INCR);
   cie_axi_txn txn = llc.write(id, address, beats, size, burst);
-  ctr_waiting.push_back(txn);
+  ctr_writes_waiting.push_back(txn);
   return txn;
 endfunction
 
@@ -140,24 +141,18 @@ function bit ctr_open(line_addr_t line);
   return ctr_key_open.exists(int'(env.regs.key_id(line))) || ctr_line_open.exists(line);
 endfunction
 
-// Fix the outcome of every counter-mode request accepted at the last edge, writes first
+// Fix the outcome of every counter-mode request accepted at the last edge. The LLC model takes
+// each channel's requests in the order they were queued, and an AW taken with an AR goes first.
 task ctr_watch();
   forever begin
     @(negedge env.sys.clk);
-    for (int pass = 0; pass < 2; pass++) begin
-      int index = 0;
-      while (index < ctr_waiting.size()) begin
-        cie_axi_txn txn = ctr_waiting[index];
-        if (txn.accept_cycle != 0 && txn.write == (pass == 0)) begin
-          if (!txn.illegal) begin
-            if (txn.write) ctr_expect_write(txn);
-            else ctr_expect_read(txn);
-          end
-          ctr_waiting.delete(index);
-        end else begin
-          index++;
-        end
-      end
+    while (ctr_writes_waiting.size() > 0 && ctr_writes_waiting[0].accept_cycle != 0) begin
+      cie_axi_txn txn = ctr_writes_waiting.pop_front();
+      if (!txn.illegal) ctr_expect_write(txn);
+    end
+    while (ctr_reads_waiting.size() > 0 && ctr_reads_waiting[0].accept_cycle != 0) begin
+      cie_axi_txn txn = ctr_reads_waiting.pop_front();
+      if (!txn.illegal) ctr_expect_read(txn);
     end
   end
 endtask
@@ -304,8 +299,11 @@ task ctr_finish();
   longint unsigned added;
   env.wait_idle();
   added = cie_dpi_nonce_count() - ctr_nonces_before;
-  cie_report::check(ctr_waiting.size() == 0, $sformatf(
-                    "%0d counter-mode requests never accepted", ctr_waiting.size()));
+  cie_report::check(ctr_reads_waiting.size() + ctr_writes_waiting.size() == 0, $sformatf(
+                    "%0d counter-mode requests never accepted",
+                    ctr_reads_waiting.size() + ctr_writes_waiting.size()
+                    ));
+  cie_report::check(ctr_write_runs > 0, "no counter-mode write ran, so the nonce set saw nothing");
   cie_report::check(
       cie_dpi_ctr_unchecked() == 0, $sformatf(
       "%0d counter-mode memory writes not checked by the model", cie_dpi_ctr_unchecked()));
@@ -391,7 +389,8 @@ endtask
 function cie_axi_txn ctr_random_burst(bit write, addr_t base, int unsigned lines, int unsigned ids,
                                       int unsigned max_beats = 16);
   cie_axi_txn txn = random_burst(write, base, lines, ids, max_beats);
-  ctr_waiting.push_back(txn);
+  if (write) ctr_writes_waiting.push_back(txn);
+  else ctr_reads_waiting.push_back(txn);
   return txn;
 endfunction
 
@@ -962,7 +961,21 @@ task ctr_key_wait_alarm();
                       "write to line %09h during the alarm not refused", lines[index]));
     cie_report::check(dram.accesses(lines[index]) == 0, $sformatf(
                       "refused write to line %09h reached memory", lines[index]));
-    ctr_expect_fault(lines[index], ids[index], 0, 1'b1, FAULT_KEY_WAIT);
+  end
+
+  // the two waits time out in an order the specification leaves open
+  for (int entry = 0; entry < ids.size(); entry++) begin
+    bit [31:0] data0;
+    int found = -1;
+    env.reg_read(REG_FAULT_DATA0, data0);
+    foreach (lines[index]) begin
+      if (data0 == {lines[index][25:0], 6'd0}) found = index;
+    end
+    cie_report::check(found >= 0, $sformatf(
+                      "fault log entry at address %08h, expected one of the refused writes", data0
+                      ));
+    if (found < 0) break;
+    ctr_expect_fault(lines[found], ids[found], 0, 1'b1, FAULT_KEY_WAIT);
   end
   ctr_expect_log_empty("after the key-wait faults");
 
