@@ -723,6 +723,55 @@ static void test_unknown_epoch(const char *build)
   cie_model_reset(tick());
 }
 
+/* A health alarm leaves a write on a page without a session key free to fail at the key-wait
+ * limit, while a page whose key has served a response must still complete. */
+static void hold_entropy(int stuck)
+{
+  for (unsigned cycle = 0; cycle < 64; cycle++) {
+    cie_model_entropy(stuck ? 1 : (int)(cycle & 1));
+  }
+}
+
+static unsigned refused_write(unsigned id, uint64_t addr, const uint8_t plain[64])
+{
+  return llc_write(id, addr, plain) + cie_model_b(tick(), id, SLVERR);
+}
+
+static void test_alarm_wait(const char *build)
+{
+  uint64_t base = layout.prot_base;
+  uint8_t plain[64];
+  unsigned errors;
+  char name[112];
+
+  fill(plain, 7);
+  errors = bring_up(0x41, 1);
+  errors += full_write(2, base + 0x40, plain, 0, 1);
+  hold_entropy(1);
+  errors += refused_write(2, base + 0x3040, plain);
+  snprintf(name, sizeof name, "%s: write on a page without its key may fail during an alarm",
+           build);
+  expect(name, errors + cie_model_final(tick()), 0);
+
+  errors = refused_write(2, base + 0x80, plain);
+  snprintf(name, sizeof name, "%s: write on a page with its key refused during an alarm is caught",
+           build);
+  expect_caught(name, errors);
+  cie_model_reset(tick());
+  dram_count = 0;
+
+  errors = bring_up(0x42, 1);
+  hold_entropy(1);
+  errors += apb_write(0x0d4, 1, 0);
+  hold_entropy(0);
+  errors += apb_read(REG_STATUS, STATUS_READY);
+  errors += refused_write(2, base + 0x3080, plain);
+  snprintf(name, sizeof name, "%s: write refused after the alarm is cleared is caught", build);
+  expect_caught(name, errors);
+  cie_model_reset(tick());
+  dram_count = 0;
+}
+
 int main(void)
 {
   static const char *const builds[2] = {"small build", "large build"};
@@ -736,6 +785,7 @@ int main(void)
     test_errors(builds[large]);
     test_overflow(builds[large]);
     test_metadata(builds[large]);
+    test_alarm_wait(builds[large]);
     test_unknown_epoch(builds[large]);
   }
   printf("%d passed, %d failed\n", passed, failed);
