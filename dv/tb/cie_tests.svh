@@ -80,6 +80,7 @@ class cie_tests;
       "ctr_key_wait_alarm": ctr_key_wait_alarm();
       "perf_ctr_bandwidth": perf_ctr_bandwidth();
       "perf_ctr_latency": perf_ctr_latency();
+      "ctr_tb_self_check": ctr_tb_self_check();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();

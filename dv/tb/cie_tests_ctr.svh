@@ -13,8 +13,10 @@ localparam bit [3:0] FAULT_KEY_WAIT = 4'd8;
 key_t ctr_tree_master;
 epoch_t ctr_epoch;
 
-// Plaintext as the LLC must see it, zero since the tree was initialized
+// Plaintext as the LLC must see it, zero since the tree was initialized, or the DRAM contents
+// when the testbench checks its own expectations on bypass lines
 line_t ctr_plain[line_addr_t];
+bit ctr_plain_from_dram;
 line_mask_t ctr_unknown[line_addr_t];
 
 // Lines and key IDs whose accesses must fail, or may go either way
@@ -98,12 +100,16 @@ task ctr_bring_up(int unsigned keys, output bit ready);
     env.set_region(slot, page + slot * CTR_REGION_PAGES, page + (slot + 1) * CTR_REGION_PAGES - 1,
                    POLICY_CTR, 8'(slot));
   end
+  ctr_start_watch();
+  ready = 1'b1;
+endtask
+
+task ctr_start_watch();
   ctr_nonces_before = cie_dpi_nonce_count();
   fork
     ctr_watch();
     ctr_monitor();
   join_none
-  ready = 1'b1;
 endtask
 
 // Expectations
@@ -130,7 +136,8 @@ function cie_axi_txn ctr_write_line(bit [AXI_ID_W-1:0] id, addr_t address, line_
 endfunction
 
 function line_t ctr_plain_line(line_addr_t line);
-  return ctr_plain.exists(line) ? ctr_plain[line] : '0;
+  if (ctr_plain.exists(line)) return ctr_plain[line];
+  return ctr_plain_from_dram ? initial_line(line) : '0;
 endfunction
 
 function bit ctr_fails(line_addr_t line);
@@ -992,6 +999,55 @@ task ctr_key_wait_alarm();
   foreach (lines[index]) void'(ctr_read(random_id(16), {lines[index], 6'd0}));
   ctr_read_back(base, 64);
   ctr_finish();
+endtask
+
+// The counter-mode expectations and DRAM tag hooks, checked on bypass lines, where the
+// plaintext is the DRAM contents
+task ctr_tb_self_check();
+  addr_t base = TEST_BASE + 40'h10_0000;
+  addr_t tag_address = TAG_AREA + 40'h128;
+  line_addr_t failing = line_of(base + 40'h1C0);
+  bit [AXI_ID_W-1:0] id = 8'h77;
+  tag_t tag;
+  bit [1:0] resp;
+
+  cie_report::info("tag hooks");
+  tag = {$urandom(), $urandom()};
+  dram.set_tag(tag_address, tag);
+  cie_report::check(dram.tag_at(tag_address) == tag, "tag read back differs from the tag set");
+  dram.flip_tag_bit(tag_address, 13);
+  cie_report::check(dram.tag_at(tag_address) == (tag ^ 64'h2000), "tag bit 13 not flipped");
+  dram.copy_tag(tag_address, tag_address + 8);
+  cie_report::check(dram.tag_at(tag_address + 8) == (tag ^ 64'h2000), "tag not copied");
+  cie_report::check(ctr_tag_address(line_of(PROT_WINDOW + 40'h1_2040)) == TAG_AREA + 40'h2408,
+                    "tag address of window page 18, line 1");
+
+  cie_report::info("random bursts with expectations fixed at acceptance");
+  ctr_plain_from_dram = 1'b1;
+  ctr_start_watch();
+  backpressure_on();
+  for (int count = 0; count < 1500; count++) begin
+    bit write = ($urandom_range(99) < 50);
+    if ($urandom_range(3) == 0) void'(ctr_random_burst(write, base + 40'h40, 2, 64, 4));
+    else void'(ctr_random_burst(write, base, 128, 256, 32));
+    while (llc.ar_queue.size() + llc.aw_queue.size() > 16) env.wait_cycles(1);
+  end
+  env.wait_idle();
+
+  cie_report::info("a failing line and the response monitor");
+  dram.read_error[failing] = AXI_RESP_SLVERR;
+  ctr_line_fails[failing]  = 1'b1;
+  ctr_attacked_read(failing, id, resp);
+  cie_report::check(resp == AXI_RESP_SLVERR, $sformatf(
+                    "read of a failing line seen with %s", resp_name(resp)));
+  dram.read_error.delete(failing);
+  ctr_line_fails.delete(failing);
+  llc.set_backpressure(100, 100);
+  ctr_read_back(base, 128);
+  cie_report::check(ctr_reads_waiting.size() + ctr_writes_waiting.size() == 0,
+                    "requests left without expectations");
+  cie_report::check(ctr_read_runs > 1000 && ctr_write_runs > 1000, $sformatf(
+                    "%0d read runs and %0d write runs checked", ctr_read_runs, ctr_write_runs));
 endtask
 
 // Measurements
