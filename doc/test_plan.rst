@@ -207,6 +207,11 @@ Each test below runs on the large and the small build (``make test-top``).
      - Writes to pages without a session key during a health alarm reach
        the key-wait limit: SLVERR, no memory access, fault type 8. After the
        alarm is cleared and the DRBG reseeded, the same writes complete.
+   * - ctr_tb_self_check
+     - The testbench's own counter-mode expectations, fixed per channel in
+       acceptance order, checked against 1,500 random bursts on bypass
+       lines under backpressure, together with the response monitor and the
+       DRAM tag hooks. It passes on today's design.
 
 Unit testbenches
 ================

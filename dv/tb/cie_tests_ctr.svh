@@ -685,6 +685,9 @@ task ctr_attacked_read(line_addr_t line, bit [AXI_ID_W-1:0] id, output bit [1:0]
   ctr_clear_seen(int'(id));
   void'(ctr_read(id, {line, 6'd0}));
   env.wait_idle();
+
+  // let the monitor take the last beat, which the LLC model may have taken first
+  env.wait_cycles(2);
   resp = ctr_rresp_seen.exists(int'(id)) ? ctr_rresp_seen[int'(id)] : 2'b11;
 endtask
 
@@ -962,6 +965,7 @@ task ctr_key_wait_alarm();
     lines.push_back(line_of(address));
   end
   env.wait_idle();
+  env.wait_cycles(2);
   foreach (ids[index]) begin
     cie_report::check(ctr_bresp_seen.exists(int'(ids[index])
                       ) && ctr_bresp_seen[int'(ids[index])] == AXI_RESP_SLVERR, $sformatf(
