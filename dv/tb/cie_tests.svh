@@ -70,6 +70,22 @@ class cie_tests;
       "traffic_counters": traffic_counters();
       "tree_init_control": tree_init_control();
       "key_wait_xts_alarm": key_wait_xts_alarm();
+      "ctr_smoke": ctr_smoke();
+      "ctr_streaming": ctr_streaming();
+      "ctr_random_mixed": ctr_random_mixed();
+      "ctr_partial_writes": ctr_partial_writes();
+      "ctr_narrow_wrap": ctr_narrow_wrap();
+      "ctr_zero_counter_lines": ctr_zero_counter_lines();
+      "ctr_same_line_rewrite": ctr_same_line_rewrite();
+      "ctr_attack_data_flip": ctr_attack_data_flip();
+      "ctr_attack_tag_flip": ctr_attack_tag_flip();
+      "ctr_attack_splice": ctr_attack_splice();
+      "ctr_attack_replay": ctr_attack_replay();
+      "ctr_lockdown": ctr_lockdown();
+      "ctr_key_wait_alarm": ctr_key_wait_alarm();
+      "perf_ctr_bandwidth": perf_ctr_bandwidth();
+      "perf_ctr_latency": perf_ctr_latency();
+      "ctr_tb_self_check": ctr_tb_self_check();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2495,5 +2511,6 @@ class cie_tests;
   endtask
 
   `include "cie_tests_fault.svh"
+  `include "cie_tests_ctr.svh"
 
 endclass
