@@ -89,6 +89,7 @@ include dv/aes/aes.mk
 include dv/rng/rng.mk
 include dv/mdu/mdu.mk
 include dv/ghash/ghash.mk
+include dv/trk/trk.mk
 include dv/mdc/mdc.mk
 include syn/aes_stage/aes_stage.mk
 include syn/synth.mk

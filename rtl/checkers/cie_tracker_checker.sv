@@ -69,7 +69,30 @@ module cie_tracker_checker
     input land_count_t [            TRACKERS-1:0] land_count,
     input logic                                   skid_push,
     input logic                                   skid_ready,
-    input logic        [$clog2(SKID_DEPTH+1)-1:0] skid_count
+    input logic        [$clog2(SKID_DEPTH+1)-1:0] skid_count,
+
+    // counter mode, only the index, status and fault type of answers and faults are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic             trk_mde_lookup_valid_o,
+    input logic             mde_trk_lookup_ready_i,
+    input ctr_lookup_t      trk_mde_lookup_o,
+    input logic             mde_trk_answer_valid_i,
+    input ctr_answer_t      mde_trk_answer_i,
+    input logic             trk_mde_incr_valid_o,
+    input logic             mde_trk_incr_ready_i,
+    input ctr_incr_t        trk_mde_incr_o,
+    input logic             mde_trk_incr_answer_valid_i,
+    input ctr_incr_answer_t mde_trk_incr_answer_i,
+    input logic             trk_mde_tag_valid_o,
+    input logic             mde_trk_tag_ready_i,
+    input ctr_tag_write_t   trk_mde_tag_o,
+    input logic             trk_mde_ctr_held_o,
+    input trk_vec_t         incr_grant,
+    input trk_vec_t         tag_grant,
+    input rresp_side_t      rresp_out_side,
+    input logic             trk_fault_valid_o,
+    input fault_event_t     trk_fault_o
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -128,8 +151,7 @@ module cie_tracker_checker
   assign insert = lkp_trk_req_valid_i;
   assign insert_idx = lkp_trk_req_i.req.idx;
   assign insert_no_mem = lkp_trk_req_i.req.desc.burst_error || lkp_trk_req_i.attr.access_fault ||
-                         !((lkp_trk_req_i.attr.policy == POLICY_BYPASS) ||
-                           (lkp_trk_req_i.attr.policy == POLICY_XTS));
+                         (lkp_trk_req_i.attr.policy == POLICY_RESERVED);
   assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
   assign insert_xts = (insert && !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS)) ?
       decode(
@@ -325,15 +347,10 @@ module cie_tracker_checker
     ((mem_grant & rmw_q) != '0) |-> mem_grant_write);
 
   // keys and pins
-  a_memory_after_key :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (mem_grant & xts_q & ~key_ready_q) == '0);
 
   a_answer_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (answer_sel & ~looked_up_q) == '0);
 
-  a_lookup_once :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (lookup_grant & (looked_up_q | ~(xts_q | insert_xts))) == '0);
 
   a_unpin_pinned :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (unpin_grant & ~pinned_q) == '0);
@@ -393,6 +410,172 @@ module cie_tracker_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_fe_bline_valid_o && !fe_trk_bline_ready_i |=> trk_fe_bline_valid_o && $stable(
       trk_fe_bline_o
+  ));
+
+  // counter mode
+  trk_vec_t ctr_vec;
+  trk_vec_t incr_done_vec;
+  trk_vec_t no_mem_vec;
+  trk_vec_t error_vec;
+  trk_vec_t held_vec;
+  trk_vec_t ctr_sent_q;
+  trk_vec_t incr_sent_q;
+  trk_vec_t incr_ok_q;
+  trk_vec_t tag_sent_q;
+  trk_vec_t ctr_answer_sel;
+  trk_vec_t ctr_lookup_sel;
+  trk_vec_t incr_answer_sel;
+  logic incr_twice;
+  logic tag_twice;
+  logic ctr_answer_unasked;
+  logic incr_answer_unasked;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      ctr_vec[i] = entry_ctl[i].ctr;
+      incr_done_vec[i] = entry_ctl[i].incr_done;
+      no_mem_vec[i] = entry_ctl[i].no_mem;
+      error_vec[i] = entry_ctl[i].error;
+      held_vec[i] = entry_ctl[i].inserted && entry_ctl[i].ctr && entry_ctl[i].write &&
+                    entry_ctl[i].incr_done && !entry_ctl[i].mem_done;
+    end
+  end
+
+  assign ctr_answer_sel = mde_trk_answer_valid_i ? decode(mde_trk_answer_i.idx) : '0;
+  assign incr_answer_sel = mde_trk_incr_answer_valid_i ? decode(mde_trk_incr_answer_i.idx) : '0;
+  assign incr_twice = mde_trk_incr_answer_valid_i && (mde_trk_incr_answer_i.status == CTR_INCR_OK) &&
+                      incr_ok_q[mde_trk_incr_answer_i.idx];
+  assign tag_twice = (tag_grant & tag_sent_q) != '0;
+  assign ctr_lookup_sel = (trk_mde_lookup_valid_o && mde_trk_lookup_ready_i) ? decode(
+      trk_mde_lookup_o.idx
+  ) : '0;
+  assign ctr_answer_unasked = (ctr_answer_sel & ~(ctr_sent_q | ctr_lookup_sel)) != '0;
+  assign incr_answer_unasked = (incr_answer_sel & ~incr_sent_q) != '0;
+
+  // count lookups, increments and tags of each entry's life
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_sent_q  <= '0;
+      incr_sent_q <= '0;
+      incr_ok_q   <= '0;
+      tag_sent_q  <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (reserve && (trk_fe_alloc_idx_o == trk_idx_t'(i))) begin
+          ctr_sent_q[i]  <= 1'b0;
+          incr_sent_q[i] <= 1'b0;
+          incr_ok_q[i]   <= 1'b0;
+          tag_sent_q[i]  <= 1'b0;
+        end else begin
+          if (ctr_answer_sel[i]) begin
+            ctr_sent_q[i] <= 1'b0;
+          end else if (ctr_lookup_sel[i]) begin
+            ctr_sent_q[i] <= 1'b1;
+          end
+          if (trk_mde_incr_valid_o && mde_trk_incr_ready_i &&
+              (trk_mde_incr_o.idx == trk_idx_t'(i))) begin
+            incr_sent_q[i] <= 1'b1;
+          end else if (incr_answer_sel[i]) begin
+            incr_sent_q[i] <= 1'b0;
+          end
+          if (incr_answer_sel[i] && (mde_trk_incr_answer_i.status == CTR_INCR_OK)) begin
+            incr_ok_q[i] <= 1'b1;
+          end
+          if (tag_grant[i]) begin
+            tag_sent_q[i] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // XTS and counter-mode lines reach memory with their key and look it up once at a time
+  a_memory_after_key :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mem_grant & (xts_q | ctr_vec) & ~key_ready_q) == '0);
+
+  a_lookup_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts))) == '0);
+
+  // Plaintext of a counter-mode line leaves only after its tag check passed,
+  // and no beat of an error or zero line carries data.
+  a_ctr_release_checked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fe_rbeat_valid_o && rresp_out_side.gated && !trk_fe_rbeat_o.error |->
+    (entry_ctl[rresp_out_side.idx].tag_checked && !entry_ctl[rresp_out_side.idx].error));
+
+  a_ctr_start_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (rresp_grant & ctr_vec & ~error_vec) != '0 |->
+    (entry_ctl[encode(
+      rresp_grant
+  )].ks_done && entry_ctl[encode(
+      rresp_grant
+  )].tweak_done) || entry_ctl[encode(
+      rresp_grant
+  )].ctr_zero);
+
+  a_error_beat_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fe_rbeat_valid_o && trk_fe_rbeat_o.error |-> (trk_fe_rbeat_o.data == '0));
+
+  // every answer was asked for, and a write increments at most once
+  a_ctr_answer_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ctr_answer_unasked);
+
+  a_incr_answer_asked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !incr_answer_unasked);
+
+  a_incr_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !incr_twice);
+
+  a_tag_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_twice);
+
+  // A write increments only with its key pinned and nothing failed, and
+  // writes memory and its tag only after the increment.
+  a_incr_pinned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (incr_grant & ~(pinned_q & ~error_vec & ~no_mem_vec)) == '0);
+
+  a_ctr_write_after_incr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    mem_grant_write |-> ((mem_grant & ctr_vec & ~incr_done_vec) == '0));
+
+  a_tag_after_incr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (tag_grant & ~incr_done_vec) == '0);
+
+  // a write that holds its counter is reported to the metadata engine
+  a_ctr_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (held_vec != '0) |-> trk_mde_ctr_held_o);
+
+  // a counter-mode write completes only after its tag went out
+  a_ctr_b_after_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (bresp_grant & ctr_vec & ~no_mem_vec & ~tag_sent_q) == '0);
+
+  // only the tracker's fault types
+  a_fault_kind :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fault_valid_o |-> (trk_fault_o.kind inside {FAULT_DATA_TAG, FAULT_DATA_MEM, FAULT_KEY_WAIT}));
+
+  a_ctr_lookup_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_mde_lookup_valid_o && !mde_trk_lookup_ready_i |=> trk_mde_lookup_valid_o && $stable(
+      trk_mde_lookup_o
+  ));
+
+  a_incr_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_mde_incr_valid_o && !mde_trk_incr_ready_i |=> trk_mde_incr_valid_o && $stable(
+      trk_mde_incr_o
+  ));
+
+  a_tag_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_mde_tag_valid_o && !mde_trk_tag_ready_i |=> trk_mde_tag_valid_o && $stable(
+      trk_mde_tag_o
   ));
 
   // output buffer landings

@@ -54,6 +54,37 @@ module cie_tracker
     output logic          trk_pkc_data_rd_valid_o,
     output pkc_idx_t      trk_pkc_data_rd_entry_o,
     input  xts_data_key_t pkc_trk_data_key_i,
+    input  ctr_data_key_t pkc_trk_ctr_data_i,
+
+    // metadata engine counters and tags
+    output logic             trk_mde_lookup_valid_o,
+    input  logic             mde_trk_lookup_ready_i,
+    output ctr_lookup_t      trk_mde_lookup_o,
+    input  logic             mde_trk_answer_valid_i,
+    input  ctr_answer_t      mde_trk_answer_i,
+    output logic             trk_mde_incr_valid_o,
+    input  logic             mde_trk_incr_ready_i,
+    output ctr_incr_t        trk_mde_incr_o,
+    input  logic             mde_trk_incr_answer_valid_i,
+    input  ctr_incr_answer_t mde_trk_incr_answer_i,
+    output logic             trk_mde_tag_valid_o,
+    input  logic             mde_trk_tag_ready_i,
+    output ctr_tag_write_t   trk_mde_tag_o,
+    output logic             trk_mde_ctr_held_o,
+
+    // GHASH data port
+    output logic          trk_ghash_valid_o,
+    output ghash_req_t    trk_ghash_req_o,
+    input  logic          ghash_trk_valid_i,
+    input  ghash_result_t ghash_trk_result_i,
+
+    // fault log and traffic counters
+    output logic         trk_fault_valid_o,
+    output fault_event_t trk_fault_o,
+    output logic         trk_cnt_read_valid_o,
+    output run_event_t   trk_cnt_read_o,
+    output logic         trk_cnt_write_valid_o,
+    output run_event_t   trk_cnt_write_o,
 
     // zeroize broadcast
     input logic  ks_zeroize_valid_i,
@@ -194,6 +225,12 @@ module cie_tracker
   logic rresp_done;
   trk_idx_t rresp_done_idx;
   rresp_side_t rresp_out_side;
+  logic rresp_out_valid;
+  logic rresp_out_ready;
+  data_t rresp_out_data;
+  logic rresp_out_decided;
+  logic rresp_out_failed;
+  logic rresp_out_done;
   trk_idx_t rresp_line_idx;
   beat_idx_t rresp_line_beat;
   logic rresp_beat_ready;
@@ -203,7 +240,52 @@ module cie_tracker
   trk_vec_t bresp_grant;
   logic bresp_grant_valid;
   logic bline_in_ready;
-  trk_bline_t bresp_grant_line;
+  bline_event_t bresp_grant_line;
+  bline_event_t bline_out;
+
+  trk_vec_t ctr_cand;
+  trk_vec_t ctr_grant;
+  logic ctr_grant_valid;
+  trk_idx_t ctr_grant_idx;
+  logic ctr_issue_en;
+  logic ctr_valid_q;
+  ctr_lookup_t ctr_q;
+  trk_vec_t incr_cand;
+  trk_vec_t incr_grant;
+  logic incr_grant_valid;
+  trk_idx_t incr_grant_idx;
+  logic incr_issue_en;
+  logic incr_valid_q;
+  ctr_incr_t incr_q;
+  trk_vec_t tag_cand;
+  trk_vec_t tag_grant;
+  logic tag_grant_valid;
+  trk_idx_t tag_grant_idx;
+  logic tag_issue_en;
+  logic tag_valid_q;
+  ctr_tag_write_t tag_q;
+  data_tag_t [TRACKERS-1:0] residual;
+  trk_vec_t fault_cand;
+  trk_vec_t fault_grant;
+  logic fault_grant_valid;
+  trk_idx_t fault_grant_idx;
+  logic fault_valid_q;
+  fault_event_t fault_q;
+  logic ctr_held;
+
+  logic ks_land;
+  trk_idx_t ks_land_idx;
+  beat_idx_t ks_land_beat;
+  data_t ks_land_data;
+  logic post_rd_en;
+  buf_addr_t post_rd_addr;
+  logic ks_buf_rd_en;
+  buf_addr_t ks_buf_rd_addr;
+  data_t ks_buf_rd_data;
+  logic rresp_rd_ctr;
+  logic rresp_ks_q;
+  data_t rresp_rd_data;
+  logic hash_result;
 
   // entry reservation
   cie_tracker_alloc u_alloc (
@@ -218,60 +300,85 @@ module cie_tracker
 
   // entry table
   cie_tracker_entries u_entries (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .reserve_i        (reserve),
-      .reserve_idx_i    (trk_fe_alloc_idx_o),
-      .insert_i         (lkp_trk_req_valid_i),
-      .insert_req_i     (lkp_trk_req_i),
-      .wdata_done_i     (wdata_done),
-      .wdata_done_idx_i (fe_trk_wbeat_i.idx),
-      .wbeat_i          (fe_trk_wbeat_valid_i),
-      .wbeat_idx_i      (fe_trk_wbeat_i.idx),
-      .wbeat_partial_i  (wbeat_partial),
-      .mem_grant_i      (mem_grant),
-      .mem_rbeat_i      (mem_rbeat),
-      .mem_rbeat_idx_i  (mem_rbeat_idx),
-      .mem_rbeat_last_i (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1)),
-      .mem_rbeat_error_i(mem_trk_rbeat_i.error),
-      .raw_beat_i       (raw_beat),
-      .raw_beat_idx_i   (raw_beat_idx),
-      .land_i           (land),
-      .mem_bresp_i      (mem_bresp),
-      .mem_bresp_idx_i  (mem_bresp_idx),
-      .mem_bresp_error_i(mem_trk_bresp_i.error),
-      .lookup_grant_i   (lookup_grant),
-      .answer_i         (pkc_trk_answer_valid_i),
-      .answer_data_i    (pkc_trk_answer_i),
-      .unpin_grant_i    (unpin_grant),
-      .zeroize_i        (ks_zeroize_valid_i),
-      .zeroize_slot_i   (ks_zeroize_slot_i),
-      .tweak_grant_i    (tweak_grant),
-      .tweak_done_i     (tweak_done),
-      .tweak_done_idx_i (tweak_done_idx),
-      .enc_grant_i      (enc_grant),
-      .op_last_i        (op_last),
-      .op_last_idx_i    (op_last_idx),
-      .op_last_encrypt_i(op_last_encrypt),
-      .near_i           (near),
-      .near_idx_i       (near_idx),
-      .rresp_grant_i    (rresp_grant),
-      .rresp_done_i     (rresp_done),
-      .rresp_done_idx_i (rresp_done_idx),
-      .bresp_grant_i    (bresp_grant),
-      .mem_ready_o      (mem_ready),
-      .mem_write_o      (mem_write),
-      .lookup_cand_o    (lookup_cand),
-      .unpin_cand_o     (unpin_cand),
-      .tweak_cand_o     (tweak_cand),
-      .enc_cand_o       (enc_cand),
-      .rresp_cand_o     (rresp_cand),
-      .rresp_early_o    (rresp_early),
-      .bresp_cand_o     (bresp_cand),
-      .entry_free_o     (entry_free),
-      .entry_ctl_o      (entry_ctl),
-      .entry_info_o     (entry_info),
-      .land_count_o     (land_count)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .reserve_i           (reserve),
+      .reserve_idx_i       (trk_fe_alloc_idx_o),
+      .insert_i            (lkp_trk_req_valid_i),
+      .insert_req_i        (lkp_trk_req_i),
+      .wdata_done_i        (wdata_done),
+      .wdata_done_idx_i    (fe_trk_wbeat_i.idx),
+      .wbeat_i             (fe_trk_wbeat_valid_i),
+      .wbeat_idx_i         (fe_trk_wbeat_i.idx),
+      .wbeat_partial_i     (wbeat_partial),
+      .mem_grant_i         (mem_grant),
+      .mem_rbeat_i         (mem_rbeat),
+      .mem_rbeat_idx_i     (mem_rbeat_idx),
+      .mem_rbeat_last_i    (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1)),
+      .mem_rbeat_error_i   (mem_trk_rbeat_i.error),
+      .raw_beat_i          (raw_beat),
+      .raw_beat_idx_i      (raw_beat_idx),
+      .land_i              (land),
+      .mem_bresp_i         (mem_bresp),
+      .mem_bresp_idx_i     (mem_bresp_idx),
+      .mem_bresp_error_i   (mem_trk_bresp_i.error),
+      .lookup_grant_i      (lookup_grant),
+      .answer_i            (pkc_trk_answer_valid_i),
+      .answer_data_i       (pkc_trk_answer_i),
+      .unpin_grant_i       (unpin_grant),
+      .zeroize_i           (ks_zeroize_valid_i),
+      .zeroize_slot_i      (ks_zeroize_slot_i),
+      .tweak_grant_i       (tweak_grant),
+      .tweak_done_i        (tweak_done),
+      .tweak_done_idx_i    (tweak_done_idx),
+      .enc_grant_i         (enc_grant),
+      .op_last_i           (op_last),
+      .op_last_idx_i       (op_last_idx),
+      .op_last_encrypt_i   (op_last_encrypt),
+      .near_i              (near),
+      .near_idx_i          (near_idx),
+      .ctr_grant_i         (ctr_grant),
+      .ctr_answer_i        (mde_trk_answer_valid_i),
+      .ctr_answer_data_i   (mde_trk_answer_i),
+      .incr_grant_i        (incr_grant),
+      .incr_answer_i       (mde_trk_incr_answer_valid_i),
+      .incr_answer_data_i  (mde_trk_incr_answer_i),
+      .tag_grant_i         (tag_grant),
+      .fault_grant_i       (fault_grant),
+      .ks_land_i           (ks_land),
+      .ks_land_idx_i       (ks_land_idx),
+      .ks_land_last_i      (ks_land_beat == beat_idx_t'(BEATS - 1)),
+      .j0_i                (tweak_done),
+      .j0_idx_i            (tweak_done_idx),
+      .j0_value_i          (side_trk_data_i[127-:TAG_HALF]),
+      .hash_i              (hash_result),
+      .hash_idx_i          (trk_idx_t'(ghash_trk_result_i.tag)),
+      .hash_value_i        (ghash_trk_result_i.hash[127-:TAG_HALF]),
+      .rresp_grant_i       (rresp_grant),
+      .rresp_done_i        (rresp_done),
+      .rresp_done_idx_i    (rresp_done_idx),
+      .rresp_out_done_i    (rresp_out_done),
+      .rresp_out_done_idx_i(rresp_out_side.idx),
+      .bresp_grant_i       (bresp_grant),
+      .mem_ready_o         (mem_ready),
+      .mem_write_o         (mem_write),
+      .lookup_cand_o       (lookup_cand),
+      .unpin_cand_o        (unpin_cand),
+      .tweak_cand_o        (tweak_cand),
+      .enc_cand_o          (enc_cand),
+      .rresp_cand_o        (rresp_cand),
+      .rresp_early_o       (rresp_early),
+      .bresp_cand_o        (bresp_cand),
+      .ctr_cand_o          (ctr_cand),
+      .incr_cand_o         (incr_cand),
+      .tag_cand_o          (tag_cand),
+      .fault_cand_o        (fault_cand),
+      .residual_o          (residual),
+      .ctr_held_o          (ctr_held),
+      .entry_free_o        (entry_free),
+      .entry_ctl_o         (entry_ctl),
+      .entry_info_o        (entry_info),
+      .land_count_o        (land_count)
   );
 
   // write data into the input buffer
@@ -280,8 +387,17 @@ module cie_tracker
 
   // Encrypted writes read this port into the AES data lanes and send the
   // ciphertext from the output buffer, so each buffer is still read once per line.
-  assign in_buf_rd_en = enc_in_rd_en || (wstream_rd_en && !wline_xts_q);
-  assign in_buf_rd_addr = enc_in_rd_en ? enc_in_rd_addr : wstream_rd_addr;
+  // Counter-mode writes read their plaintext at post time, ahead of both.
+  assign in_buf_rd_en = post_rd_en || enc_in_rd_en || (wstream_rd_en && !wline_xts_q);
+  always_comb begin
+    if (post_rd_en) begin
+      in_buf_rd_addr = post_rd_addr;
+    end else if (enc_in_rd_en) begin
+      in_buf_rd_addr = enc_in_rd_addr;
+    end else begin
+      in_buf_rd_addr = wstream_rd_addr;
+    end
+  end
 
   cie_ram_1r1w #(
       .WIDTH(DATA_W + STRB_W),
@@ -312,6 +428,7 @@ module cie_tracker
 
   assign mem_grant_idx = encode(mem_grant);
 
+  // XTS and counter-mode writes both send ciphertext from the output buffer
   always_comb begin
     mem_grant_write = 1'b0;
     mem_grant_xts   = 1'b0;
@@ -319,7 +436,7 @@ module cie_tracker
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (mem_grant[i]) begin
         mem_grant_write = mem_grant_write | mem_write[i];
-        mem_grant_xts   = mem_grant_xts | entry_ctl[i].xts;
+        mem_grant_xts   = mem_grant_xts | entry_ctl[i].xts | entry_ctl[i].ctr;
         mem_grant_line  = mem_grant_line | entry_info[i].line_addr;
       end
     end
@@ -379,7 +496,7 @@ module cie_tracker
 
   // XTS lines send their ciphertext with every strobe set, each beat as it
   // lands or from the output buffer once it has landed
-  assign wstream_enable = wline_xts_q ? !merge_rd_en : !enc_in_rd_en;
+  assign wstream_enable = !post_rd_en && (wline_xts_q ? !merge_rd_en : !enc_in_rd_en);
   assign wstream_beat_ready = !wline_xts_q ||
       (land_count[wstream_line_idx] > land_count_t'(wstream_line_beat));
   assign wstream_beat_land = wline_xts_q && land.valid && land.encrypt &&
@@ -448,7 +565,8 @@ module cie_tracker
     end
   end
 
-  // an entry inserted in this cycle looks up its key straight from the request
+  // An entry inserted in this cycle looks up its key straight from the
+  // request. Only XTS entries do that, counter-mode ones wait for their counter.
   assign lookup_grant_idx = encode(lookup_grant);
   assign lookup_grant_key_id = (lkp_trk_req_valid_i && (lkp_trk_req_i.req.idx == lookup_grant_idx)) ?
       lkp_trk_req_i.attr.key_id : entry_info[lookup_grant_idx].key_id;
@@ -457,9 +575,9 @@ module cie_tracker
     if (lookup_issue_en && lookup_grant_valid) begin
       lookup_q.idx <= lookup_grant_idx;
       lookup_q.key_id <= lookup_grant_key_id;
-      lookup_q.ctr <= 1'b0;
-      lookup_q.page <= '0;
-      lookup_q.major <= '0;
+      lookup_q.ctr <= entry_ctl[lookup_grant_idx].ctr;
+      lookup_q.page <= page_addr_t'(entry_info[lookup_grant_idx].line_addr >> LINE_INDEX_W);
+      lookup_q.major <= entry_info[lookup_grant_idx].major;
     end
   end
 
@@ -538,6 +656,16 @@ module cie_tracker
       .trk_pkc_data_rd_valid_o (trk_pkc_data_rd_valid_o),
       .trk_pkc_data_rd_entry_o (trk_pkc_data_rd_entry_o),
       .pkc_trk_data_key_i      (pkc_trk_data_key_i),
+      .pkc_trk_ctr_data_i      (pkc_trk_ctr_data_i),
+      .ks_land_o               (ks_land),
+      .ks_land_idx_o           (ks_land_idx),
+      .ks_land_beat_o          (ks_land_beat),
+      .ks_land_data_o          (ks_land_data),
+      .post_rd_en_o            (post_rd_en),
+      .post_rd_addr_o          (post_rd_addr),
+      .ks_rd_data_i            (ks_buf_rd_data),
+      .trk_ghash_valid_o       (trk_ghash_valid_o),
+      .trk_ghash_req_o         (trk_ghash_req_o),
       .trk_aes_valid_o         (trk_aes_valid_o),
       .trk_aes_decrypt_o       (trk_aes_decrypt_o),
       .trk_aes_key_o           (trk_aes_key_o),
@@ -576,11 +704,14 @@ module cie_tracker
       .skid_count_o (skid_count)
   );
 
-  // share the read port: merge reads, then XTS memory writes, then responses
-  assign rresp_enable  = !merge_rd_en && !(wstream_rd_en && wline_xts_q);
-  assign out_buf_rd_en = merge_rd_en || (wstream_rd_en && wline_xts_q) || rresp_rd_en;
+  // Share the read port: counter-mode post reads, merge reads, then XTS and
+  // counter-mode memory writes, then responses.
+  assign rresp_enable = !post_rd_en && !merge_rd_en && !(wstream_rd_en && wline_xts_q);
+  assign out_buf_rd_en = post_rd_en || merge_rd_en || (wstream_rd_en && wline_xts_q) || rresp_rd_en;
   always_comb begin
-    if (merge_rd_en) begin
+    if (post_rd_en) begin
+      out_buf_rd_addr = post_rd_addr;
+    end else if (merge_rd_en) begin
       out_buf_rd_addr = merge_rd_addr;
     end else if (wstream_rd_en && wline_xts_q) begin
       out_buf_rd_addr = wstream_rd_addr;
@@ -602,6 +733,35 @@ module cie_tracker
       .rd_data_o(out_buf_rd_data)
   );
 
+  // Keystream of counter-mode reads, and of the read half of partial writes.
+  // Responses XOR it into the ciphertext, and write merges read it at post time.
+  assign rresp_rd_ctr   = entry_ctl[rresp_line_idx].ctr;
+  assign ks_buf_rd_en   = post_rd_en || (rresp_rd_en && rresp_rd_ctr);
+  assign ks_buf_rd_addr = post_rd_en ? post_rd_addr : rresp_rd_addr;
+
+  cie_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(BUF_DEPTH)
+  ) u_ks_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (ks_land),
+      .wr_addr_i(buf_addr(ks_land_idx, ks_land_beat)),
+      .wr_data_i(ks_land_data),
+      .rd_en_i  (ks_buf_rd_en),
+      .rd_addr_i(ks_buf_rd_addr),
+      .rd_data_o(ks_buf_rd_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rresp_ks_q <= 1'b0;
+    end else begin
+      rresp_ks_q <= rresp_rd_en && rresp_rd_ctr;
+    end
+  end
+
+  assign rresp_rd_data = rresp_ks_q ? (out_buf_rd_data ^ ks_buf_rd_data) : out_buf_rd_data;
+
   // pick the next read line to answer, landed lines first
   assign rresp_req = (rresp_cand != '0) ? rresp_cand : rresp_early;
 
@@ -616,23 +776,28 @@ module cie_tracker
 
   assign rresp_grant_idx = encode(rresp_grant);
 
+  // error lines and counter-mode lines at (0, 0) are answered with zero data
   always_comb begin
-    rresp_grant_side = '0;
+    rresp_grant_side  = '0;
+    rresp_grant_blank = 1'b0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (rresp_grant[i]) begin
         rresp_grant_side.id = rresp_grant_side.id | entry_info[i].id;
         rresp_grant_side.error = rresp_grant_side.error | entry_ctl[i].error;
         rresp_grant_side.desc = rresp_grant_side.desc | entry_info[i].desc;
+        rresp_grant_side.attributed = rresp_grant_side.attributed | entry_info[i].attributed;
+        rresp_grant_side.policy = policy_e'(rresp_grant_side.policy | entry_info[i].policy);
+        rresp_grant_side.gated = rresp_grant_side.gated |
+            (entry_ctl[i].ctr && !entry_ctl[i].error && !entry_ctl[i].ctr_zero);
+        rresp_grant_side.idx = rresp_grant_side.idx | trk_idx_t'(i);
+        rresp_grant_blank = rresp_grant_blank | entry_ctl[i].error | entry_ctl[i].ctr_zero;
       end
     end
   end
 
-  // error lines are answered with zero data
-  assign rresp_grant_blank = rresp_grant_side.error;
-
   // stream read beats from the output buffer as they land
   assign rresp_beat_ready = (land_count[rresp_line_idx] > land_count_t'(rresp_line_beat));
-  assign rresp_beat_land = land.valid && !land.encrypt && !land.raw &&
+  assign rresp_beat_land = land.valid && !land.encrypt && !land.raw && !rresp_rd_ctr &&
                            (land.idx == rresp_line_idx) && (land.beat == rresp_line_beat);
 
   cie_tracker_stream #(
@@ -654,19 +819,39 @@ module cie_tracker
       .enable_i     (rresp_enable),
       .buf_rd_en_o  (rresp_rd_en),
       .buf_rd_addr_o(rresp_rd_addr),
-      .buf_rd_data_i(out_buf_rd_data),
+      .buf_rd_data_i(rresp_rd_data),
       .done_o       (rresp_done),
       .done_idx_o   (rresp_done_idx),
-      .out_valid_o  (trk_fe_rbeat_valid_o),
-      .out_ready_i  (fe_trk_rbeat_ready_i),
-      .out_data_o   (trk_fe_rbeat_o.data),
+      .out_valid_o  (rresp_out_valid),
+      .out_ready_i  (rresp_out_ready),
+      .out_data_o   (rresp_out_data),
       .out_beat_o   (trk_fe_rbeat_o.beat),
       .out_side_o   (rresp_out_side)
   );
 
+  // Beats of a counter-mode line wait at the queue head for its tag check.
+  // A failed check or a memory error turns them into zero SLVERR beats.
+  assign rresp_out_decided = !rresp_out_side.gated || entry_ctl[rresp_out_side.idx].tag_checked ||
+                             entry_ctl[rresp_out_side.idx].error;
+  assign rresp_out_failed = rresp_out_side.gated && entry_ctl[rresp_out_side.idx].error;
+  assign trk_fe_rbeat_valid_o = rresp_out_valid && rresp_out_decided;
+  assign rresp_out_ready = fe_trk_rbeat_ready_i && rresp_out_decided;
+  assign rresp_out_done = trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i && rresp_out_side.gated &&
+                          (trk_fe_rbeat_o.beat == beat_idx_t'(BEATS - 1));
+
   assign trk_fe_rbeat_o.id = rresp_out_side.id;
-  assign trk_fe_rbeat_o.error = rresp_out_side.error;
+  assign trk_fe_rbeat_o.error = rresp_out_side.error || rresp_out_failed;
+  assign trk_fe_rbeat_o.data = rresp_out_failed ? '0 : rresp_out_data;
   assign trk_fe_rbeat_o.desc = rresp_out_side.desc;
+
+  // count a read run at its last internal beat
+  assign trk_cnt_read_valid_o = trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i &&
+                                (trk_fe_rbeat_o.beat == beat_idx_t'(BEATS - 1));
+  assign trk_cnt_read_o = '{
+          error: trk_fe_rbeat_o.error,
+          attributed: rresp_out_side.attributed,
+          policy: rresp_out_side.policy
+      };
 
   // pick the next write line to answer
   cie_tracker_arbiter u_bresp_arbiter (
@@ -683,10 +868,13 @@ module cie_tracker
     bresp_grant_line = '0;
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (bresp_grant[i]) begin
-        bresp_grant_line.id = bresp_grant_line.id | entry_info[i].id;
-        bresp_grant_line.error = bresp_grant_line.error | entry_ctl[i].error |
+        bresp_grant_line.line.id = bresp_grant_line.line.id | entry_info[i].id;
+        bresp_grant_line.line.error = bresp_grant_line.line.error | entry_ctl[i].error |
             (mem_bresp && (mem_bresp_idx == trk_idx_t'(i)) && mem_trk_bresp_i.error);
-        bresp_grant_line.burst_last = bresp_grant_line.burst_last | entry_info[i].desc.burst_last;
+        bresp_grant_line.line.burst_last = bresp_grant_line.line.burst_last |
+            entry_info[i].desc.burst_last;
+        bresp_grant_line.attributed = bresp_grant_line.attributed | entry_info[i].attributed;
+        bresp_grant_line.policy = policy_e'(bresp_grant_line.policy | entry_info[i].policy);
       end
     end
   end
@@ -695,7 +883,7 @@ module cie_tracker
   // The fill level is not needed because lines are granted only on in_ready.
   /* verilator lint_off PINCONNECTEMPTY */
   cie_fifo #(
-      .WIDTH($bits(trk_bline_t)),
+      .WIDTH($bits(bline_event_t)),
       .DEPTH(2)
   ) u_bline_fifo (
       .clk_i      (clk_i),
@@ -705,9 +893,158 @@ module cie_tracker
       .in_data_i  (bresp_grant_line),
       .out_valid_o(trk_fe_bline_valid_o),
       .out_ready_i(fe_trk_bline_ready_i),
-      .out_data_o (trk_fe_bline_o),
+      .out_data_o (bline_out),
       .count_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign trk_fe_bline_o = bline_out.line;
+
+  // count a write line at its completion
+  assign trk_cnt_write_valid_o = trk_fe_bline_valid_o && fe_trk_bline_ready_i;
+  assign trk_cnt_write_o = '{
+          error: bline_out.line.error,
+          attributed: bline_out.attributed,
+          policy: bline_out.policy
+      };
+
+  // send counter lookups, one per cycle
+  assign ctr_issue_en = !ctr_valid_q || mde_trk_lookup_ready_i;
+
+  cie_tracker_arbiter u_ctr_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ctr_cand),
+      .enable_i     (ctr_issue_en),
+      .grant_o      (ctr_grant),
+      .grant_valid_o(ctr_grant_valid)
+  );
+
+  assign ctr_grant_idx = encode(ctr_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_valid_q <= 1'b0;
+    end else if (ctr_issue_en) begin
+      ctr_valid_q <= ctr_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctr_issue_en && ctr_grant_valid) begin
+      ctr_q.idx   <= ctr_grant_idx;
+      ctr_q.page  <= page_idx_t'(entry_info[ctr_grant_idx].line_addr >> LINE_INDEX_W);
+      ctr_q.line  <= line_idx_t'(entry_info[ctr_grant_idx].line_addr);
+      ctr_q.write <= entry_ctl[ctr_grant_idx].write;
+    end
+  end
+
+  assign trk_mde_lookup_valid_o = ctr_valid_q;
+  assign trk_mde_lookup_o = ctr_q;
+
+  // send increments, one per cycle
+  assign incr_issue_en = !incr_valid_q || mde_trk_incr_ready_i;
+
+  cie_tracker_arbiter u_incr_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (incr_cand),
+      .enable_i     (incr_issue_en),
+      .grant_o      (incr_grant),
+      .grant_valid_o(incr_grant_valid)
+  );
+
+  assign incr_grant_idx = encode(incr_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      incr_valid_q <= 1'b0;
+    end else if (incr_issue_en) begin
+      incr_valid_q <= incr_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (incr_grant_valid) begin
+      incr_q.idx   <= incr_grant_idx;
+      incr_q.page  <= page_idx_t'(entry_info[incr_grant_idx].line_addr >> LINE_INDEX_W);
+      incr_q.line  <= line_idx_t'(entry_info[incr_grant_idx].line_addr);
+      incr_q.major <= entry_info[incr_grant_idx].major;
+    end
+  end
+
+  assign trk_mde_incr_valid_o = incr_valid_q;
+  assign trk_mde_incr_o = incr_q;
+
+  // send write tags, one per cycle
+  assign tag_issue_en = !tag_valid_q || mde_trk_tag_ready_i;
+
+  cie_tracker_arbiter u_tag_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (tag_cand),
+      .enable_i     (tag_issue_en),
+      .grant_o      (tag_grant),
+      .grant_valid_o(tag_grant_valid)
+  );
+
+  assign tag_grant_idx = encode(tag_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_valid_q <= 1'b0;
+    end else if (tag_issue_en) begin
+      tag_valid_q <= tag_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_issue_en && tag_grant_valid) begin
+      tag_q.page <= page_idx_t'(entry_info[tag_grant_idx].line_addr >> LINE_INDEX_W);
+      tag_q.line <= line_idx_t'(entry_info[tag_grant_idx].line_addr);
+      tag_q.tag  <= swap_tag(residual[tag_grant_idx]);
+    end
+  end
+
+  assign trk_mde_tag_valid_o = tag_valid_q;
+  assign trk_mde_tag_o = tag_q;
+  assign trk_mde_ctr_held_o = ctr_held;
+
+  // GHASH results of the data port
+  assign hash_result = ghash_trk_valid_i && !ghash_trk_result_i.side;
+
+  // raise line faults, one per cycle
+  cie_tracker_arbiter u_fault_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (fault_cand),
+      .enable_i     (1'b1),
+      .grant_o      (fault_grant),
+      .grant_valid_o(fault_grant_valid)
+  );
+
+  assign fault_grant_idx = encode(fault_grant);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_valid_q <= 1'b0;
+    end else begin
+      fault_valid_q <= fault_grant_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fault_grant_valid) begin
+      fault_q.kind <= entry_info[fault_grant_idx].fault;
+      fault_q.line_addr <= entry_info[fault_grant_idx].line_addr;
+      fault_q.slot <= slot_t'(entry_info[fault_grant_idx].key_id);
+      fault_q.id <= entry_info[fault_grant_idx].id;
+      fault_q.write <= entry_ctl[fault_grant_idx].write;
+      fault_q.internal <= 1'b0;
+    end
+  end
+
+  assign trk_fault_valid_o = fault_valid_q;
+  assign trk_fault_o = fault_q;
 
 endmodule

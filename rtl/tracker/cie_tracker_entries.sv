@@ -54,10 +54,31 @@ module cie_tracker_entries
     input logic     near_i,
     input trk_idx_t near_idx_i,
 
+    // counter-mode steps
+    input trk_vec_t         ctr_grant_i,
+    input logic             ctr_answer_i,
+    input ctr_answer_t      ctr_answer_data_i,
+    input trk_vec_t         incr_grant_i,
+    input logic             incr_answer_i,
+    input ctr_incr_answer_t incr_answer_data_i,
+    input trk_vec_t         tag_grant_i,
+    input trk_vec_t         fault_grant_i,
+    input logic             ks_land_i,
+    input trk_idx_t         ks_land_idx_i,
+    input logic             ks_land_last_i,
+    input logic             j0_i,
+    input trk_idx_t         j0_idx_i,
+    input data_tag_t        j0_value_i,
+    input logic             hash_i,
+    input trk_idx_t         hash_idx_i,
+    input data_tag_t        hash_value_i,
+
     // response steps
     input trk_vec_t rresp_grant_i,
     input logic     rresp_done_i,
     input trk_idx_t rresp_done_idx_i,
+    input logic     rresp_out_done_i,
+    input trk_idx_t rresp_out_done_idx_i,
     input trk_vec_t bresp_grant_i,
 
     // schedule and state
@@ -70,6 +91,12 @@ module cie_tracker_entries
     output trk_vec_t                   rresp_cand_o,
     output trk_vec_t                   rresp_early_o,
     output trk_vec_t                   bresp_cand_o,
+    output trk_vec_t                   ctr_cand_o,
+    output trk_vec_t                   incr_cand_o,
+    output trk_vec_t                   tag_cand_o,
+    output trk_vec_t                   fault_cand_o,
+    output data_tag_t   [TRACKERS-1:0] residual_o,
+    output logic                       ctr_held_o,
     output trk_vec_t                   entry_free_o,
     output entry_ctl_t  [TRACKERS-1:0] entry_ctl_o,
     output entry_info_t [TRACKERS-1:0] entry_info_o,
@@ -100,6 +127,8 @@ module cie_tracker_entries
   trk_vec_t released_vec;
   trk_vec_t pred_started;
   trk_vec_t pred_released;
+  trk_vec_t pred_answered;
+  trk_vec_t answered_vec;
   trk_vec_t mem_eligible;
 
   trk_vec_t rmw_phase;
@@ -115,6 +144,26 @@ module cie_tracker_entries
   trk_vec_t bresp_sel;
   trk_vec_t op_last_sel;
 
+  logic insert_ctr;
+  trk_vec_t ctr_answer_sel;
+  trk_vec_t incr_answer_sel;
+  trk_vec_t ks_land_sel;
+  trk_vec_t j0_sel;
+  trk_vec_t hash_sel;
+  logic ctr_answer_ok;
+  logic ctr_answer_zero;
+  trk_vec_t ghash_wait;
+  trk_vec_t settled;
+  trk_vec_t held;
+  trk_vec_t fault_set;
+  fault_type_e [TRACKERS-1:0] fault_kind;
+  data_tag_t [TRACKERS-1:0] residual_q;
+  data_tag_t [TRACKERS-1:0] residual_d;
+  land_count_t [TRACKERS-1:0] hash_count_q;
+  land_count_t [TRACKERS-1:0] hash_count_d;
+  trk_vec_t check_now;
+  trk_vec_t check_fail;
+
   logic pass_r_valid;
   trk_idx_t pass_r_idx;
   logic pass_b_valid;
@@ -125,13 +174,14 @@ module cie_tracker_entries
   assign entry_info_o = info_q;
   assign mem_ready_o = mem_ready_q;
   assign land_count_o = land_count_q;
+  assign residual_o = residual_q;
 
-  // Counter mode is not built yet, so its lines are answered like lines whose
-  // key ID is not loaded. XTS lines learn their key state after insert.
+  // XTS and counter-mode lines learn their key and counter state after insert.
   assign insert_req = insert_req_i.req;
-  assign insert_xts = (insert_req_i.attr.policy == POLICY_XTS);
   assign insert_no_mem = insert_req.desc.burst_error || insert_req_i.attr.access_fault ||
-                         !((insert_req_i.attr.policy == POLICY_BYPASS) || insert_xts);
+                         (insert_req_i.attr.policy == POLICY_RESERVED);
+  assign insert_xts = (insert_req_i.attr.policy == POLICY_XTS) && !insert_no_mem;
+  assign insert_ctr = (insert_req_i.attr.policy == POLICY_CTR) && !insert_no_mem;
   assign insert_sel = insert_i ? decode(insert_req.idx) : '0;
   assign answer_sel = answer_i ? decode(answer_data_i.idx) : '0;
   assign answer_ready = (answer_data_i.status == PKC_READY) ? answer_sel : '0;
@@ -140,6 +190,13 @@ module cie_tracker_entries
   assign rbeat_sel = mem_rbeat_i ? decode(mem_rbeat_idx_i) : '0;
   assign bresp_sel = mem_bresp_i ? decode(mem_bresp_idx_i) : '0;
   assign op_last_sel = op_last_i ? decode(op_last_idx_i) : '0;
+  assign ctr_answer_sel = ctr_answer_i ? decode(ctr_answer_data_i.idx) : '0;
+  assign incr_answer_sel = incr_answer_i ? decode(incr_answer_data_i.idx) : '0;
+  assign ks_land_sel = ks_land_i ? decode(ks_land_idx_i) : '0;
+  assign j0_sel = j0_i ? decode(j0_idx_i) : '0;
+  assign hash_sel = hash_i ? decode(hash_idx_i) : '0;
+  assign ctr_answer_ok = (ctr_answer_data_i.status == CTR_OK);
+  assign ctr_answer_zero = (ctr_answer_data_i.major == '0) && (ctr_answer_data_i.minor == '0);
 
   // gather flag vectors
   always_comb begin
@@ -148,6 +205,7 @@ module cie_tracker_entries
       wdata_done_vec[i] = ctl_q[i].wdata_done;
       started_vec[i] = ctl_q[i].started;
       released_vec[i] = ctl_q[i].released;
+      answered_vec[i] = ctl_q[i].ctr_answered;
     end
   end
 
@@ -171,6 +229,7 @@ module cie_tracker_entries
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       pred_started[i]  = started_vec[info_q[i].line_pred];
       pred_released[i] = released_vec[info_q[i].line_pred];
+      pred_answered[i] = answered_vec[info_q[i].line_pred];
     end
   end
 
@@ -180,45 +239,91 @@ module cie_tracker_entries
   // tweak during the fetch. An XTS write asks for memory once its encryption
   // has been picked, and its W beats follow the ciphertext as it lands. A
   // partial XTS write first reads its line, then writes the merged ciphertext.
+  // A counter-mode read fetches once its key is pinned and computes its
+  // keystream and J0 during the fetch. A partial counter-mode write reads and
+  // verifies its line first, unless its counter is (0, 0).
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      rmw_phase[i]   = ctl_q[i].xts && ctl_q[i].write && ctl_q[i].partial && !ctl_q[i].rmw_started;
+      rmw_phase[i] = ctl_q[i].write && ctl_q[i].partial && !ctl_q[i].rmw_started &&
+                     (ctl_q[i].xts || (ctl_q[i].ctr && !ctl_q[i].ctr_zero));
       mem_write_o[i] = ctl_q[i].write && !rmw_phase[i];
       if (!ctl_q[i].write) begin
         mem_eligible[i] = !ctl_q[i].started &&
-                          (!ctl_q[i].xts || ctl_q[i].key_ready || answer_ready[i]) &&
+                          (!(ctl_q[i].xts || ctl_q[i].ctr) || ctl_q[i].key_ready || answer_ready[i]) &&
                           (!ctl_q[i].line_pred_valid || (ctl_q[i].line_pred_read && pred_started[i]));
       end else if (rmw_phase[i]) begin
-        mem_eligible[i] = ctl_q[i].wdata_done && ctl_q[i].tweak_done && !ctl_q[i].line_pred_valid;
+        mem_eligible[i] = ctl_q[i].wdata_done && !ctl_q[i].line_pred_valid &&
+                          (ctl_q[i].xts ? ctl_q[i].tweak_done : ctl_q[i].key_ready);
       end else begin
         mem_eligible[i] = !ctl_q[i].started && !ctl_q[i].line_pred_valid &&
-                          (ctl_q[i].xts ? ctl_q[i].enc_started : ctl_q[i].wdata_done);
+                          ((ctl_q[i].xts || ctl_q[i].ctr) ? ctl_q[i].enc_started
+                                                           : ctl_q[i].wdata_done);
       end
       mem_eligible[i] = mem_eligible[i] && ctl_q[i].inserted && !ctl_q[i].no_mem;
     end
   end
 
   // An entry with nothing to wait for is ready in the cycle after insert.
-  assign insert_mem_ready = insert_i && !insert_no_mem && !insert_xts && (line_match == '0) &&
+  assign insert_mem_ready = insert_i && !insert_no_mem && !insert_xts && !insert_ctr &&
+                            (line_match == '0) &&
                             (!insert_req.write || wdata_done_vec[insert_req.idx] ||
                              (wdata_done_i && (wdata_done_idx_i == insert_req.idx)));
   assign mem_ready_d = (mem_eligible & ~mem_grant_i & ~zeroize_hit) |
                        (insert_mem_ready ? insert_sel : '0);
 
   // key and crypto candidates
+  // A counter-mode entry looks up its counter once older writes on its line
+  // are done, then its page key. A read behind a read waits until that read
+  // has its counter, which it took only after the older writes. A write increments only with its key pinned
+  // and its data in, and a partial write only after its read verified. The
+  // J0 goes on the side lane like a tweak, the keystream on the data lanes,
+  // and a write hashes its ciphertext once it has landed.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
+      ctr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && !ctl_q[i].no_mem && !ctl_q[i].ctr_sent &&
+                      (!ctl_q[i].line_pred_valid ||
+                       (!ctl_q[i].write && ctl_q[i].line_pred_read &&
+                        (pred_started[i] || pred_answered[i])));
       lookup_cand_o[i] = (ctl_q[i].inserted && ctl_q[i].xts && !ctl_q[i].lookup_sent) ||
-                         (insert_sel[i] && insert_xts && !insert_no_mem);
-      unpin_cand_o[i] = ctl_q[i].pinned && (ctl_q[i].ops_done || finished[i]);
-      tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem &&
-                        (ctl_q[i].key_ready || answer_ready[i]) && !ctl_q[i].tweak_issued;
-      late_cand[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && !ctl_q[i].write &&
+                         (insert_sel[i] && insert_xts) ||
+                         (ctl_q[i].inserted && ctl_q[i].ctr && !ctl_q[i].no_mem &&
+                          ctl_q[i].ctr_answered && !ctl_q[i].lookup_sent && !ctl_q[i].retry);
+      incr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].write && !ctl_q[i].no_mem &&
+                       ctl_q[i].key_ready && ctl_q[i].wdata_done && !ctl_q[i].incr_sent &&
+                       !ctl_q[i].retry &&
+                       !(zeroize_i && (slot_t'(info_q[i].key_id) == zeroize_slot_i)) &&
+                       (!ctl_q[i].partial || ctl_q[i].ctr_zero ||
+                        (ctl_q[i].tag_checked && ctl_q[i].rmw_done && ctl_q[i].ks_done));
+      unpin_cand_o[i] = ctl_q[i].pinned &&
+                        ((ctl_q[i].ops_done && !ctl_q[i].ctr) || finished[i] ||
+                         (ctl_q[i].retry && !busy[i]));
+      if (ctl_q[i].ctr) begin
+        tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].key_ready &&
+                          !ctl_q[i].tweak_issued &&
+                          (!ctl_q[i].write || ctl_q[i].incr_done ||
+                           (ctl_q[i].wdata_done && ctl_q[i].partial && !ctl_q[i].ctr_zero &&
+                            !ctl_q[i].incr_sent));
+      end else begin
+        tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem &&
+                          (ctl_q[i].key_ready || answer_ready[i]) && !ctl_q[i].tweak_issued;
+      end
+      late_cand[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && !ctl_q[i].write && !ctl_q[i].ctr &&
                      ctl_q[i].raw_held && ctl_q[i].tweak_done && !ctl_q[i].late_started;
       enc_cand_o[i] = late_cand[i] ||
                       (ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].xts && ctl_q[i].write &&
                        !ctl_q[i].enc_started && ctl_q[i].wdata_done && ctl_q[i].tweak_done &&
-                       (!ctl_q[i].partial || ctl_q[i].rmw_done));
+                       (!ctl_q[i].partial || ctl_q[i].rmw_done)) ||
+                      (ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].ctr && ctl_q[i].key_ready &&
+                       !ctl_q[i].ks_issued &&
+                       (!ctl_q[i].write || (ctl_q[i].wdata_done && ctl_q[i].partial &&
+                                            !ctl_q[i].ctr_zero && !ctl_q[i].incr_sent))) ||
+                      (ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].incr_done &&
+                       !ctl_q[i].enc_started) ||
+                      (ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].cipher_done &&
+                       !ctl_q[i].hash_started);
+      tag_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].incr_done &&
+                      ctl_q[i].tag_checked && !ctl_q[i].tag_sent;
+      fault_cand_o[i] = ctl_q[i].fault_pending;
     end
   end
 
@@ -226,51 +331,93 @@ module cie_tracker_entries
   // op and memory return in flight, so that none of them reaches a later user.
   // A raw line that is failed before its late decryption starts is never decrypted.
   // A write finishes in the cycle its memory B arrives.
+  // A counter-mode line also waits for its counter answers, keystream and
+  // GHASH results. It finishes once its tag is checked, or for a write once
+  // its tag has gone to the metadata engine.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
+      ghash_wait[i] = ctl_q[i].ctr && (hash_count_q[i] != land_count_t'(BEATS)) &&
+                      ((!ctl_q[i].write && ctl_q[i].started) ||
+                       (ctl_q[i].write && ctl_q[i].rmw_started && !ctl_q[i].incr_done) ||
+                       ctl_q[i].hash_started);
       busy[i] = (ctl_q[i].started && !ctl_q[i].mem_done &&
                  !(ctl_q[i].no_mem && ctl_q[i].raw_held && !ctl_q[i].late_started)) ||
                 (ctl_q[i].rmw_started && !ctl_q[i].rmw_done) ||
                 (ctl_q[i].xts && !ctl_q[i].key_answered) ||
+                (ctl_q[i].ctr && ctl_q[i].ctr_sent && !ctl_q[i].ctr_answered) ||
+                (ctl_q[i].ctr && ctl_q[i].lookup_sent && !ctl_q[i].key_answered) ||
+                (ctl_q[i].incr_sent && !ctl_q[i].incr_done && !ctl_q[i].retry && !ctl_q[i].no_mem) ||
+                (ctl_q[i].ks_issued && !ctl_q[i].ks_done) ||
                 (ctl_q[i].tweak_issued && !ctl_q[i].tweak_done) ||
-                (ctl_q[i].enc_started && !ctl_q[i].cipher_done);
-      finished[i] = ctl_q[i].mem_done || bresp_sel[i] || (ctl_q[i].no_mem && !busy[i]);
+                (ctl_q[i].enc_started && !ctl_q[i].cipher_done) || ghash_wait[i];
+      if (!ctl_q[i].ctr) begin
+        settled[i] = 1'b1;
+      end else if (ctl_q[i].write) begin
+        settled[i] = !busy[i] && ctl_q[i].tag_sent;
+      end else begin
+        settled[i] = !busy[i] && ctl_q[i].ks_done && ctl_q[i].tweak_done &&
+                     (ctl_q[i].tag_checked || ctl_q[i].error);
+      end
+      finished[i] = ((ctl_q[i].mem_done || bresp_sel[i]) && settled[i]) ||
+                    (ctl_q[i].no_mem && !busy[i]);
     end
   end
+
+  // A read holds its counter from its answer until its fetch is done, and a
+  // write from its increment until memory's B.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      held[i] = ctl_q[i].inserted && ctl_q[i].ctr &&
+                (ctl_q[i].write ? (ctl_q[i].incr_done && !ctl_q[i].mem_done && !ctl_q[i].no_mem)
+                                : (ctl_q[i].ctr_answered && !ctl_q[i].ctr_zero &&
+                                   !ctl_q[i].no_mem && !ctl_q[i].mem_done));
+    end
+  end
+
+  assign ctr_held_o = (held != '0);
 
   // A read decrypted on arrival may start its response once all of its memory
   // beats are in and its first beat lands within two cycles. The response then
   // waits for each beat to land, and is not started earlier because it would
-  // hold up lines that land sooner.
+  // hold up lines that land sooner. A counter-mode read may start once its
+  // keystream and J0 are in and its first beat has landed, and its beats then
+  // wait in the response queue for the tag check.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       rresp_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
                         finished[i];
       rresp_early_o[i] = ctl_q[i].inserted && !ctl_q[i].write && ctl_q[i].head &&
-                         !ctl_q[i].picked && ctl_q[i].fetched && ctl_q[i].first_near &&
-                         !ctl_q[i].no_mem && !finished[i];
+                         !ctl_q[i].picked && !ctl_q[i].no_mem && !finished[i] &&
+                         ((ctl_q[i].fetched && ctl_q[i].first_near && ctl_q[i].xts) ||
+                          (ctl_q[i].ctr && !ctl_q[i].error && ctl_q[i].ks_done &&
+                           ctl_q[i].tweak_done && (land_count_q[i] != '0)));
       bresp_cand_o[i] = ctl_q[i].inserted && ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
                         ctl_q[i].wdata_done && finished[i];
       entry_free_o[i] = ctl_q[i].inserted && ctl_q[i].responded && ctl_q[i].released &&
-                        !ctl_q[i].pinned;
+                        !ctl_q[i].pinned && !ctl_q[i].fault_pending;
     end
   end
 
-  // Zeroize fails reads whose data has not been released and writes whose
-  // encryption has not started. A memory access already issued still runs out.
+  // Zeroize fails reads whose data has not been released, counter-mode writes
+  // that have not sent their increment and XTS writes whose encryption has not
+  // started. A memory access already issued still runs out. A counter-mode
+  // read started ahead of its tag check has released nothing until the check.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (insert_sel[i]) begin
-        zeroize_hit[i] = zeroize_i && insert_xts && !insert_no_mem &&
+        zeroize_hit[i] = zeroize_i && (insert_xts || insert_ctr) &&
                          (slot_t'(insert_req_i.attr.key_id) == zeroize_slot_i);
       end else begin
-        zeroize_hit[i] = zeroize_i && ctl_q[i].inserted && ctl_q[i].xts &&
+        zeroize_hit[i] = zeroize_i && ctl_q[i].inserted && (ctl_q[i].xts || ctl_q[i].ctr) &&
                          (slot_t'(info_q[i].key_id) == zeroize_slot_i);
       end
-      if (ctl_q[i].write) begin
+      if (ctl_q[i].write && ctl_q[i].ctr) begin
+        zeroize_hit[i] = zeroize_hit[i] && !ctl_q[i].incr_sent;
+      end else if (ctl_q[i].write) begin
         zeroize_hit[i] = zeroize_hit[i] && !ctl_q[i].enc_started && !enc_grant_i[i];
       end else begin
-        zeroize_hit[i] = zeroize_hit[i] && !ctl_q[i].picked && !rresp_grant_i[i];
+        zeroize_hit[i] = zeroize_hit[i] && !rresp_grant_i[i] &&
+                         (!ctl_q[i].picked || (ctl_q[i].gated && !ctl_q[i].tag_checked));
       end
     end
   end
@@ -307,7 +454,8 @@ module cie_tracker_entries
       if (insert_sel[i]) begin
         ctl_d[i].inserted = 1'b1;
         ctl_d[i].write = insert_req.write;
-        ctl_d[i].xts = insert_xts && !insert_no_mem;
+        ctl_d[i].xts = insert_xts;
+        ctl_d[i].ctr = insert_ctr;
         ctl_d[i].no_mem = insert_no_mem;
         ctl_d[i].error = insert_no_mem;
         ctl_d[i].released = insert_no_mem;
@@ -353,6 +501,55 @@ module cie_tracker_entries
         ctl_d[i].pinned = 1'b0;
       end
 
+      // counter steps
+      if (ctr_grant_i[i]) begin
+        ctl_d[i].ctr_sent = 1'b1;
+      end
+      if (ctr_answer_sel[i]) begin
+        ctl_d[i].ctr_answered = 1'b1;
+        if (!ctr_answer_ok) begin
+          ctl_d[i].error  = 1'b1;
+          ctl_d[i].no_mem = 1'b1;
+        end else if (!ctl_q[i].write) begin
+          ctl_d[i].ctr_zero = ctr_answer_zero;
+          ctl_d[i].no_mem   = ctl_q[i].no_mem || ctr_answer_zero;
+        end else if (!ctl_q[i].rmw_started && !ctl_q[i].ks_issued) begin
+          ctl_d[i].ctr_zero = ctr_answer_zero;
+        end
+      end
+      if (incr_grant_i[i]) begin
+        ctl_d[i].incr_sent = 1'b1;
+      end
+      if (incr_answer_sel[i]) begin
+        case (incr_answer_data_i.status)
+          CTR_INCR_OK: begin
+            ctl_d[i].incr_done = 1'b1;
+            ctl_d[i].tweak_issued = 1'b0;
+            ctl_d[i].tweak_done = 1'b0;
+            ctl_d[i].tag_checked = 1'b0;
+          end
+          CTR_INCR_RETRY: begin
+            ctl_d[i].retry = 1'b1;
+          end
+          default: begin
+            ctl_d[i].error  = 1'b1;
+            ctl_d[i].no_mem = 1'b1;
+          end
+        endcase
+      end
+
+      // Look up again after a retry once the pin is returned. A partial write
+      // keeps the line it has read and verified.
+      if (ctl_q[i].retry && !ctl_q[i].pinned && !busy[i]) begin
+        ctl_d[i].retry = 1'b0;
+        ctl_d[i].ctr_sent = 1'b0;
+        ctl_d[i].ctr_answered = 1'b0;
+        ctl_d[i].lookup_sent = 1'b0;
+        ctl_d[i].key_answered = 1'b0;
+        ctl_d[i].key_ready = 1'b0;
+        ctl_d[i].incr_sent = 1'b0;
+      end
+
       // crypto steps
       if (tweak_grant_i[i]) begin
         ctl_d[i].tweak_issued = 1'b1;
@@ -361,16 +558,24 @@ module cie_tracker_entries
         ctl_d[i].tweak_done = 1'b1;
       end
       if (enc_grant_i[i]) begin
-        if (ctl_q[i].write) begin
+        if (ctl_q[i].ctr && ctl_q[i].incr_done) begin
+          ctl_d[i].enc_started  = 1'b1;
+          ctl_d[i].hash_started = ctl_q[i].enc_started;
+        end else if (ctl_q[i].ctr) begin
+          ctl_d[i].ks_issued = 1'b1;
+        end else if (ctl_q[i].write) begin
           ctl_d[i].enc_started = 1'b1;
         end else begin
           ctl_d[i].late_started = 1'b1;
         end
       end
+      if (ks_land_sel[i] && ks_land_last_i) begin
+        ctl_d[i].ks_done = 1'b1;
+      end
       if (near_i && (near_idx_i == trk_idx_t'(i)) && !ctl_q[i].write) begin
         ctl_d[i].first_near = 1'b1;
       end
-      if (op_last_sel[i] && (op_last_encrypt_i || !ctl_q[i].write)) begin
+      if (op_last_sel[i] && !ctl_q[i].ctr && (op_last_encrypt_i || !ctl_q[i].write)) begin
         ctl_d[i].ops_done = 1'b1;
       end
 
@@ -419,6 +624,29 @@ module cie_tracker_entries
         ctl_d[i].released = 1'b1;
       end
 
+      // Check the tag of a fetched line once J0 and every GHASH result are in.
+      // A line with a memory error is not checked.
+      if (check_now[i]) begin
+        ctl_d[i].tag_checked = 1'b1;
+      end
+      if (check_fail[i] && !ctl_q[i].error) begin
+        ctl_d[i].error = 1'b1;
+        if (ctl_q[i].write) begin
+          ctl_d[i].no_mem = 1'b1;
+        end
+      end
+      if (tag_grant_i[i]) begin
+        ctl_d[i].tag_sent = 1'b1;
+      end
+
+      // fault log
+      if (fault_set[i]) begin
+        ctl_d[i].fault_pending = 1'b1;
+      end
+      if (fault_grant_i[i]) begin
+        ctl_d[i].fault_pending = 1'b0;
+      end
+
       // zeroize
       if (zeroize_hit[i]) begin
         ctl_d[i].error  = 1'b1;
@@ -429,10 +657,16 @@ module cie_tracker_entries
       if (head_set[i]) begin
         ctl_d[i].head = 1'b1;
       end
+      // A counter-mode read whose response starts before its tag check is
+      // answered once its last beat has left the response queue.
       if (rresp_grant_i[i]) begin
         ctl_d[i].picked = 1'b1;
+        ctl_d[i].gated  = ctl_q[i].ctr && !ctl_q[i].error && !ctl_q[i].ctr_zero;
       end
-      if (rresp_done_i && (rresp_done_idx_i == trk_idx_t'(i))) begin
+      if (rresp_done_i && (rresp_done_idx_i == trk_idx_t'(i)) && !ctl_q[i].gated) begin
+        ctl_d[i].responded = 1'b1;
+      end
+      if (rresp_out_done_i && (rresp_out_done_idx_i == trk_idx_t'(i))) begin
         ctl_d[i].responded = 1'b1;
       end
       if (bresp_grant_i[i]) begin
@@ -444,6 +678,75 @@ module cie_tracker_entries
       if (entry_free_o[i]) begin
         ctl_d[i].inserted = 1'b0;
       end
+    end
+  end
+
+  // Fold J0 and the GHASH results into the stored tag. The check passes
+  // when the sum is zero, and a write sends the sum as its tag.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      residual_d[i]   = residual_q[i];
+      hash_count_d[i] = hash_count_q[i];
+      if (ctr_answer_sel[i]) begin
+        residual_d[i] = ctl_q[i].write && ctl_q[i].rmw_started ? residual_q[i] :
+            swap_tag(ctr_answer_data_i.tag);
+      end
+      if (incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) begin
+        residual_d[i]   = '0;
+        hash_count_d[i] = '0;
+      end
+      if (j0_sel[i] && ctl_q[i].ctr && ctl_q[i].tweak_issued) begin
+        residual_d[i] = residual_d[i] ^ j0_value_i;
+      end
+      if (hash_sel[i]) begin
+        residual_d[i]   = residual_d[i] ^ hash_value_i;
+        hash_count_d[i] = hash_count_d[i] + 1'b1;
+      end
+      check_now[i] = ctl_q[i].ctr && !ctl_q[i].tag_checked &&
+                     (ctl_q[i].tweak_done || (j0_sel[i] && ctl_q[i].tweak_issued)) &&
+                     !(incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) &&
+                     (hash_count_d[i] == land_count_t'(BEATS));
+      check_fail[i] = check_now[i] && !(ctl_q[i].write && ctl_q[i].incr_done) &&
+                      (residual_d[i] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hash_count_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (reserve_i && (reserve_idx_i == trk_idx_t'(i))) begin
+          hash_count_q[i] <= '0;
+        end else begin
+          hash_count_q[i] <= hash_count_d[i];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      if (ctr_answer_sel[i] || incr_answer_sel[i] || j0_sel[i] || hash_sel[i]) begin
+        residual_q[i] <= residual_d[i];
+      end
+    end
+  end
+
+  // Raise one fault per line, the first that hits it: a data memory error,
+  // the key-wait limit or a failed tag check.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      fault_kind[i] = FAULT_NONE;
+      if ((rbeat_sel[i] && mem_rbeat_error_i) || (bresp_sel[i] && mem_bresp_error_i)) begin
+        fault_kind[i] = FAULT_DATA_MEM;
+      end else if (answer_sel[i] && (answer_data_i.status == PKC_TIMEOUT)) begin
+        fault_kind[i] = FAULT_KEY_WAIT;
+      end else if (check_fail[i] && !ctl_q[i].error) begin
+        fault_kind[i] = FAULT_DATA_TAG;
+      end
+      fault_set[i] = ctl_q[i].inserted && (fault_kind[i] != FAULT_NONE) &&
+                     !ctl_q[i].fault_pending && (info_q[i].fault == FAULT_NONE);
     end
   end
 
@@ -465,7 +768,8 @@ module cie_tracker_entries
       land_count_q <= '0;
     end else begin
       for (int unsigned i = 0; i < TRACKERS; i++) begin
-        if ((reserve_i && (reserve_idx_i == trk_idx_t'(i))) || enc_grant_i[i]) begin
+        if ((reserve_i && (reserve_idx_i == trk_idx_t'(i))) ||
+            (enc_grant_i[i] && (!ctl_q[i].ctr || (ctl_q[i].incr_done && !ctl_q[i].enc_started)))) begin
           land_count_q[i] <= '0;
         end else if (land_sel[i]) begin
           land_count_q[i] <= land_count_q[i] + 1'b1;
@@ -483,6 +787,19 @@ module cie_tracker_entries
         info_q[i].key_id <= insert_req_i.attr.key_id;
         info_q[i].desc <= insert_req.desc;
         info_q[i].line_pred <= line_pred_idx;
+        info_q[i].policy <= insert_req_i.attr.policy;
+        info_q[i].fault <= FAULT_NONE;
+        info_q[i].attributed <= !(insert_req.desc.burst_error || insert_req_i.attr.access_fault);
+      end
+      if (ctr_answer_sel[i]) begin
+        info_q[i].major <= ctr_answer_data_i.major;
+        info_q[i].minor <= ctr_answer_data_i.minor;
+      end
+      if (incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) begin
+        info_q[i].minor <= incr_answer_data_i.minor;
+      end
+      if (fault_set[i]) begin
+        info_q[i].fault <= fault_kind[i];
       end
       if (id_match[i]) begin
         info_q[i].id_succ <= insert_req.idx;

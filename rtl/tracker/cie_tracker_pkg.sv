@@ -65,6 +65,20 @@ package cie_tracker_pkg;
     logic ops_done;
     logic fetched;
     logic first_near;
+    logic ctr;
+    logic ctr_sent;
+    logic ctr_answered;
+    logic ctr_zero;
+    logic incr_sent;
+    logic incr_done;
+    logic retry;
+    logic ks_issued;
+    logic ks_done;
+    logic hash_started;
+    logic tag_checked;
+    logic tag_sent;
+    logic fault_pending;
+    logic gated;
   } entry_ctl_t;
 
   // request fields and links of one entry, qualified by the flags
@@ -76,10 +90,17 @@ package cie_tracker_pkg;
     run_desc_t desc;
     trk_idx_t id_succ;
     trk_idx_t line_pred;
+    policy_e policy;
+    logic attributed;
+    major_t major;
+    minor_t minor;
+    fault_type_e fault;
   } entry_info_t;
 
-  // op carried through the data lanes
+  // op carried through the data lanes, counter-mode keystream to its own buffer
   typedef struct packed {
+    logic ks;
+    logic cwrite;
     logic encrypt;
     logic error;
     beat_idx_t beat;
@@ -101,7 +122,29 @@ package cie_tracker_pkg;
     axi_id_t id;
     logic error;
     run_desc_t desc;
+    logic attributed;
+    policy_e policy;
+    logic gated;
+    trk_idx_t idx;
   } rresp_side_t;
+
+  // write completion with its counter fields
+  typedef struct packed {
+    logic attributed;
+    policy_e policy;
+    trk_bline_t line;
+  } bline_event_t;
+
+  // counter-mode lane op kinds
+  typedef enum logic [1:0] {
+    ENC_XTS = 2'd0,
+    ENC_CTR_KS = 2'd1,
+    ENC_CTR_WRITE = 2'd2,
+    ENC_CTR_HASH = 2'd3
+  } enc_kind_e;
+
+  // tag bits of one line, first eight bytes of E(J0) XOR GHASH
+  localparam int unsigned TAG_HALF = 64;
 
   function automatic buf_addr_t buf_addr(trk_idx_t idx, beat_idx_t beat);
     buf_addr_t addr;
@@ -132,6 +175,22 @@ package cie_tracker_pkg;
       end
     end
     return value;
+  endfunction
+
+  // Build a counter block IV || count in pipeline byte order. The IV is 01,
+  // line index, minor and nine zero bytes.
+  function automatic block_t ctr_block(line_idx_t line, minor_t minor, logic [31:0] count);
+    return {8'h01, 2'b00, line, 1'b0, minor, 72'h0, count};
+  endfunction
+
+  // Convert eight tag bytes between pipeline order (byte 0 on top) and memory
+  // order (byte 0 in bits 7:0).
+  function automatic data_tag_t swap_tag(data_tag_t value);
+    data_tag_t swapped;
+    for (int unsigned b = 0; b < 8; b++) begin
+      swapped[8*b+:8] = value[8*(7-b)+:8];
+    end
+    return swapped;
   endfunction
 
   function automatic trk_vec_t first_one(trk_vec_t vec);

@@ -61,6 +61,20 @@ module cie_tracker_xts
     output logic          trk_pkc_data_rd_valid_o,
     output pkc_idx_t      trk_pkc_data_rd_entry_o,
     input  xts_data_key_t pkc_trk_data_key_i,
+    input  ctr_data_key_t pkc_trk_ctr_data_i,
+
+    // counter-mode keystream landings and merge reads
+    output logic      ks_land_o,
+    output trk_idx_t  ks_land_idx_o,
+    output beat_idx_t ks_land_beat_o,
+    output data_t     ks_land_data_o,
+    output logic      post_rd_en_o,
+    output buf_addr_t post_rd_addr_o,
+    input  data_t     ks_rd_data_i,
+
+    // GHASH data port
+    output logic       trk_ghash_valid_o,
+    output ghash_req_t trk_ghash_req_o,
 
     // AES data lanes
     // Tags are wider than the op fields, so their top bits are not read back.
@@ -96,12 +110,41 @@ module cie_tracker_xts
     $error("each data beat must fill the AES data lanes");
   end
 
+  // one GHASH op per beat
+  if (GHASH_MULTS != AES_LANES) begin : gen_ghash_check
+    $error("each data beat must fill the GHASH multipliers");
+  end
+
   logic tweak_grant_valid;
   trk_idx_t tweak_grant_idx;
   logic side_valid_q;
   trk_idx_t side_idx_q;
   line_addr_t side_line_q;
+  logic side_ctr_q;
+  minor_t side_minor_q;
   block_t tweak_in;
+
+  enc_kind_e grant_kind;
+  enc_kind_e enc_kind_q;
+  enc_kind_e enc_cur_kind;
+  logic cpost;
+  logic rbeat_ctr;
+  logic iss_ctr_q;
+  logic iss_ks_q;
+  logic iss_cwrite_q;
+  line_idx_t iss_line_q;
+  minor_t iss_minor_q;
+  logic post_ctr_q;
+  logic post_cwrite_q;
+  logic post_zero_q;
+  data_t post_plain;
+
+  logic ghash_valid_q;
+  logic ghash_buf_q;
+  trk_idx_t ghash_idx_q;
+  beat_idx_t ghash_beat_q;
+  data_t ghash_data_q;
+  data_t ghash_data;
 
   logic enc_busy_q;
   trk_idx_t enc_idx_q;
@@ -146,7 +189,10 @@ module cie_tracker_xts
   lane_tag_t post_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Landings tell keystream from the rest, and a write's ciphertext lands like XTS.
+  /* verilator lint_off UNUSEDSIGNAL */
   lane_tag_t land_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // pick one tweak per cycle
   cie_tracker_arbiter u_tweak_arbiter (
@@ -176,15 +222,21 @@ module cie_tracker_xts
 
   always_ff @(posedge clk_i) begin
     if (tweak_grant_valid) begin
-      side_idx_q  <= tweak_grant_idx;
-      side_line_q <= entry_info_i[tweak_grant_idx].line_addr;
+      side_idx_q   <= tweak_grant_idx;
+      side_line_q  <= entry_info_i[tweak_grant_idx].line_addr;
+      side_ctr_q   <= entry_ctl_i[tweak_grant_idx].ctr;
+      side_minor_q <= entry_info_i[tweak_grant_idx].minor;
     end
   end
 
-  // encrypt the line number under K2
+  // encrypt the line number under K2, or J0 under the page key
   assign trk_side_valid_o = side_valid_q;
   assign trk_side_key_o = pkc_trk_issue_key_i;
-  assign trk_side_data_o = swap_bytes(block_t'(side_line_q));
+  assign trk_side_data_o = side_ctr_q ? ctr_block(
+      line_idx_t'(side_line_q), side_minor_q, 32'd1
+  ) : swap_bytes(
+      block_t'(side_line_q)
+  );
   assign trk_side_tag_o = AES_SIDE_TAG_W'(side_idx_q);
 
   // store the tweak twice, for the pre and post whitening reads
@@ -221,7 +273,10 @@ module cie_tracker_xts
   // Encryption and late decryption take the lanes only in cycles without a
   // memory read beat. Every cycle then starts at most one landing, which
   // bounds the direct landing skid.
-  assign busy_go = enc_busy_q && !mem_rbeat_i;
+  // A counter-mode write reads its plaintext at post time, which holds the
+  // lanes and the buffer reads for that cycle.
+  assign cpost = aes_trk_post_valid_i && post_tag.cwrite;
+  assign busy_go = enc_busy_q && !mem_rbeat_i && !cpost;
   assign enc_last = (enc_beat_q == LAST_BEAT);
   assign enc_pick_en = !enc_busy_q || (busy_go && enc_last);
 
@@ -238,12 +293,27 @@ module cie_tracker_xts
 
   // A line picked while the lanes are idle issues its first beat in the pick
   // cycle. Its buffers and tweak were written at least a cycle earlier.
-  assign fresh_go = !enc_busy_q && enc_grant_valid && !mem_rbeat_i;
+  assign fresh_go = !enc_busy_q && enc_grant_valid && !mem_rbeat_i && !cpost;
   assign enc_go = busy_go || fresh_go;
   assign enc_cur_idx = enc_busy_q ? enc_idx_q : enc_grant_idx;
   assign enc_cur_beat = enc_busy_q ? enc_beat_q : '0;
   assign enc_cur_partial = enc_busy_q ? enc_partial_q : entry_ctl_i[enc_grant_idx].partial;
   assign enc_cur_decrypt = enc_busy_q ? enc_decrypt_q : !entry_ctl_i[enc_grant_idx].write;
+  assign enc_cur_kind = enc_busy_q ? enc_kind_q : grant_kind;
+
+  // A counter-mode pick is a keystream, the encryption of a write, or the
+  // hash of a write's landed ciphertext.
+  always_comb begin
+    if (!entry_ctl_i[enc_grant_idx].ctr) begin
+      grant_kind = ENC_XTS;
+    end else if (entry_ctl_i[enc_grant_idx].incr_done && entry_ctl_i[enc_grant_idx].enc_started) begin
+      grant_kind = ENC_CTR_HASH;
+    end else if (entry_ctl_i[enc_grant_idx].incr_done) begin
+      grant_kind = ENC_CTR_WRITE;
+    end else begin
+      grant_kind = ENC_CTR_KS;
+    end
+  end
 
   // step through the beats of the line being encrypted
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -263,6 +333,7 @@ module cie_tracker_xts
       enc_idx_q <= enc_grant_idx;
       enc_partial_q <= entry_ctl_i[enc_grant_idx].partial;
       enc_decrypt_q <= !entry_ctl_i[enc_grant_idx].write;
+      enc_kind_q <= grant_kind;
     end
   end
 
@@ -271,6 +342,7 @@ module cie_tracker_xts
   // there. Later beats follow the first beat's choice, because direct and lane
   // landings of one line would otherwise land out of order.
   assign rbeat_xts = entry_ctl_i[mem_rbeat_idx_i].xts;
+  assign rbeat_ctr = entry_ctl_i[mem_rbeat_idx_i].ctr;
   assign rbeat_raw = rbeat_xts && !entry_ctl_i[mem_rbeat_idx_i].write &&
                      ((mem_rbeat_beat_i == '0) ? (!entry_ctl_i[mem_rbeat_idx_i].tweak_done ||
                                                   entry_ctl_i[mem_rbeat_idx_i].no_mem)
@@ -279,16 +351,19 @@ module cie_tracker_xts
   assign raw_beat_o = mem_rbeat_i && rbeat_raw;
   assign raw_beat_idx_o = mem_rbeat_idx_i;
 
-  // read keys, tweak and data one cycle ahead of the issue
-  assign pre_valid = (mem_rbeat_i && rbeat_decrypt) || enc_go;
-  assign pre_idx = (mem_rbeat_i && rbeat_decrypt) ? mem_rbeat_idx_i : enc_cur_idx;
+  // Read keys, tweak and data one cycle ahead of the issue. A counter-mode
+  // read beat reads its H powers for the GHASH op.
+  assign pre_valid = (mem_rbeat_i && (rbeat_decrypt || rbeat_ctr)) || enc_go;
+  assign pre_idx = (mem_rbeat_i && (rbeat_decrypt || rbeat_ctr)) ? mem_rbeat_idx_i : enc_cur_idx;
 
   assign trk_pkc_data_rd_valid_o = pre_valid;
   assign trk_pkc_data_rd_entry_o = entry_info_i[pre_idx].pkc_entry;
 
-  assign in_rd_en_o = enc_go && !enc_cur_decrypt;
+  assign in_rd_en_o = enc_go && (enc_cur_kind == ENC_XTS) && !enc_cur_decrypt;
   assign in_rd_addr_o = buf_addr(enc_cur_idx, enc_cur_beat);
-  assign merge_rd_en_o = enc_go && (enc_cur_partial || enc_cur_decrypt);
+  assign merge_rd_en_o = enc_go && (((enc_cur_kind == ENC_XTS) &&
+                                     (enc_cur_partial || enc_cur_decrypt)) ||
+                                    (enc_cur_kind == ENC_CTR_HASH));
   assign merge_rd_addr_o = buf_addr(enc_cur_idx, enc_cur_beat);
 
   // land bypass and raw beats directly
@@ -307,7 +382,7 @@ module cie_tracker_xts
     if (!rst_ni) begin
       iss_valid_q <= 1'b0;
     end else begin
-      iss_valid_q <= (mem_rbeat_i && rbeat_decrypt) || enc_go;
+      iss_valid_q <= (mem_rbeat_i && rbeat_decrypt) || (enc_go && (enc_cur_kind != ENC_CTR_HASH));
     end
   end
 
@@ -315,13 +390,21 @@ module cie_tracker_xts
     if (mem_rbeat_i && rbeat_decrypt) begin
       iss_encrypt_q <= 1'b0;
       iss_late_q <= 1'b0;
+      iss_ctr_q <= 1'b0;
+      iss_ks_q <= 1'b0;
+      iss_cwrite_q <= 1'b0;
       iss_idx_q <= mem_rbeat_idx_i;
       iss_beat_q <= mem_rbeat_beat_i;
       iss_error_q <= mem_rbeat_error_i;
       iss_data_q <= mem_rbeat_data_i;
     end else if (enc_go) begin
-      iss_encrypt_q <= !enc_cur_decrypt;
-      iss_late_q <= enc_cur_decrypt;
+      iss_encrypt_q <= (enc_cur_kind != ENC_XTS) || !enc_cur_decrypt;
+      iss_late_q <= (enc_cur_kind == ENC_XTS) && enc_cur_decrypt;
+      iss_ctr_q <= (enc_cur_kind != ENC_XTS);
+      iss_ks_q <= (enc_cur_kind == ENC_CTR_KS);
+      iss_cwrite_q <= (enc_cur_kind == ENC_CTR_WRITE);
+      iss_line_q <= line_idx_t'(entry_info_i[enc_cur_idx].line_addr);
+      iss_minor_q <= entry_info_i[enc_cur_idx].minor;
       iss_idx_q <= enc_cur_idx;
       iss_beat_q <= enc_cur_beat;
       iss_error_q <= 1'b0;
@@ -346,16 +429,25 @@ module cie_tracker_xts
     end
   end
 
-  // issue to the data lanes with the tweaks as whitening
+  // Issue to the data lanes with the tweaks as whitening. Counter-mode ops
+  // encrypt the counter blocks IV || 2 to IV || 5.
   always_comb begin
     for (int unsigned lane = 0; lane < AES_LANES; lane++) begin
-      trk_aes_data_o[lane] = swap_bytes(lane_source[128*lane+:128]);
-      trk_aes_pre_xor_o[lane] =
-          swap_bytes(tweak_power(tweak_pre, int'(iss_beat_q) * AES_LANES + lane));
+      if (iss_ctr_q) begin
+        trk_aes_data_o[lane] =
+            ctr_block(iss_line_q, iss_minor_q, 32'(int'(iss_beat_q) * AES_LANES + lane + 2));
+        trk_aes_pre_xor_o[lane] = '0;
+      end else begin
+        trk_aes_data_o[lane] = swap_bytes(lane_source[128*lane+:128]);
+        trk_aes_pre_xor_o[lane] =
+            swap_bytes(tweak_power(tweak_pre, int'(iss_beat_q) * AES_LANES + lane));
+      end
     end
   end
 
   assign iss_tag = '{
+          ks: iss_ks_q,
+          cwrite: iss_cwrite_q,
           encrypt: iss_encrypt_q,
           error: iss_error_q,
           beat: iss_beat_q,
@@ -381,13 +473,40 @@ module cie_tracker_xts
   always_ff @(posedge clk_i) begin
     if (aes_trk_post_valid_i) begin
       post_beat_q <= post_tag.beat;
+      post_ctr_q <= post_tag.ks || post_tag.cwrite;
+      post_cwrite_q <= post_tag.cwrite;
+      post_zero_q <= entry_ctl_i[post_idx].ctr_zero;
+    end
+  end
+
+  // read the plaintext of a counter-mode write one cycle ahead of its post whitening
+  assign post_rd_en_o   = cpost;
+  assign post_rd_addr_o = buf_addr(post_tag.idx, post_tag.beat);
+
+  // Merge new bytes over the decrypted line, or over zeros for a line at
+  // counter (0, 0). A whole write has every strobe set.
+  always_comb begin
+    for (int unsigned b = 0; b < STRB_W; b++) begin
+      if (in_rd_data_i[b]) begin
+        post_plain[8*b+:8] = in_rd_data_i[STRB_W+8*b+:8];
+      end else if (post_zero_q) begin
+        post_plain[8*b+:8] = 8'h00;
+      end else begin
+        post_plain[8*b+:8] = out_rd_data_i[8*b+:8] ^ ks_rd_data_i[8*b+:8];
+      end
     end
   end
 
   always_comb begin
     for (int unsigned lane = 0; lane < AES_LANES; lane++) begin
-      trk_aes_post_xor_o[lane] =
-          swap_bytes(tweak_power(tweak_post, int'(post_beat_q) * AES_LANES + lane));
+      if (post_cwrite_q) begin
+        trk_aes_post_xor_o[lane] = swap_bytes(post_plain[128*lane+:128]);
+      end else if (post_ctr_q) begin
+        trk_aes_post_xor_o[lane] = '0;
+      end else begin
+        trk_aes_post_xor_o[lane] =
+            swap_bytes(tweak_power(tweak_post, int'(post_beat_q) * AES_LANES + lane));
+      end
     end
   end
 
@@ -401,12 +520,57 @@ module cie_tracker_xts
   end
 
   assign land_o = '{
-          valid: aes_trk_valid_i,
+          valid: aes_trk_valid_i && !land_tag.ks,
           raw: 1'b0,
           encrypt: land_tag.encrypt,
           error: land_tag.error,
           beat: land_tag.beat,
           idx: land_tag.idx
       };
+
+  // land keystream in its own buffer
+  assign ks_land_o = aes_trk_valid_i && land_tag.ks;
+  assign ks_land_idx_o = land_tag.idx;
+  assign ks_land_beat_o = land_tag.beat;
+  assign ks_land_data_o = land_data_o;
+
+  // Hash counter-mode ciphertext, read beats as they arrive and write lines
+  // from the output buffer once they have landed. The small build sends one
+  // block per op, and the length term goes with beat 0.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ghash_valid_q <= 1'b0;
+    end else begin
+      ghash_valid_q <= (mem_rbeat_i && rbeat_ctr) || (enc_go && (enc_cur_kind == ENC_CTR_HASH));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_rbeat_i && rbeat_ctr) begin
+      ghash_buf_q  <= 1'b0;
+      ghash_idx_q  <= mem_rbeat_idx_i;
+      ghash_beat_q <= mem_rbeat_beat_i;
+      ghash_data_q <= mem_rbeat_data_i;
+    end else if (enc_go) begin
+      ghash_buf_q  <= 1'b1;
+      ghash_idx_q  <= enc_cur_idx;
+      ghash_beat_q <= enc_cur_beat;
+    end
+  end
+
+  assign ghash_data = ghash_buf_q ? out_rd_data_i : ghash_data_q;
+
+  always_comb begin
+    trk_ghash_req_o = '0;
+    for (int unsigned lane = 0; lane < GHASH_MULTS; lane++) begin
+      trk_ghash_req_o.pair[lane].block = swap_bytes(ghash_data[128*lane+:128]);
+      trk_ghash_req_o.pair[lane].power =
+          pkc_trk_ctr_data_i.power[int'(ghash_beat_q)*AES_LANES+lane];
+    end
+    trk_ghash_req_o.addend = (ghash_beat_q == '0) ? pkc_trk_ctr_data_i.length_product : '0;
+    trk_ghash_req_o.tag = GHASH_TAG_W'(ghash_idx_q);
+  end
+
+  assign trk_ghash_valid_o = ghash_valid_q;
 
 endmodule
