@@ -1192,9 +1192,8 @@ module cie_trk_tb;
                 data[DATA_W*b+:DATA_W] = beat.data;
                 error = error || beat.error;
               end
-              check(!error && data == wait_expected,
-                    $sformatf("random read of line %h differs, error %0d, id %h", wait_line, error,
-                              wait_id));
+              check(!error && data == wait_expected, $sformatf(
+                    "random read of line %h differs, error %0d, id %h", wait_line, error, wait_id));
             end
           end else begin
             while (!blines.exists(
