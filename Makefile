@@ -92,6 +92,7 @@ include dv/rng/rng.mk
 include dv/mdu/mdu.mk
 include dv/ghash/ghash.mk
 include dv/pkc/pkc.mk
+include dv/trk/trk.mk
 include dv/mdc/mdc.mk
 include dv/mde/mde.mk
 include dv/regs/regs.mk
