@@ -13,3 +13,6 @@ rtl/checkers/cie_region_lookup_checker.sv
 rtl/checkers/cie_rng_checker.sv
 rtl/checkers/cie_tracker_checker.sv
 rtl/checkers/cie_tracker_stream_checker.sv
+rtl/checkers/cie_ghash_checker.sv
+rtl/checkers/cie_mdc_checker.sv
+rtl/checkers/cie_mde_checker.sv

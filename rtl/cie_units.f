@@ -53,5 +53,6 @@ rtl/mdc/cie_mdc_tags.sv
 rtl/mdc/cie_mdc.sv
 rtl/mde/cie_mde_pkg.sv
 rtl/mde/cie_mde_mem.sv
+rtl/mde/cie_mde_walk.sv
 rtl/mde/cie_mde.sv
 rtl/top/cie_top.sv

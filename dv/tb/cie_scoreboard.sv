@@ -249,8 +249,9 @@ module cie_scoreboard
 
   assign error_count_o = errors_q;
 
-  // Tree epoch, taken from the metadata engine's port because no register shows it. Byte j of
-  // the epoch (byte 4 + j of the activation block) is in bits 8j + 7 to 8j.
+  // Tree epoch, taken from the metadata engine's port because no register shows it. The port
+  // holds byte 4 of the activation block in its top bits, like a block, so its bytes are
+  // reversed for the model, which takes byte 4 + j of the activation block as byte j.
   localparam bit [APB_ADDR_W-1:0] StatusAddr = 12'h014;
   localparam int unsigned StatusTreeReady = 0;
   localparam int unsigned StatusTreeInitBusy = 5;
@@ -574,7 +575,7 @@ module cie_scoreboard
     if (apb_ime_pwrite_i || ime_apb_pslverr_o || apb_ime_paddr_i != StatusAddr) return;
     if (!ime_apb_prdata_o[StatusTreeReady] || ime_apb_prdata_o[StatusTreeInitBusy]) return;
     if (!EpochProbe) return;
-    cie_dpi_tree_epoch(tree_epoch);
+    cie_dpi_tree_epoch({<<8{tree_epoch}});
     epochs_given_q++;
   endfunction
 

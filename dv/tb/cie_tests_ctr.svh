@@ -79,6 +79,8 @@ task ctr_bring_up(int unsigned keys, output bit ready);
                       ));
     return;
   end
+  // the scoreboard hands the epoch over as it sees the same STATUS read end
+  env.wait_cycles(2);
   if (cie_dpi_tree_epoch_known(ctr_epoch) == 0) begin
     cie_report::error(
         "tree epoch not handed to the model: the probe u_dut.u_mde.mde_ks_epoch_o is not compiled in");

@@ -160,11 +160,6 @@ module cie_top
   logic [RAND_W-1:0] rng_kst_bits;
   logic rng_kst_valid;
   logic kst_rng_take;
-  // The tree epoch port waits for the metadata engine.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic rng_mde_epoch_valid;
-  logic [95:0] rng_mde_epoch;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic regs_ks_share_we;
   logic [3:0] regs_ks_share_word;
@@ -209,12 +204,6 @@ module cie_top
   logic trk_pkc_data_rd_valid;
   pkc_idx_t trk_pkc_data_rd_entry;
   xts_data_key_t pkc_trk_data_key;
-  logic trk_mde_lookup_valid;
-  // Only the index of a counter lookup is used until the metadata engine joins.
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctr_lookup_t trk_mde_lookup;
-  /* verilator lint_on UNUSEDSIGNAL */
-  ctr_answer_t trk_mde_answer;
 
   logic pkc_aes_side_valid;
   logic aes_pkc_side_ready;
@@ -258,6 +247,71 @@ module cie_top
   logic [AES_SIDE_TAG_W:0] aes_arb_side_tag;
   logic aes_arb_side_final_key_valid;
   key256_t aes_arb_side_final_key;
+
+  logic trk_mde_lookup_valid;
+  logic mde_trk_lookup_ready;
+  ctr_lookup_t trk_mde_lookup;
+  logic mde_trk_answer_valid;
+  ctr_answer_t mde_trk_answer;
+  logic trk_mde_incr_valid;
+  logic mde_trk_incr_ready;
+  ctr_incr_t trk_mde_incr;
+  logic mde_trk_incr_answer_valid;
+  ctr_incr_answer_t mde_trk_incr_answer;
+  logic trk_mde_tag_valid;
+  logic mde_trk_tag_ready;
+  ctr_tag_write_t trk_mde_tag;
+  logic trk_mde_ctr_held;
+
+  logic mde_mem_req_valid;
+  mem_req_t mde_mem_req;
+  logic mem_mde_req_ready;
+  logic mde_mem_wbeat_valid;
+  mem_wbeat_t mde_mem_wbeat;
+  logic mem_mde_wbeat_ready;
+  logic mem_mde_rbeat_valid;
+  mem_rbeat_t mem_mde_rbeat;
+  logic mem_mde_bresp_valid;
+  mem_bresp_t mem_mde_bresp;
+
+  logic mde_tag_req_valid;
+  logic tag_mde_req_ready;
+  meta_tag_req_t mde_tag_req;
+  logic tag_mde_answer_valid;
+  meta_tag_answer_t tag_mde_answer;
+
+  logic regs_mde_tree_cmd;
+  logic mde_tree_ready;
+  logic mde_tree_init_busy;
+  logic mde_tree_failed;
+  logic mde_ctr_open;
+  logic mde_tree_init;
+  logic [95:0] mde_ks_epoch;
+  logic mde_rng_epoch_req;
+  logic rng_mde_epoch_valid;
+  logic [95:0] rng_mde_epoch;
+
+  logic mde_fault_valid;
+  fault_event_t mde_fault;
+  mde_count_t mde_count;
+  logic trk_fault_valid;
+  fault_event_t trk_fault;
+  logic trk_cnt_read_valid;
+  run_event_t trk_cnt_read;
+  logic trk_cnt_write_valid;
+  run_event_t trk_cnt_write;
+  logic pkc_cnt_key_miss;
+  logic flt_ks_lock_valid;
+  key_id_t flt_ks_lock_key_id;
+
+  logic trk_ghash_valid;
+  ghash_req_t trk_ghash_req;
+  logic pkc_ghash_valid;
+  logic ghash_pkc_ready;
+  ghash_req_t pkc_ghash_req;
+  logic ghash_client_valid;
+  ghash_result_t ghash_client_result;
+  ctr_data_key_t pkc_trk_ctr_data;
 
   // synchronize reset release
   cie_reset_sync u_reset_sync (
@@ -322,19 +376,12 @@ module cie_top
       .fe_lkp_req_i       (fe_lkp_req),
       .regs_lkp_region_i  (regs_lkp_region),
       .regs_lkp_cfg_i     (regs_lkp_cfg),
-      .mde_lkp_ctr_open_i (1'b0),
+      .mde_lkp_ctr_open_i (mde_ctr_open),
       .lkp_trk_req_valid_o(lkp_trk_req_valid),
       .lkp_trk_req_o      (lkp_trk_req)
   );
 
   // APB register file
-  // verilator lint_off UNUSEDSIGNAL
-  // The metadata engine and the key store's lock input are not connected yet.
-  logic regs_mde_tree_cmd;
-  logic flt_ks_lock_valid;
-  key_id_t flt_ks_lock_key_id;
-  // verilator lint_on UNUSEDSIGNAL
-
   cie_regfile u_regfile (
       .clk_i                     (clk_i),
       .rst_ni                    (rst_n),
@@ -366,33 +413,27 @@ module cie_top
       .ks_regs_status_i          (ks_regs_status),
       .ks_regs_load_done_i       (ks_regs_load_done),
       .regs_pkc_key_wait_limit_o (regs_pkc_key_wait_limit),
-      .pkc_cnt_key_miss_i        (1'b0),
+      .pkc_cnt_key_miss_i        (pkc_cnt_key_miss),
       .regs_mde_tree_cmd_o       (regs_mde_tree_cmd),
-      .mde_regs_tree_ready_i     (1'b0),
-      .mde_regs_tree_init_busy_i (1'b0),
-      .mde_regs_tree_failed_i    (1'b0),
-      .mde_count_i               ('0),
+      .mde_regs_tree_ready_i     (mde_tree_ready),
+      .mde_regs_tree_init_busy_i (mde_tree_init_busy),
+      .mde_regs_tree_failed_i    (mde_tree_failed),
+      .mde_count_i               (mde_count),
       .reenc_cnt_overflow_i      (1'b0),
-      .trk_fault_valid_i         (1'b0),
-      .trk_fault_i               ('0),
-      .mde_fault_valid_i         (1'b0),
-      .mde_fault_i               ('0),
-      .trk_cnt_read_valid_i      (1'b0),
-      .trk_cnt_read_i            ('0),
-      .trk_cnt_write_valid_i     (1'b0),
-      .trk_cnt_write_i           ('0),
+      .trk_fault_valid_i         (trk_fault_valid),
+      .trk_fault_i               (trk_fault),
+      .mde_fault_valid_i         (mde_fault_valid),
+      .mde_fault_i               (mde_fault),
+      .trk_cnt_read_valid_i      (trk_cnt_read_valid),
+      .trk_cnt_read_i            (trk_cnt_read),
+      .trk_cnt_write_valid_i     (trk_cnt_write_valid),
+      .trk_cnt_write_i           (trk_cnt_write),
       .flt_ks_lock_valid_o       (flt_ks_lock_valid),
       .flt_ks_lock_key_id_o      (flt_ks_lock_key_id),
       .ime_irq_o                 (ime_irq_o)
   );
 
   // transaction tracker
-  // The metadata engine and GHASH unit are not joined yet. Every counter lookup
-  // is answered at once as unavailable, so counter-mode lines get SLVERR
-  // without a memory access, and the other ports are tied off.
-  assign trk_mde_answer = '{idx: trk_mde_lookup.idx, status: CTR_UNAVAILABLE, default: '0};
-
-  /* verilator lint_off PINCONNECTEMPTY */
   cie_tracker u_tracker (
       .clk_i                      (clk_i),
       .rst_ni                     (rst_n),
@@ -432,31 +473,31 @@ module cie_top
       .trk_pkc_data_rd_valid_o    (trk_pkc_data_rd_valid),
       .trk_pkc_data_rd_entry_o    (trk_pkc_data_rd_entry),
       .pkc_trk_data_key_i         (pkc_trk_data_key),
-      .pkc_trk_ctr_data_i         ('0),
+      .pkc_trk_ctr_data_i         (pkc_trk_ctr_data),
       .trk_mde_lookup_valid_o     (trk_mde_lookup_valid),
-      .mde_trk_lookup_ready_i     (1'b1),
+      .mde_trk_lookup_ready_i     (mde_trk_lookup_ready),
       .trk_mde_lookup_o           (trk_mde_lookup),
-      .mde_trk_answer_valid_i     (trk_mde_lookup_valid),
-      .mde_trk_answer_i           (trk_mde_answer),
-      .trk_mde_incr_valid_o       (),
-      .mde_trk_incr_ready_i       (1'b0),
-      .trk_mde_incr_o             (),
-      .mde_trk_incr_answer_valid_i(1'b0),
-      .mde_trk_incr_answer_i      ('0),
-      .trk_mde_tag_valid_o        (),
-      .mde_trk_tag_ready_i        (1'b0),
-      .trk_mde_tag_o              (),
-      .trk_mde_ctr_held_o         (),
-      .trk_ghash_valid_o          (),
-      .trk_ghash_req_o            (),
-      .ghash_trk_valid_i          (1'b0),
-      .ghash_trk_result_i         ('0),
-      .trk_fault_valid_o          (),
-      .trk_fault_o                (),
-      .trk_cnt_read_valid_o       (),
-      .trk_cnt_read_o             (),
-      .trk_cnt_write_valid_o      (),
-      .trk_cnt_write_o            (),
+      .mde_trk_answer_valid_i     (mde_trk_answer_valid),
+      .mde_trk_answer_i           (mde_trk_answer),
+      .trk_mde_incr_valid_o       (trk_mde_incr_valid),
+      .mde_trk_incr_ready_i       (mde_trk_incr_ready),
+      .trk_mde_incr_o             (trk_mde_incr),
+      .mde_trk_incr_answer_valid_i(mde_trk_incr_answer_valid),
+      .mde_trk_incr_answer_i      (mde_trk_incr_answer),
+      .trk_mde_tag_valid_o        (trk_mde_tag_valid),
+      .mde_trk_tag_ready_i        (mde_trk_tag_ready),
+      .trk_mde_tag_o              (trk_mde_tag),
+      .trk_mde_ctr_held_o         (trk_mde_ctr_held),
+      .trk_ghash_valid_o          (trk_ghash_valid),
+      .trk_ghash_req_o            (trk_ghash_req),
+      .ghash_trk_valid_i          (ghash_client_valid && !ghash_client_result.side),
+      .ghash_trk_result_i         (ghash_client_result),
+      .trk_fault_valid_o          (trk_fault_valid),
+      .trk_fault_o                (trk_fault),
+      .trk_cnt_read_valid_o       (trk_cnt_read_valid),
+      .trk_cnt_read_o             (trk_cnt_read),
+      .trk_cnt_write_valid_o      (trk_cnt_write_valid),
+      .trk_cnt_write_o            (trk_cnt_write),
       .ks_zeroize_valid_i         (ks_zeroize_valid),
       .ks_zeroize_slot_i          (ks_zeroize_slot),
       .trk_aes_valid_o            (trk_aes_valid),
@@ -479,7 +520,6 @@ module cie_top
       .side_trk_data_i            (side_trk_data),
       .side_trk_tag_i             (side_trk_tag)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // randomness
   cie_rng u_rng (
@@ -500,7 +540,7 @@ module cie_top
       .rng_kst_bits_o            (rng_kst_bits),
       .rng_kst_valid_o           (rng_kst_valid),
       .kst_rng_take_i            (kst_rng_take),
-      .mde_rng_epoch_req_i       (1'b0),
+      .mde_rng_epoch_req_i       (mde_rng_epoch_req),
       .rng_mde_epoch_valid_o     (rng_mde_epoch_valid),
       .rng_mde_epoch_o           (rng_mde_epoch)
   );
@@ -537,11 +577,11 @@ module cie_top
       .regs_ks_cmd_i        (regs_ks_cmd),
       .ks_regs_status_o     (ks_regs_status),
       .ks_regs_load_done_o  (ks_regs_load_done),
-      .tree_ks_ready_i      (1'b0),
-      .mde_ks_tree_init_i   (1'b0),
-      .mde_ks_epoch_i       ('0),
-      .flt_ks_lock_valid_i  (1'b0),
-      .flt_ks_lock_key_id_i ('0),
+      .tree_ks_ready_i      (mde_tree_ready),
+      .mde_ks_tree_init_i   (mde_tree_init),
+      .mde_ks_epoch_i       (mde_ks_epoch),
+      .flt_ks_lock_valid_i  (flt_ks_lock_valid),
+      .flt_ks_lock_key_id_i (flt_ks_lock_key_id),
       .rng_kst_bits_i       (rng_kst_bits),
       .rng_kst_valid_i      (rng_kst_valid),
       .kst_rng_take_o       (kst_rng_take),
@@ -580,22 +620,19 @@ module cie_top
       .trk_pkc_data_rd_valid_i  (trk_pkc_data_rd_valid),
       .trk_pkc_data_rd_entry_i  (trk_pkc_data_rd_entry),
       .pkc_trk_data_key_o       (pkc_trk_data_key),
-      // counter mode, the metadata engine and GHASH are not joined yet
-      /* verilator lint_off PINCONNECTEMPTY */
-      .pkc_trk_ctr_data_o       (),
-      .pkc_ghash_valid_o        (),
-      .pkc_ghash_req_o          (),
-      .tag_mde_req_ready_o      (),
-      .tag_mde_answer_valid_o   (),
-      .tag_mde_answer_o         (),
-      .pkc_cnt_key_miss_o       (),
-      /* verilator lint_on PINCONNECTEMPTY */
-      .ghash_pkc_ready_i        (1'b0),
-      .ghash_pkc_valid_i        (1'b0),
-      .ghash_pkc_result_i       ('0),
-      .mde_tag_req_valid_i      (1'b0),
-      .mde_tag_req_i            ('0),
-      .mde_tree_init_i          (1'b0),
+      .pkc_trk_ctr_data_o       (pkc_trk_ctr_data),
+      .pkc_ghash_valid_o        (pkc_ghash_valid),
+      .pkc_ghash_req_o          (pkc_ghash_req),
+      .tag_mde_req_ready_o      (tag_mde_req_ready),
+      .tag_mde_answer_valid_o   (tag_mde_answer_valid),
+      .tag_mde_answer_o         (tag_mde_answer),
+      .pkc_cnt_key_miss_o       (pkc_cnt_key_miss),
+      .ghash_pkc_ready_i        (ghash_pkc_ready),
+      .ghash_pkc_valid_i        (ghash_client_valid && ghash_client_result.side),
+      .ghash_pkc_result_i       (ghash_client_result),
+      .mde_tag_req_valid_i      (mde_tag_req_valid),
+      .mde_tag_req_i            (mde_tag_req),
+      .mde_tree_init_i          (mde_tree_init),
       .ks_pkc_ctr_valid_i       ({ks_regs_status.tree_key_valid, ks_regs_status.key_ctr_valid}),
       .pkc_ks_derive_valid_o    (pkc_ks_derive_valid),
       .ks_pkc_derive_ready_i    (ks_pkc_derive_ready),
@@ -687,8 +724,6 @@ module cie_top
   );
 
   // memory port
-  // The metadata engine is not connected yet, so its outputs stay open.
-  /* verilator lint_off PINCONNECTEMPTY */
   cie_mem_port u_mem_port (
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
@@ -702,16 +737,16 @@ module cie_top
       .mem_trk_rbeat_o      (mem_trk_rbeat),
       .mem_trk_bresp_valid_o(mem_trk_bresp_valid),
       .mem_trk_bresp_o      (mem_trk_bresp),
-      .mde_mem_req_valid_i  (1'b0),
-      .mde_mem_req_i        ('0),
-      .mem_mde_req_ready_o  (),
-      .mde_mem_wbeat_valid_i(1'b0),
-      .mde_mem_wbeat_i      ('0),
-      .mem_mde_wbeat_ready_o(),
-      .mem_mde_rbeat_valid_o(),
-      .mem_mde_rbeat_o      (),
-      .mem_mde_bresp_valid_o(),
-      .mem_mde_bresp_o      (),
+      .mde_mem_req_valid_i  (mde_mem_req_valid),
+      .mde_mem_req_i        (mde_mem_req),
+      .mem_mde_req_ready_o  (mem_mde_req_ready),
+      .mde_mem_wbeat_valid_i(mde_mem_wbeat_valid),
+      .mde_mem_wbeat_i      (mde_mem_wbeat),
+      .mem_mde_wbeat_ready_o(mem_mde_wbeat_ready),
+      .mem_mde_rbeat_valid_o(mem_mde_rbeat_valid),
+      .mem_mde_rbeat_o      (mem_mde_rbeat),
+      .mem_mde_bresp_valid_o(mem_mde_bresp_valid),
+      .mem_mde_bresp_o      (mem_mde_bresp),
       .ime_mem_awvalid_o    (ime_mem_awvalid_o),
       .mem_ime_awready_i    (mem_ime_awready_i),
       .ime_mem_awid_o       (ime_mem_awid_o),
@@ -742,7 +777,70 @@ module cie_top
       .mem_ime_rresp_i      (mem_ime_rresp_i),
       .mem_ime_rlast_i      (mem_ime_rlast_i)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
+
+  // GHASH unit
+  cie_ghash u_ghash (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_n),
+      .trk_ghash_valid_i    (trk_ghash_valid),
+      .trk_ghash_req_i      (trk_ghash_req),
+      .side_ghash_valid_i   (pkc_ghash_valid),
+      .ghash_side_ready_o   (ghash_pkc_ready),
+      .side_ghash_req_i     (pkc_ghash_req),
+      .ghash_client_valid_o (ghash_client_valid),
+      .ghash_client_result_o(ghash_client_result)
+  );
+
+  // metadata engine
+  cie_mde u_mde (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_n),
+      .trk_mde_lookup_valid_i     (trk_mde_lookup_valid),
+      .mde_trk_lookup_ready_o     (mde_trk_lookup_ready),
+      .trk_mde_lookup_i           (trk_mde_lookup),
+      .mde_trk_answer_valid_o     (mde_trk_answer_valid),
+      .mde_trk_answer_o           (mde_trk_answer),
+      .trk_mde_incr_valid_i       (trk_mde_incr_valid),
+      .mde_trk_incr_ready_o       (mde_trk_incr_ready),
+      .trk_mde_incr_i             (trk_mde_incr),
+      .mde_trk_incr_answer_valid_o(mde_trk_incr_answer_valid),
+      .mde_trk_incr_answer_o      (mde_trk_incr_answer),
+      .trk_mde_tag_valid_i        (trk_mde_tag_valid),
+      .mde_trk_tag_ready_o        (mde_trk_tag_ready),
+      .trk_mde_tag_i              (trk_mde_tag),
+      .trk_mde_ctr_held_i         (trk_mde_ctr_held),
+      .mde_mem_req_valid_o        (mde_mem_req_valid),
+      .mde_mem_req_o              (mde_mem_req),
+      .mem_mde_req_ready_i        (mem_mde_req_ready),
+      .mde_mem_wbeat_valid_o      (mde_mem_wbeat_valid),
+      .mde_mem_wbeat_o            (mde_mem_wbeat),
+      .mem_mde_wbeat_ready_i      (mem_mde_wbeat_ready),
+      .mem_mde_rbeat_valid_i      (mem_mde_rbeat_valid),
+      .mem_mde_rbeat_i            (mem_mde_rbeat),
+      .mem_mde_bresp_valid_i      (mem_mde_bresp_valid),
+      .mem_mde_bresp_i            (mem_mde_bresp),
+      .mde_tag_req_valid_o        (mde_tag_req_valid),
+      .tag_mde_req_ready_i        (tag_mde_req_ready),
+      .mde_tag_req_o              (mde_tag_req),
+      .tag_mde_answer_valid_i     (tag_mde_answer_valid),
+      .tag_mde_answer_i           (tag_mde_answer),
+      .regs_mde_cfg_i             (regs_lkp_cfg),
+      .regs_mde_tree_cmd_i        (regs_mde_tree_cmd),
+      .ks_zeroize_valid_i         (ks_zeroize_valid),
+      .ks_zeroize_slot_i          (ks_zeroize_slot),
+      .mde_tree_ready_o           (mde_tree_ready),
+      .mde_tree_init_busy_o       (mde_tree_init_busy),
+      .mde_tree_failed_o          (mde_tree_failed),
+      .mde_ctr_open_o             (mde_ctr_open),
+      .mde_tree_init_o            (mde_tree_init),
+      .mde_ks_epoch_o             (mde_ks_epoch),
+      .mde_rng_epoch_req_o        (mde_rng_epoch_req),
+      .rng_mde_epoch_valid_i      (rng_mde_epoch_valid),
+      .rng_mde_epoch_i            (rng_mde_epoch),
+      .mde_fault_valid_o          (mde_fault_valid),
+      .mde_fault_o                (mde_fault),
+      .mde_count_o                (mde_count)
+  );
 
   // memory attributes, fixed: normal non-exclusive, data, secure
   assign ime_mem_awlock_o  = 1'b0;

@@ -8,8 +8,10 @@ read_slang {copy}/rtl/build/small/cie_build_pkg.sv {copy}/rtl/pkg/cie_pkg.sv {co
 prep -top cie_axi_front_split
 
 [match *]
-gold-nomatch *
-gate-nomatch *
+gold-nomatch *prefer_read*
+gate-nomatch *prefer_read*
+gold-nomatch *grant_read*
+gate-nomatch *grant_read*
 
 [collect *]
 group *
@@ -17,4 +19,4 @@ group *
 [strategy sby]
 use sby
 depth 4
-engine smtbmc yices
+engine abc pdr
