@@ -396,7 +396,7 @@ module cie_pkc_tb;
       mdu_pkc_key_valid <= 1'b1;
       mdu_pkc_key <= '{tag: job.tag, key: job.key};
     end
-    if (pkc_cnt_key_miss) begin
+    if (rst_n && pkc_cnt_key_miss) begin
       misses++;
     end
   end
@@ -652,8 +652,7 @@ module cie_pkc_tb;
   endtask
 
   initial begin
-    int unsigned xts_before  [KEY_IDS];
-    int unsigned tree_misses;
+    int unsigned xts_before[KEY_IDS];
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -720,7 +719,11 @@ module cie_pkc_tb;
     report(misses == derivations, $sformatf(
            "%0d misses counted for %0d derivations", misses, derivations));
 
-    // tree initialization: XTS pairs stay, counter-mode keys go
+    // Tree initialization: XTS pairs stay, counter-mode keys go. XTS lookups
+    // alone before and after it keep every pair installed, because the small
+    // build can evict them under the mixed traffic.
+    ctr_percent = 0;
+    run_traffic("XTS pairs before the tree initialization", 60, 0);
     $display("[pkc] tree initialization");
     for (int k = 0; k < int'(KEY_IDS); k++) begin
       xts_before[k] = xts_derivations[k];
@@ -742,8 +745,7 @@ module cie_pkc_tb;
     xts_valid[0] <= 1'b1;
     ctr_valid[0] <= 1'b1;
     repeat (4) @(posedge clk);
-    ctr_percent = 50;
-    run_traffic("after the tree initialization", 400, 40);
+    run_traffic("XTS pairs after the tree initialization", 60, 0);
     for (int k = 1; k < int'(DATA_KEYS); k++) begin
       report(xts_derivations[k] == xts_before[k], $sformatf(
              "key ID %0d derived its XTS pair again after the tree initialization", k));
@@ -752,11 +754,12 @@ module cie_pkc_tb;
            "key ID 0 derived its XTS pair %0d times after its reload",
            xts_derivations[0] - xts_before[0]
            ));
+    ctr_percent = 50;
+    run_traffic("after the tree initialization", 400, 40);
 
     // zeroize of the tree key: tags answer no_key
     $display("[pkc] tree key zeroize");
     zeroize(KEY_IDS);
-    tree_misses = misses;
     repeat (4) @(posedge clk);
     no_key_tags = 0;
     run_traffic("tags without the tree key", 100, 20);
