@@ -635,8 +635,8 @@ module cie_pkc
   end
 
   // Install: the side lane expands K1 for an XTS pair or computes H = E_K(0)
-  // for a counter-mode key, then the GHASH side port squares and multiplies
-  // up to H^5 and forms L*H.
+  // for a counter-mode key, then the GHASH side port multiplies by H up to
+  // H^5 and forms L*H.
   assign install_side_back = aes_pkc_side_valid_i && aes_pkc_side_tag_i[0] == CLIENT_INSTALL;
   assign install_ghash_back = ghash_pkc_valid_i && ghash_pkc_result_i.tag[0] == CLIENT_INSTALL;
   assign install_finish = install_busy_q && (install_ctr_q
