@@ -379,6 +379,10 @@ task traffic_counters();
   llc.keep_finished = 1'b1;
   fill_lines(TEST_BASE + 2 * PAGE_BYTES, 2 * 64);
 
+  // count the fill before any line has a memory error
+  foreach (llc.finished[index]) count_response(llc.finished[index], counts);
+  llc.finished.delete();
+
   cie_report::info("memory errors on bypass and XTS lines");
   for (int index = 0; index < 6; index++) begin
     line_addr_t line = line_of(line_address(TEST_BASE, $urandom_range(5 * 64 + 63)));
