@@ -1056,8 +1056,10 @@ endtask
 
 // Measurements
 
-// Streams cycling over a footprint: reads, writes, and an even mix that reads line k and then
-// writes it, so that no line comes near its minor limit
+// Streams cycling over a footprint: reads, writes, and an even mix that reads line k and writes
+// the line half a footprint away. The mix writes each line only half as often as the write
+// stream, so that no line of the small build's footprint reaches its minor limit (1 + 78 + 39
+// writes), and its read and write never meet on one line.
 task ctr_stream_phases(string policy, addr_t base, int unsigned footprint, bit counter_mode,
                        output real rate[3]);
   string names[3] = '{"reads", "writes", "mix"};
@@ -1067,7 +1069,8 @@ task ctr_stream_phases(string policy, addr_t base, int unsigned footprint, bit c
     longint unsigned stop;
     for (int line = 0; line < int'(lines); line++) begin
       bit write = (phase == 1) || (phase == 2 && line % 2 == 1);
-      int unsigned index = (phase == 2) ? (line / 2) % footprint : line % footprint;
+      int unsigned index = (phase != 2) ? line % footprint :
+          (line / 2 + (write ? footprint / 2 : 0)) % footprint;
       bit [AXI_ID_W-1:0] id = AXI_ID_W'(line % 64);
       addr_t address = line_address(base, index);
       if (counter_mode && write) void'(ctr_write(id, address));
@@ -1094,9 +1097,9 @@ task perf_ctr_bandwidth();
   env.cycle_budget = 3_000_000;
   env.stall_limit = 20_000;
   dram.jitter = 0;
+  ctr_stream_phases("bypass", TEST_BASE, CTR_FOOTPRINT_LINES, 1'b0, bypass_rate);
   ctr_bring_up(1, ready);
   if (!ready) return;
-  ctr_stream_phases("bypass", TEST_BASE, CTR_FOOTPRINT_LINES, 1'b0, bypass_rate);
   cie_report::info($sformatf("warm-up over %0d pages", CTR_FOOTPRINT_PAGES));
   ctr_fill(ctr_region_base(0), CTR_FOOTPRINT_LINES);
   ctr_read_back(ctr_region_base(0), CTR_FOOTPRINT_LINES);
