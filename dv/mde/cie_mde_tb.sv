@@ -223,6 +223,7 @@ module cie_mde_tb;
   int unsigned read_error_once[line_addr_t];
   int unsigned bresp_error_once[line_addr_t];
   int unsigned mem_ready_percent;
+  int unsigned read_delay;
 
   typedef struct {
     mem_id_t id;
@@ -667,7 +668,8 @@ module cie_mde_tb;
       end else begin
         reads_out[addr] = (reads_out.exists(addr) ? reads_out[addr] : 0) + 1;
         mem_read_q.push_back('{id: mem_req.id, line_addr: addr,
-                             due: cycle + longint'($urandom_range(4, 30)), beat: 0,
+                             due: cycle + longint'($urandom_range(4, 30)) + longint'(read_delay),
+                             beat: 0,
                              error: read_error_once.exists(addr) && read_error_once[addr] > 0});
         if (read_error_once.exists(addr) && read_error_once[addr] > 0) begin
           read_error_once[addr]--;
@@ -1118,6 +1120,46 @@ module cie_mde_tb;
     test_end("increment_limits", checks_before);
   endtask
 
+  // start an initialization while many reads wait for slow tag line fetches
+  task automatic test_init_with_tag_waiters();
+    int unsigned checks_before = checks;
+    int unsigned launched = 0;
+    test_begin("init_with_tag_waiters");
+    tree_initialize(1'b0);
+    write_percent = 100;
+    pages = MDC_SETS;
+    new_ops = 1'b1;
+    tick(3000);
+    drain("writes before the waiters");
+    read_delay = 300;
+    for (int e = 0; e < ENTRIES; e++) begin
+      page_idx_t page = page_idx_t'(e % MDC_SETS);
+      for (int l = 0; l < LINES_PER_PAGE && entry[e].state == ENTRY_IDLE; l++) begin
+        if (counter_of(
+                page, line_idx_t'(l)
+            ) != '0 && !(line_busy.exists(
+                page
+            ) && line_busy[page].exists(
+                line_idx_t'(l)
+            ) && line_busy[page][line_idx_t'(l)])) begin
+          line_busy[page][line_idx_t'(l)] = 1'b1;
+          entry[e].state = ENTRY_LOOKUP;
+          entry[e].write = 1'b0;
+          entry[e].page = page;
+          entry[e].line = line_idx_t'(l);
+          launched++;
+        end
+      end
+    end
+    tick(3 * ENTRIES);
+    epoch_delay = 0;
+    tree_initialize(1'b1);
+    read_delay = 0;
+    drain("waiters after the initialization");
+    check(launched > 0, "no read was launched");
+    test_end("init_with_tag_waiters", checks_before);
+  endtask
+
   initial begin
     int unsigned seed;
     string seed_name;
@@ -1136,6 +1178,7 @@ module cie_mde_tb;
     meta_tag_answer = '0;
     tagger_no_key = 1'b0;
     major_offset = '0;
+    read_delay = 0;
     lookup_valid = 1'b0;
     incr_valid = 1'b0;
     tag_valid = 1'b0;
@@ -1175,6 +1218,7 @@ module cie_mde_tb;
     test_no_space();
     test_tag_errors();
     test_init_under_traffic(4);
+    test_init_with_tag_waiters();
     test_fetch_verified();
     test_fetch_fault("block_tag_mismatch", 0, 0, FAULT_BLOCK_TAG);
     test_fetch_fault("node_tag_mismatch", 1, 0, FAULT_NODE_TAG);

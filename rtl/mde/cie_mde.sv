@@ -110,6 +110,7 @@ module cie_mde
   logic                                      open;
   logic                                      init_start;
   logic                                      init_quiet;
+  logic                                      waits_empty;
   logic               [                95:0] epoch_q;
   node_tag_t                                 root_q                  [      TREE_ARITY];
 
@@ -568,9 +569,19 @@ module cie_mde
   assign init_start = init_state_q == INIT_IDLE
       && (regs_mde_tree_cmd_i || (ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(KEY_IDS)));
   // Lookups that entered the pipeline after the start answer CTR_UNAVAILABLE
-  // without touching a tag line, so only the walk and memory must finish.
+  // without waiting or touching a tag line. The older ones must leave the
+  // pipeline and the wait table first, because a wait for a tag line fill
+  // would never end once the fetch slots are cleared.
+  always_comb begin
+    waits_empty = 1'b1;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      waits_empty &= wait_state_q[t] == WAIT_NONE;
+    end
+  end
+
   assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_idle
-      && incr_valid_q == '0 && mem_quiet;
+      && incr_valid_q == '0 && mem_quiet && waits_empty && !(p2_valid_q && !p2_skip_q)
+      && !(p3_valid_q && !p3_skip_q) && !(p4_valid_q && !p4_skip_q);
   assign mdc_invalidate = init_state_q == INIT_DROP;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
