@@ -5,12 +5,15 @@ module cie_mde_checker
 (
     input logic             clk_i,
     input logic             rst_ni,
+    input logic             trk_mde_lookup_valid_i,
+    input logic             mde_trk_lookup_ready_o,
     input logic             trk_mde_incr_valid_i,
     input logic             mde_trk_incr_ready_o,
     input logic             mde_trk_incr_answer_valid_o,
     input logic             mde_trk_answer_valid_o,
     // Only the status of an answer is checked here.
     /* verilator lint_off UNUSEDSIGNAL */
+    input ctr_lookup_t      trk_mde_lookup_i,
     input ctr_answer_t      mde_trk_answer_o,
     input ctr_incr_answer_t mde_trk_incr_answer_o,
     input mem_req_t         mde_mem_req_o,
@@ -35,6 +38,31 @@ module cie_mde_checker
   always @(posedge clk_i) begin
     reset_held_q <= !rst_ni;
   end
+
+  // one answer per accepted lookup, by tracker entry
+  logic [TRACKERS-1:0] lookup_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_open_q <= '0;
+    end else begin
+      if (mde_trk_answer_valid_o) begin
+        lookup_open_q[mde_trk_answer_o.idx] <= 1'b0;
+      end
+      if (trk_mde_lookup_valid_i && mde_trk_lookup_ready_o) begin
+        lookup_open_q[trk_mde_lookup_i.idx] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mde_trk_answer_valid_o |-> lookup_open_q[mde_trk_answer_o.idx])
+  else $error("answer for a tracker entry without a lookup");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      trk_mde_lookup_valid_i && mde_trk_lookup_ready_o |-> !lookup_open_q[trk_mde_lookup_i.idx]
+      || (mde_trk_answer_valid_o && mde_trk_answer_o.idx == trk_mde_lookup_i.idx))
+  else $error("second lookup of a tracker entry before its answer");
 
   // quiet in reset
   assert property (@(posedge clk_i) reset_held_q && !rst_ni |-> !mde_trk_answer_valid_o
@@ -89,6 +117,9 @@ endmodule
 bind cie_mde cie_mde_checker u_mde_checker (
     .clk_i                      (clk_i),
     .rst_ni                     (rst_ni),
+    .trk_mde_lookup_valid_i     (trk_mde_lookup_valid_i),
+    .mde_trk_lookup_ready_o     (mde_trk_lookup_ready_o),
+    .trk_mde_lookup_i           (trk_mde_lookup_i),
     .trk_mde_incr_valid_i       (trk_mde_incr_valid_i),
     .mde_trk_incr_ready_o       (mde_trk_incr_ready_o),
     .mde_trk_incr_answer_valid_o(mde_trk_incr_answer_valid_o),

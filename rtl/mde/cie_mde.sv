@@ -164,6 +164,7 @@ module cie_mde
   trk_vec_t                                  replay_ready;
   trk_idx_t                                  replay_idx;
   logic                                      replay_take;
+  logic                                      new_turn_q;
 
   // lookup pipeline
   logic                                      walk_lookup;
@@ -249,8 +250,19 @@ module cie_mde
   end
 
   assign replay_idx = trk_first(replay_ready);
-  assign replay_take = |replay_ready && !walk_lookup;
-  assign mde_trk_lookup_ready_o = rst_ni && !walk_lookup && !(|replay_ready);
+
+  // After a replay the next cycle goes to a new lookup if one is offered, so
+  // that lookups spinning on a busy tag line do not hold new ones off.
+  assign replay_take = |replay_ready && !walk_lookup && !(new_turn_q && trk_mde_lookup_valid_i);
+  assign mde_trk_lookup_ready_o = rst_ni && !walk_lookup && (!(|replay_ready) || new_turn_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_turn_q <= 1'b0;
+    end else begin
+      new_turn_q <= replay_take;
+    end
+  end
   assign lookup_take = trk_mde_lookup_valid_i && mde_trk_lookup_ready_o;
   assign p0_valid = replay_take || lookup_take;
 
