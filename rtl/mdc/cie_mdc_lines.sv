@@ -466,13 +466,14 @@ module cie_mdc_lines
 
   // Victim choice: a free way, then a clean one, then a dirty one. A way is
   // skipped while held, while a slice write to it is in either stage, and
-  // while a lookup holds it.
+  // while a lookup holds it. An update in its first stage blocks its way even
+  // if it will find the line gone, to keep the key check off this path.
   always_comb begin
     for (int unsigned w = 0; w < MDC_WAYS; w++) begin
       fill_key_match[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && line_tag_q[{fill_set, mdc_way_t'(w)}] == key_tag(fill_q.key);
       way_busy[w] = line_held_q[{fill_set, mdc_way_t'(w)}]
-          || (update_accept && update_match && eng_mdc_update_i.line == {fill_set, mdc_way_t'(w)})
+          || (update_accept && eng_mdc_update_i.line == {fill_set, mdc_way_t'(w)})
           || (write_ok_q && write_line_q == {fill_set, mdc_way_t'(w)})
           || (lookup_hold && lookup_line == {fill_set, mdc_way_t'(w)});
       way_free[w] = !line_valid_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
