@@ -932,10 +932,14 @@ module cie_tracker
 
   always_ff @(posedge clk_i) begin
     if (ctr_issue_en && ctr_grant_valid) begin
-      ctr_q.idx   <= ctr_grant_idx;
-      ctr_q.page  <= page_idx_t'(entry_info[ctr_grant_idx].line_addr >> LINE_INDEX_W);
-      ctr_q.line  <= line_idx_t'(entry_info[ctr_grant_idx].line_addr);
-      ctr_q.write <= entry_ctl[ctr_grant_idx].write;
+      ctr_q.idx <= ctr_grant_idx;
+      ctr_q.page <= page_idx_t'(entry_info[ctr_grant_idx].line_addr >> LINE_INDEX_W);
+      ctr_q.line <= line_idx_t'(entry_info[ctr_grant_idx].line_addr);
+      // A write looks up like a read, which returns the stored tag, unless its
+      // data is complete and covers the whole line, because a partial write
+      // must check the line before it merges.
+      ctr_q.write <= entry_ctl[ctr_grant_idx].write && entry_ctl[ctr_grant_idx].wdata_done &&
+          !entry_ctl[ctr_grant_idx].partial;
     end
   end
 
