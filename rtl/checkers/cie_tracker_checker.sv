@@ -89,6 +89,7 @@ module cie_tracker_checker
     input logic             trk_mde_ctr_held_o,
     input trk_vec_t         incr_grant,
     input trk_vec_t         tag_grant,
+    input trk_vec_t         fault_grant,
     input rresp_side_t      rresp_out_side,
     input logic             trk_fault_valid_o,
     input fault_event_t     trk_fault_o
@@ -422,6 +423,7 @@ module cie_tracker_checker
   trk_vec_t incr_sent_q;
   trk_vec_t incr_ok_q;
   trk_vec_t tag_sent_q;
+  trk_vec_t fault_sent_q;
   trk_vec_t ctr_answer_sel;
   trk_vec_t ctr_lookup_sel;
   trk_vec_t incr_answer_sel;
@@ -455,17 +457,19 @@ module cie_tracker_checker
   // count lookups, increments and tags of each entry's life
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctr_sent_q  <= '0;
+      ctr_sent_q <= '0;
       incr_sent_q <= '0;
-      incr_ok_q   <= '0;
-      tag_sent_q  <= '0;
+      incr_ok_q <= '0;
+      tag_sent_q <= '0;
+      fault_sent_q <= '0;
     end else begin
       for (int unsigned i = 0; i < TRACKERS; i++) begin
         if (reserve && (trk_fe_alloc_idx_o == trk_idx_t'(i))) begin
-          ctr_sent_q[i]  <= 1'b0;
+          ctr_sent_q[i] <= 1'b0;
           incr_sent_q[i] <= 1'b0;
-          incr_ok_q[i]   <= 1'b0;
-          tag_sent_q[i]  <= 1'b0;
+          incr_ok_q[i] <= 1'b0;
+          tag_sent_q[i] <= 1'b0;
+          fault_sent_q[i] <= 1'b0;
         end else begin
           if (ctr_answer_sel[i]) begin
             ctr_sent_q[i] <= 1'b0;
@@ -483,6 +487,9 @@ module cie_tracker_checker
           end
           if (tag_grant[i]) begin
             tag_sent_q[i] <= 1'b1;
+          end
+          if (fault_grant[i]) begin
+            fault_sent_q[i] <= 1'b1;
           end
         end
       end
@@ -532,6 +539,9 @@ module cie_tracker_checker
 
   a_tag_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !tag_twice);
+
+  a_fault_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (fault_grant & fault_sent_q) == '0);
 
   // A write increments only with its key pinned and nothing failed, and
   // writes memory and its tag only after the increment.

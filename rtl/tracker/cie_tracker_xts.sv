@@ -272,9 +272,8 @@ module cie_tracker_xts
 
   // Encryption and late decryption take the lanes only in cycles without a
   // memory read beat. Every cycle then starts at most one landing, which
-  // bounds the direct landing skid.
-  // A counter-mode write reads its plaintext at post time, which holds the
-  // lanes and the buffer reads for that cycle.
+  // bounds the direct landing skid. A counter-mode write reads its plaintext
+  // at post time, which holds the lanes and the buffer reads for that cycle.
   assign cpost = aes_trk_post_valid_i && post_tag.cwrite;
   assign busy_go = enc_busy_q && !mem_rbeat_i && !cpost;
   assign enc_last = (enc_beat_q == LAST_BEAT);
