@@ -192,8 +192,7 @@ Testbench
 Limits
 ======
 
-- Neither array has been through synthesis with the ASAP7 library, so the 450 MHz target is not shown. The deepest path is the update merge in the second update cycle (slice select, field extract, increment, field insert), 55 two-input gate levels in a Yosys generic mapping with the RAMs cut out.
+- Only the small build has been through synthesis, inside the engine. With the scripts of ``make synth`` run on ``cie_mde`` as the top, with the same third-of-a-cycle budget on every port, it met 2222 ps with 207 ps of slack and 62,454 µm² of standard cells. Its sixteen 4,096-bit slices stay in flops under the flow's macro rule and make up most of that area. The large build has not been synthesized.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
 - Dirty counter blocks and nodes are never written back, so the root and every parent slot stay zero in normal use, and a page whose counter block finds its set full of dirty blocks is answered ``CTR_FAULT``. The eviction buffer, write-back chains and the tree-failed state are not built.
 - One walk runs at a time, so misses of different pages are served one after another. There are no walk slots and no pending-fetch table, which a single walk does not need.
-- The engine has not been through synthesis.
