@@ -66,7 +66,7 @@ Checks
 Results
 =======
 
-Both builds were measured with ``make synth-large`` and ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0), on a machine shared with other jobs.
+The small build was measured with ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2), on a machine shared with other jobs. The large build figures are from the run before the repair step existed, and they are kept until it is measured again.
 
 .. list-table::
    :header-rows: 1
@@ -74,24 +74,28 @@ Both builds were measured with ``make synth-large`` and ``make synth-small`` (Yo
    * - Figure
      - Large build
      - Small build
-   * - Run time, synthesis and timing
-     - 43 min 12 s and 2 min 16 s
-     - 16 min 39 s and 59 s
-   * - Standard-cell area
+   * - Run time: synthesis, timing, repair and timing
+     - 43 min 12 s and 2 min 16 s, no repair
+     - 34 min 30 s, 1 min 35 s and 4 min 52 s
+   * - Standard-cell area after synthesis
      - 127,516 µm², 1,064,712 cells
-     - 59,211 µm², 488,935 cells
+     - 59,725 µm², 491,960 cells
    * - AES pipeline share of that area
      - 68.8%
-     - 68.0%
+     - 67.3%
    * - Macros
      - 123, 13,681 µm²
      - 41, 5,611 µm²
    * - Masked derivation unit and DRBG
      - 4,484 µm², 3.5%
-     - 2,864 µm², 4.8% (limit 15%)
-   * - Worst setup slack
+     - 2,848 µm², 4.8% (limit 15%)
+   * - Worst setup slack after synthesis
      - −6,533 ps
-     - −229 ps
+     - −83.5 ps, 12 endpoints
+   * - Worst setup slack after the repair
+     - not measured
+     - +340.6 ps
 
+On the small build, the only endpoints that fail before the repair are the chip enables of the key-share macros, from the key store's LOAD slot register through the activation tag compare, one gate driving all 24 macros. The repair resizes that driver and every endpoint meets 2222 ps. The worst path after the repair runs from the key store's zeroize broadcast into the page-key cache's waiter counters.
 
-On the small build, both groups of failing endpoints end behind a single unbuffered cell that drives a large load. An inverter in the key store drives the address pins of all 24 key-share macros (776 ps on that cell, from an APB input), and a gate in the AXI front end drives the tracker's allocation logic (1,232 ps on that cell). Every other endpoint meets 2222 ps with at least 125 ps of slack. The large build fails on at least 5,000 endpoints, led by wide register enables in the tracker, the memory port and the AXI front end. Buffering is left to the placement flow, so these figures are pessimistic for high-fanout nets.
+The repair found 17 slew and 7 capacitance violations in the small build and fixed them by resizing 15 cells, without a buffer. The library's limits are loose for pin loads alone, so only the worst single drivers change.
