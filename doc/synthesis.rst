@@ -96,6 +96,6 @@ The small build was measured with ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.
      - not measured
      - +340.6 ps
 
-On the small build, the only endpoints that fail before the repair are the chip enables of the key-share macros, from the key store's LOAD slot register through the activation tag compare, one gate driving all 24 macros. The repair resizes that driver and every endpoint meets 2222 ps. The worst path after the repair runs from the key store's zeroize broadcast into the page-key cache's waiter counters.
+On the small build, the only endpoints that fail before the repair are the chip enables of the key-share macros, from the key store's LOAD slot register through the check of an activation result, with one inverter driving all 24 macros. The repair resizes that driver and every endpoint meets 2222 ps. The worst path after the repair runs from the key store's zeroize broadcast into the page-key cache's waiter counters.
 
 The repair found 17 slew and 7 capacitance violations in the small build and fixed them by resizing 15 cells, without a buffer. The library's limits are loose for pin loads alone, so only the worst single drivers change.
