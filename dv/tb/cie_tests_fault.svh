@@ -145,7 +145,7 @@ endtask
 
 // One memory error on one line, and its fault entry at the tail of the log
 task memory_fault(string what, bit write, bit partial, addr_t address, bit [1:0] resp, bit [7:0] id,
-                  ref cie_reg_model::fault_t expected[$]);
+                  ref cie_reg_model::fault_t expected[$], input int unsigned lost = 0);
   line_addr_t line = line_of(address);
   cie_axi_txn txn;
   cie_report::info($sformatf("%s %s on line %09h, ID %02h", what, resp_name(resp), line, id));
@@ -164,7 +164,7 @@ task memory_fault(string what, bit write, bit partial, addr_t address, bit [1:0]
   dram.write_error.delete(line);
   fault_settle();
   expected.push_back(env.regs.fault_entry(line, id, write, cie_reg_model::FAULT_DATA_MEMORY));
-  expect_fault_count(expected.size(), 0);
+  expect_fault_count(expected.size(), lost);
 endtask
 
 // Tests
@@ -292,8 +292,8 @@ task fault_log_overflow();
   cie_report::info("a fault after the log has room again is logged");
   env.reg_write(REG_IRQ_STATUS, IRQ_FAULT_BITS);
   expected.delete();
-  memory_fault("bypass read", 1'b0, 1'b0, line_address(base, 0), AXI_RESP_DECERR, 8'h5A, expected);
-  expect_fault_count(1, together - FAULT_LOG_ENTRIES);
+  memory_fault("bypass read", 1'b0, 1'b0, line_address(base, 0), AXI_RESP_DECERR, 8'h5A, expected,
+               together - FAULT_LOG_ENTRIES);
   expect_irq(IRQ_FAULT_LOGGED, IRQ_FAULT_BITS);
   pop_fault(expected[0]);
   env.reg_write(REG_FAULT_POP, 32'h3);
