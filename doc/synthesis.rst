@@ -66,7 +66,7 @@ Checks
 Results
 =======
 
-The small build was measured with ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2), on a machine shared with other jobs. The large build figures are from the run before the repair step existed, and they are kept until it is measured again.
+Both builds were measured with ``make synth-large`` and ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2), on a machine shared with other jobs. The large build's repair was timed from a copy of its netlist.
 
 .. list-table::
    :header-rows: 1
@@ -75,27 +75,29 @@ The small build was measured with ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.
      - Large build
      - Small build
    * - Run time: synthesis, timing, repair and timing
-     - 43 min 12 s and 2 min 16 s, no repair
+     - about 77 min, 3 min and 8 min
      - 34 min 30 s, 1 min 35 s and 4 min 52 s
    * - Standard-cell area after synthesis
-     - 127,516 µm², 1,064,712 cells
+     - 143,457 µm² (Yosys), 1,084,547 cells
      - 59,725 µm², 491,960 cells
    * - AES pipeline share of that area
-     - 68.8%
+     - not read
      - 67.3%
    * - Macros
-     - 123, 13,681 µm²
+     - not read
      - 41, 5,611 µm²
    * - Masked derivation unit and DRBG
-     - 4,484 µm², 3.5%
+     - not read
      - 2,848 µm², 4.8% (limit 15%)
    * - Worst setup slack after synthesis
-     - −6,533 ps
+     - −2,241.2 ps, 3,965 endpoints
      - −83.5 ps, 12 endpoints
    * - Worst setup slack after the repair
-     - not measured
+     - −1,920.6 ps, 3,854 endpoints
      - +340.6 ps
 
 On the small build, the only endpoints that fail before the repair are the chip enables of the key-share macros, from the key store's LOAD slot register through the check of an activation result, with one inverter driving all 24 macros. The repair resizes that driver and every endpoint meets 2222 ps. The worst path after the repair runs from the key store's zeroize broadcast into the page-key cache's waiter counters.
 
 The repair found 17 slew and 7 capacitance violations in the small build and fixed them by resizing 15 cells, without a buffer. The library's limits are loose for pin loads alone, so only the worst single drivers change.
+
+The large build still fails after the repair on two groups. The key store's share RAM port (652 endpoints, −1,920.6 ps) is driven from the LOAD and refresh state through one port mux into the address, enable and data pins of 36 macros, and the repair found only 816 slew and 14 capacitance violations, which it fixed by resizing 806 cells without a buffer. The page-key cache's pin counters (3,202 endpoints, −1,120.0 ps) fail within that unit. The AXI front end, the region lookup, the tracker's allocation and the memory port have no failing endpoint.
