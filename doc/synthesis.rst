@@ -78,7 +78,7 @@ Both builds were measured with ``make synth-large`` and ``make synth-small`` (Yo
      - about 77 min, 3 min and 8 min
      - 34 min 30 s, 1 min 35 s and 4 min 52 s
    * - Standard-cell area after synthesis
-     - 143,457 µm² (Yosys), 1,084,547 cells
+     - 143,457 µm² with macros (Yosys total), 1,084,547 cells
      - 59,725 µm², 491,960 cells
    * - AES pipeline share of that area
      - not read
