@@ -1466,6 +1466,29 @@ static void xts_data_complete(run_t *run)
   }
 }
 
+/* A partial write whose read failed gives the line back its old ciphertext. */
+static void xts_write_dropped(run_t *run)
+{
+  line_entry_t *entry = run->line;
+  unsigned byte;
+
+  if (!run->applied || entry == NULL) {
+    return;
+  }
+  run->applied = 0;
+  later_reads_unknown(run, run->image_blocks);
+  if (later_write_applied(run)) {
+    mark_unknown(run, run->image_blocks);
+    return;
+  }
+  for (byte = 0; byte < LINE_BYTES; byte++) {
+    if ((run->image_blocks >> byte) & 1) {
+      entry->raw[byte] = run->previous[byte];
+    }
+  }
+  entry->known = (entry->known & ~run->image_blocks) | (run->previous_known & run->image_blocks);
+}
+
 /* A key slot went away. Requests of it in flight may now complete or fail, and a write that
  * has not reached memory may still be dropped, so the image it left is taken back. */
 static void key_drop_run(run_t *run)
@@ -2361,6 +2384,8 @@ unsigned cie_model_mem_r(uint64_t time, unsigned id, const uint8_t *data, unsign
       count_policy(run, 0, 1);
       if (run->policy == CIE_POLICY_CTR) {
         ctr_write_dropped(run);
+      } else if (run->policy == CIE_POLICY_XTS) {
+        xts_write_dropped(run);
       }
     }
   } else if (access->run != NULL) {
