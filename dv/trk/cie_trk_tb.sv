@@ -45,6 +45,7 @@ module cie_trk_tb;
   trk_wbeat_t fe_trk_wbeat;
   logic trk_fe_rbeat_valid;
   trk_rbeat_t trk_fe_rbeat;
+  logic fe_trk_rrun_done;
   logic trk_fe_bline_valid;
   trk_bline_t trk_fe_bline;
 
@@ -149,6 +150,7 @@ module cie_trk_tb;
       .trk_fe_rbeat_valid_o       (trk_fe_rbeat_valid),
       .trk_fe_rbeat_o             (trk_fe_rbeat),
       .fe_trk_rbeat_ready_i       (1'b1),
+      .fe_trk_rrun_done_i         (fe_trk_rrun_done),
       .trk_fe_bline_valid_o       (trk_fe_bline_valid),
       .trk_fe_bline_o             (trk_fe_bline),
       .fe_trk_bline_ready_i       (1'b1),
@@ -598,6 +600,11 @@ module cie_trk_tb;
   int unsigned read_events;
   int unsigned write_events;
   int unsigned error_events;
+
+  // send the last R beat of a run in the cycle after its last internal beat
+  always @(posedge clk) begin
+    fe_trk_rrun_done <= rst_n && trk_fe_rbeat_valid && (trk_fe_rbeat.beat == beat_idx_t'(BEATS - 1));
+  end
 
   always @(posedge clk) begin
     if (rst_n) begin

@@ -71,6 +71,12 @@ module cie_tracker_checker
     input logic                                   skid_ready,
     input logic        [$clog2(SKID_DEPTH+1)-1:0] skid_count,
 
+    // read runs waiting for their last R beat
+    input logic rrun_push,
+    input logic rrun_queue_in_ready,
+    input logic fe_trk_rrun_done_i,
+    input logic rrun_queue_out_valid,
+
     // counter mode, only the index, status and fault type of answers and faults are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input logic             trk_mde_lookup_valid_o,
@@ -315,6 +321,13 @@ module cie_tracker_checker
                                       !entry_ctl[i].mem_done && !entry_ctl[i].error);
     end
   end
+
+  // read runs for the traffic counters
+  a_rrun_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rrun_push |-> rrun_queue_in_ready);
+
+  a_rrun_done_waits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fe_trk_rrun_done_i |-> rrun_queue_out_valid);
 
   // reservation and insert
   a_insert_in_slot :

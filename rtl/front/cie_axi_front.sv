@@ -63,6 +63,7 @@ module cie_axi_front
     input  logic       trk_fe_rbeat_valid_i,
     input  trk_rbeat_t trk_fe_rbeat_i,
     output logic       fe_trk_rbeat_ready_o,
+    output logic       fe_trk_rrun_done_o,
     input  logic       trk_fe_bline_valid_i,
     input  trk_bline_t trk_fe_bline_i,
     output logic       fe_trk_bline_ready_o
@@ -134,7 +135,8 @@ module cie_axi_front
       .ime_llc_rid_o       (ime_llc_rid_o),
       .ime_llc_rdata_o     (ime_llc_rdata_o),
       .ime_llc_rresp_o     (ime_llc_rresp_o),
-      .ime_llc_rlast_o     (ime_llc_rlast_o)
+      .ime_llc_rlast_o     (ime_llc_rlast_o),
+      .fe_trk_rrun_done_o  (fe_trk_rrun_done_o)
   );
 
   // write responses

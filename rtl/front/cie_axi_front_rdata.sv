@@ -18,7 +18,10 @@ module cie_axi_front_rdata
     output axi_id_t       ime_llc_rid_o,
     output data_t         ime_llc_rdata_o,
     output logic    [1:0] ime_llc_rresp_o,
-    output logic          ime_llc_rlast_o
+    output logic          ime_llc_rlast_o,
+
+    // last R beat of a run taken by the LLC
+    output logic fe_trk_rrun_done_o
 );
 
   localparam int unsigned RECEIVED_W = BEAT_IDX_W + 1;
@@ -30,6 +33,7 @@ module cie_axi_front_rdata
     data_t data;
     axi_resp_e resp;
     logic last;
+    logic run_last;
   } read_beat_t;
 
   typedef struct packed {
@@ -118,10 +122,11 @@ module cie_axi_front_rdata
   end
 
   // build the R beat, error lines return zero data
-  assign read_beat.id   = id_q;
+  assign read_beat.id = id_q;
   assign read_beat.data = error_q ? '0 : line_q[chunk];
   assign read_beat.resp = error_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
   assign read_beat.last = beat_last && run_q.burst_last;
+  assign read_beat.run_last = beat_last;
 
   // decouple RREADY from the tracker
   cie_fifo #(
@@ -142,9 +147,11 @@ module cie_axi_front_rdata
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign ime_llc_rid_o   = queue_out.id;
+  assign ime_llc_rid_o = queue_out.id;
   assign ime_llc_rdata_o = queue_out.data;
   assign ime_llc_rresp_o = queue_out.resp;
   assign ime_llc_rlast_o = queue_out.last;
+
+  assign fe_trk_rrun_done_o = ime_llc_rvalid_o && llc_ime_rready_i && queue_out.run_last;
 
 endmodule

@@ -126,6 +126,7 @@ module cie_top
   logic trk_fe_rbeat_valid;
   trk_rbeat_t trk_fe_rbeat;
   logic fe_trk_rbeat_ready;
+  logic fe_trk_rrun_done;
   logic trk_fe_bline_valid;
   trk_bline_t trk_fe_bline;
   logic fe_trk_bline_ready;
@@ -363,6 +364,7 @@ module cie_top
       .trk_fe_rbeat_valid_i(trk_fe_rbeat_valid),
       .trk_fe_rbeat_i      (trk_fe_rbeat),
       .fe_trk_rbeat_ready_o(fe_trk_rbeat_ready),
+      .fe_trk_rrun_done_o  (fe_trk_rrun_done),
       .trk_fe_bline_valid_i(trk_fe_bline_valid),
       .trk_fe_bline_i      (trk_fe_bline),
       .fe_trk_bline_ready_o(fe_trk_bline_ready)
@@ -447,6 +449,7 @@ module cie_top
       .trk_fe_rbeat_valid_o       (trk_fe_rbeat_valid),
       .trk_fe_rbeat_o             (trk_fe_rbeat),
       .fe_trk_rbeat_ready_i       (fe_trk_rbeat_ready),
+      .fe_trk_rrun_done_i         (fe_trk_rrun_done),
       .trk_fe_bline_valid_o       (trk_fe_bline_valid),
       .trk_fe_bline_o             (trk_fe_bline),
       .fe_trk_bline_ready_i       (fe_trk_bline_ready),

@@ -24,6 +24,7 @@ module cie_tracker
     output logic       trk_fe_rbeat_valid_o,
     output trk_rbeat_t trk_fe_rbeat_o,
     input  logic       fe_trk_rbeat_ready_i,
+    input  logic       fe_trk_rrun_done_i,
     output logic       trk_fe_bline_valid_o,
     output trk_bline_t trk_fe_bline_o,
     input  logic       fe_trk_bline_ready_i,
@@ -225,6 +226,10 @@ module cie_tracker
   logic rresp_done;
   trk_idx_t rresp_done_idx;
   rresp_side_t rresp_out_side;
+  logic rrun_push;
+  run_event_t rrun_event;
+  logic rrun_queue_in_ready;
+  logic rrun_queue_out_valid;
   logic rresp_out_valid;
   logic rresp_out_ready;
   data_t rresp_out_data;
@@ -844,14 +849,34 @@ module cie_tracker
   assign trk_fe_rbeat_o.data = rresp_out_failed ? '0 : rresp_out_data;
   assign trk_fe_rbeat_o.desc = rresp_out_side.desc;
 
-  // count a read run at its last internal beat
-  assign trk_cnt_read_valid_o = trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i &&
-                                (trk_fe_rbeat_o.beat == beat_idx_t'(BEATS - 1));
-  assign trk_cnt_read_o = '{
+  // Hold each read run from its last internal beat until the front end sends
+  // its last R beat, because the counters count runs whose response has left.
+  assign rrun_push = trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i &&
+                     (trk_fe_rbeat_o.beat == beat_idx_t'(BEATS - 1));
+  assign rrun_event = '{
           error: trk_fe_rbeat_o.error,
           attributed: rresp_out_side.attributed,
           policy: rresp_out_side.policy
       };
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  cie_fifo #(
+      .WIDTH($bits(run_event_t)),
+      .DEPTH(RRUN_QUEUE_DEPTH)
+  ) u_rrun_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (rrun_push),
+      .in_ready_o (rrun_queue_in_ready),
+      .in_data_i  (rrun_event),
+      .out_valid_o(rrun_queue_out_valid),
+      .out_ready_i(fe_trk_rrun_done_i),
+      .out_data_o (trk_cnt_read_o),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign trk_cnt_read_valid_o = fe_trk_rrun_done_i && rrun_queue_out_valid;
 
   // pick the next write line to answer
   cie_tracker_arbiter u_bresp_arbiter (

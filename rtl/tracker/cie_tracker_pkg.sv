@@ -13,6 +13,10 @@ package cie_tracker_pkg;
   // their ciphertext, about 12 cycles at up to one line per cycle.
   localparam int unsigned WRITE_QUEUE_DEPTH = 16;
 
+  // Read runs past their last internal beat whose last R beat has not left.
+  // The front end holds one line and two R beats, so at most three wait.
+  localparam int unsigned RRUN_QUEUE_DEPTH = 4;
+
   typedef logic [TRACKERS-1:0] trk_vec_t;
   typedef logic [BUF_ADDR_W-1:0] buf_addr_t;
 
