@@ -849,10 +849,11 @@ module cie_tracker
   assign trk_fe_rbeat_o.data = rresp_out_failed ? '0 : rresp_out_data;
   assign trk_fe_rbeat_o.desc = rresp_out_side.desc;
 
-  // Hold each read run from its last internal beat until the front end sends
+  // Hold each read run from its first internal beat until the front end sends
   // its last R beat, because the counters count runs whose response has left.
-  assign rrun_push = trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i &&
-                     (trk_fe_rbeat_o.beat == beat_idx_t'(BEATS - 1));
+  // A short run can leave before the last internal beat of its line, and the
+  // front end answers with the error flag of the first beat.
+  assign rrun_push = trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i && (trk_fe_rbeat_o.beat == '0);
   assign rrun_event = '{
           error: trk_fe_rbeat_o.error,
           attributed: rresp_out_side.attributed,

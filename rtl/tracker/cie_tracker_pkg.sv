@@ -13,7 +13,7 @@ package cie_tracker_pkg;
   // their ciphertext, about 12 cycles at up to one line per cycle.
   localparam int unsigned WRITE_QUEUE_DEPTH = 16;
 
-  // Read runs past their last internal beat whose last R beat has not left.
+  // Read runs past their first internal beat whose last R beat has not left.
   // The front end holds one line and two R beats, so at most three wait.
   localparam int unsigned RRUN_QUEUE_DEPTH = 4;
 
