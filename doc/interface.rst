@@ -1322,9 +1322,12 @@ STATUS.tree_init_busy set:
 2. Requests that hold a counter value complete, and a committed re-encryption
    job completes. An uncommitted job is abandoned.
 3. The generation of every key slot advances, including the tree key slot.
-   Every page key and every counter-mode working key is invalidated, so no
-   session key survives the change of epoch. KEY_CTR_VALID and the tree key
-   valid bit clear. XTS working keys stay valid.
+   Every counter-mode page key and every counter-mode working key is
+   invalidated, so no counter-mode session key survives the change of epoch.
+   KEY_CTR_VALID and the tree key valid bit clear. XTS working keys and the
+   XTS key pairs derived from them stay valid, because they do not depend on
+   the epoch, so an XTS request never waits for a derivation because of a
+   tree initialization.
 4. The metadata cache and its tag lines are dropped without being written
    back, and a new tree epoch is drawn from the DRBG.
 5. The root is cleared to all zero and STATUS.tree_failed clears.
