@@ -124,7 +124,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 - Counter-mode read latency with a metadata hit has not been measured by `make perf` yet. From the tracker's unit testbench, the large build should take 7 cycles and the small build 10, above the limit of 8, because the small build hashes one block per cycle after each beat lands and its four beats leave only after the tag result.
 - `make synth` misses 2222 ps on the large build: −1,920.6 ps after repair, in the key store's share RAM port (LOAD and refresh state through one port mux into the address, enable and data pins of 36 macros) and −1,120 ps in the page-key cache's pin counters (measured before the cache registered its pin updates). The small build meets 2222 ps after repair (+340.6 ps). Neither build has been synthesized with the GHASH unit, the metadata cache and the metadata engine instantiated, and the page-key cache's wider data bank is not in those figures.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
-- One mutant survives its test and is not yet proved equivalent: M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. It is listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Seven rows left the table because later work changed their lines (M01, M13, M20, M26, M30, and the metadata cache's M50 and M52). The new units (metadata engine, page-key cache counter-mode path, tracker counter-mode path, fault log and counters) have no mutant rows yet.
+- One mutant survives its test and is not yet proved equivalent: M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. It is listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Nine rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, and the metadata cache's M50 and M52). The new units (metadata engine, page-key cache counter-mode path, tracker counter-mode path, fault log and counters) have no mutant rows yet.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: coverage, formal proofs, `make pnr`, the gate-level run from X, and the TVLA leakage check. The cover points of `doc/test_plan.rst` are listed but not measured.
