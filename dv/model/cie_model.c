@@ -1158,6 +1158,10 @@ static void run_attach(run_t *run)
     run->ctr_pristine = !entry->ctr_written;
     if (ctr_key_may_wait(run)) {
       run->either = 1;
+      /* a line answered SLVERR after waiting through the alarm logs a key-wait fault */
+      if (run->wait_state == CIE_WAIT_NONE) {
+        run->wait_state = CIE_WAIT_ALARM;
+      }
     }
   }
   if (!run->burst->write) {

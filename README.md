@@ -116,7 +116,6 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 - Known failing tests, run by `make test` and reported as known failures (`dv/tests/cases/known_failures.txt`), on both builds unless named:
   - `ctr_same_line_rewrite`: overflow re-encryption is not built.
   - `ctr_random_mixed`, large build, seed tanzanite: a partial counter-mode write reaches memory without the read that the model expects first. Not yet diagnosed; the same test passes with seed cordierite and on the small build.
-  - `ctr_key_wait_alarm`: after the health alarm the fault log holds two entries that the test does not expect. Not yet diagnosed.
 - The tracker's own testbench (`make test-trk`, 12 tests a build against OpenSSL with a behavioural metadata engine and page-key cache) passes but is not part of `make test`.
 - The Murphi counterexamples (`dv/tests/cases/murphi_*.txt`) are not yet directed top-level tests, and the review's planned metadata tests (walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback and the others in `doc/test_plan.rst`) are not written, because they need the write-back side.
 - The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
