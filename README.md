@@ -78,7 +78,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring, on the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`, so they do not include those units. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. They were last measured by `make perf` on the tracker and timing work before the metadata engine and the counter-mode paths were joined at the top, and `make perf` has not been rerun on the merged tree. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring, on the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`, so they do not include those units. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
