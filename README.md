@@ -69,6 +69,8 @@ Built and tested:
 | Bypass read latency, last memory beat to last response beat | 7 cycles | 10 cycles | `make perf` |
 | XTS read latency, last memory beat to last response beat (target at most 16) | 13 cycles | 13 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
+| Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 7 cycles | 10 cycles, target missed | `make perf` |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | not measured: the run passed the runner's 600 s wall-clock limit on a loaded machine | 56.3%, 37.5% and 47.2%, target missed | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, before the GHASH unit and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree (target 0) | −2,241.2 ps and −1,920.6 ps, target missed | −83.5 ps and +340.6 ps | `make synth` |
 | Masked derivation unit and its DRBG, share of the standard-cell area (target below 15% of the small build) | not read | 4.8% | `make synth` |
@@ -78,7 +80,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. They were last measured by `make perf` on the tracker and timing work before the metadata engine and the counter-mode paths were joined at the top, and `make perf` has not been rerun on the merged tree. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring, on the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`, so they do not include those units. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The bypass, XTS and counter-mode rows come from one `make perf` run on the merged tree. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring, on the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`, so they do not include those units. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
@@ -120,7 +122,7 @@ The test command is `make test`. CI runs `.ci/run`, which calls `make lint`, `ma
 - The Murphi counterexamples (`dv/tests/cases/murphi_*.txt`) are not yet directed top-level tests, and the review's planned metadata tests (walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback and the others in `doc/test_plan.rst`) are not written, because they need the write-back side.
 - The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
-- Counter-mode read latency with a metadata hit has not been measured by `make perf` yet. From the tracker's unit testbench, the large build should take 7 cycles and the small build 10, above the limit of 8, because the small build hashes one block per cycle after each beat lands and its four beats leave only after the tag result.
+- Counter-mode targets missed (`make perf`): the small build's read latency is 10 cycles against 8, because it hashes one block per cycle after each beat lands and its four beats leave only after the tag result; the small build's streaming bandwidth is 56.3% (reads), 37.5% (writes) and 47.2% (mix) of bypass against 90%, with reads at exactly one line per 8 cycles, which points at a serialized step not yet found; the large build's bandwidth run did not finish within the runner's wall-clock limit and has no figure. `make perf` fails on these.
 - `make synth` misses 2222 ps on the large build: −1,920.6 ps after repair, in the key store's share RAM port (LOAD and refresh state through one port mux into the address, enable and data pins of 36 macros) and −1,120 ps in the page-key cache's pin counters (measured before the cache registered its pin updates). The small build meets 2222 ps after repair (+340.6 ps). Neither build has been synthesized with the GHASH unit, the metadata cache and the metadata engine instantiated, and the page-key cache's wider data bank is not in those figures.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
 - One mutant survives its test and is not yet proved equivalent: M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. It is listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Nine rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, and the metadata cache's M50 and M52). The new units (metadata engine, page-key cache counter-mode path, tracker counter-mode path, fault log and counters) have no mutant rows yet.
