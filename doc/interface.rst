@@ -1090,6 +1090,48 @@ Two writes at minor 127 on one page therefore both complete. The second
 takes minor 1 under the new major, because its line has been re-encrypted
 at minor 0.
 
+The job runs in four steps:
+
+1. It waits for the memory access of every request on the page that already
+   holds a counter value: the fetch of a read or of a partial write, and the
+   write of a write that has incremented its minor. Every other request on
+   the page waits from the start of the job.
+2. It derives and pins the page key of the new major, K(key ID, P, M + 1),
+   in the page-key cache. A zeroize of the key ID or the key-wait limit in
+   this step abandons the job.
+3. It commits the counter block, which moves to major M + 1 with every minor
+   zero. The metadata engine returns the 64 minors that the block held before
+   the commit, and the job needs no further derivation.
+4. It reads the page's eight tag lines and re-encrypts each other line on one
+   of its own slots (8 in the large build, 4 in the small build), several
+   lines at a time. A slot reads the line, checks its tag under the old key,
+   and writes it at minor 0 under the new key with its new tag. A line at
+   (0, 0) is not read.
+
+The job's AES operations, GHASH operations and memory accesses take only
+cycles that the tracker entries leave free, so they never delay a request on
+another page. You see the job's memory accesses with ID class 3. A line that
+fails its tag check is logged with fault type 1, and a line whose read
+returns a memory error with type 6, both with the internal bit set. The job
+leaves such a line as it is.
+
+CNT_OVERFLOWS counts each committed job, and IRQ_STATUS bit 6 is set when a
+job ends, committed or abandoned. The job ends once every line has been
+written and answered by memory and the triggering write has started its
+encryption.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Job time per page, from the overflow answer to the end, with no other
+       traffic (``make test-trk``, test ctr_overflow_page)
+     - Large build
+     - Small build
+   * - 42 written lines and 21 lines at (0, 0), memory latency 40 cycles
+     - 855 cycles
+     - 1,880 cycles
+
 Nonce rules
 -----------
 
@@ -1553,6 +1595,12 @@ writing one to it.
      - Lockdown
      - A key ID is locked. A data tag mismatch on a key ID that is already
        locked does not lock it again and does not set the bit.
+   * - 5
+     - Tree failure
+     - STATUS.tree_failed rises
+   * - 6
+     - Re-encryption done
+     - A page's re-encryption job ends, committed or abandoned
 
 Counters
 --------
@@ -1963,7 +2011,7 @@ Register fields
      - 5
      - tree_init_busy: a tree initialization is running
    * - IRQ_STATUS, IRQ_ENABLE
-     - 4:0
+     - 6:0
      - See `Interrupt`_
    * - \*_BASE_LO
      - 0

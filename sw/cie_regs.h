@@ -123,7 +123,9 @@
 #define CIE_IRQ_FAULT_OVERFLOW       (1u << 2)
 #define CIE_IRQ_KEY_DONE             (1u << 3)
 #define CIE_IRQ_LOCKDOWN             (1u << 4)
-#define CIE_IRQ_ALL                  0x0000001Fu
+#define CIE_IRQ_TREE_FAILED          (1u << 5)
+#define CIE_IRQ_REENC_DONE           (1u << 6)
+#define CIE_IRQ_ALL                  0x0000007Fu
 
 /* CTR, TAG, TREE and PROT base pairs */
 #define CIE_BASE_LO_ENABLE           (1u << 0)

@@ -110,6 +110,7 @@ module cie_regs_tb;
       .mde_regs_tree_failed_i    (tree_failed),
       .mde_count_i               (mde_count),
       .reenc_cnt_overflow_i      (overflow),
+      .reenc_regs_done_i         (1'b0),
       .trk_fault_valid_i         (trk_fault_valid),
       .trk_fault_i               (trk_fault),
       .mde_fault_valid_i         (mde_fault_valid),

@@ -25,9 +25,9 @@ module cie_regfile_checker
     input logic                         ks_regs_load_busy_i,
     input logic                         regs_rng_alarm_clear_o,
     input logic                         rng_regs_alarm_i,
-    input logic        [           4:0] irq_status_q,
-    input logic        [           4:0] irq_enable_q,
-    input logic        [           4:0] irq_event,
+    input logic        [           6:0] irq_status_q,
+    input logic        [           6:0] irq_enable_q,
+    input logic        [           6:0] irq_event,
     input logic                         ime_irq_o,
     input logic                         fault_pop,
     input logic                         regs_mde_tree_cmd_o,
@@ -118,7 +118,7 @@ module cie_regfile_checker
       irq_event
   ));
 
-  for (genvar b = 0; b < 5; b++) begin : g_irq_bit
+  for (genvar b = 0; b < 7; b++) begin : g_irq_bit
     assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
         rst_ni
     ) && $fell(

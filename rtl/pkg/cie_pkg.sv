@@ -406,6 +406,33 @@ package cie_pkg;
     data_tag_t tag;
   } ctr_tag_write_t;
 
+  // Counter block commit by a page's re-encryption job: the block moves from
+  // major to major + 1 with every minor 0. The answer carries the minors it
+  // held before, which the job needs to decrypt the old lines.
+  typedef struct packed {
+    page_idx_t page;
+    major_t major;
+  } ctr_commit_t;
+
+  typedef struct packed {
+    ctr_status_e status;
+    logic [LINES_PER_PAGE-1:0][MINOR_W-1:0] minors;
+  } ctr_commit_answer_t;
+
+  // one tag line of a page read by the re-encryption job, lines 8 x part to
+  // 8 x part + 7, answered in request order
+  localparam int unsigned TAG_LINE_PARTS = LINES_PER_PAGE / 8;
+
+  typedef struct packed {
+    page_idx_t page;
+    logic [$clog2(TAG_LINE_PARTS)-1:0] part;
+  } ctr_tag_read_t;
+
+  typedef struct packed {
+    ctr_status_e status;
+    logic [7:0][DATA_TAG_W-1:0] tags;
+  } ctr_tag_read_answer_t;
+
   // counter block and tree node tags, computed under tree-derived keys
   localparam int unsigned META_TAG_OP_W = 8;
 

@@ -56,6 +56,7 @@ module cie_regfile
     input  logic       mde_regs_tree_failed_i,
     input  mde_count_t mde_count_i,
     input  logic       reenc_cnt_overflow_i,
+    input  logic       reenc_regs_done_i,
 
     // fault sources
     input logic         trk_fault_valid_i,
@@ -77,7 +78,7 @@ module cie_regfile
     output logic ime_irq_o
 );
 
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_W = 7;
   localparam int unsigned STATUS_W = 6;
   localparam int unsigned AREAS = 4;
   localparam int unsigned LOCKDOWN_W = 2 * APB_DATA_W;
@@ -111,6 +112,8 @@ module cie_regfile
   localparam int unsigned IRQ_FAULT_LOST = 2;
   localparam int unsigned IRQ_KEY_DONE = 3;
   localparam int unsigned IRQ_LOCKDOWN = 4;
+  localparam int unsigned IRQ_TREE_FAILED = 5;
+  localparam int unsigned IRQ_REENC_DONE = 6;
 
   // FAULT_POP bits
   localparam int unsigned FAULT_POP_ENTRY = 0;
@@ -198,6 +201,7 @@ module cie_regfile
   logic [IRQ_W-1:0] irq_status_q;
   logic [IRQ_W-1:0] irq_enable_q;
   logic irq_q;
+  logic tree_failed_q;
   addr_t area_base_q[AREAS];
   word_t key_wait_limit_q;
   logic [KEY_IDS-1:0] lockdown_en_q;
@@ -736,6 +740,8 @@ module cie_regfile
     irq_event[IRQ_FAULT_LOST] = fault_dropped;
     irq_event[IRQ_KEY_DONE] = ks_regs_load_done_i;
     irq_event[IRQ_LOCKDOWN] = flt_ks_lock_valid_o;
+    irq_event[IRQ_TREE_FAILED] = mde_regs_tree_failed_i && !tree_failed_q;
+    irq_event[IRQ_REENC_DONE] = reenc_regs_done_i;
   end
 
   always_comb begin
@@ -757,6 +763,7 @@ module cie_regfile
     if (!rst_ni) begin
       irq_status_q <= '0;
       irq_q <= 1'b0;
+      tree_failed_q <= 1'b0;
     end else begin
       if (write_done && (decode_q.sel == SEL_IRQ_STATUS)) begin
         irq_status_q <= (irq_status_q & ~IRQ_W'(apb_ime_pwdata_i & strobe_mask)) | irq_event;
@@ -764,6 +771,7 @@ module cie_regfile
         irq_status_q <= irq_status_q | irq_event;
       end
       irq_q <= |(irq_status_q & irq_enable_q);
+      tree_failed_q <= mde_regs_tree_failed_i;
     end
   end
 

@@ -83,6 +83,7 @@ package cie_tracker_pkg;
     logic tag_sent;
     logic fault_pending;
     logic gated;
+    logic overflow;
   } entry_ctl_t;
 
   // request fields and links of one entry, qualified by the flags
@@ -103,6 +104,7 @@ package cie_tracker_pkg;
 
   // op carried through the data lanes, counter-mode keystream to its own buffer
   typedef struct packed {
+    logic reenc;
     logic ks;
     logic cwrite;
     logic encrypt;
@@ -149,6 +151,21 @@ package cie_tracker_pkg;
 
   // tag bits of one line, first eight bytes of E(J0) XOR GHASH
   localparam int unsigned TAG_HALF = 64;
+
+  // re-encryption job slots and the lane op kinds of one slot
+  localparam int unsigned REENC_SLOT_W = $clog2(REENC_SLOTS);
+
+  typedef logic [REENC_SLOT_W-1:0] reenc_slot_t;
+
+  typedef enum logic [1:0] {
+    REENC_KS_OLD = 2'd0,
+    REENC_KS_NEW = 2'd1,
+    REENC_J0_OLD = 2'd2,
+    REENC_J0_NEW = 2'd3
+  } reenc_op_e;
+
+  // GHASH ops of the job carry this tag bit, tracker entries never set it
+  localparam int unsigned REENC_GHASH_BIT = GHASH_TAG_W - 1;
 
   function automatic buf_addr_t buf_addr(trk_idx_t idx, beat_idx_t beat);
     buf_addr_t addr;
