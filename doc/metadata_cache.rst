@@ -118,7 +118,7 @@ An evicted dirty tag line moves to the hold and serves lookups until memory ackn
 Metadata engine
 ===============
 
-The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``) and its memory side (``cie_mde_mem``).
+The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``), the eviction buffer with its write-back chain (``cie_mde_evb``) and the memory side (``cie_mde_mem``).
 
 Lookups
 -------
@@ -131,13 +131,13 @@ A lookup runs through a five-stage pipeline that never stalls. It looks up the p
    * - Cause
      - The lookup waits for
    * - Counter block not cached
-     - the end of the walk, which it starts if the walk is idle
+     - the end of the walk, which it starts if the walk and the chain are idle, or the end of the chain
    * - Tag line not cached
      - the fill of the tag line fetch that it started or joined
    * - Cache port taken, fill of the block in progress, tag array busy
      - nothing, it is looked up again at once
 
-Waiting lookups are looked up again ahead of new ones, lowest tracker entry first. Answers come in any order and carry the tracker entry. A write lookup leaves the line handle of its block with its tracker entry for the increment. Give ``write`` low on the lookup of a partial write, because only a read lookup returns the stored tag.
+Waiting lookups are looked up again ahead of new ones, lowest tracker entry first. The lookups of the page a walk has just installed go before the others, and no walk starts until they have been looked up again, so a walk of another page in the same set cannot evict the block before it is used. Answers come in any order and carry the tracker entry. A write lookup leaves the line handle of its block with its tracker entry for the increment. Give ``write`` low on the lookup of a partial write, because only a read lookup returns the stored tag.
 
 Increments
 ----------
@@ -147,9 +147,42 @@ An increment is answered exactly ``CTR_INCR_LATENCY`` (2) cycles after it is acc
 Walks
 -----
 
-One walk runs at a time, and the lookups of every page wait for it. It probes the counter block and then each node above it until it finds one on chip, or reaches the root. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
+One walk runs at a time, and the lookups of every page wait for it. A walk starts only while no write-back chain runs. It probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
 
-Verified and pristine lines are installed clean. A fill that would evict a dirty line is refused, because dirty counter blocks and nodes are not written back yet. A refused node is dropped, and a refused counter block ends the walk with every lookup of its page answered ``CTR_FAULT`` and no fault logged.
+Verified and pristine lines are installed clean. A node fill that would evict a dirty line is refused and the node is dropped clean. A counter block fill waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer.
+
+Eviction buffer
+---------------
+
+The eviction buffer holds dirty counter blocks and nodes on their way to DRAM, in ``EVB_ENTRIES`` entries (16 in the large build, 12 in the small build) whose keys are compared in flops. An entry is free, open or sealed. A dirty victim is taken only into a reserved chain of ``TREE_LEVELS + 1`` entries (8 or 6), so at most one chain runs at a time and the buffer never fills with chains that wait for each other.
+
+The chain of a victim probes its parent, then each level above, in the cache and in the buffer, until it finds one in the cache or reaches the root. A level found sealed in the buffer makes the chain wait until that entry retires and probe again. The levels between the victim and the first cached ancestor are then brought into open entries from the top down, each fetched (ID class ``MEM_CLASS_META``, index 32 + entry) and checked against the slot above it, or created as zeros under a zero slot. From the victim upward each line then gets its tag from the tagger (a node first raises its version by one), is sealed, and has the tag placed in its parent: an open entry of the chain, the cached ancestor through a slot update that marks it dirty, or the root. A sealed entry is written to DRAM with every strobe (index 48 + entry) and retires when memory has acknowledged the write and its parent holds its tag. Until then lookups and walks find it and read it, and nothing writes it.
+
+Parent fetches and tag requests of the chain go ahead of those of the walk. Slot updates of the chain go ahead of increments on the update port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Outcome
+   * - Write-back answered with an error
+     - Fault type 5 for the line, and the entry retires.
+   * - Parent fetch error, parent mismatch, tagger ``no_key`` or a cached ancestor that left
+     - The open entries of the chain are freed, fault type 7 is logged for the line, and the tree enters the failed state.
+   * - Tree initialization
+     - The chain stops at its next step, no entry is written, and the buffer is cleared with the cache.
+
+In the failed state ``mde_tree_failed_o`` is high and every counter lookup is answered ``CTR_UNAVAILABLE`` until the next tree initialization.
+
+Commit
+------
+
+The re-encryption job commits a page through ``trk_mde_commit_i`` (page and major). The engine looks the counter block up with a hold, walking it in first when it is not cached, reads the whole block, and then writes the major plus one and seven zero slices through the update port, so the block is dirty afterwards. Increments are refused from the read to the last write. The answer gives ``CTR_OK`` with the 64 minors the block held, ``CTR_FAULT`` when the walk fails or the block holds another major, and ``CTR_UNAVAILABLE`` when the tree is not open. An increment at the old major answers RETRY from then on. One commit runs at a time, and a commit of a cached block is answered 14 cycles after it is offered.
+
+Tag read
+--------
+
+The job reads one tag line of a page through ``trk_mde_tag_read_i`` (page and part, lines 8 x part to 8 x part + 7). The engine looks up the eight tags in turn on the tag port whenever the lookup pipeline leaves it free. A tag line that is not on chip is fetched as for a lookup, and the read waits for the fill and looks up again. Reads are taken one at a time, so answers come in request order. The answer gives ``CTR_OK`` with the eight tags, ``CTR_FAULT`` when the fetch returns an error (fault type 4), and ``CTR_UNAVAILABLE`` when the tree is not open. A read of a tag line on chip is answered 17 cycles after it is offered.
 
 Tag lines
 ---------
@@ -159,7 +192,7 @@ A tag write from the tracker goes into the tag-line array without a fetch. A dir
 Tree initialization
 -------------------
 
-A TREE_CMD write or a zeroize of the tree key slot starts an initialization when none runs. Waiting and new lookups are answered ``CTR_UNAVAILABLE``, and increments RETRY. The engine waits until ``trk_mde_ctr_held_i`` is low, no tag write is offered, the walk is idle and no fetch or write-back is outstanding. It then pulses ``mde_tree_init_o`` for one cycle and clears both arrays without a write-back, asks the randomness unit for a 96-bit epoch, and on its arrival clears the root and the failed state and sets the tree ready. After reset the tree is not ready until the first initialization.
+A TREE_CMD write or a zeroize of the tree key slot starts an initialization when none runs. Waiting and new lookups are answered ``CTR_UNAVAILABLE``, and increments RETRY. The engine waits until ``trk_mde_ctr_held_i`` is low, no tag write is offered, the walk, the chain and the commit are idle and no fetch or write-back is outstanding. It then pulses ``mde_tree_init_o`` for one cycle and clears both arrays without a write-back, asks the randomness unit for a 96-bit epoch, and on its arrival clears the root and the failed state and sets the tree ready. After reset the tree is not ready until the first initialization.
 
 Faults and counters
 -------------------
@@ -176,7 +209,9 @@ Faults are raised with the internal bit, the tree key slot and the address of th
    * - 4
      - a counter block, node or tag line fetch returns an error
    * - 5
-     - a tag line write-back returns an error; the hold entry is released
+     - a tag line, counter block or node write-back returns an error, and its hold or buffer entry is released
+   * - 7
+     - a write-back chain is discarded
    * - 8
      - the tagger answers ``no_key`` for a fetched line
 
@@ -187,12 +222,13 @@ Testbench
 
 ``make test-mdc`` builds ``dv/mdc/cie_mdc_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mdc_seeds.txt``. The bench keeps its own model of the lines on chip, the newest value of every tag and the memory copy, and checks every answer against it. Directed tests name the rule they check. Add ``+trace`` to a run to print every request and answer.
 
-``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference, because nothing else sets it yet. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench.
+``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference. A random test over a footprint of four times the cache's lines runs with continuous evictions and write-back chains, and every line it wrote is read back through walks that verify the written blocks and nodes. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench.
 
 Limits
 ======
 
 - Only the small build has been through synthesis, inside the engine. With the scripts of ``make synth`` run on ``cie_mde`` as the top, with the same third-of-a-cycle budget on every port, it met 2222 ps with 207 ps of slack and 62,454 µm² of standard cells. Its sixteen 4,096-bit slices stay in flops under the flow's macro rule and make up most of that area. The large build has not been synthesized.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
-- Dirty counter blocks and nodes are never written back, so the root and every parent slot stay zero in normal use, and a page whose counter block finds its set full of dirty blocks is answered ``CTR_FAULT``. The eviction buffer, write-back chains and the tree-failed state are not built.
-- One walk runs at a time, so misses of different pages are served one after another. There are no walk slots and no pending-fetch table, which a single walk does not need.
+- One walk or one chain runs at a time, so misses and evictions are served one after another. There are no walk slots and no pending-fetch table, which a single walk that never overlaps a chain does not need.
+- A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
+- A counter block in the eviction buffer is not answered from there. Its lookups wait until the entry retires and the block is fetched again.

@@ -7,4 +7,5 @@ rtl/mdc/cie_mdc.sv
 rtl/mde/cie_mde_pkg.sv
 rtl/mde/cie_mde_mem.sv
 rtl/mde/cie_mde_walk.sv
+rtl/mde/cie_mde_evb.sv
 rtl/mde/cie_mde.sv

@@ -30,6 +30,16 @@ module cie_mde_tb;
   logic tag_ready;
   ctr_tag_write_t tag_req;
   logic ctr_held;
+  logic commit_valid;
+  logic commit_ready;
+  ctr_commit_t commit_req;
+  logic commit_answer_valid;
+  ctr_commit_answer_t commit_answer;
+  logic tag_read_valid;
+  logic tag_read_ready;
+  ctr_tag_read_t tag_read_req;
+  logic tag_read_answer_valid;
+  ctr_tag_read_answer_t tag_read_answer;
   logic mem_req_valid;
   mem_req_t mem_req;
   logic mem_req_ready;
@@ -63,53 +73,63 @@ module cie_mde_tb;
   mde_count_t count;
 
   cie_mde u_dut (
-      .clk_i                      (clk),
-      .rst_ni                     (rst_n),
-      .trk_mde_lookup_valid_i     (lookup_valid),
-      .mde_trk_lookup_ready_o     (lookup_ready),
-      .trk_mde_lookup_i           (lookup_req),
-      .mde_trk_answer_valid_o     (answer_valid),
-      .mde_trk_answer_o           (answer),
-      .trk_mde_incr_valid_i       (incr_valid),
-      .mde_trk_incr_ready_o       (incr_ready),
-      .trk_mde_incr_i             (incr_req),
-      .mde_trk_incr_answer_valid_o(incr_answer_valid),
-      .mde_trk_incr_answer_o      (incr_answer),
-      .trk_mde_tag_valid_i        (tag_valid),
-      .mde_trk_tag_ready_o        (tag_ready),
-      .trk_mde_tag_i              (tag_req),
-      .trk_mde_ctr_held_i         (ctr_held),
-      .mde_mem_req_valid_o        (mem_req_valid),
-      .mde_mem_req_o              (mem_req),
-      .mem_mde_req_ready_i        (mem_req_ready),
-      .mde_mem_wbeat_valid_o      (mem_wbeat_valid),
-      .mde_mem_wbeat_o            (mem_wbeat),
-      .mem_mde_wbeat_ready_i      (mem_wbeat_ready),
-      .mem_mde_rbeat_valid_i      (mem_rbeat_valid),
-      .mem_mde_rbeat_i            (mem_rbeat),
-      .mem_mde_bresp_valid_i      (mem_bresp_valid),
-      .mem_mde_bresp_i            (mem_bresp),
-      .mde_tag_req_valid_o        (meta_tag_req_valid),
-      .tag_mde_req_ready_i        (meta_tag_ready),
-      .mde_tag_req_o              (meta_tag_req),
-      .tag_mde_answer_valid_i     (meta_tag_answer_valid),
-      .tag_mde_answer_i           (meta_tag_answer),
-      .regs_mde_cfg_i             (cfg),
-      .regs_mde_tree_cmd_i        (tree_cmd),
-      .ks_zeroize_valid_i         (zeroize_valid),
-      .ks_zeroize_slot_i          (zeroize_slot),
-      .mde_tree_ready_o           (tree_ready),
-      .mde_tree_init_busy_o       (tree_busy),
-      .mde_tree_failed_o          (tree_failed),
-      .mde_ctr_open_o             (ctr_open),
-      .mde_tree_init_o            (tree_init),
-      .mde_ks_epoch_o             (ks_epoch),
-      .mde_rng_epoch_req_o        (epoch_req),
-      .rng_mde_epoch_valid_i      (epoch_valid),
-      .rng_mde_epoch_i            (epoch),
-      .mde_fault_valid_o          (fault_valid),
-      .mde_fault_o                (fault),
-      .mde_count_o                (count)
+      .clk_i                          (clk),
+      .rst_ni                         (rst_n),
+      .trk_mde_lookup_valid_i         (lookup_valid),
+      .mde_trk_lookup_ready_o         (lookup_ready),
+      .trk_mde_lookup_i               (lookup_req),
+      .mde_trk_answer_valid_o         (answer_valid),
+      .mde_trk_answer_o               (answer),
+      .trk_mde_incr_valid_i           (incr_valid),
+      .mde_trk_incr_ready_o           (incr_ready),
+      .trk_mde_incr_i                 (incr_req),
+      .mde_trk_incr_answer_valid_o    (incr_answer_valid),
+      .mde_trk_incr_answer_o          (incr_answer),
+      .trk_mde_tag_valid_i            (tag_valid),
+      .mde_trk_tag_ready_o            (tag_ready),
+      .trk_mde_tag_i                  (tag_req),
+      .trk_mde_ctr_held_i             (ctr_held),
+      .trk_mde_commit_valid_i         (commit_valid),
+      .mde_trk_commit_ready_o         (commit_ready),
+      .trk_mde_commit_i               (commit_req),
+      .mde_trk_commit_answer_valid_o  (commit_answer_valid),
+      .mde_trk_commit_answer_o        (commit_answer),
+      .trk_mde_tag_read_valid_i       (tag_read_valid),
+      .mde_trk_tag_read_ready_o       (tag_read_ready),
+      .trk_mde_tag_read_i             (tag_read_req),
+      .mde_trk_tag_read_answer_valid_o(tag_read_answer_valid),
+      .mde_trk_tag_read_answer_o      (tag_read_answer),
+      .mde_mem_req_valid_o            (mem_req_valid),
+      .mde_mem_req_o                  (mem_req),
+      .mem_mde_req_ready_i            (mem_req_ready),
+      .mde_mem_wbeat_valid_o          (mem_wbeat_valid),
+      .mde_mem_wbeat_o                (mem_wbeat),
+      .mem_mde_wbeat_ready_i          (mem_wbeat_ready),
+      .mem_mde_rbeat_valid_i          (mem_rbeat_valid),
+      .mem_mde_rbeat_i                (mem_rbeat),
+      .mem_mde_bresp_valid_i          (mem_bresp_valid),
+      .mem_mde_bresp_i                (mem_bresp),
+      .mde_tag_req_valid_o            (meta_tag_req_valid),
+      .tag_mde_req_ready_i            (meta_tag_ready),
+      .mde_tag_req_o                  (meta_tag_req),
+      .tag_mde_answer_valid_i         (meta_tag_answer_valid),
+      .tag_mde_answer_i               (meta_tag_answer),
+      .regs_mde_cfg_i                 (cfg),
+      .regs_mde_tree_cmd_i            (tree_cmd),
+      .ks_zeroize_valid_i             (zeroize_valid),
+      .ks_zeroize_slot_i              (zeroize_slot),
+      .mde_tree_ready_o               (tree_ready),
+      .mde_tree_init_busy_o           (tree_busy),
+      .mde_tree_failed_o              (tree_failed),
+      .mde_ctr_open_o                 (ctr_open),
+      .mde_tree_init_o                (tree_init),
+      .mde_ks_epoch_o                 (ks_epoch),
+      .mde_rng_epoch_req_o            (epoch_req),
+      .rng_mde_epoch_valid_i          (epoch_valid),
+      .rng_mde_epoch_i                (epoch),
+      .mde_fault_valid_o              (fault_valid),
+      .mde_fault_o                    (fault),
+      .mde_count_o                    (count)
   );
 
   initial begin
@@ -215,6 +235,8 @@ module cie_mde_tb;
   // memory model: counter blocks and nodes by line, tags by line and slot
   line_data_t meta_image[line_addr_t];
   int unsigned meta_reads;
+  int unsigned meta_writes;
+  bit meta_written[line_addr_t];
   data_tag_t memory[line_addr_t][SLICES];
   int unsigned reads_out[line_addr_t];
   int unsigned writes_out[line_addr_t];
@@ -316,6 +338,11 @@ module cie_mde_tb;
       end
       tag_pending.push_back(pending);
       tag_requests++;
+      if (trace) begin
+        $display("[mde] %0d tag op %h kind %0d object %h epoch %h nonce %h: %h", cycle,
+                 meta_tag_req.op, meta_tag_req.kind, meta_tag_req.object, meta_tag_req.epoch,
+                 meta_tag_req.nonce, pending.answer.value);
+      end
     end
   endtask
 
@@ -533,7 +560,7 @@ module cie_mde_tb;
     end
     for (int e = 0; e < ENTRIES; e++) begin
       if (entry[e].state == ENTRY_IDLE && new_ops && $urandom_range(99) < 30) begin
-        page_idx_t page = page_idx_t'($urandom_range(pages - 1));
+        page_idx_t page = page_base + page_idx_t'($urandom_range(pages - 1));
         line_idx_t line = line_idx_t'($urandom_range(LINES_PER_PAGE - 1));
         if (!(line_busy.exists(
                 page
@@ -646,15 +673,23 @@ module cie_mde_tb;
   task automatic memory_accept();
     if (mem_req_valid && mem_req_ready) begin
       line_addr_t addr = mem_req.line_addr;
-      check(
-          mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_TAG || (mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_META
-            && !mem_req.write),
-          "memory access outside the tag class or a metadata write");
+      check(mem_req.id[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META},
+            "memory access outside the tag and metadata classes");
       if (mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_META) begin
-        meta_reads++;
+        if (trace) begin
+          $display("[mde] %0d metadata %s %h id %h", cycle, mem_req.write ? "write" : "fetch",
+                   mem_req.line_addr, mem_req.id);
+        end
+        if (mem_req.write) begin
+          meta_writes++;
+          check(mem_req.line_addr >= line_addr_t'(CTR_BASE >> LINE_OFFSET_W),
+                "metadata write below the counter area");
+        end else begin
+          meta_reads++;
+        end
       end
       check((writes_out.exists(addr) ? writes_out[addr] : 0) == 0, $sformatf(
-            "access to tag line %h while a write to it is outstanding", addr));
+            "access to line %h while a write to it is outstanding", addr));
       if (mem_req.write) begin
         check((reads_out.exists(addr) ? reads_out[addr] : 0) == 0, $sformatf(
               "write to tag line %h while a read of it is outstanding", addr));
@@ -682,15 +717,30 @@ module cie_mde_tb;
         fail("write beat without a write address");
       end else begin
         mem_write_t write = mem_write_q[0];
-        for (int k = 0; k < DATA_W / 64; k++) begin
-          int unsigned slot = write.beat * (DATA_W / 64) + k;
-          void'(memory_tag(write.line_addr, slot));
-          check(mem_wbeat.strb[k*8+:8] == 8'h00 || mem_wbeat.strb[k*8+:8] == 8'hFF,
-                "tag strobes not whole tags");
-          if (mem_wbeat.strb[k*8] && !write.error) begin
-            memory[write.line_addr][slot] = mem_wbeat.data[k*64+:64];
+        if (write.id[MEM_ID_W-1-:2] == MEM_CLASS_META) begin
+          check(&mem_wbeat.strb, "metadata write beat without every strobe");
+          if (trace) begin
+            $display("[mde] %0d metadata data %h: %h", cycle, write.line_addr, mem_wbeat.data);
           end
-        end
+          if (!write.error) begin
+            meta_written[write.line_addr] = 1'b1;
+            if (!meta_image.exists(write.line_addr)) begin
+              meta_image[write.line_addr] = '0;
+            end
+            for (int k = 0; k < DATA_W / 64; k++) begin
+              meta_image[write.line_addr][write.beat*(DATA_W/64)+k] = mem_wbeat.data[k*64+:64];
+            end
+          end
+        end else
+          for (int k = 0; k < DATA_W / 64; k++) begin
+            int unsigned slot = write.beat * (DATA_W / 64) + k;
+            void'(memory_tag(write.line_addr, slot));
+            check(mem_wbeat.strb[k*8+:8] == 8'h00 || mem_wbeat.strb[k*8+:8] == 8'hFF,
+                  "tag strobes not whole tags");
+            if (mem_wbeat.strb[k*8] && !write.error) begin
+              memory[write.line_addr][slot] = mem_wbeat.data[k*64+:64];
+            end
+          end
         if (write.beat == BEATS - 1) begin
           write.due = cycle + longint'($urandom_range(3, 20));
           mem_bresp_q.push_back(write);
@@ -734,6 +784,7 @@ module cie_mde_tb;
   // every cycle: outputs of this cycle, inputs of this cycle, acceptances
   int unsigned write_percent;
   int unsigned pages;
+  page_idx_t page_base;
   bit new_ops;
 
   always @(negedge clk) begin
@@ -774,6 +825,13 @@ module cie_mde_tb;
       tick();
       if (cycle - start > 20000) begin
         fail($sformatf("%s: requests still in flight after 20000 cycles", what));
+        $display("[mde] walk %0d, chain %0d, %0d entries free, commit %0d, tag read %0d",
+                 u_dut.u_walk.state_q, u_dut.u_evb.chain_state_q, u_dut.u_evb.free_count,
+                 u_dut.commit_state_q, u_dut.read_state_q);
+        for (int e = 0; e < ENTRIES; e++) begin
+          $display("[mde] entry %0d state %0d page %0d wait %0d", e, entry[e].state, entry[e].page,
+                   u_dut.wait_state_q[e]);
+        end
         return;
       end
     end
@@ -888,8 +946,10 @@ module cie_mde_tb;
   endtask
 
   task automatic test_random(string name, int unsigned ops, int unsigned percent_writes,
-                             int unsigned page_count);
+                             int unsigned page_count, int unsigned line_step = 3);
     int unsigned checks_before = checks;
+    int unsigned meta_reads_before = meta_reads;
+    int unsigned meta_writes_before = meta_writes;
     int unsigned target = done_ops + ops;
     longint unsigned start = cycle;
     int unsigned reads_before = mem_reads;
@@ -906,10 +966,10 @@ module cie_mde_tb;
       end
     end
     drain(name);
-    // read back every line of the footprint
+    // read back lines of every page in the footprint
     write_percent = 0;
     for (int p = 0; p < page_count; p++) begin
-      for (int l = 0; l < LINES_PER_PAGE; l += 3) begin
+      for (int l = p % line_step; l < LINES_PER_PAGE; l += line_step) begin
         ctr_status_e status;
         one_op(page_idx_t'(p), line_idx_t'(l), 1'b0, status);
         check(status == CTR_OK, $sformatf("read-back of page %0d line %0d failed", p, l));
@@ -918,13 +978,16 @@ module cie_mde_tb;
     $display(
         "[mde] %s: %0d operations, %0d increments, %0d tag fetches, %0d tag writes, %0d cycles",
         name, ops, increments, mem_reads - reads_before, mem_writes - writes_before, cycle - start);
+    $display("[mde] %s: %0d metadata fetches, %0d metadata write-backs", name,
+             meta_reads - meta_reads_before, meta_writes - meta_writes_before);
     test_end(name, checks_before);
   endtask
 
-  // fill one counter set with dirty blocks, then one more block misses for room
+  // fill one counter set with dirty blocks, then one more block evicts one of them
   task automatic test_no_space();
     int unsigned checks_before = checks;
     int unsigned faults = faults_seen;
+    int unsigned writes = meta_writes;
     ctr_status_e status;
     test_begin("dirty_set_full");
     tree_initialize(1'b0);
@@ -932,16 +995,17 @@ module cie_mde_tb;
       one_op(page_idx_t'(5 + w * MDC_SETS), 1, 1'b1, status);
       check(status == CTR_OK, $sformatf("write to way %0d failed", w));
     end
-    allow_fault = 1'b1;
     one_op(page_idx_t'(5 + MDC_WAYS * MDC_SETS), 1, 1'b0, status);
-    allow_fault = 1'b0;
-    check(status == CTR_FAULT, "lookup that needs a dirty eviction not answered CTR_FAULT");
-    tick(10);
+    check(status == CTR_OK, "lookup that needs a dirty eviction not answered CTR_OK");
+    drain("dirty eviction");
+    tick(50);
+    check(meta_writes > writes, "no metadata write-back for a dirty eviction");
     check(faults_seen == faults, "a fault was logged for a full set");
     for (int w = 0; w < MDC_WAYS; w++) begin
       one_op(page_idx_t'(5 + w * MDC_SETS), 1, 1'b0, status);
-      check(status == CTR_OK, $sformatf("read of way %0d after the refusal failed", w));
+      check(status == CTR_OK, $sformatf("read of way %0d after the eviction failed", w));
     end
+    $display("[mde] dirty_set_full: %0d metadata write-backs", meta_writes - writes);
     test_end("dirty_set_full", checks_before);
   endtask
 
@@ -1120,6 +1184,258 @@ module cie_mde_tb;
     test_end("increment_limits", checks_before);
   endtask
 
+  // commit a page's block to the next major and check the minors it held
+  task automatic commit_page(page_idx_t page, major_t major, output ctr_commit_answer_t result);
+    longint unsigned start = cycle;
+    commit_req   = '{page: page, major: major};
+    commit_valid = 1'b1;
+    while (!commit_ready && cycle - start < 1000) begin
+      tick();
+    end
+    tick();
+    commit_valid = 1'b0;
+    while (!commit_answer_valid && cycle - start < 5000) begin
+      tick();
+    end
+    check(commit_answer_valid, $sformatf("commit of page %0d not answered", page));
+    result = commit_answer;
+    last_latency = int'(cycle - start);
+    tick();
+  endtask
+
+  task automatic test_commit();
+    int unsigned checks_before = checks;
+    ctr_status_e status;
+    ctr_commit_answer_t result;
+    major_t old_major;
+    int unsigned retries = incr_retries;
+    test_begin("commit");
+    tree_initialize(1'b0);
+    for (int n = 0; n < 12; n++) begin
+      for (int w = 0; w <= n % 3; w++) begin
+        one_op(12, line_idx_t'(n * 5), 1'b1, status);
+      end
+    end
+    old_major = counter_of(12, 0).major;
+    commit_page(12, old_major, result);
+    check(result.status == CTR_OK, $sformatf("commit answered status %0d", result.status));
+    $display("[mde] commit of a cached block answered after %0d cycles", last_latency);
+    for (int n = 0; n < LINES_PER_PAGE; n++) begin
+      check(result.minors[n] == counter_of(12, line_idx_t'(n)).minor, $sformatf(
+            "commit minor %0d is %0d, expected %0d",
+            n,
+            result.minors[n],
+            counter_of(
+                12, line_idx_t'(n)
+            ).minor
+            ));
+      counter_model[12][line_idx_t'(n)] = '{major: old_major + 1'b1, minor: '0};
+      tag_unknown[12][line_idx_t'(n)]   = 1'b1;
+    end
+    one_op(12, 7, 1'b0, status);
+    check(status == CTR_OK, "read after the commit failed");
+    // an increment at the old major retries once
+    major_offset = '1;
+    one_op(12, 9, 1'b1, status);
+    check(status == CTR_OK && incr_retries == retries + 1,
+          "increment at the major before the commit not answered RETRY once");
+    // a commit at a major the block does not hold is refused
+    allow_fault = 1'b1;
+    commit_page(12, old_major, result);
+    allow_fault = 1'b0;
+    check(result.status == CTR_FAULT, "commit at a stale major not answered CTR_FAULT");
+    // a block that has left the cache is walked in first
+    write_percent = 60;
+    pages = 4 * MDC_LINES;
+    new_ops = 1'b1;
+    tick(4000);
+    drain("traffic before the second commit");
+    old_major = counter_of(12, 0).major;
+    commit_page(12, old_major, result);
+    check(result.status == CTR_OK, "commit of a block after traffic failed");
+    for (int n = 0; n < LINES_PER_PAGE; n++) begin
+      check(result.minors[n] == counter_of(12, line_idx_t'(n)).minor, $sformatf(
+            "second commit minor %0d is %0d, expected %0d",
+            n,
+            result.minors[n],
+            counter_of(
+                12, line_idx_t'(n)
+            ).minor
+            ));
+      counter_model[12][line_idx_t'(n)] = '{major: old_major + 1'b1, minor: '0};
+      tag_unknown[12][line_idx_t'(n)]   = 1'b1;
+    end
+    $display("[mde] commit after traffic answered after %0d cycles", last_latency);
+    one_op(12, 3, 1'b1, status);
+    check(status == CTR_OK && counter_of(12, 3).minor == 1, "write after the second commit failed");
+    test_end("commit", checks_before);
+  endtask
+
+  // read one tag line of a page through the re-encryption job's port
+  task automatic read_tags(page_idx_t page, int unsigned part, output ctr_tag_read_answer_t result);
+    longint unsigned start = cycle;
+    tag_read_req   = '{page: page, part: $bits(tag_read_req.part)'(part)};
+    tag_read_valid = 1'b1;
+    while (!tag_read_ready && cycle - start < 1000) begin
+      tick();
+    end
+    tick();
+    tag_read_valid = 1'b0;
+    while (!tag_read_answer_valid && cycle - start < 5000) begin
+      tick();
+    end
+    check(tag_read_answer_valid, $sformatf("tag read of page %0d part %0d not answered", page, part
+          ));
+    result = tag_read_answer;
+    last_latency = int'(cycle - start);
+    tick();
+  endtask
+
+  function automatic void check_tags(page_idx_t page, int unsigned part,
+                                     ctr_tag_read_answer_t result, string when);
+    check(result.status == CTR_OK, $sformatf("%s: tag read answered status %0d", when, result.status
+          ));
+    for (int i = 0; i < 8; i++) begin
+      line_idx_t line = line_idx_t'(8 * part + i);
+      if (counter_of(page, line) != '0 && !tag_unknown[page][line]) begin
+        check(result.tags[i] == tag_model[page][line], $sformatf(
+              "%s: tag of page %0d line %0d is %h, expected %h",
+              when,
+              page,
+              line,
+              result.tags[i],
+              tag_model[page][line]
+              ));
+      end
+    end
+  endfunction
+
+  task automatic test_tag_read();
+    int unsigned checks_before = checks;
+    ctr_status_e status;
+    ctr_tag_read_answer_t result;
+    test_begin("tag_read");
+    tree_initialize(1'b0);
+    for (int n = 8; n < 16; n++) begin
+      one_op(20, line_idx_t'(n), 1'b1, status);
+    end
+    one_op(20, 30, 1'b1, status);
+    read_tags(20, 1, result);
+    check_tags(20, 1, result, "tags on chip");
+    $display("[mde] tag read of a line on chip answered after %0d cycles", last_latency);
+    read_tags(20, 3, result);
+    check_tags(20, 3, result, "partly written line");
+    // push the tag lines out with traffic elsewhere, then read them from memory
+    write_percent = 80;
+    pages = 4 * MDC_LINES;
+    page_base = page_idx_t'(1000);
+    new_ops = 1'b1;
+    tick(6000);
+    drain("traffic before the tag read");
+    page_base = '0;
+    read_tags(20, 1, result);
+    check_tags(20, 1, result, "tags after eviction");
+    $display("[mde] tag read after eviction answered after %0d cycles", last_latency);
+    test_end("tag_read", checks_before);
+  endtask
+
+  function automatic line_addr_t path_addr(int level, page_idx_t page);
+    return level == 0 ? block_addr(page) : node_addr(level, page);
+  endfunction
+
+  // Write one page, write its whole path back with traffic in another top
+  // subtree, then flip each level in memory from the top down and expect the
+  // walk to stop there.
+  task automatic test_memory_flips();
+    int unsigned checks_before = checks;
+    page_idx_t page = 77;
+    ctr_status_e status;
+    longint unsigned start;
+    bit all_written;
+    test_begin("memory_flips");
+    tree_initialize(1'b0);
+    for (int n = 0; n < 10; n++) begin
+      one_op(page, line_idx_t'(n * 6), 1'b1, status);
+    end
+    meta_written.delete();
+    write_percent = 70;
+    pages = 4 * MDC_LINES;
+    page_base = page_idx_t'(1) << (PAGES_LOG2 - 1);
+    new_ops = 1'b1;
+    start = cycle;
+    do begin
+      tick(500);
+      all_written = 1'b1;
+      for (int level = 0; level <= TREE_LEVELS; level++) begin
+        all_written &= meta_written.exists(path_addr(level, page));
+      end
+    end while (!all_written && cycle - start < 600000);
+    drain("traffic before the flips");
+    page_base = '0;
+    check(all_written, "the path of the page was not written back");
+    $display("[mde] memory_flips: path written back after %0d cycles", cycle - start);
+    for (int level = TREE_LEVELS; level >= 0; level--) begin
+      line_addr_t  target = path_addr(level, page);
+      line_data_t  saved = meta_image[target];
+      int unsigned faults = faults_seen;
+      meta_image[target][1] = meta_image[target][1] ^ 64'h0000_0100_0000_0000;
+      allow_fault = 1'b1;
+      one_op(page, 6, 1'b0, status);
+      allow_fault = 1'b0;
+      tick(10);
+      check(status == CTR_FAULT, $sformatf("flip of level %0d not answered CTR_FAULT", level));
+      check(faults_seen == faults + 1, $sformatf(
+            "flip of level %0d: %0d faults", level, faults_seen - faults));
+      if (fault_log.size() > 0) begin
+        fault_event_t last = fault_log[$];
+        check(
+            last.kind == (level == 0 ? FAULT_BLOCK_TAG : FAULT_NODE_TAG) && last.line_addr == target,
+            $sformatf("flip of level %0d: fault type %0d at %h", level, last.kind, last.line_addr));
+      end
+      meta_image[target] = saved;
+    end
+    one_op(page, 6, 1'b0, status);
+    check(status == CTR_OK, "read after the flips were undone failed");
+    for (int n = 0; n < 10; n++) begin
+      one_op(page, line_idx_t'(n * 6), 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of line %0d failed", n * 6));
+    end
+    test_end("memory_flips", checks_before);
+  endtask
+
+  // A chain that cannot tag its victim is discarded and fails the tree.
+  task automatic test_chain_discard();
+    int unsigned checks_before = checks;
+    int unsigned faults;
+    ctr_status_e status;
+    test_begin("chain_discard");
+    tree_initialize(1'b0);
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      one_op(page_idx_t'(5 + w * MDC_SETS), 2, 1'b1, status);
+    end
+    faults = faults_seen;
+    tagger_no_key = 1'b1;
+    allow_unavailable = 1'b1;
+    one_op(page_idx_t'(5 + MDC_WAYS * MDC_SETS), 2, 1'b0, status);
+    tick(200);
+    tagger_no_key = 1'b0;
+    check(tree_failed && !ctr_open, "tree not failed after a discarded chain");
+    check(faults_seen == faults + 1, $sformatf(
+          "%0d faults for a discarded chain", faults_seen - faults));
+    if (fault_log.size() > 0) begin
+      check(fault_log[$].kind == FAULT_CHAIN_DISCARD && fault_log[$].internal, $sformatf(
+            "discard fault type %0d", fault_log[$].kind));
+    end
+    one_op(5, 2, 1'b0, status);
+    check(status == CTR_UNAVAILABLE, "lookup in the failed state not answered CTR_UNAVAILABLE");
+    allow_unavailable = 1'b0;
+    tree_initialize(1'b1);
+    check(!tree_failed, "tree still failed after an initialization");
+    one_op(5, 2, 1'b0, status);
+    check(status == CTR_OK, "lookup after the initialization failed");
+    test_end("chain_discard", checks_before);
+  endtask
+
   // start an initialization while many reads wait for slow tag line fetches
   task automatic test_init_with_tag_waiters();
     int unsigned checks_before = checks;
@@ -1183,6 +1499,10 @@ module cie_mde_tb;
     incr_valid = 1'b0;
     tag_valid = 1'b0;
     ctr_held = 1'b0;
+    commit_valid = 1'b0;
+    commit_req = '0;
+    tag_read_valid = 1'b0;
+    tag_read_req = '0;
     tree_cmd = 1'b0;
     zeroize_valid = 1'b0;
     zeroize_slot = '0;
@@ -1202,6 +1522,7 @@ module cie_mde_tb;
     new_ops = 1'b0;
     write_percent = 50;
     pages = 4;
+    page_base = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       entry[e].state = ENTRY_IDLE;
     end
@@ -1215,6 +1536,11 @@ module cie_mde_tb;
     test_increment_limits();
     test_random("random_small_footprint", 3000, 50, 4);
     test_random("random_cache_footprint", 6000, 60, MDC_SETS);
+    test_random("random_evicting_footprint", 4000, 60, 4 * MDC_LINES, 32);
+    test_commit();
+    test_tag_read();
+    test_memory_flips();
+    test_chain_discard();
     test_no_space();
     test_tag_errors();
     test_init_under_traffic(4);

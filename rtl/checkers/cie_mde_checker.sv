@@ -3,33 +3,38 @@
 module cie_mde_checker
   import cie_pkg::*;
 (
-    input logic             clk_i,
-    input logic             rst_ni,
-    input logic             trk_mde_lookup_valid_i,
-    input logic             mde_trk_lookup_ready_o,
-    input logic             trk_mde_incr_valid_i,
-    input logic             mde_trk_incr_ready_o,
-    input logic             mde_trk_incr_answer_valid_o,
-    input logic             mde_trk_answer_valid_o,
+    input logic                            clk_i,
+    input logic                            rst_ni,
+    input logic                            trk_mde_lookup_valid_i,
+    input logic                            mde_trk_lookup_ready_o,
+    input logic                            trk_mde_incr_valid_i,
+    input logic                            mde_trk_incr_ready_o,
+    input logic                            mde_trk_incr_answer_valid_o,
+    input logic                            mde_trk_answer_valid_o,
     // Only the status of an answer is checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input ctr_lookup_t      trk_mde_lookup_i,
-    input ctr_answer_t      mde_trk_answer_o,
-    input ctr_incr_answer_t mde_trk_incr_answer_o,
-    input mem_req_t         mde_mem_req_o,
+    input ctr_lookup_t                     trk_mde_lookup_i,
+    input ctr_answer_t                     mde_trk_answer_o,
+    input ctr_incr_answer_t                mde_trk_incr_answer_o,
+    input mem_req_t                        mde_mem_req_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic             trk_mde_ctr_held_i,
-    input logic             mde_mem_req_valid_o,
-    input logic             mde_tree_ready_o,
-    input logic             mde_tree_init_busy_o,
-    input logic             mde_tree_failed_o,
-    input logic             mde_ctr_open_o,
-    input logic             mde_tree_init_o,
-    input logic             mde_rng_epoch_req_o,
-    input logic             rng_mde_epoch_valid_i,
-    input logic             mde_fault_valid_o,
-    input logic             mdc_evict_valid
+    input logic                            trk_mde_ctr_held_i,
+    input logic                            mde_mem_req_valid_o,
+    input logic                            mde_tree_ready_o,
+    input logic                            mde_tree_init_busy_o,
+    input logic                            mde_tree_failed_o,
+    input logic                            mde_ctr_open_o,
+    input logic                            mde_tree_init_o,
+    input logic                            mde_rng_epoch_req_o,
+    input logic                            rng_mde_epoch_valid_i,
+    input logic                            mde_fault_valid_o,
+    input logic                            mdc_evict_valid,
+    input logic                            mdc_evict_ready,
+    input logic                            evb_hit,
+    input cie_mdc_pkg::mdc_lookup_status_e mdc_lookup_answer_status
 );
+  import cie_mdc_pkg::*;
+
 
   // Simulation starts flops at random values and an asynchronous reset held from
   // time zero takes effect only at the first edge, so reset checks start one edge in.
@@ -108,9 +113,14 @@ module cie_mde_checker
       mde_mem_req_valid_o |-> mde_mem_req_o.id[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META})
   else $error("memory request outside the metadata classes");
 
-  // Dirty counter blocks and nodes are never written back yet, so none may leave.
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !mdc_evict_valid)
-  else $error("dirty metadata line evicted without a write-back path");
+  // a dirty victim finds its chain reserved
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mdc_evict_valid |-> mdc_evict_ready)
+  else $error("dirty metadata line evicted without a reserved chain");
+
+  // one copy of a metadata line on chip
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      evb_hit |-> mdc_lookup_answer_status != LOOKUP_HIT)
+  else $error("metadata line held in both the cache and the eviction buffer");
 
 endmodule
 
@@ -137,5 +147,8 @@ bind cie_mde cie_mde_checker u_mde_checker (
     .mde_rng_epoch_req_o        (mde_rng_epoch_req_o),
     .rng_mde_epoch_valid_i      (rng_mde_epoch_valid_i),
     .mde_fault_valid_o          (mde_fault_valid_o),
-    .mdc_evict_valid            (mdc_evict_valid)
+    .mdc_evict_valid            (mdc_evict_valid),
+    .mdc_evict_ready            (mdc_evict_ready),
+    .evb_hit                    (evb_hit),
+    .mdc_lookup_answer_status   (mdc_lookup_answer.status)
 );

@@ -78,7 +78,7 @@ module cie_mdc_lines
   logic               [MDC_LINES-1:0] line_valid_q;
   logic               [MDC_LINES-1:0] line_dirty_q;
   logic               [MDC_LINES-1:0] line_held_q;
-  meta_tag_t                          line_tag_q        [MDC_LINES];
+  meta_tag_t          [MDC_LINES-1:0] line_tag_q;
   logic                               ready_q;
 
   // fill and victim
@@ -167,13 +167,13 @@ module cie_mdc_lines
 
   // RAM ports and forwarding
   slice_vec_t                         ram_rd_en;
-  mdc_line_t                          ram_rd_addr       [   SLICES];
-  slice_t                             ram_rd_data       [   SLICES];
+  mdc_line_t                          ram_rd_addr       [SLICES];
+  slice_t                             ram_rd_data       [SLICES];
   slice_vec_t                         ram_wr_en;
-  mdc_line_t                          ram_wr_addr       [   SLICES];
-  slice_t                             ram_wr_data       [   SLICES];
+  mdc_line_t                          ram_wr_addr       [SLICES];
+  slice_t                             ram_wr_data       [SLICES];
   slice_vec_t                         forward_q;
-  slice_t                             wr_data_q         [   SLICES];
+  slice_t                             wr_data_q         [SLICES];
   line_data_t                         slice_data;
 
   // accept requests from the cycle after reset

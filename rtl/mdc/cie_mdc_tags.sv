@@ -79,7 +79,7 @@ module cie_mdc_tags
 
   // line state, tags in the slice RAMs
   logic           [  TAG_LINES-1:0] line_valid_q;
-  tag_key_tag_t                     line_tag_q          [       TAG_LINES];
+  tag_key_tag_t   [  TAG_LINES-1:0] line_tag_q;
   slice_vec_t                       line_tag_valid_q    [       TAG_LINES];
   slice_vec_t                       line_tag_dirty_q    [       TAG_LINES];
   logic                             ready_q;

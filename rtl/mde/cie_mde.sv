@@ -9,20 +9,31 @@ module cie_mde
     input logic rst_ni,
 
     // tracker counter interface
-    input  logic             trk_mde_lookup_valid_i,
-    output logic             mde_trk_lookup_ready_o,
-    input  ctr_lookup_t      trk_mde_lookup_i,
-    output logic             mde_trk_answer_valid_o,
-    output ctr_answer_t      mde_trk_answer_o,
-    input  logic             trk_mde_incr_valid_i,
-    output logic             mde_trk_incr_ready_o,
-    input  ctr_incr_t        trk_mde_incr_i,
-    output logic             mde_trk_incr_answer_valid_o,
-    output ctr_incr_answer_t mde_trk_incr_answer_o,
-    input  logic             trk_mde_tag_valid_i,
-    output logic             mde_trk_tag_ready_o,
-    input  ctr_tag_write_t   trk_mde_tag_i,
-    input  logic             trk_mde_ctr_held_i,
+    input  logic                 trk_mde_lookup_valid_i,
+    output logic                 mde_trk_lookup_ready_o,
+    input  ctr_lookup_t          trk_mde_lookup_i,
+    output logic                 mde_trk_answer_valid_o,
+    output ctr_answer_t          mde_trk_answer_o,
+    input  logic                 trk_mde_incr_valid_i,
+    output logic                 mde_trk_incr_ready_o,
+    input  ctr_incr_t            trk_mde_incr_i,
+    output logic                 mde_trk_incr_answer_valid_o,
+    output ctr_incr_answer_t     mde_trk_incr_answer_o,
+    input  logic                 trk_mde_tag_valid_i,
+    output logic                 mde_trk_tag_ready_o,
+    input  ctr_tag_write_t       trk_mde_tag_i,
+    input  logic                 trk_mde_ctr_held_i,
+    // re-encryption job
+    input  logic                 trk_mde_commit_valid_i,
+    output logic                 mde_trk_commit_ready_o,
+    input  ctr_commit_t          trk_mde_commit_i,
+    output logic                 mde_trk_commit_answer_valid_o,
+    output ctr_commit_answer_t   mde_trk_commit_answer_o,
+    input  logic                 trk_mde_tag_read_valid_i,
+    output logic                 mde_trk_tag_read_ready_o,
+    input  ctr_tag_read_t        trk_mde_tag_read_i,
+    output logic                 mde_trk_tag_read_answer_valid_o,
+    output ctr_tag_read_answer_t mde_trk_tag_read_answer_o,
 
     // memory port
     output logic       mde_mem_req_valid_o,
@@ -104,140 +115,210 @@ module cie_mde
   endfunction
 
   // tree state
-  init_state_e                               init_state_q;
-  logic                                      ready_q;
-  logic                                      failed_q;
-  logic                                      open;
-  logic                                      init_start;
-  logic                                      init_quiet;
-  logic                                      waits_empty;
-  logic               [                95:0] epoch_q;
-  node_tag_t                                 root_q                  [      TREE_ARITY];
+  init_state_e                                 init_state_q;
+  logic                                        ready_q;
+  logic                                        failed_q;
+  logic                                        open;
+  logic                                        init_start;
+  logic                                        init_quiet;
+  logic                                        waits_empty;
+  logic                 [                95:0] epoch_q;
+  node_tag_t                                   root_q                  [      TREE_ARITY];
 
-  // Answer valids follow fixed latencies, and no dirty line is evicted yet.
+  // Answer valids follow fixed latencies.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      mdc_lookup_answer_valid;
-  logic                                      mdc_update_answer_valid;
-  logic                                      mdc_read_answer_valid;
-  logic                                      tag_answer_valid;
-  logic                                      mdc_evict_valid;
-  mdc_evict_t                                mdc_evict;
+  logic                                        mdc_lookup_answer_valid;
+  logic                                        mdc_update_answer_valid;
+  logic                                        mdc_read_answer_valid;
+  logic                                        tag_answer_valid;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic                                        mdc_evict_valid;
+  logic                                        mdc_evict_ready;
+  mdc_evict_t                                  mdc_evict;
 
   // metadata cache ports
-  logic                                      mdc_lookup_valid;
-  mdc_lookup_t                               mdc_lookup;
+  logic                                        mdc_lookup_valid;
+  mdc_lookup_t                                 mdc_lookup;
   // The held flag of a lookup answer is not used, because no line is held.
   /* verilator lint_off UNUSEDSIGNAL */
-  mdc_lookup_answer_t                        mdc_lookup_answer;
+  mdc_lookup_answer_t                          mdc_lookup_answer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      mdc_update_valid;
-  logic                                      mdc_update_ready;
-  mdc_update_t                               mdc_update;
-  mdc_update_answer_t                        mdc_update_answer;
-  logic                                      mdc_read_valid;
-  logic                                      mdc_read_ready;
-  mdc_read_t                                 mdc_read;
-  mdc_read_answer_t                          mdc_read_answer;
-  logic                                      mdc_fill_valid;
-  logic                                      mdc_fill_ready;
-  mdc_fill_t                                 mdc_fill;
-  logic                                      mdc_fill_refused;
-  logic                                      mdc_invalidate;
-  logic                                      tag_fill_valid;
-  logic                                      tag_fill_ready;
-  tag_fill_t                                 tag_fill;
-  logic                                      tag_fill_take;
-  logic                                      tag_lookup_valid;
-  logic                                      tag_lookup_ready;
-  tag_lookup_t                               tag_lookup;
-  tag_answer_t                               tag_answer;
-  logic                                      tag_writeback_valid;
-  logic                                      tag_writeback_ready;
-  tag_writeback_t                            tag_writeback;
-  logic                                      tag_ack_valid;
-  tag_hold_idx_t                             tag_ack_entry;
+  logic                                        mdc_update_valid;
+  logic                                        mdc_update_ready;
+  mdc_update_t                                 mdc_update;
+  mdc_update_answer_t                          mdc_update_answer;
+  logic                                        mdc_read_valid;
+  logic                                        mdc_read_ready;
+  mdc_read_t                                   mdc_read;
+  mdc_read_answer_t                            mdc_read_answer;
+  logic                                        mdc_fill_valid;
+  logic                                        mdc_fill_ready;
+  mdc_fill_t                                   mdc_fill;
+  logic                                        mdc_fill_refused;
+  logic                                        mdc_invalidate;
+  logic                                        tag_fill_valid;
+  logic                                        tag_fill_ready;
+  tag_fill_t                                   tag_fill;
+  logic                                        tag_fill_take;
+  logic                                        tag_lookup_valid;
+  logic                                        tag_lookup_ready;
+  tag_lookup_t                                 tag_lookup;
+  tag_answer_t                                 tag_answer;
+  logic                                        tag_writeback_valid;
+  logic                                        tag_writeback_ready;
+  tag_writeback_t                              tag_writeback;
+  logic                                        tag_ack_valid;
+  tag_hold_idx_t                               tag_ack_entry;
 
   // lookups waiting off the pipeline
-  wait_state_e                               wait_state_q            [        TRACKERS];
-  wait_entry_t                               wait_entry_q            [        TRACKERS];
-  trk_vec_t                                  replay_ready;
-  trk_idx_t                                  replay_idx;
-  logic                                      replay_take;
-  logic                                      new_turn_q;
+  wait_state_e                                 wait_state_q            [        TRACKERS];
+  wait_entry_t                                 wait_entry_q            [        TRACKERS];
+  trk_vec_t                                    replay_ready;
+  trk_idx_t                                    replay_idx;
+  logic                                        replay_take;
+  logic                                        new_turn_q;
+  trk_vec_t                                    first_q;
 
   // lookup pipeline
-  logic                                      walk_lookup;
-  logic                                      walk_read;
-  logic                                      lookup_take;
-  logic                                      p0_valid;
-  pipe_req_t                                 p0_req;
-  logic                                      p1_valid_q;
-  pipe_req_t                                 p1_req_q;
-  logic                                      p1_skip;
-  logic                                      p1_read;
-  logic                                      p1_miss;
-  logic                                      p1_walk_start;
-  logic                                      p1_wait;
-  wait_state_e                               p1_wait_state;
-  logic                                      p2_valid_q;
-  pipe_req_t                                 p2_req_q;
-  logic                                      p2_skip_q;
-  mdc_line_t                                 p2_line_q;
-  logic                                      p2_retry;
-  major_t                                    p2_major;
-  minor_t                                    p2_minor;
-  logic                                      p3_valid_q;
-  pipe_req_t                                 p3_req_q;
-  logic                                      p3_skip_q;
-  mdc_line_t                                 p3_line_q;
-  major_t                                    p3_major_q;
-  minor_t                                    p3_minor_q;
-  logic                                      p3_need_tag;
-  logic                                      p3_retry;
-  logic                                      p4_valid_q;
-  pipe_req_t                                 p4_req_q;
-  logic                                      p4_skip_q;
-  logic                                      p4_tag_q;
-  mdc_line_t                                 p4_line_q;
-  major_t                                    p4_major_q;
-  minor_t                                    p4_minor_q;
-  logic                                      p4_answer;
-  logic                                      p4_wait;
-  wait_state_e                               p4_wait_state;
-  logic                                      p4_fetch;
-  ctr_answer_t                               answer;
-  logic                                      answer_valid_q;
-  ctr_answer_t                               answer_q;
-  mdc_line_t                                 handle_q                [        TRACKERS];
+  logic                                        walk_lookup;
+  logic                                        walk_read;
+  logic                                        lookup_take;
+  logic                                        p0_valid;
+  pipe_req_t                                   p0_req;
+  logic                                        p1_valid_q;
+  pipe_req_t                                   p1_req_q;
+  logic                                        p1_skip;
+  logic                                        p1_read;
+  logic                                        p1_miss;
+  logic                                        p1_walk_start;
+  logic                                        p1_wait;
+  wait_state_e                                 p1_wait_state;
+  logic                                        p2_valid_q;
+  pipe_req_t                                   p2_req_q;
+  logic                                        p2_skip_q;
+  mdc_line_t                                   p2_line_q;
+  logic                                        p2_retry;
+  major_t                                      p2_major;
+  minor_t                                      p2_minor;
+  logic                                        p3_valid_q;
+  pipe_req_t                                   p3_req_q;
+  logic                                        p3_skip_q;
+  mdc_line_t                                   p3_line_q;
+  major_t                                      p3_major_q;
+  minor_t                                      p3_minor_q;
+  logic                                        p3_need_tag;
+  logic                                        p3_retry;
+  logic                                        p4_valid_q;
+  pipe_req_t                                   p4_req_q;
+  logic                                        p4_skip_q;
+  logic                                        p4_tag_q;
+  mdc_line_t                                   p4_line_q;
+  major_t                                      p4_major_q;
+  minor_t                                      p4_minor_q;
+  logic                                        p4_answer;
+  logic                                        p4_wait;
+  wait_state_e                                 p4_wait_state;
+  logic                                        p4_fetch;
+  ctr_answer_t                                 answer;
+  logic                                        answer_valid_q;
+  ctr_answer_t                                 answer_q;
+  mdc_line_t                                   handle_q                [        TRACKERS];
+
+  // eviction buffer and write-back chains
+  logic                                        chain_idle;
+  logic                                        chain_done;
+  logic                                        chain_lookup;
+  meta_key_t                                   chain_lookup_key;
+  logic                                        chain_read;
+  mdc_read_t                                   chain_read_req;
+  logic                                        chain_update;
+  mdc_update_t                                 chain_update_req;
+  logic                                        engine_lookup;
+  logic                                        engine_read;
+  logic                                        evb_room;
+  logic                                        evb_reserve;
+  logic                                        block_fill_done;
+  logic                                        evb_probe;
+  meta_key_t                                   evb_probe_key;
+  slot_idx_t                                   evb_probe_slot;
+  logic                                        evb_hit;
+  evb_idx_t                                    evb_entry;
+  node_tag_t                                   evb_slot_tag;
+  logic                 [     EVB_ENTRIES-1:0] evb_valid;
+  logic                                        root_write;
+  slot_idx_t                                   root_slot;
+  node_tag_t                                   root_tag;
+  logic                                        chain_fetch_valid;
+  mem_req_t                                    chain_fetch;
+  logic                                        walk_fetch_valid;
+  mem_req_t                                    walk_fetch;
+  logic                                        meta_write_valid;
+  meta_write_t                                 meta_write;
+  logic                                        meta_write_ready;
+  logic                                        walk_tag_valid;
+  meta_tag_req_t                               walk_tag_req;
+  logic                                        chain_tag_valid;
+  meta_tag_req_t                               chain_tag_req;
+  logic                                        tree_fail;
+  logic                                        evb_fault_valid;
+  fault_event_t                                evb_fault;
+  logic                                        evb_quiet;
+
+  // counter block commit
+  commit_state_e                               commit_state_q;
+  ctr_commit_t                                 commit_q;
+  mdc_line_t                                   commit_line_q;
+  logic                 [     SLICE_IDX_W-1:0] commit_slice_q;
+  ctr_commit_answer_t                          commit_answer_q;
+  logic                                        commit_take;
+  logic                                        commit_lookup;
+  logic                                        commit_walk_start;
+  logic                                        commit_read;
+  logic                                        commit_update;
+  logic                                        commit_release;
+  logic                                        commit_owns_slices;
+  logic                                        port_lookup;
+  mdc_update_t                                 commit_update_req;
+  mdc_update_t                                 incr_update_req;
+
+  // tag line read
+  tag_read_state_e                             read_state_q;
+  ctr_tag_read_t                               read_q;
+  logic                 [     SLICE_IDX_W-1:0] read_index_q;
+  tag_fetch_idx_t                              read_slot_q;
+  ctr_tag_read_answer_t                        read_answer_q;
+  logic                                        read_take;
+  logic                                        read_lookup;
+  logic                                        read_fetch;
+  logic                                        read_filled;
 
   // walk
-  logic                                      walk_idle;
-  logic                                      walk_end;
-  logic                                      walk_fail;
-  page_idx_t                                 walk_page;
-  meta_key_t                                 walk_lookup_key;
-  mdc_read_t                                 walk_read_req;
-  logic                                      meta_fetch_valid;
-  mem_req_t                                  meta_fetch;
-  logic                                      meta_fetch_ready;
-  logic                                      walk_fault_valid;
-  fault_event_t                              walk_fault;
-  logic                                      mem_fault_valid;
-  fault_event_t                              mem_fault;
+  logic                                        walk_idle;
+  logic                                        walk_end;
+  logic                                        walk_fail;
+  page_idx_t                                   walk_page;
+  meta_key_t                                   walk_lookup_key;
+  mdc_read_t                                   walk_read_req;
+  logic                                        meta_fetch_valid;
+  mem_req_t                                    meta_fetch;
+  logic                                        meta_fetch_ready;
+  logic                                        walk_fault_valid;
+  fault_event_t                                walk_fault;
+  logic                                        mem_fault_valid;
+  fault_event_t                                mem_fault;
 
   // increments
-  logic                                      incr_take;
-  logic                                      incr_update;
-  logic               [CTR_INCR_LATENCY-1:0] incr_valid_q;
-  logic               [CTR_INCR_LATENCY-1:0] incr_issued_q;
-  trk_idx_t                                  incr_idx_q              [CTR_INCR_LATENCY];
+  logic                                        incr_take;
+  logic                                        incr_update;
+  logic                 [CTR_INCR_LATENCY-1:0] incr_valid_q;
+  logic                 [CTR_INCR_LATENCY-1:0] incr_issued_q;
+  trk_idx_t                                    incr_idx_q              [CTR_INCR_LATENCY];
 
   // memory side
-  logic                                      mem_quiet;
-  logic                                      count_tag_fetch;
-  logic                                      count_meta_fetch;
-  logic                                      count_meta_write;
+  logic                                        mem_quiet;
+  logic                                        count_tag_fetch;
+  logic                                        count_meta_fetch;
+  logic                                        count_meta_write;
 
   assign open = ready_q && init_state_q == INIT_IDLE && !failed_q;
 
@@ -249,12 +330,21 @@ module cie_mde
     end
   end
 
-  assign replay_idx = trk_first(replay_ready);
+  // The waiters of the page a walk has just installed replay first, and no
+  // walk starts before they have, so that a walk of another page in the same
+  // set cannot evict the block before it is used.
+  assign replay_idx = |(replay_ready & first_q) ? trk_first(
+      replay_ready & first_q
+  ) : trk_first(
+      replay_ready
+  );
 
   // After a replay the next cycle goes to a new lookup if one is offered, so
   // that lookups spinning on a busy tag line do not hold new ones off.
-  assign replay_take = |replay_ready && !walk_lookup && !(new_turn_q && trk_mde_lookup_valid_i);
-  assign mde_trk_lookup_ready_o = rst_ni && !walk_lookup && (!(|replay_ready) || new_turn_q);
+  assign engine_lookup = walk_lookup || chain_lookup;
+  assign port_lookup = engine_lookup || commit_lookup;
+  assign replay_take = |replay_ready && !port_lookup && !(new_turn_q && trk_mde_lookup_valid_i);
+  assign mde_trk_lookup_ready_o = rst_ni && !port_lookup && (!(|replay_ready) || new_turn_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -288,12 +378,19 @@ module cie_mde
     end
   end
 
-  // P0: look up the counter block, or a walk level
-  assign mdc_lookup_valid = walk_lookup || p0_valid;
-  assign mdc_lookup = '{
-          key: walk_lookup ? walk_lookup_key : level_key('0, p0_req.page),
-          hold: 1'b0
-      };
+  // P0: look up the counter block, a walk or chain level, or a commit's block
+  assign mdc_lookup_valid = port_lookup || p0_valid;
+
+  always_comb begin
+    mdc_lookup = '{key: level_key('0, p0_req.page), hold: 1'b0};
+    if (chain_lookup) begin
+      mdc_lookup.key = chain_lookup_key;
+    end else if (walk_lookup) begin
+      mdc_lookup.key = walk_lookup_key;
+    end else if (commit_lookup) begin
+      mdc_lookup = '{key: level_key('0, commit_q.page), hold: 1'b1};
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -311,9 +408,11 @@ module cie_mde
 
   // P1: read the major and the minor of a hit, or start or join a walk
   assign p1_skip = p1_req_q.fault || !open;
-  assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !walk_read;
+  assign engine_read = walk_read || chain_read;
+  assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !engine_read
+      && !commit_read;
   assign p1_miss = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_MISS;
-  assign p1_walk_start = p1_miss && walk_idle;
+  assign p1_walk_start = p1_miss && walk_idle && chain_idle && !(|first_q);
 
   always_comb begin
     p1_wait = 1'b0;
@@ -323,17 +422,22 @@ module cie_mde
         p1_wait = !(p1_read && mdc_read_ready);
       end else if (mdc_lookup_answer.status == LOOKUP_MISS) begin
         p1_wait = 1'b1;
-        p1_wait_state = walk_end ? WAIT_RETRY : WAIT_WALK;
+        p1_wait_state = walk_end || chain_done || (walk_idle && chain_idle && !p1_walk_start) ?
+            WAIT_RETRY : WAIT_WALK;
       end else begin
         p1_wait = 1'b1;
       end
     end
   end
 
-  assign mdc_read_valid = walk_read || p1_read;
+  assign mdc_read_valid = engine_read || commit_read || p1_read;
 
   always_comb begin
-    if (walk_read) begin
+    if (chain_read) begin
+      mdc_read = chain_read_req;
+    end else if (commit_read) begin
+      mdc_read = '{line: commit_line_q, key: level_key('0, commit_q.page), slices: '1};
+    end else if (walk_read) begin
       mdc_read = walk_read_req;
     end else begin
       mdc_read = '{
@@ -373,8 +477,10 @@ module cie_mde
   // P3: a read of a written line looks up its tag
   assign p3_need_tag = p3_valid_q && !p3_skip_q && open && !p3_req_q.write
       && (p3_major_q != '0 || p3_minor_q != '0);
-  assign tag_lookup_valid = p3_need_tag;
-  assign tag_lookup = '{page: p3_req_q.page, line: p3_req_q.line};
+  assign tag_lookup_valid = p3_need_tag || read_lookup;
+  assign tag_lookup = p3_need_tag ?
+      '{page: p3_req_q.page, line: p3_req_q.line}
+      : '{page: read_q.page, line: {read_q.part, read_index_q}};
   assign p3_retry = p3_need_tag && !tag_lookup_ready;
 
   always_ff @(posedge clk_i) begin
@@ -450,14 +556,29 @@ module cie_mde
   // waiting lookups: wake, replay and park
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      first_q <= '0;
+    end else begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        if (walk_end && wait_state_q[t] == WAIT_WALK && wait_entry_q[t].page == walk_page) begin
+          first_q[t] <= 1'b1;
+        end
+      end
+      if (replay_take) begin
+        first_q[replay_idx] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
         wait_state_q[t] <= WAIT_NONE;
       end
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (walk_end && wait_state_q[t] == WAIT_WALK) begin
-          wait_state_q[t] <= walk_fail && wait_entry_q[t].page == walk_page ? WAIT_FAULT
-              : WAIT_RETRY;
+        if ((walk_end || chain_done) && wait_state_q[t] == WAIT_WALK) begin
+          wait_state_q[t] <= walk_end && walk_fail && wait_entry_q[t].page == walk_page ?
+              WAIT_FAULT : WAIT_RETRY;
         end
         if (tag_fill_take && wait_state_q[t] == WAIT_TAG
             && wait_entry_q[t].slot == tag_fill.slot) begin
@@ -523,11 +644,23 @@ module cie_mde
 
   // Increment: the handle of the entry's write lookup names the line, and
   // the cache checks the key and the major before it writes.
-  assign mde_trk_incr_ready_o = rst_ni && (!open || mdc_update_ready);
+  assign mde_trk_incr_ready_o = rst_ni
+      && (!open || (mdc_update_ready && !chain_update && !commit_owns_slices));
   assign incr_take = trk_mde_incr_valid_i && mde_trk_incr_ready_o;
   assign incr_update = incr_take && open;
-  assign mdc_update_valid = incr_update;
-  assign mdc_update = '{
+  assign mdc_update_valid = incr_update || ((chain_update || commit_update) && mdc_update_ready);
+  assign mdc_update = chain_update ? chain_update_req
+      : commit_update ? commit_update_req : incr_update_req;
+  assign commit_update_req = '{
+          line: commit_line_q,
+          key: level_key('0, commit_q.page),
+          op: FIELD_WRITE,
+          offset: LINE_BIT_W'(commit_slice_q) << 6,
+          width_m1: FIELD_WIDTH_W'(SLICE_W - 1),
+          value: commit_slice_q == '0 ? commit_q.major + 1'b1 : '0,
+          check_major: 1'b0
+      };
+  assign incr_update_req = '{
           line: handle_q[trk_mde_incr_i.idx],
           key: level_key('0, trk_mde_incr_i.page),
           op: FIELD_INCREMENT,
@@ -591,7 +724,8 @@ module cie_mde
     end
   end
 
-  assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_idle
+  assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_idle && evb_quiet
+      && commit_state_q == COMMIT_IDLE && read_state_q == READ_IDLE
       && incr_valid_q == '0 && mem_quiet && waits_empty && !(p2_valid_q && !p2_skip_q)
       && !(p3_valid_q && !p3_skip_q) && !(p4_valid_q && !p4_skip_q);
   assign mdc_invalidate = init_state_q == INIT_DROP;
@@ -632,6 +766,12 @@ module cie_mde
         end
         default:   init_state_q <= INIT_IDLE;
       endcase
+      if (init_state_q == INIT_IDLE && tree_fail) begin
+        failed_q <= 1'b1;
+      end
+      if (init_state_q == INIT_IDLE && root_write) begin
+        root_q[root_slot] <= root_tag;
+      end
     end
   end
 
@@ -651,8 +791,8 @@ module cie_mde
       .tree_base_i           (regs_mde_cfg_i.tree_base),
       .root_i                (root_q),
       .abort_i               (init_state_q != INIT_IDLE),
-      .start_i               (p1_walk_start),
-      .start_page_i          (p1_req_q.page),
+      .start_i               (p1_walk_start || commit_walk_start),
+      .start_page_i          (p1_walk_start ? p1_req_q.page : commit_q.page),
       .idle_o                (walk_idle),
       .end_o                 (walk_end),
       .fail_o                (walk_fail),
@@ -668,14 +808,23 @@ module cie_mde
       .fill_o                (mdc_fill),
       .fill_ready_i          (mdc_fill_ready),
       .fill_refused_i        (mdc_fill_refused),
-      .fetch_valid_o         (meta_fetch_valid),
-      .fetch_o               (meta_fetch),
-      .fetch_ready_i         (meta_fetch_ready),
+      .evb_probe_o           (evb_probe),
+      .evb_probe_slot_o      (evb_probe_slot),
+      .evb_hit_i             (evb_hit),
+      .evb_entry_i           (evb_entry),
+      .evb_slot_tag_i        (evb_slot_tag),
+      .evb_valid_i           (evb_valid),
+      .evb_room_i            (evb_room),
+      .evb_reserve_o         (evb_reserve),
+      .block_fill_done_o     (block_fill_done),
+      .fetch_valid_o         (walk_fetch_valid),
+      .fetch_o               (walk_fetch),
+      .fetch_ready_i         (meta_fetch_ready && !chain_fetch_valid),
       .rbeat_valid_i         (mem_mde_rbeat_valid_i),
       .rbeat_i               (mem_mde_rbeat_i),
-      .mde_tag_req_valid_o   (mde_tag_req_valid_o),
-      .tag_mde_req_ready_i   (tag_mde_req_ready_i),
-      .mde_tag_req_o         (mde_tag_req_o),
+      .mde_tag_req_valid_o   (walk_tag_valid),
+      .tag_mde_req_ready_i   (tag_mde_req_ready_i && !chain_tag_valid),
+      .mde_tag_req_o         (walk_tag_req),
       .tag_mde_answer_valid_i(tag_mde_answer_valid_i),
       .tag_mde_answer_i      (tag_mde_answer_i),
       .fault_valid_o         (walk_fault_valid),
@@ -683,9 +832,77 @@ module cie_mde
       .fault_take_i          (!mem_fault_valid)
   );
 
-  // memory faults first, the walk's waits
-  assign mde_fault_valid_o = mem_fault_valid || walk_fault_valid;
-  assign mde_fault_o = mem_fault_valid ? mem_fault : walk_fault;
+  assign evb_probe_key = walk_lookup_key;
+
+  // eviction buffer and write-back chains
+  cie_mde_evb u_evb (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ctr_base_i        (regs_mde_cfg_i.ctr_base),
+      .tree_base_i       (regs_mde_cfg_i.tree_base),
+      .root_i            (root_q),
+      .abort_i           (init_state_q != INIT_IDLE),
+      .drop_i            (mdc_invalidate),
+      .room_o            (evb_room),
+      .reserve_i         (evb_reserve),
+      .fill_done_i       (block_fill_done),
+      .evict_valid_i     (mdc_evict_valid),
+      .evict_ready_o     (mdc_evict_ready),
+      .evict_i           (mdc_evict),
+      .idle_o            (chain_idle),
+      .done_o            (chain_done),
+      .walk_probe_i      (evb_probe),
+      .walk_probe_key_i  (evb_probe_key),
+      .walk_probe_slot_i (evb_probe_slot),
+      .probe_hit_o       (evb_hit),
+      .probe_entry_o     (evb_entry),
+      .probe_slot_tag_o  (evb_slot_tag),
+      .entry_valid_o     (evb_valid),
+      .lookup_o          (chain_lookup),
+      .lookup_key_o      (chain_lookup_key),
+      .lookup_answer_i   (mdc_lookup_answer),
+      .read_o            (chain_read),
+      .read_req_o        (chain_read_req),
+      .read_ready_i      (mdc_read_ready),
+      .read_answer_i     (mdc_read_answer),
+      .update_o          (chain_update),
+      .update_req_o      (chain_update_req),
+      .update_ready_i    (mdc_update_ready),
+      .update_answer_i   (mdc_update_answer),
+      .root_write_o      (root_write),
+      .root_slot_o       (root_slot),
+      .root_tag_o        (root_tag),
+      .fetch_valid_o     (chain_fetch_valid),
+      .fetch_o           (chain_fetch),
+      .fetch_ready_i     (meta_fetch_ready),
+      .rbeat_valid_i     (mem_mde_rbeat_valid_i),
+      .rbeat_i           (mem_mde_rbeat_i),
+      .write_valid_o     (meta_write_valid),
+      .write_o           (meta_write),
+      .write_ready_i     (meta_write_ready),
+      .bresp_valid_i     (mem_mde_bresp_valid_i),
+      .bresp_i           (mem_mde_bresp_i),
+      .tag_req_valid_o   (chain_tag_valid),
+      .tag_req_ready_i   (tag_mde_req_ready_i),
+      .tag_req_o         (chain_tag_req),
+      .tag_answer_valid_i(tag_mde_answer_valid_i),
+      .tag_answer_i      (tag_mde_answer_i),
+      .tree_fail_o       (tree_fail),
+      .fault_valid_o     (evb_fault_valid),
+      .fault_o           (evb_fault),
+      .fault_take_i      (!mem_fault_valid && !walk_fault_valid),
+      .quiet_o           (evb_quiet)
+  );
+
+  // parent fetches and tags ahead of the walk's
+  assign meta_fetch_valid = chain_fetch_valid || walk_fetch_valid;
+  assign meta_fetch = chain_fetch_valid ? chain_fetch : walk_fetch;
+  assign mde_tag_req_valid_o = chain_tag_valid || walk_tag_valid;
+  assign mde_tag_req_o = chain_tag_valid ? chain_tag_req : walk_tag_req;
+
+  // memory faults first, the walk's waits, then the eviction buffer's
+  assign mde_fault_valid_o = mem_fault_valid || walk_fault_valid || evb_fault_valid;
+  assign mde_fault_o = mem_fault_valid ? mem_fault : walk_fault_valid ? walk_fault : evb_fault;
 
   // metadata cache
   cie_mdc u_mdc (
@@ -695,8 +912,8 @@ module cie_mde
       .eng_mdc_lookup_i             (mdc_lookup),
       .mdc_eng_lookup_valid_o       (mdc_lookup_answer_valid),
       .mdc_eng_lookup_o             (mdc_lookup_answer),
-      .eng_mdc_release_valid_i      (1'b0),
-      .eng_mdc_release_line_i       ('0),
+      .eng_mdc_release_valid_i      (commit_release),
+      .eng_mdc_release_line_i       (commit_line_q),
       .eng_mdc_update_valid_i       (mdc_update_valid),
       .mdc_eng_update_ready_o       (mdc_update_ready),
       .eng_mdc_update_i             (mdc_update),
@@ -711,7 +928,7 @@ module cie_mde
       .mdc_eng_fill_ready_o         (mdc_fill_ready),
       .eng_mdc_fill_i               (mdc_fill),
       .mdc_eng_evict_valid_o        (mdc_evict_valid),
-      .eng_mdc_evict_ready_i        (1'b0),
+      .eng_mdc_evict_ready_i        (mdc_evict_ready),
       .mdc_eng_evict_o              (mdc_evict),
       .mdc_eng_fill_refused_o       (mdc_fill_refused),
       .eng_mdc_invalidate_i         (mdc_invalidate),
@@ -738,40 +955,44 @@ module cie_mde
 
   // tag line fetches and write-backs
   cie_mde_mem u_mem (
-      .clk_i                        (clk_i),
-      .rst_ni                       (rst_ni),
-      .tag_base_i                   (regs_mde_cfg_i.tag_base),
-      .drop_i                       (mdc_invalidate),
-      .fetch_valid_i                (p4_fetch),
-      .fetch_slot_i                 (tag_answer.slot),
-      .fetch_key_i                  ({p4_req_q.page, p4_req_q.line[LINE_INDEX_W-1:SLICE_IDX_W]}),
-      .mde_mdc_tag_fill_valid_o     (tag_fill_valid),
-      .mdc_mde_tag_fill_ready_i     (tag_fill_ready),
-      .mde_mdc_tag_fill_o           (tag_fill),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .tag_base_i(regs_mde_cfg_i.tag_base),
+      .drop_i(mdc_invalidate),
+      .fetch_valid_i(p4_fetch || read_fetch),
+      .fetch_slot_i(tag_answer.slot),
+      .fetch_key_i                  (p4_fetch ? {p4_req_q.page, p4_req_q.line[LINE_INDEX_W-1:SLICE_IDX_W]}
+          : {read_q.page, read_q.part}),
+      .mde_mdc_tag_fill_valid_o(tag_fill_valid),
+      .mdc_mde_tag_fill_ready_i(tag_fill_ready),
+      .mde_mdc_tag_fill_o(tag_fill),
       .mdc_mde_tag_writeback_valid_i(tag_writeback_valid),
       .mde_mdc_tag_writeback_ready_o(tag_writeback_ready),
-      .mdc_mde_tag_writeback_i      (tag_writeback),
-      .mde_mdc_tag_ack_valid_o      (tag_ack_valid),
-      .mde_mdc_tag_ack_entry_o      (tag_ack_entry),
-      .mde_mem_req_valid_o          (mde_mem_req_valid_o),
-      .mde_mem_req_o                (mde_mem_req_o),
-      .mem_mde_req_ready_i          (mem_mde_req_ready_i),
-      .mde_mem_wbeat_valid_o        (mde_mem_wbeat_valid_o),
-      .mde_mem_wbeat_o              (mde_mem_wbeat_o),
-      .mem_mde_wbeat_ready_i        (mem_mde_wbeat_ready_i),
-      .mem_mde_rbeat_valid_i        (mem_mde_rbeat_valid_i),
-      .mem_mde_rbeat_i              (mem_mde_rbeat_i),
-      .mem_mde_bresp_valid_i        (mem_mde_bresp_valid_i),
-      .mem_mde_bresp_i              (mem_mde_bresp_i),
-      .quiet_o                      (mem_quiet),
-      .count_tag_fetch_o            (count_tag_fetch),
-      .count_meta_write_o           (count_meta_write),
-      .meta_fetch_valid_i           (meta_fetch_valid),
-      .meta_fetch_i                 (meta_fetch),
-      .meta_fetch_ready_o           (meta_fetch_ready),
-      .count_meta_fetch_o           (count_meta_fetch),
-      .mde_fault_valid_o            (mem_fault_valid),
-      .mde_fault_o                  (mem_fault)
+      .mdc_mde_tag_writeback_i(tag_writeback),
+      .mde_mdc_tag_ack_valid_o(tag_ack_valid),
+      .mde_mdc_tag_ack_entry_o(tag_ack_entry),
+      .mde_mem_req_valid_o(mde_mem_req_valid_o),
+      .mde_mem_req_o(mde_mem_req_o),
+      .mem_mde_req_ready_i(mem_mde_req_ready_i),
+      .mde_mem_wbeat_valid_o(mde_mem_wbeat_valid_o),
+      .mde_mem_wbeat_o(mde_mem_wbeat_o),
+      .mem_mde_wbeat_ready_i(mem_mde_wbeat_ready_i),
+      .mem_mde_rbeat_valid_i(mem_mde_rbeat_valid_i),
+      .mem_mde_rbeat_i(mem_mde_rbeat_i),
+      .mem_mde_bresp_valid_i(mem_mde_bresp_valid_i),
+      .mem_mde_bresp_i(mem_mde_bresp_i),
+      .quiet_o(mem_quiet),
+      .count_tag_fetch_o(count_tag_fetch),
+      .count_meta_write_o(count_meta_write),
+      .meta_fetch_valid_i(meta_fetch_valid),
+      .meta_fetch_i(meta_fetch),
+      .meta_fetch_ready_o(meta_fetch_ready),
+      .meta_write_valid_i(meta_write_valid),
+      .meta_write_i(meta_write),
+      .meta_write_ready_o(meta_write_ready),
+      .count_meta_fetch_o(count_meta_fetch),
+      .mde_fault_valid_o(mem_fault_valid),
+      .mde_fault_o(mem_fault)
   );
 
   // miss counters
@@ -782,5 +1003,181 @@ module cie_mde
           tag_fetch: count_tag_fetch,
           meta_write: count_meta_write
       };
+
+  // Commit: hold the block in the cache, walking it in first if needed, read
+  // its minors, then write major + 1 and zero minors one slice at a time.
+  // Increments wait from the read to the last write, so the minors answered
+  // are the last ones, and one at the old major answers RETRY after.
+  assign mde_trk_commit_ready_o = rst_ni && commit_state_q == COMMIT_IDLE;
+  assign commit_take = trk_mde_commit_valid_i && mde_trk_commit_ready_o;
+  assign commit_lookup = commit_state_q == COMMIT_LOOKUP && open && !engine_lookup;
+  assign commit_walk_start = commit_state_q == COMMIT_MATCH
+      && mdc_lookup_answer.status == LOOKUP_MISS && walk_idle && chain_idle && !p1_walk_start;
+  assign commit_read = commit_state_q == COMMIT_READ && !engine_read;
+  assign commit_update = commit_state_q == COMMIT_WRITE && !chain_update;
+  assign commit_release = commit_state_q == COMMIT_RELEASE;
+  assign commit_owns_slices = commit_state_q inside {COMMIT_READ, COMMIT_CHECK, COMMIT_WRITE};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_state_q <= COMMIT_IDLE;
+      commit_slice_q <= '0;
+    end else begin
+      unique case (commit_state_q)
+        COMMIT_IDLE: begin
+          if (commit_take) begin
+            commit_state_q <= COMMIT_LOOKUP;
+          end
+        end
+        COMMIT_LOOKUP: begin
+          if (!open) begin
+            commit_state_q <= COMMIT_ANSWER;
+          end else if (commit_lookup) begin
+            commit_state_q <= COMMIT_MATCH;
+          end
+        end
+        COMMIT_MATCH: begin
+          unique case (mdc_lookup_answer.status)
+            LOOKUP_HIT: commit_state_q <= COMMIT_READ;
+            LOOKUP_MISS: commit_state_q <= commit_walk_start ? COMMIT_WALK : COMMIT_WAIT;
+            default: commit_state_q <= COMMIT_LOOKUP;
+          endcase
+        end
+        COMMIT_WALK: begin
+          if (walk_end) begin
+            commit_state_q <= walk_fail ? COMMIT_ANSWER : COMMIT_LOOKUP;
+          end
+        end
+        COMMIT_WAIT: begin
+          if (!open || walk_end || chain_done || (walk_idle && chain_idle)) begin
+            commit_state_q <= COMMIT_LOOKUP;
+          end
+        end
+        COMMIT_READ: begin
+          if (commit_read && mdc_read_ready) begin
+            commit_state_q <= COMMIT_CHECK;
+          end
+        end
+        COMMIT_CHECK: begin
+          if (!mdc_read_answer.hit) begin
+            commit_state_q <= COMMIT_LOOKUP;
+          end else if (mdc_read_answer.data[0] != commit_q.major) begin
+            commit_state_q <= COMMIT_RELEASE;
+          end else begin
+            commit_state_q <= COMMIT_WRITE;
+            commit_slice_q <= '0;
+          end
+        end
+        COMMIT_WRITE: begin
+          if (commit_update && mdc_update_ready) begin
+            commit_slice_q <= commit_slice_q + 1'b1;
+            if (commit_slice_q == SLICE_IDX_W'(SLICES - 1)) begin
+              commit_state_q <= COMMIT_RELEASE;
+            end
+          end
+        end
+        COMMIT_RELEASE: commit_state_q <= COMMIT_ANSWER;
+        COMMIT_ANSWER: commit_state_q <= COMMIT_IDLE;
+        default: commit_state_q <= COMMIT_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_take) begin
+      commit_q <= trk_mde_commit_i;
+      commit_answer_q <= '{status: CTR_UNAVAILABLE, minors: '0};
+    end
+    if (commit_state_q == COMMIT_MATCH && mdc_lookup_answer.status == LOOKUP_HIT) begin
+      commit_line_q <= mdc_lookup_answer.line;
+    end
+    if (commit_state_q == COMMIT_WALK && walk_end && walk_fail) begin
+      commit_answer_q.status <= CTR_FAULT;
+    end
+    if (commit_state_q == COMMIT_CHECK && mdc_read_answer.hit) begin
+      if (mdc_read_answer.data[0] != commit_q.major) begin
+        commit_answer_q.status <= CTR_FAULT;
+      end else begin
+        commit_answer_q.status <= CTR_OK;
+        commit_answer_q.minors <= mdc_read_answer.data[SLICES-1:1];
+      end
+    end
+  end
+
+  assign mde_trk_commit_answer_valid_o = commit_state_q == COMMIT_ANSWER;
+  assign mde_trk_commit_answer_o = commit_answer_q;
+  // Tag read: look up the eight tags of the line in turn on the tag port when
+  // the pipeline leaves it free. A miss starts the fetch of the line, and the
+  // read waits for the fill of its fetch slot before it looks up again.
+  assign mde_trk_tag_read_ready_o = rst_ni && read_state_q == READ_IDLE;
+  assign read_take = trk_mde_tag_read_valid_i && mde_trk_tag_read_ready_o;
+  assign read_lookup = read_state_q == READ_LOOKUP && open && !p3_need_tag;
+  assign read_fetch = read_state_q == READ_MATCH && tag_answer.status == TAG_MISS;
+  assign read_filled = tag_fill_take && tag_fill.slot == read_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_state_q <= READ_IDLE;
+      read_index_q <= '0;
+      read_slot_q  <= '0;
+    end else begin
+      unique case (read_state_q)
+        READ_IDLE: begin
+          if (read_take) begin
+            read_state_q <= READ_LOOKUP;
+            read_index_q <= '0;
+          end
+        end
+        READ_LOOKUP: begin
+          if (!open) begin
+            read_state_q <= READ_ANSWER;
+          end else if (read_lookup && tag_lookup_ready) begin
+            read_state_q <= READ_MATCH;
+          end
+        end
+        READ_MATCH: begin
+          read_slot_q <= tag_answer.slot;
+          unique case (tag_answer.status)
+            TAG_HIT: begin
+              read_index_q <= read_index_q + 1'b1;
+              read_state_q <= read_index_q == SLICE_IDX_W'(SLICES - 1) ? READ_ANSWER : READ_LOOKUP;
+            end
+            TAG_MISS, TAG_PENDING: begin
+              // a fill of the slot taken now has already passed
+              read_state_q <= tag_fill_take && tag_fill.slot == tag_answer.slot ?
+                  READ_LOOKUP : READ_WAIT;
+            end
+            default: read_state_q <= READ_LOOKUP;
+          endcase
+        end
+        READ_WAIT: begin
+          if (read_filled) begin
+            read_state_q <= tag_fill.error ? READ_ANSWER : READ_LOOKUP;
+          end
+        end
+        READ_ANSWER: read_state_q <= READ_IDLE;
+        default: read_state_q <= READ_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read_take) begin
+      read_q <= trk_mde_tag_read_i;
+      read_answer_q <= '{status: CTR_OK, tags: '0};
+    end
+    if (read_state_q == READ_LOOKUP && !open) begin
+      read_answer_q.status <= CTR_UNAVAILABLE;
+    end
+    if (read_state_q == READ_MATCH && tag_answer.status == TAG_HIT) begin
+      read_answer_q.tags[read_index_q] <= tag_answer.tag;
+    end
+    if (read_state_q == READ_WAIT && read_filled && tag_fill.error) begin
+      read_answer_q.status <= CTR_FAULT;
+    end
+  end
+
+  assign mde_trk_tag_read_answer_valid_o = read_state_q == READ_ANSWER;
+  assign mde_trk_tag_read_answer_o = read_answer_q;
 
 endmodule

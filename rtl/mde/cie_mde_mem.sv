@@ -21,6 +21,11 @@ module cie_mde_mem
     input  mem_req_t meta_fetch_i,
     output logic     meta_fetch_ready_o,
 
+    // counter block and node write-backs from the eviction buffer
+    input  logic        meta_write_valid_i,
+    input  meta_write_t meta_write_i,
+    output logic        meta_write_ready_o,
+
     // tag array fills, write-backs and acknowledges
     output logic           mde_mdc_tag_fill_valid_o,
     input  logic           mdc_mde_tag_fill_ready_i,
@@ -125,6 +130,10 @@ module cie_mde_mem
   logic                                           bresp_tag;
   logic           [                   LINE_W-1:0] wb_line;
   logic           [               LINE_BYTES-1:0] wb_strobe;
+  logic                                           wb_meta_q;
+  mem_id_t                                        wb_meta_id_q;
+  line_addr_t                                     wb_meta_addr_q;
+  logic                                           wb_meta_take;
 
   // faults
   fetch_vec_t                                     fetch_fault_q;
@@ -167,6 +176,10 @@ module cie_mde_mem
       mde_mem_req_o.id = {MEM_CLASS_TAG, 1'b1, (MEM_ID_INDEX_W - 1)'(wb_q.entry)};
       mde_mem_req_o.line_addr = tag_line_addr(tag_base_i, wb_q.key);
       mde_mem_req_o.write = 1'b1;
+      if (wb_meta_q) begin
+        mde_mem_req_o.id = wb_meta_id_q;
+        mde_mem_req_o.line_addr = wb_meta_addr_q;
+      end
     end else if (meta_fetch_valid_i) begin
       mde_mem_req_valid_o = 1'b1;
       mde_mem_req_o = meta_fetch_i;
@@ -238,9 +251,12 @@ module cie_mde_mem
     end
   end
 
-  // write-back: address, then every beat with the strobes of the dirty tags
-  assign mde_mdc_tag_writeback_ready_o = wb_state_q == WB_IDLE;
-  assign wb_take = mdc_mde_tag_writeback_valid_i && mde_mdc_tag_writeback_ready_o;
+  // Write-back: address, then every beat with the strobes of the dirty tags.
+  // Counter blocks and nodes go first and are written whole.
+  assign meta_write_ready_o = wb_state_q == WB_IDLE;
+  assign wb_meta_take = meta_write_valid_i && meta_write_ready_o;
+  assign mde_mdc_tag_writeback_ready_o = wb_state_q == WB_IDLE && !meta_write_valid_i;
+  assign wb_take = (mdc_mde_tag_writeback_valid_i && mde_mdc_tag_writeback_ready_o) || wb_meta_take;
   assign wb_line = wb_q.data;
   assign wb_last_beat = wb_beat_q == beat_idx_t'(TAG_BEATS - 1);
 
@@ -260,7 +276,11 @@ module cie_mde_mem
     if (!rst_ni) begin
       wb_state_q <= WB_IDLE;
       wb_beat_q  <= '0;
+      wb_meta_q  <= 1'b0;
     end else begin
+      if (wb_take) begin
+        wb_meta_q <= wb_meta_take;
+      end
       unique case (wb_state_q)
         WB_IDLE: begin
           if (wb_take) begin
@@ -289,8 +309,14 @@ module cie_mde_mem
   always_ff @(posedge clk_i) begin
     if (wb_take) begin
       wb_q <= mdc_mde_tag_writeback_i;
+      wb_meta_id_q <= meta_write_i.id;
+      wb_meta_addr_q <= meta_write_i.line_addr;
     end
-    if (wb_aw_take) begin
+    if (wb_meta_take) begin
+      wb_q.strobe <= '1;
+      wb_q.data   <= meta_write_i.data;
+    end
+    if (wb_aw_take && !wb_meta_q) begin
       write_key_q[wb_q.entry] <= wb_q.key;
     end
   end
@@ -308,14 +334,14 @@ module cie_mde_mem
       if (bresp_tag) begin
         write_out_q[bresp_entry] <= 1'b0;
       end
-      if (wb_aw_take) begin
+      if (wb_aw_take && !wb_meta_q) begin
         write_out_q[wb_q.entry] <= 1'b1;
       end
     end
   end
 
   assign quiet_o = read_out_q == '0 && write_out_q == '0 && wb_state_q == WB_IDLE
-      && !queue_out_valid && !mdc_mde_tag_writeback_valid_i;
+      && !queue_out_valid && !mdc_mde_tag_writeback_valid_i && !meta_write_valid_i;
 
   // Fault events wait per fetch slot and hold entry, so that none is lost
   // when several end in one cycle.

@@ -39,6 +39,16 @@ package cie_mde_pkg;
     return key;
   endfunction
 
+  // The metadata areas are aligned to their sizes, so their low base bits are ignored.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic line_addr_t meta_line_addr(addr_t ctr_base, addr_t tree_base, meta_key_t key);
+    if (key.kind == MDC_COUNTER) begin
+      return {ctr_base[ADDR_W-1:CTR_AREA_LOG2], key.index[PAGES_LOG2-1:0]};
+    end
+    return {tree_base[ADDR_W-1:TREE_AREA_LOG2], key.index[TREE_AREA_LOG2-LINE_OFFSET_W-1:0]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // slot of the level's block or node in its parent, or in the root
   function automatic slot_idx_t parent_slot(level_t level, page_idx_t page);
     return slot_idx_t'(page >> (3 * 32'(level)));
@@ -82,8 +92,71 @@ package cie_mde_pkg;
     WALK_FILL = 4'd6,
     WALK_FILL_WAIT = 4'd7,
     WALK_DRAIN = 4'd8,
-    WALK_END = 4'd9
+    WALK_END = 4'd9,
+    WALK_HELD = 4'd10
   } walk_state_e;
+
+  // eviction buffer entries and their write-back chain
+  localparam int unsigned EVB_IDX_W = $clog2(EVB_ENTRIES);
+  localparam int unsigned CHAIN_ENTRIES = TOP_LEVEL + 1;
+
+  typedef logic [EVB_IDX_W-1:0] evb_idx_t;
+  typedef logic [LEVEL_W:0] chain_top_t;
+
+  typedef enum logic [1:0] {
+    EVB_FREE   = 2'd0,
+    EVB_OPEN   = 2'd1,
+    EVB_SEALED = 2'd2
+  } evb_state_e;
+
+  typedef enum logic [3:0] {
+    CHAIN_IDLE = 4'd0,
+    CHAIN_RESERVED = 4'd1,
+    CHAIN_PROBE = 4'd2,
+    CHAIN_ANSWER = 4'd3,
+    CHAIN_HELD = 4'd4,
+    CHAIN_READ = 4'd5,
+    CHAIN_SLOT = 4'd6,
+    CHAIN_DOWN = 4'd7,
+    CHAIN_FETCH = 4'd8,
+    CHAIN_VERIFY = 4'd9,
+    CHAIN_LOAD = 4'd10,
+    CHAIN_SUM = 4'd11,
+    CHAIN_TAG = 4'd12,
+    CHAIN_LINK = 4'd13,
+    CHAIN_LINK_WAIT = 4'd14,
+    CHAIN_DISCARD = 4'd15
+  } chain_state_e;
+
+  // counter block commit of the re-encryption job
+  typedef enum logic [3:0] {
+    COMMIT_IDLE = 4'd0,
+    COMMIT_LOOKUP = 4'd1,
+    COMMIT_MATCH = 4'd2,
+    COMMIT_WALK = 4'd3,
+    COMMIT_WAIT = 4'd4,
+    COMMIT_READ = 4'd5,
+    COMMIT_CHECK = 4'd6,
+    COMMIT_WRITE = 4'd7,
+    COMMIT_RELEASE = 4'd8,
+    COMMIT_ANSWER = 4'd9
+  } commit_state_e;
+
+  // tag line read of the re-encryption job
+  typedef enum logic [2:0] {
+    READ_IDLE   = 3'd0,
+    READ_LOOKUP = 3'd1,
+    READ_MATCH  = 3'd2,
+    READ_WAIT   = 3'd3,
+    READ_ANSWER = 3'd4
+  } tag_read_state_e;
+
+  // metadata line write of a sealed entry
+  typedef struct packed {
+    mem_id_t id;
+    line_addr_t line_addr;
+    line_data_t data;
+  } meta_write_t;
 
   // tree initialization
   typedef enum logic [1:0] {

@@ -37,6 +37,17 @@ module cie_mde_walk
     input  logic               fill_ready_i,
     input  logic               fill_refused_i,
 
+    // eviction buffer: its probe answer, and room for the victim of a block fill
+    output logic                        evb_probe_o,
+    output slot_idx_t                   evb_probe_slot_o,
+    input  logic                        evb_hit_i,
+    input  evb_idx_t                    evb_entry_i,
+    input  node_tag_t                   evb_slot_tag_i,
+    input  logic      [EVB_ENTRIES-1:0] evb_valid_i,
+    input  logic                        evb_room_i,
+    output logic                        evb_reserve_o,
+    output logic                        block_fill_done_o,
+
     // metadata line fetches
     output logic       fetch_valid_o,
     output mem_req_t   fetch_o,
@@ -67,16 +78,6 @@ module cie_mde_walk
   typedef logic [LEVELS-1:0] level_vec_t;
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
 
-  // The metadata areas are aligned to their sizes, so their low base bits are ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic line_addr_t meta_line_addr(addr_t ctr_base, addr_t tree_base, meta_key_t key);
-    if (key.kind == MDC_COUNTER) begin
-      return {ctr_base[ADDR_W-1:CTR_AREA_LOG2], key.index[PAGES_LOG2-1:0]};
-    end
-    return {tree_base[ADDR_W-1:TREE_AREA_LOG2], key.index[TREE_AREA_LOG2-LINE_OFFSET_W-1:0]};
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic level_t level_first(level_vec_t vector);
     level_t level = '0;
     for (int l = 0; l < LEVELS; l++) begin
@@ -104,6 +105,7 @@ module cie_mde_walk
   logic                           refused_q;
   logic                           fetching_q;
   level_t                         fetch_level_q;
+  evb_idx_t                       held_entry_q;
 
   // fetched lines and their tags, per level
   level_vec_t                     out_q;
@@ -121,6 +123,7 @@ module cie_mde_walk
   level_t                         tag_level;
   logic                           tag_take;
   level_t                         answer_level;
+  logic                           walk_answer;
 
   // sum of the minors of the fetched block, two stages
   logic         [GROUP_SUM_W-1:0] group_sum_q    [SUM_GROUPS];
@@ -147,16 +150,22 @@ module cie_mde_walk
   assign fail_o = fail_q;
   assign page_o = page_q;
   assign lookup_o = state_q == WALK_PROBE;
+  assign evb_probe_o = state_q == WALK_PROBE;
+  assign evb_probe_slot_o = parent_slot(level_q - 1'b1, page_q);
   assign lookup_key_o = level_key(level_q, page_q);
   assign read_o = state_q == WALK_READ;
   assign read_req_o = '{line: line_q, key: level_key(level_q, page_q), slices: '1};
 
-  // fill a verified line, or a pristine one as zeros
-  assign fill_valid_o = state_q == WALK_FILL;
+  // Fill a verified line, or a pristine one as zeros. A block fill waits for
+  // room in the eviction buffer and may then evict a dirty line. A node fill
+  // is refused instead, and the node is dropped clean.
+  assign fill_valid_o = state_q == WALK_FILL && (level_q != '0 || evb_room_i);
+  assign evb_reserve_o = fill_valid_o && fill_ready_i && level_q == '0;
+  assign block_fill_done_o = state_q == WALK_FILL_WAIT && fill_ready_i && level_q == '0;
   assign fill_o = '{
           key: level_key(level_q, page_q),
           dirty: 1'b0,
-          keep_dirty: 1'b1,
+          keep_dirty: level_q != '0,
           data: pristine_q ? '0 : data_q[level_q]
       };
 
@@ -168,7 +177,7 @@ module cie_mde_walk
           write: 1'b0
       };
 
-  assign rbeat_meta = rbeat_valid_i && rbeat_i.id[MEM_ID_W-1-:2] == MEM_CLASS_META;
+  assign rbeat_meta = rbeat_valid_i && rbeat_i.id[MEM_ID_W-1-:4] == {MEM_CLASS_META, 2'b00};
   assign rbeat_level = level_t'(rbeat_i.id[LEVEL_W-1:0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -240,11 +249,12 @@ module cie_mde_walk
     end
   end
 
-  // tag requests as lines arrive, the highest level first
+  // Tag requests as lines arrive, the highest level first. None is sent once
+  // the walk drains, because its answer would reach the next walk.
   always_comb begin
     for (int unsigned l = 0; l < LEVELS; l++) begin
       tag_candidates[l] = done_q[l] && !error_q[l] && !tag_sent_q[l] && !fail_q
-          && state_q != WALK_DRAIN          && (l != 0 || sum_age_q == 2'd2);
+          && !(state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE})          && (l != 0 || sum_age_q == 2'd2);
     end
   end
 
@@ -275,6 +285,7 @@ module cie_mde_walk
   end
 
   assign answer_level = level_t'(tag_mde_answer_i.op);
+  assign walk_answer  = tag_mde_answer_valid_i && !tag_mde_answer_i.op[META_TAG_OP_W-1];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -290,7 +301,7 @@ module cie_mde_walk
       if (tag_take) begin
         tag_sent_q[tag_level] <= 1'b1;
       end
-      if (tag_mde_answer_valid_i) begin
+      if (walk_answer) begin
         tag_done_q[answer_level] <= 1'b1;
         no_key_q[answer_level]   <= tag_mde_answer_i.no_key;
       end
@@ -298,7 +309,7 @@ module cie_mde_walk
   end
 
   always_ff @(posedge clk_i) begin
-    if (tag_mde_answer_valid_i) begin
+    if (walk_answer) begin
       tag_q[answer_level] <= tag_mde_answer_i.value;
     end
   end
@@ -334,6 +345,7 @@ module cie_mde_walk
       fetch_level_q <= '0;
       fault_valid_q <= 1'b0;
       fault_q       <= '0;
+      held_entry_q  <= '0;
     end else begin
       if (fault_valid_q && fault_take_i) begin
         fault_valid_q <= 1'b0;
@@ -364,28 +376,56 @@ module cie_mde_walk
           end
         end
         WALK_ANSWER: begin
-          unique case (lookup_answer_i.status)
-            LOOKUP_HIT: begin
-              if (level_q == '0) begin
-                state_q <= WALK_DRAIN;
+          if (evb_hit_i) begin
+            // a line held in the eviction buffer serves reads only
+            if (level_q == '0) begin
+              state_q <= WALK_HELD;
+              held_entry_q <= evb_entry_i;
+            end else begin
+              parent_tag_q <= evb_slot_tag_i;
+              level_q <= level_q - 1'b1;
+              top_root_q <= 1'b0;
+              if (evb_slot_tag_i == '0) begin
+                state_q    <= WALK_FILL;
+                pristine_q <= 1'b1;
               end else begin
-                state_q <= WALK_READ;
-                line_q <= lookup_answer_i.line;
-                top_root_q <= 1'b0;
+                state_q       <= WALK_VERIFY;
+                fetching_q    <= 1'b1;
+                fetch_level_q <= level_q - 1'b1;
               end
             end
-            LOOKUP_MISS: begin
-              if (level_q != level_t'(TOP_LEVEL)) begin
-                state_q <= WALK_PROBE;
-                level_q <= level_q + 1'b1;
-              end else begin
-                state_q      <= WALK_SLOT;
-                top_root_q   <= 1'b1;
-                parent_tag_q <= root_i[parent_slot(level_q, page_q)];
+          end else begin
+            unique case (lookup_answer_i.status)
+              LOOKUP_HIT: begin
+                if (level_q == '0) begin
+                  state_q <= WALK_DRAIN;
+                end else begin
+                  state_q <= WALK_READ;
+                  line_q <= lookup_answer_i.line;
+                  top_root_q <= 1'b0;
+                end
               end
-            end
-            default: state_q <= WALK_PROBE;
-          endcase
+              LOOKUP_MISS: begin
+                if (level_q != level_t'(TOP_LEVEL)) begin
+                  state_q <= WALK_PROBE;
+                  level_q <= level_q + 1'b1;
+                end else begin
+                  state_q      <= WALK_SLOT;
+                  top_root_q   <= 1'b1;
+                  parent_tag_q <= root_i[parent_slot(level_q, page_q)];
+                end
+              end
+              default: state_q <= WALK_PROBE;
+            endcase
+          end
+        end
+        WALK_HELD: begin
+          if (abort_i) begin
+            state_q <= WALK_DRAIN;
+            fail_q  <= 1'b1;
+          end else if (!evb_valid_i[held_entry_q]) begin
+            state_q <= WALK_PROBE;
+          end
         end
         WALK_READ: begin
           if (read_ready_i) begin
@@ -443,7 +483,10 @@ module cie_mde_walk
           end
         end
         WALK_FILL: begin
-          if (fill_ready_i) begin
+          if (abort_i && level_q == '0 && !evb_room_i) begin
+            state_q <= WALK_DRAIN;
+            fail_q  <= 1'b1;
+          end else if (fill_valid_o && fill_ready_i) begin
             state_q   <= WALK_FILL_WAIT;
             refused_q <= 1'b0;
           end
