@@ -43,6 +43,7 @@ rtl/tracker/cie_tracker_alloc.sv
 rtl/tracker/cie_tracker_stream.sv
 rtl/tracker/cie_tracker_entries.sv
 rtl/tracker/cie_tracker_xts.sv
+rtl/tracker/cie_tracker_reenc.sv
 rtl/tracker/cie_tracker_land.sv
 rtl/tracker/cie_tracker.sv
 rtl/mem/cie_mem_port.sv
@@ -54,5 +55,6 @@ rtl/mdc/cie_mdc.sv
 rtl/mde/cie_mde_pkg.sv
 rtl/mde/cie_mde_mem.sv
 rtl/mde/cie_mde_walk.sv
+rtl/mde/cie_mde_evb.sv
 rtl/mde/cie_mde.sv
 rtl/top/cie_top.sv

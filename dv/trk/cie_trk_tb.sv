@@ -93,6 +93,18 @@ module cie_trk_tb;
   logic mde_trk_tag_ready;
   ctr_tag_write_t trk_mde_tag;
   logic trk_mde_ctr_held;
+  logic trk_mde_commit_valid;
+  logic mde_trk_commit_ready;
+  ctr_commit_t trk_mde_commit;
+  logic mde_trk_commit_answer_valid;
+  ctr_commit_answer_t mde_trk_commit_answer;
+  logic trk_mde_tag_read_valid;
+  logic mde_trk_tag_read_ready;
+  ctr_tag_read_t trk_mde_tag_read;
+  logic mde_trk_tag_read_answer_valid;
+  ctr_tag_read_answer_t mde_trk_tag_read_answer;
+  logic trk_regs_reenc_commit;
+  logic trk_regs_reenc_done;
 
   // crypto units
   logic trk_aes_valid;
@@ -138,91 +150,104 @@ module cie_trk_tb;
   run_event_t trk_cnt_write;
 
   cie_tracker u_dut (
-      .clk_i                      (clk),
-      .rst_ni                     (rst_n),
-      .trk_fe_alloc_ready_o       (trk_fe_alloc_ready),
-      .trk_fe_alloc_idx_o         (trk_fe_alloc_idx),
-      .fe_trk_alloc_valid_i       (fe_trk_alloc_valid),
-      .lkp_trk_req_valid_i        (lkp_trk_req_valid),
-      .lkp_trk_req_i              (lkp_trk_req),
-      .fe_trk_wbeat_valid_i       (fe_trk_wbeat_valid),
-      .fe_trk_wbeat_i             (fe_trk_wbeat),
-      .trk_fe_rbeat_valid_o       (trk_fe_rbeat_valid),
-      .trk_fe_rbeat_o             (trk_fe_rbeat),
-      .fe_trk_rbeat_ready_i       (1'b1),
-      .fe_trk_rrun_done_i         (fe_trk_rrun_done),
-      .trk_fe_bline_valid_o       (trk_fe_bline_valid),
-      .trk_fe_bline_o             (trk_fe_bline),
-      .fe_trk_bline_ready_i       (1'b1),
-      .trk_mem_req_valid_o        (trk_mem_req_valid),
-      .trk_mem_req_o              (trk_mem_req),
-      .mem_trk_req_ready_i        (mem_trk_req_ready),
-      .trk_mem_wbeat_valid_o      (trk_mem_wbeat_valid),
-      .trk_mem_wbeat_o            (trk_mem_wbeat),
-      .mem_trk_wbeat_ready_i      (mem_trk_wbeat_ready),
-      .mem_trk_rbeat_valid_i      (mem_trk_rbeat_valid),
-      .mem_trk_rbeat_i            (mem_trk_rbeat),
-      .mem_trk_bresp_valid_i      (mem_trk_bresp_valid),
-      .mem_trk_bresp_i            (mem_trk_bresp),
-      .trk_pkc_lookup_valid_o     (trk_pkc_lookup_valid),
-      .pkc_trk_lookup_ready_i     (1'b1),
-      .trk_pkc_lookup_o           (trk_pkc_lookup),
-      .pkc_trk_answer_valid_i     (pkc_trk_answer_valid),
-      .pkc_trk_answer_i           (pkc_trk_answer),
-      .trk_pkc_release_valid_o    (trk_pkc_release_valid),
-      .trk_pkc_release_entry_o    (trk_pkc_release_entry),
-      .trk_pkc_issue_rd_valid_o   (trk_pkc_issue_rd_valid),
-      .trk_pkc_issue_rd_entry_o   (trk_pkc_issue_rd_entry),
-      .pkc_trk_issue_key_i        (pkc_trk_issue_key),
-      .trk_pkc_data_rd_valid_o    (trk_pkc_data_rd_valid),
-      .trk_pkc_data_rd_entry_o    (trk_pkc_data_rd_entry),
-      .pkc_trk_data_key_i         (pkc_trk_data_key),
-      .pkc_trk_ctr_data_i         (pkc_trk_ctr_data),
-      .trk_mde_lookup_valid_o     (trk_mde_lookup_valid),
-      .mde_trk_lookup_ready_i     (mde_trk_lookup_ready),
-      .trk_mde_lookup_o           (trk_mde_lookup),
-      .mde_trk_answer_valid_i     (mde_trk_answer_valid),
-      .mde_trk_answer_i           (mde_trk_answer),
-      .trk_mde_incr_valid_o       (trk_mde_incr_valid),
-      .mde_trk_incr_ready_i       (mde_trk_incr_ready),
-      .trk_mde_incr_o             (trk_mde_incr),
-      .mde_trk_incr_answer_valid_i(mde_trk_incr_answer_valid),
-      .mde_trk_incr_answer_i      (mde_trk_incr_answer),
-      .trk_mde_tag_valid_o        (trk_mde_tag_valid),
-      .mde_trk_tag_ready_i        (mde_trk_tag_ready),
-      .trk_mde_tag_o              (trk_mde_tag),
-      .trk_mde_ctr_held_o         (trk_mde_ctr_held),
-      .trk_ghash_valid_o          (trk_ghash_valid),
-      .trk_ghash_req_o            (trk_ghash_req),
-      .ghash_trk_valid_i          (ghash_valid && !ghash_result.side),
-      .ghash_trk_result_i         (ghash_result),
-      .trk_fault_valid_o          (trk_fault_valid),
-      .trk_fault_o                (trk_fault),
-      .trk_cnt_read_valid_o       (trk_cnt_read_valid),
-      .trk_cnt_read_o             (trk_cnt_read),
-      .trk_cnt_write_valid_o      (trk_cnt_write_valid),
-      .trk_cnt_write_o            (trk_cnt_write),
-      .ks_zeroize_valid_i         (zeroize_valid),
-      .ks_zeroize_slot_i          (zeroize_slot),
-      .trk_aes_valid_o            (trk_aes_valid),
-      .trk_aes_decrypt_o          (trk_aes_decrypt),
-      .trk_aes_key_o              (trk_aes_key),
-      .trk_aes_data_o             (trk_aes_data),
-      .trk_aes_pre_xor_o          (trk_aes_pre_xor),
-      .trk_aes_tag_o              (trk_aes_tag),
-      .aes_trk_post_valid_i       (aes_trk_post_valid),
-      .aes_trk_post_tag_i         (aes_trk_post_tag),
-      .trk_aes_post_xor_o         (trk_aes_post_xor),
-      .aes_trk_valid_i            (aes_trk_valid),
-      .aes_trk_data_i             (aes_trk_data),
-      .aes_trk_tag_i              (aes_trk_tag),
-      .trk_side_valid_o           (trk_side_valid),
-      .trk_side_key_o             (trk_side_key),
-      .trk_side_data_o            (trk_side_data),
-      .trk_side_tag_o             (trk_side_tag),
-      .side_trk_valid_i           (side_trk_valid),
-      .side_trk_data_i            (side_trk_data),
-      .side_trk_tag_i             (side_trk_tag)
+      .clk_i                          (clk),
+      .rst_ni                         (rst_n),
+      .trk_fe_alloc_ready_o           (trk_fe_alloc_ready),
+      .trk_fe_alloc_idx_o             (trk_fe_alloc_idx),
+      .fe_trk_alloc_valid_i           (fe_trk_alloc_valid),
+      .lkp_trk_req_valid_i            (lkp_trk_req_valid),
+      .lkp_trk_req_i                  (lkp_trk_req),
+      .fe_trk_wbeat_valid_i           (fe_trk_wbeat_valid),
+      .fe_trk_wbeat_i                 (fe_trk_wbeat),
+      .trk_fe_rbeat_valid_o           (trk_fe_rbeat_valid),
+      .trk_fe_rbeat_o                 (trk_fe_rbeat),
+      .fe_trk_rbeat_ready_i           (1'b1),
+      .fe_trk_rrun_done_i             (fe_trk_rrun_done),
+      .trk_fe_bline_valid_o           (trk_fe_bline_valid),
+      .trk_fe_bline_o                 (trk_fe_bline),
+      .fe_trk_bline_ready_i           (1'b1),
+      .trk_mem_req_valid_o            (trk_mem_req_valid),
+      .trk_mem_req_o                  (trk_mem_req),
+      .mem_trk_req_ready_i            (mem_trk_req_ready),
+      .trk_mem_wbeat_valid_o          (trk_mem_wbeat_valid),
+      .trk_mem_wbeat_o                (trk_mem_wbeat),
+      .mem_trk_wbeat_ready_i          (mem_trk_wbeat_ready),
+      .mem_trk_rbeat_valid_i          (mem_trk_rbeat_valid),
+      .mem_trk_rbeat_i                (mem_trk_rbeat),
+      .mem_trk_bresp_valid_i          (mem_trk_bresp_valid),
+      .mem_trk_bresp_i                (mem_trk_bresp),
+      .trk_pkc_lookup_valid_o         (trk_pkc_lookup_valid),
+      .pkc_trk_lookup_ready_i         (1'b1),
+      .trk_pkc_lookup_o               (trk_pkc_lookup),
+      .pkc_trk_answer_valid_i         (pkc_trk_answer_valid),
+      .pkc_trk_answer_i               (pkc_trk_answer),
+      .trk_pkc_release_valid_o        (trk_pkc_release_valid),
+      .trk_pkc_release_entry_o        (trk_pkc_release_entry),
+      .trk_pkc_issue_rd_valid_o       (trk_pkc_issue_rd_valid),
+      .trk_pkc_issue_rd_entry_o       (trk_pkc_issue_rd_entry),
+      .pkc_trk_issue_key_i            (pkc_trk_issue_key),
+      .trk_pkc_data_rd_valid_o        (trk_pkc_data_rd_valid),
+      .trk_pkc_data_rd_entry_o        (trk_pkc_data_rd_entry),
+      .pkc_trk_data_key_i             (pkc_trk_data_key),
+      .pkc_trk_ctr_data_i             (pkc_trk_ctr_data),
+      .trk_mde_lookup_valid_o         (trk_mde_lookup_valid),
+      .mde_trk_lookup_ready_i         (mde_trk_lookup_ready),
+      .trk_mde_lookup_o               (trk_mde_lookup),
+      .mde_trk_answer_valid_i         (mde_trk_answer_valid),
+      .mde_trk_answer_i               (mde_trk_answer),
+      .trk_mde_incr_valid_o           (trk_mde_incr_valid),
+      .mde_trk_incr_ready_i           (mde_trk_incr_ready),
+      .trk_mde_incr_o                 (trk_mde_incr),
+      .mde_trk_incr_answer_valid_i    (mde_trk_incr_answer_valid),
+      .mde_trk_incr_answer_i          (mde_trk_incr_answer),
+      .trk_mde_tag_valid_o            (trk_mde_tag_valid),
+      .mde_trk_tag_ready_i            (mde_trk_tag_ready),
+      .trk_mde_tag_o                  (trk_mde_tag),
+      .trk_mde_ctr_held_o             (trk_mde_ctr_held),
+      .trk_mde_commit_valid_o         (trk_mde_commit_valid),
+      .mde_trk_commit_ready_i         (mde_trk_commit_ready),
+      .trk_mde_commit_o               (trk_mde_commit),
+      .mde_trk_commit_answer_valid_i  (mde_trk_commit_answer_valid),
+      .mde_trk_commit_answer_i        (mde_trk_commit_answer),
+      .trk_mde_tag_read_valid_o       (trk_mde_tag_read_valid),
+      .mde_trk_tag_read_ready_i       (mde_trk_tag_read_ready),
+      .trk_mde_tag_read_o             (trk_mde_tag_read),
+      .mde_trk_tag_read_answer_valid_i(mde_trk_tag_read_answer_valid),
+      .mde_trk_tag_read_answer_i      (mde_trk_tag_read_answer),
+      .trk_regs_reenc_commit_o        (trk_regs_reenc_commit),
+      .trk_regs_reenc_done_o          (trk_regs_reenc_done),
+      .trk_ghash_valid_o              (trk_ghash_valid),
+      .trk_ghash_req_o                (trk_ghash_req),
+      .ghash_trk_valid_i              (ghash_valid && !ghash_result.side),
+      .ghash_trk_result_i             (ghash_result),
+      .trk_fault_valid_o              (trk_fault_valid),
+      .trk_fault_o                    (trk_fault),
+      .trk_cnt_read_valid_o           (trk_cnt_read_valid),
+      .trk_cnt_read_o                 (trk_cnt_read),
+      .trk_cnt_write_valid_o          (trk_cnt_write_valid),
+      .trk_cnt_write_o                (trk_cnt_write),
+      .ks_zeroize_valid_i             (zeroize_valid),
+      .ks_zeroize_slot_i              (zeroize_slot),
+      .ks_trk_ctr_valid_i             ('1),
+      .trk_aes_valid_o                (trk_aes_valid),
+      .trk_aes_decrypt_o              (trk_aes_decrypt),
+      .trk_aes_key_o                  (trk_aes_key),
+      .trk_aes_data_o                 (trk_aes_data),
+      .trk_aes_pre_xor_o              (trk_aes_pre_xor),
+      .trk_aes_tag_o                  (trk_aes_tag),
+      .aes_trk_post_valid_i           (aes_trk_post_valid),
+      .aes_trk_post_tag_i             (aes_trk_post_tag),
+      .trk_aes_post_xor_o             (trk_aes_post_xor),
+      .aes_trk_valid_i                (aes_trk_valid),
+      .aes_trk_data_i                 (aes_trk_data),
+      .aes_trk_tag_i                  (aes_trk_tag),
+      .trk_side_valid_o               (trk_side_valid),
+      .trk_side_key_o                 (trk_side_key),
+      .trk_side_data_o                (trk_side_data),
+      .trk_side_tag_o                 (trk_side_tag),
+      .side_trk_valid_i               (side_trk_valid),
+      .side_trk_data_i                (side_trk_data),
+      .side_trk_tag_i                 (side_trk_tag)
   );
 
   // Only the tracker client uses the side lane here.
@@ -364,6 +389,7 @@ module cie_trk_tb;
   ctr_data_key_t pkc_ctr[PKC_ENTRIES];
   int unsigned pkc_next;
   pkc_answer_t pkc_pending[$];
+  longint unsigned pkc_delay;
   longint unsigned pkc_due[$];
   int unsigned pkc_lookups;
 
@@ -393,7 +419,7 @@ module cie_trk_tb;
         answer.entry = pkc_idx_t'(pkc_next);
         answer.status = (trk_pkc_lookup.key_id == KEY_TIMEOUT) ? PKC_TIMEOUT : PKC_READY;
         pkc_pending.push_back(answer);
-        pkc_due.push_back(cycle + PKC_LATENCY);
+        pkc_due.push_back(cycle + pkc_delay);
         pkc_next = (pkc_next + 1) % PKC_ENTRIES;
       end
       if (pkc_pending.size() != 0 && pkc_due[0] <= cycle) begin
@@ -430,6 +456,12 @@ module cie_trk_tb;
   int unsigned increments;
   int unsigned tag_writes;
   int unsigned ctr_lookups;
+  ctr_commit_answer_t commit_pending[$];
+  longint unsigned commit_due[$];
+  ctr_tag_read_answer_t tag_read_pending[$];
+  longint unsigned tag_read_due[$];
+  int unsigned commits;
+  int unsigned tag_reads;
 
   // the test window starts at page 0, so the window page is the page number
   function automatic line_addr_t meta_line(page_idx_t page, line_idx_t line);
@@ -442,11 +474,19 @@ module cie_trk_tb;
       mde_due.delete();
       incr_pending.delete();
       incr_due.delete();
+      commit_pending.delete();
+      commit_due.delete();
+      tag_read_pending.delete();
+      tag_read_due.delete();
       mde_trk_answer_valid <= 1'b0;
       mde_trk_incr_answer_valid <= 1'b0;
+      mde_trk_commit_answer_valid <= 1'b0;
+      mde_trk_tag_read_answer_valid <= 1'b0;
     end else begin
       mde_trk_answer_valid <= 1'b0;
       mde_trk_incr_answer_valid <= 1'b0;
+      mde_trk_commit_answer_valid <= 1'b0;
+      mde_trk_tag_read_answer_valid <= 1'b0;
       if (trk_mde_lookup_valid && mde_trk_lookup_ready) begin
         ctr_answer_t answer;
         line_addr_t  line;
@@ -479,11 +519,11 @@ module cie_trk_tb;
         if (ctr_retry_once.exists(line)) begin
           ctr_retry_once.delete(line);
           answer.status = CTR_INCR_RETRY;
+        end else if (trk_mde_incr.major != (ctr_major.exists(line) ? ctr_major[line] : '0)) begin
+          answer.status = CTR_INCR_RETRY;
         end else if ((ctr_minor.exists(line) ? ctr_minor[line] : '0) == '1) begin
           answer.status = CTR_INCR_OVERFLOW;
         end else begin
-          check(trk_mde_incr.major == (ctr_major.exists(line) ? ctr_major[line] : '0),
-                "increment at a stale major");
           ctr_minor[line] = (ctr_minor.exists(line) ? ctr_minor[line] : '0) + 1'b1;
           if (!ctr_major.exists(line)) begin
             ctr_major[line] = '0;
@@ -503,6 +543,46 @@ module cie_trk_tb;
       if (trk_mde_tag_valid && mde_trk_tag_ready) begin
         ctr_tag[meta_line(trk_mde_tag.page, trk_mde_tag.line)] = trk_mde_tag.tag;
         tag_writes++;
+      end
+      // commit: the page moves to major + 1 with every minor 0
+      if (trk_mde_commit_valid && mde_trk_commit_ready) begin
+        ctr_commit_answer_t answer;
+        answer.status = CTR_OK;
+        for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+          line_addr_t line;
+          line = meta_line(trk_mde_commit.page, line_idx_t'(n));
+          check((ctr_major.exists(line) ? ctr_major[line] : '0) == trk_mde_commit.major,
+                "commit at a stale major");
+          answer.minors[n] = ctr_minor.exists(line) ? ctr_minor[line] : '0;
+          ctr_major[line]  = trk_mde_commit.major + 1;
+          ctr_minor[line]  = '0;
+        end
+        commits++;
+        commit_pending.push_back(answer);
+        commit_due.push_back(cycle + 2 + longint'($urandom_range(3)));
+      end
+      if (commit_pending.size() != 0 && commit_due[0] <= cycle) begin
+        mde_trk_commit_answer_valid <= 1'b1;
+        mde_trk_commit_answer <= commit_pending.pop_front();
+        void'(commit_due.pop_front());
+      end
+      // tag reads answer in request order
+      if (trk_mde_tag_read_valid && mde_trk_tag_read_ready) begin
+        ctr_tag_read_answer_t answer;
+        answer.status = CTR_OK;
+        for (int unsigned k = 0; k < 8; k++) begin
+          line_addr_t line;
+          line = meta_line(trk_mde_tag_read.page, line_idx_t'(8 * trk_mde_tag_read.part + k));
+          answer.tags[k] = ctr_tag.exists(line) ? ctr_tag[line] : '0;
+        end
+        tag_reads++;
+        tag_read_pending.push_back(answer);
+        tag_read_due.push_back(cycle + 2 + longint'($urandom_range(3)));
+      end
+      if (tag_read_pending.size() != 0 && tag_read_due[0] <= cycle) begin
+        mde_trk_tag_read_answer_valid <= 1'b1;
+        mde_trk_tag_read_answer <= tag_read_pending.pop_front();
+        void'(tag_read_due.pop_front());
       end
     end
   end
@@ -950,21 +1030,13 @@ module cie_trk_tb;
     end_test();
   endtask
 
-  // minor overflow is refused for now, a retry looks up again
-  task automatic test_overflow_retry();
+  // an increment answered RETRY looks up again
+  task automatic test_increment_retry();
     bit error;
     line_addr_t line;
-    line_t stored;
     int unsigned increments_before;
-    begin_test("ctr_overflow_and_retry");
-    line = line_addr_t'(34'h3200);
-    preload(line, KEY_NORMAL, major_t'(4), minor_t'(127), random_line());
-    stored = mem_data[line];
+    begin_test("ctr_increment_retry");
     faults.delete();
-    write_line_task(line, axi_id_t'(10), KEY_NORMAL, random_line(), all_strobes(), error);
-    check(error, "a write at minor 127 was not answered SLVERR");
-    check(mem_data[line] == stored && ctr_minor[line] == minor_t'(127),
-          "a write at minor 127 changed memory or its counter");
     line = line_addr_t'(34'h3240);
     ctr_retry_once[line] = 1'b1;
     plain_of[line] = random_line();
@@ -974,7 +1046,7 @@ module cie_trk_tb;
           "a retried write did not complete with one increment");
     check_stored(line, KEY_NORMAL);
     drain();
-    check(faults.size() == 0, "overflow or retry raised a fault");
+    check(faults.size() == 0, "a retry raised a fault");
     end_test();
   endtask
 
@@ -1127,6 +1199,388 @@ module cie_trk_tb;
     end
   end
 
+  // re-encryption jobs seen at the ports, time from overflow to end
+  bit job_active;
+  longint unsigned job_start;
+  longint unsigned job_cycles[$];
+  int unsigned job_commits;
+  int unsigned job_ends;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      job_active <= 1'b0;
+    end else begin
+      if (mde_trk_incr_answer_valid && (mde_trk_incr_answer.status == CTR_INCR_OVERFLOW) &&
+          !job_active) begin
+        job_active <= 1'b1;
+        job_start  <= cycle;
+      end
+      if (trk_regs_reenc_commit) begin
+        job_commits++;
+        check(job_active, "commit pulse without a job");
+      end
+      if (trk_regs_reenc_done) begin
+        job_ends++;
+        job_active <= 1'b0;
+        job_cycles.push_back(cycle - job_start);
+      end
+    end
+  end
+
+  function automatic line_addr_t page_line(int unsigned page, int unsigned line);
+    return line_addr_t'(page) * LINES_PER_PAGE + line_addr_t'(line);
+  endfunction
+
+  // Fill a page at a major: written lines at random minors, a few lines at
+  // 127, and at major 0 every third line never written.
+  task automatic fill_page(input int unsigned page, input major_t major,
+                           input int unsigned top_lines[$]);
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+      line_addr_t line;
+      line = page_line(page, n);
+      if (n inside {top_lines}) begin
+        preload(line, KEY_NORMAL, major, minor_t'(127), random_line());
+      end else if (major == '0 && n % 3 == 1) begin
+        plain_of[line] = '0;
+      end else begin
+        preload(line, KEY_NORMAL, major, minor_t'(1 + $urandom_range(120)), random_line());
+      end
+    end
+  endtask
+
+  // wait for the job to end
+  task automatic wait_job_end(input int unsigned ends);
+    int unsigned waited;
+    waited = 0;
+    while (job_ends < ends && waited < WAIT_LIMIT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(job_ends >= ends, "the re-encryption job did not end");
+  endtask
+
+  // every line of the page in memory and in its tag, then read back
+  task automatic check_page(input int unsigned page, input major_t major);
+    line_t data;
+    bit error;
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+      line_addr_t line;
+      line = page_line(page, n);
+      check(ctr_major[line] == major, $sformatf("line %h is not at major %0d", line, major));
+      check_stored(line, KEY_NORMAL);
+    end
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+      line_addr_t line;
+      line = page_line(page, n);
+      read_line(line, axi_id_t'(40), KEY_NORMAL, data, error);
+      check(!error && data == plain_of[line], $sformatf("line %h reads back wrong", line));
+    end
+  endtask
+
+  // One write at minor 127 re-encrypts a page with written and never-written lines.
+  task automatic test_overflow_page();
+    bit error;
+    line_addr_t line;
+    int unsigned ends;
+    begin_test("ctr_overflow_page");
+    faults.delete();
+    fill_page(32'h800, '0, '{5});
+    line = page_line(32'h800, 5);
+    plain_of[line] = random_line();
+    ends = job_ends;
+    write_line_task(line, axi_id_t'(41), KEY_NORMAL, plain_of[line], all_strobes(), error);
+    check(!error, "the write at minor 127 was answered SLVERR");
+    wait_job_end(ends + 1);
+    check(ctr_minor[line] == '0, "the triggering write did not take minor 0");
+    $display("[trk] overflow job: %0d cycles from overflow to end, %0d slots", job_cycles[$],
+             REENC_SLOTS);
+    drain();
+    check_page(32'h800, major_t'(1));
+    check(faults.size() == 0, "the job raised a fault");
+    end_test();
+  endtask
+
+  // reads and writes to the page while its job runs
+  task automatic test_overflow_traffic();
+    bit error;
+    line_addr_t line;
+    int unsigned ends;
+    begin_test("ctr_overflow_traffic");
+    fill_page(32'h801, major_t'(2), '{9});
+    line = page_line(32'h801, 9);
+    plain_of[line] = random_line();
+    ends = job_ends;
+    fork
+      begin
+        write_line_task(line, axi_id_t'(42), KEY_NORMAL, plain_of[line], all_strobes(), error);
+        check(!error, "the write at minor 127 was answered SLVERR");
+      end
+      begin
+        repeat (20) @(posedge clk);
+        for (int unsigned n = 0; n < 6; n++) begin
+          automatic int unsigned k = n;
+          fork
+            begin
+              line_t data;
+              bit read_error;
+              read_line(page_line(32'h801, 10 + k), axi_id_t'(43 + k), KEY_NORMAL, data,
+                        read_error);
+              check(!read_error && data == plain_of[page_line(32'h801, 10+k)],
+                    "a read during the job failed");
+            end
+            begin
+              bit write_error;
+              plain_of[page_line(32'h801, 20+k)] = random_line();
+              write_line_task(page_line(32'h801, 20 + k), axi_id_t'(50 + k), KEY_NORMAL,
+                              plain_of[page_line(32'h801, 20+k)], all_strobes(), write_error);
+              check(!write_error, "a write during the job failed");
+            end
+          join_none
+        end
+        wait fork;
+      end
+    join
+    wait_job_end(ends + 1);
+    drain();
+    for (int unsigned n = 20; n < 26; n++) begin
+      check(ctr_minor[page_line(32'h801, n)] == minor_t'(1),
+            "a write held by the job did not take minor 1 of the new major");
+    end
+    check_page(32'h801, major_t'(3));
+    end_test();
+  endtask
+
+  // two whole writes at minor 127 on one page
+  task automatic test_overflow_two_writes();
+    bit error_a;
+    bit error_b;
+    line_addr_t line_a;
+    line_addr_t line_b;
+    int unsigned commits_before;
+    int unsigned ends;
+    begin_test("ctr_overflow_two_writes");
+    fill_page(32'h802, '0, '{3, 4});
+    line_a = page_line(32'h802, 3);
+    line_b = page_line(32'h802, 4);
+    plain_of[line_a] = random_line();
+    plain_of[line_b] = random_line();
+    commits_before = job_commits;
+    ends = job_ends;
+    fork
+      write_line_task(line_a, axi_id_t'(60), KEY_NORMAL, plain_of[line_a], all_strobes(), error_a);
+      write_line_task(line_b, axi_id_t'(61), KEY_NORMAL, plain_of[line_b], all_strobes(), error_b);
+    join
+    check(!error_a && !error_b, "a write at minor 127 was answered SLVERR");
+    wait_job_end(ends + 1);
+    drain();
+    check(job_commits == commits_before + 1, "two writes at 127 did not give exactly one job");
+    check(
+        {ctr_minor[line_a], ctr_minor[line_b]} == {7'd0, 7'd1} ||
+          {ctr_minor[line_a], ctr_minor[line_b]} == {7'd1, 7'd0},
+        "the two writes did not end at minors 0 and 1");
+    check_page(32'h802, major_t'(1));
+    end_test();
+  endtask
+
+  // two partial writes at minor 127 on one page, then with a read behind them
+  task automatic test_overflow_partial_pair();
+    bit error_a;
+    bit error_b;
+    line_t data;
+    bit read_error;
+    line_t update_a;
+    line_t update_b;
+    strb_t [BEATS-1:0] strb;
+    int unsigned ends;
+    begin_test("murphi_overflow_partial_pair");
+    for (int unsigned round = 0; round < 2; round++) begin
+      automatic int unsigned page = 32'h803 + round;
+      automatic line_addr_t  first = page_line(page, round);
+      automatic line_addr_t  second = page_line(page, 1 - round);
+      fill_page(page, '0, '{0, 1});
+      ends = job_ends;
+      update_a = random_line();
+      update_b = random_line();
+      strb = all_strobes();
+      strb[0][0] = 1'b0;
+      fork
+        write_line_task(first, axi_id_t'(1), KEY_NORMAL, update_a, strb, error_a);
+        begin
+          repeat (2) @(posedge clk);
+          write_line_task(second, axi_id_t'(1), KEY_NORMAL, update_b, strb, error_b);
+        end
+        begin
+          if (round == 1) begin
+            repeat (4) @(posedge clk);
+            read_line(second, axi_id_t'(1), KEY_NORMAL, data, read_error);
+            check(!read_error, "the read behind the partial writes failed");
+          end
+        end
+      join
+      check(!error_a && !error_b, "a partial write at minor 127 was answered SLVERR");
+      plain_of[first]  = merge(plain_of[first], update_a, strb);
+      plain_of[second] = merge(plain_of[second], update_b, strb);
+      wait_job_end(ends + 1);
+      drain();
+      check_page(page, major_t'(1));
+    end
+    end_test();
+  endtask
+
+  // an overflow on a second page waits for the running job
+  task automatic test_overflow_second_page();
+    bit error_a;
+    bit error_b;
+    int unsigned commits_before;
+    int unsigned ends;
+    begin_test("ctr_overflow_second_page");
+    fill_page(32'h805, '0, '{7});
+    fill_page(32'h806, '0, '{8});
+    plain_of[page_line(32'h805, 7)] = random_line();
+    plain_of[page_line(32'h806, 8)] = random_line();
+    commits_before = job_commits;
+    ends = job_ends;
+    fork
+      write_line_task(page_line(32'h805, 7), axi_id_t'(62), KEY_NORMAL, plain_of[page_line(
+                      32'h805, 7)], all_strobes(), error_a);
+      begin
+        repeat (30) @(posedge clk);
+        write_line_task(page_line(32'h806, 8), axi_id_t'(63), KEY_NORMAL, plain_of[page_line(
+                        32'h806, 8)], all_strobes(), error_b);
+      end
+    join
+    check(!error_a && !error_b, "a write at minor 127 was answered SLVERR");
+    wait_job_end(ends + 2);
+    drain();
+    check(job_commits == commits_before + 2, "two pages did not give two jobs");
+    check_page(32'h805, major_t'(1));
+    check_page(32'h806, major_t'(1));
+    end_test();
+  endtask
+
+  // A line that fails its tag check during the job is logged and left as it is.
+  task automatic test_overflow_tampered_line();
+    bit error;
+    line_t data;
+    line_addr_t line;
+    line_addr_t bad;
+    line_t stored;
+    int unsigned ends;
+    begin_test("ctr_overflow_tampered_line");
+    fill_page(32'h808, '0, '{6});
+    bad = page_line(32'h808, 12);
+    mem_data[bad][17] = !mem_data[bad][17];
+    stored = mem_data[bad];
+    line = page_line(32'h808, 6);
+    plain_of[line] = random_line();
+    faults.delete();
+    ends = job_ends;
+    write_line_task(line, axi_id_t'(65), KEY_NORMAL, plain_of[line], all_strobes(), error);
+    check(!error, "the write at minor 127 was answered SLVERR");
+    wait_job_end(ends + 1);
+    drain();
+    check(
+        faults.size() == 1 && faults[0].kind == FAULT_DATA_TAG && faults[0].internal &&
+          faults[0].line_addr == bad,
+        "the tampered line did not raise one internal fault of type 1");
+    check(mem_data[bad] == stored, "the job rewrote a line that failed its check");
+    read_line(bad, axi_id_t'(66), KEY_NORMAL, data, error);
+    check(error && data == '0, "the tampered line did not fail when read after the job");
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+      if (n != 12) begin
+        check_stored(page_line(32'h808, n), KEY_NORMAL);
+      end
+    end
+    faults.delete();
+    end_test();
+  endtask
+
+  // one line written 130 times with reads between, across the minor overflow
+  task automatic test_same_line_rewrite();
+    bit error;
+    line_t data;
+    line_addr_t target;
+    int unsigned ends;
+    begin_test("ctr_same_line_rewrite");
+    target = page_line(32'h809, 9);
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+      plain_of[page_line(32'h809, n)] = '0;
+    end
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n += 3) begin
+      if (n != 9) begin
+        plain_of[page_line(32'h809, n)] = random_line();
+        write_line_task(page_line(32'h809, n), axi_id_t'(67), KEY_NORMAL, plain_of[page_line(
+                        32'h809, n)], all_strobes(), error);
+        check(!error, "a write to the page failed");
+      end
+    end
+    ends = job_ends;
+    for (int unsigned round = 0; round < 130; round++) begin
+      plain_of[target] = random_line();
+      write_line_task(target, axi_id_t'(68), KEY_NORMAL, plain_of[target], all_strobes(), error);
+      check(!error, $sformatf("write %0d to the line failed", round));
+      read_line(target, axi_id_t'(69), KEY_NORMAL, data, error);
+      check(!error && data == plain_of[target], $sformatf("read after write %0d differs", round));
+    end
+    wait_job_end(ends + 1);
+    drain();
+    check(ctr_major[target] == major_t'(1) && ctr_minor[target] == minor_t'(2),
+          "the line did not end at counter (1, 2) after 130 writes");
+    check_page(32'h809, major_t'(1));
+    end_test();
+  endtask
+
+  // A zeroize before the commit abandons the job and leaves the page alone.
+  task automatic test_overflow_zeroize();
+    bit error;
+    line_t stored[LINES_PER_PAGE];
+    line_addr_t line;
+    int unsigned commits_before;
+    int unsigned ends;
+    begin_test("ctr_overflow_zeroize_abandon");
+    fill_page(32'h807, '0, '{2});
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+      stored[n] = mem_data.exists(page_line(32'h807, n)) ? mem_data[page_line(32'h807, n)] : '0;
+    end
+    line = page_line(32'h807, 2);
+    commits_before = job_commits;
+    ends = job_ends;
+    pkc_delay = 60;
+    fork
+      write_line_task(line, axi_id_t'(64), KEY_NORMAL, random_line(), all_strobes(), error);
+      begin
+        while (!(mde_trk_incr_answer_valid &&
+                 mde_trk_incr_answer.status == CTR_INCR_OVERFLOW)) begin
+          @(posedge clk);
+        end
+        repeat (10) @(posedge clk);
+        zeroize_valid <= 1'b1;
+        zeroize_slot  <= slot_t'(KEY_NORMAL);
+        @(posedge clk);
+        zeroize_valid <= 1'b0;
+      end
+    join
+    pkc_delay = PKC_LATENCY;
+    check(error, "the write whose job was abandoned was not answered SLVERR");
+    wait_job_end(ends + 1);
+    drain();
+    check(job_commits == commits_before, "an abandoned job committed");
+    for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+      check((mem_data.exists(page_line(32'h807, n)) ? mem_data[page_line(32'h807, n
+            )] : '0) == stored[n] && (!ctr_major.exists(page_line(32'h807, n)
+            ) || ctr_major[page_line(32'h807, n)] == '0), "an abandoned job changed the page");
+    end
+    check(ctr_minor[line] == minor_t'(127), "an abandoned job changed the trigger's counter");
+    plain_of[line] = random_line();
+    ends = job_ends;
+    write_line_task(line, axi_id_t'(64), KEY_NORMAL, plain_of[line], all_strobes(), error);
+    check(!error, "the write after an abandoned job failed");
+    wait_job_end(ends + 1);
+    drain();
+    check_page(32'h807, major_t'(1));
+    end_test();
+  endtask
+
   // Random reads, whole and partial writes over a few lines, many in flight,
   // with memory stalls. Expected data follows the order of acceptance.
   task automatic test_random();
@@ -1276,6 +1730,9 @@ module cie_trk_tb;
     mde_trk_lookup_ready = 1'b1;
     mde_trk_incr_ready = 1'b1;
     mde_trk_tag_ready = 1'b1;
+    mde_trk_commit_ready = 1'b1;
+    mde_trk_tag_read_ready = 1'b1;
+    pkc_delay = PKC_LATENCY;
     fe_trk_alloc_valid = 1'b0;
     lkp_trk_req_valid = 1'b0;
     lkp_trk_req = '0;
@@ -1294,15 +1751,24 @@ module cie_trk_tb;
     test_partial();
     test_tamper();
     test_memory_error();
-    test_overflow_retry();
+    test_increment_retry();
     test_refusals();
     test_concurrent();
     test_zeroize();
     test_random();
     test_latency();
+    test_overflow_page();
+    test_overflow_traffic();
+    test_overflow_two_writes();
+    test_overflow_partial_pair();
+    test_overflow_second_page();
+    test_overflow_tampered_line();
+    test_same_line_rewrite();
+    test_overflow_zeroize();
 
     $display("[trk] %0d increments, %0d tags, %0d read events, %0d write events, %0d errors",
              increments, tag_writes, read_events, write_events, error_events);
+    $display("[trk] %0d jobs committed, %0d ended", job_commits, job_ends);
     $display("[trk] %0d passed, %0d failed", passed, failed);
     $finish;
   end

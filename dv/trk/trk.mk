@@ -10,7 +10,8 @@ TRK_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv rtl/lib/cie_ram_1r1w.s
   rtl/lib/cie_fifo.sv -f rtl/cie_aes.f rtl/aes/cie_aes_side_arb.sv \
   -f rtl/cie_ghash.f rtl/tracker/cie_tracker_pkg.sv rtl/tracker/cie_tracker_arbiter.sv \
   rtl/tracker/cie_tracker_alloc.sv rtl/tracker/cie_tracker_stream.sv \
-  rtl/tracker/cie_tracker_entries.sv rtl/tracker/cie_tracker_xts.sv rtl/tracker/cie_tracker_land.sv \
+  rtl/tracker/cie_tracker_entries.sv rtl/tracker/cie_tracker_xts.sv rtl/tracker/cie_tracker_reenc.sv \
+  rtl/tracker/cie_tracker_land.sv \
   rtl/tracker/cie_tracker.sv rtl/checkers/cie_tracker_checker.sv \
   rtl/checkers/cie_tracker_stream_checker.sv rtl/checkers/cie_ghash_checker.sv \
   dv/trk/cie_trk_tb.sv dv/trk/cie_trk_ref.c

@@ -34,6 +34,7 @@ module cie_tracker_checker
     input mem_bresp_t                 mem_trk_bresp_i,
     input pkc_answer_t                pkc_trk_answer_i,
     input entry_ctl_t  [TRACKERS-1:0] entry_ctl,
+    input trk_vec_t                   check_pass,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       pkc_trk_answer_valid_i,
 
@@ -98,8 +99,23 @@ module cie_tracker_checker
     input trk_vec_t         fault_grant,
     input rresp_side_t      rresp_out_side,
     input logic             trk_fault_valid_o,
-    input fault_event_t     trk_fault_o
+    input fault_event_t     trk_fault_o,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // re-encryption job
+    input trk_vec_t ctr_grant,
+    input logic     reenc_overflow,
+    input logic     reenc_idle,
+    input trk_idx_t reenc_trigger,
+    input trk_vec_t reenc_hold,
+    input logic     reenc_lookup_grant,
+    input logic     reenc_commit,
+    input logic     reenc_mem_grant,
+    // only the ID class of a job request is checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input mem_req_t reenc_mem_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     trk_regs_reenc_done_o
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -202,6 +218,10 @@ module cie_tracker_checker
     end
   end
 
+  trk_vec_t reenc_takeover;
+
+  assign reenc_takeover = (reenc_overflow && reenc_idle) ? decode(mde_trk_incr_answer_i.idx) : '0;
+
   // shadow entry state
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,8 +248,12 @@ module cie_tracker_checker
       mem_done_q <= mem_done_q | (mem_rdone & ~write_q) | mem_bdone;
       rmw_q <= rmw_q | (mem_grant_write ? '0 : mem_grant & write_q);
       written_q <= written_q | (mem_grant_write ? mem_grant : '0);
-      looked_up_q <= (looked_up_q | lookup_grant) & ~answer_sel;
-      pinned_q <= (pinned_q & ~unpin_grant) |
+      // The job looks up the new page key under its trigger, and takes over
+      // the trigger's old pin.
+      looked_up_q <= (looked_up_q | lookup_grant | (reenc_lookup_grant ? decode(
+          reenc_trigger
+      ) : '0)) & ~answer_sel;
+      pinned_q <= (pinned_q & ~unpin_grant & ~reenc_takeover) |
                   ((pkc_trk_answer_i.status == PKC_READY) ? answer_sel : '0);
       key_ready_q <= key_ready_q | ((pkc_trk_answer_i.status == PKC_READY) ? answer_sel : '0);
       picked_q <= picked_q | rresp_grant | bresp_grant;
@@ -518,12 +542,14 @@ module cie_tracker_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts))) == '0);
 
-  // Plaintext of a counter-mode line leaves only after its tag check passed,
-  // and no beat of an error or zero line carries data.
+  // Plaintext of a counter-mode line leaves only once its tag check has
+  // passed, at the earliest in the cycle of the check, and no beat of an
+  // error or zero line carries data.
   a_ctr_release_checked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_fe_rbeat_valid_o && rresp_out_side.gated && !trk_fe_rbeat_o.error |->
-    (entry_ctl[rresp_out_side.idx].tag_checked && !entry_ctl[rresp_out_side.idx].error));
+    ((entry_ctl[rresp_out_side.idx].tag_checked || check_pass[rresp_out_side.idx]) &&
+     !entry_ctl[rresp_out_side.idx].error));
 
   a_ctr_start_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -816,6 +842,26 @@ module cie_tracker_checker
       $display("%s", line);
     end
   end
+
+  // re-encryption job
+
+  // held entries take no counter while their page's job runs
+  a_reenc_hold_lookup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ctr_grant & reenc_hold) == '0);
+
+  a_reenc_hold_incr :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (incr_grant & reenc_hold) == '0);
+
+  a_reenc_commit_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reenc_commit |=> (!reenc_commit until_with trk_regs_reenc_done_o));
+
+  a_reenc_mem_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reenc_mem_grant |-> (reenc_mem_req.id[MEM_ID_W-1-:2] == MEM_CLASS_REENC));
+
+  a_reenc_idle_no_hold :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reenc_idle |-> (reenc_hold == '0));
 
 endmodule
 

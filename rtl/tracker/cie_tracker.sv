@@ -58,20 +58,32 @@ module cie_tracker
     input  ctr_data_key_t pkc_trk_ctr_data_i,
 
     // metadata engine counters and tags
-    output logic             trk_mde_lookup_valid_o,
-    input  logic             mde_trk_lookup_ready_i,
-    output ctr_lookup_t      trk_mde_lookup_o,
-    input  logic             mde_trk_answer_valid_i,
-    input  ctr_answer_t      mde_trk_answer_i,
-    output logic             trk_mde_incr_valid_o,
-    input  logic             mde_trk_incr_ready_i,
-    output ctr_incr_t        trk_mde_incr_o,
-    input  logic             mde_trk_incr_answer_valid_i,
-    input  ctr_incr_answer_t mde_trk_incr_answer_i,
-    output logic             trk_mde_tag_valid_o,
-    input  logic             mde_trk_tag_ready_i,
-    output ctr_tag_write_t   trk_mde_tag_o,
-    output logic             trk_mde_ctr_held_o,
+    output logic                 trk_mde_lookup_valid_o,
+    input  logic                 mde_trk_lookup_ready_i,
+    output ctr_lookup_t          trk_mde_lookup_o,
+    input  logic                 mde_trk_answer_valid_i,
+    input  ctr_answer_t          mde_trk_answer_i,
+    output logic                 trk_mde_incr_valid_o,
+    input  logic                 mde_trk_incr_ready_i,
+    output ctr_incr_t            trk_mde_incr_o,
+    input  logic                 mde_trk_incr_answer_valid_i,
+    input  ctr_incr_answer_t     mde_trk_incr_answer_i,
+    output logic                 trk_mde_tag_valid_o,
+    input  logic                 mde_trk_tag_ready_i,
+    output ctr_tag_write_t       trk_mde_tag_o,
+    output logic                 trk_mde_ctr_held_o,
+    output logic                 trk_mde_commit_valid_o,
+    input  logic                 mde_trk_commit_ready_i,
+    output ctr_commit_t          trk_mde_commit_o,
+    input  logic                 mde_trk_commit_answer_valid_i,
+    input  ctr_commit_answer_t   mde_trk_commit_answer_i,
+    output logic                 trk_mde_tag_read_valid_o,
+    input  logic                 mde_trk_tag_read_ready_i,
+    output ctr_tag_read_t        trk_mde_tag_read_o,
+    input  logic                 mde_trk_tag_read_answer_valid_i,
+    input  ctr_tag_read_answer_t mde_trk_tag_read_answer_i,
+    output logic                 trk_regs_reenc_commit_o,
+    output logic                 trk_regs_reenc_done_o,
 
     // GHASH data port
     output logic          trk_ghash_valid_o,
@@ -88,8 +100,9 @@ module cie_tracker
     output run_event_t   trk_cnt_write_o,
 
     // zeroize broadcast
-    input logic  ks_zeroize_valid_i,
-    input slot_t ks_zeroize_slot_i,
+    input logic                ks_zeroize_valid_i,
+    input slot_t               ks_zeroize_slot_i,
+    input logic  [KEY_IDS-1:0] ks_trk_ctr_valid_i,
 
     // AES data lanes
     output logic                    trk_aes_valid_o,
@@ -139,7 +152,7 @@ module cie_tracker
   logic write_queue_in_ready;
   logic write_queue_out_valid;
   logic write_queue_out_ready;
-  logic [TRK_IDX_W:0] write_queue_out;
+  logic [TRK_IDX_W+1:0] write_queue_out;
   logic wstream_enable;
   logic wstream_rd_en;
   buf_addr_t wstream_rd_addr;
@@ -270,6 +283,7 @@ module cie_tracker
   logic tag_valid_q;
   ctr_tag_write_t tag_q;
   data_tag_t [TRACKERS-1:0] residual;
+  trk_vec_t check_pass;
   trk_vec_t fault_cand;
   trk_vec_t fault_grant;
   logic fault_grant_valid;
@@ -284,6 +298,8 @@ module cie_tracker
   data_t ks_land_data;
   logic post_rd_en;
   buf_addr_t post_rd_addr;
+  trk_idx_t post_idx;
+  logic post_merge;
   logic ks_buf_rd_en;
   buf_addr_t ks_buf_rd_addr;
   data_t ks_buf_rd_data;
@@ -291,6 +307,61 @@ module cie_tracker
   logic rresp_ks_q;
   data_t rresp_rd_data;
   logic hash_result;
+
+  logic xts_aes_valid;
+  logic xts_aes_decrypt;
+  key256_t xts_aes_key;
+  block_t [AES_LANES-1:0] xts_aes_data;
+  block_t [AES_LANES-1:0] xts_aes_pre_xor;
+  logic [AES_TAG_W-1:0] xts_aes_tag;
+  logic xts_ghash_valid;
+  ghash_req_t xts_ghash_req;
+  logic xts_lanes_next;
+  logic xts_ghash_next;
+  logic xts_data_rd_valid;
+  pkc_idx_t xts_data_rd_entry;
+  logic wline_reenc_q;
+  logic wread_reenc_q;
+
+  logic reenc_idle;
+  logic reenc_committing;
+  trk_idx_t reenc_trigger;
+  trk_vec_t reenc_hold;
+  logic reenc_commit;
+  logic reenc_fail;
+  logic reenc_overflow;
+  logic reenc_data_rd_valid;
+  logic reenc_data_rd_grant;
+  pkc_idx_t reenc_data_rd_entry;
+  logic reenc_release_valid;
+  logic reenc_release_grant;
+  pkc_idx_t reenc_release_entry;
+  logic reenc_lookup_valid;
+  logic reenc_lookup_grant;
+  pkc_lookup_t reenc_lookup;
+  logic reenc_tag_valid;
+  logic reenc_tag_grant;
+  ctr_tag_write_t reenc_tag;
+  logic reenc_mem_valid;
+  logic reenc_mem_grant;
+  mem_req_t reenc_mem_req;
+  logic reenc_rbeat;
+  logic reenc_bresp;
+  logic reenc_wdata_rd_en;
+  data_t reenc_wdata;
+  logic reenc_lanes_valid;
+  logic reenc_lanes_grant;
+  logic reenc_aes_valid;
+  key256_t reenc_aes_key;
+  block_t [AES_LANES-1:0] reenc_aes_data;
+  logic [AES_TAG_W-1:0] reenc_aes_tag;
+  logic reenc_ghash_want;
+  logic reenc_ghash_grant;
+  logic reenc_ghash_valid;
+  ghash_req_t reenc_ghash_req;
+  logic reenc_fault_valid;
+  logic reenc_fault_grant;
+  fault_event_t reenc_fault;
 
   // entry reservation
   cie_tracker_alloc u_alloc (
@@ -333,6 +404,7 @@ module cie_tracker
       .unpin_grant_i       (unpin_grant),
       .zeroize_i           (ks_zeroize_valid_i),
       .zeroize_slot_i      (ks_zeroize_slot_i),
+      .key_ctr_valid_i     (ks_trk_ctr_valid_i),
       .tweak_grant_i       (tweak_grant),
       .tweak_done_i        (tweak_done),
       .tweak_done_idx_i    (tweak_done_idx),
@@ -359,6 +431,12 @@ module cie_tracker
       .hash_i              (hash_result),
       .hash_idx_i          (trk_idx_t'(ghash_trk_result_i.tag)),
       .hash_value_i        (ghash_trk_result_i.hash[127-:TAG_HALF]),
+      .reenc_idle_i        (reenc_idle),
+      .reenc_committing_i  (reenc_committing),
+      .reenc_trigger_i     (reenc_trigger),
+      .reenc_hold_i        (reenc_hold),
+      .reenc_commit_i      (reenc_commit),
+      .reenc_fail_i        (reenc_fail),
       .rresp_grant_i       (rresp_grant),
       .rresp_done_i        (rresp_done),
       .rresp_done_idx_i    (rresp_done_idx),
@@ -379,6 +457,7 @@ module cie_tracker
       .tag_cand_o          (tag_cand),
       .fault_cand_o        (fault_cand),
       .residual_o          (residual),
+      .check_pass_o        (check_pass),
       .ctr_held_o          (ctr_held),
       .entry_free_o        (entry_free),
       .entry_ctl_o         (entry_ctl),
@@ -393,7 +472,7 @@ module cie_tracker
   // Encrypted writes read this port into the AES data lanes and send the
   // ciphertext from the output buffer, so each buffer is still read once per line.
   // Counter-mode writes read their plaintext at post time, ahead of both.
-  assign in_buf_rd_en = post_rd_en || enc_in_rd_en || (wstream_rd_en && !wline_xts_q);
+  assign in_buf_rd_en = post_rd_en || enc_in_rd_en || (wstream_rd_en && !wline_xts_q && !wline_reenc_q);
   always_comb begin
     if (post_rd_en) begin
       in_buf_rd_addr = post_rd_addr;
@@ -447,12 +526,16 @@ module cie_tracker
     end
   end
 
+  // the job takes the memory request register when no entry wants it
+  assign reenc_mem_grant = reenc_mem_valid && mem_issue_en && !mem_grant_valid &&
+                           (!reenc_mem_req.write || write_queue_in_ready);
+
   // hold the request until the memory port takes it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mem_req_valid_q <= 1'b0;
     end else if (mem_issue_en) begin
-      mem_req_valid_q <= mem_grant_valid;
+      mem_req_valid_q <= mem_grant_valid || reenc_mem_grant;
     end
   end
 
@@ -461,6 +544,8 @@ module cie_tracker
       mem_req_q.id <= {MEM_CLASS_DATA, MEM_ID_INDEX_W'(mem_grant_idx)};
       mem_req_q.line_addr <= mem_grant_line;
       mem_req_q.write <= mem_grant_write;
+    end else if (reenc_mem_grant) begin
+      mem_req_q <= reenc_mem_req;
     end
   end
 
@@ -471,42 +556,56 @@ module cie_tracker
   // The fill level is not needed because writes are granted only on in_ready.
   /* verilator lint_off PINCONNECTEMPTY */
   cie_fifo #(
-      .WIDTH(TRK_IDX_W + 1),
+      .WIDTH(TRK_IDX_W + 2),
       .DEPTH(WRITE_QUEUE_DEPTH)
   ) u_write_queue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (mem_grant_valid && mem_grant_write),
-      .in_ready_o (write_queue_in_ready),
-      .in_data_i  ({mem_grant_xts, mem_grant_idx}),
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .in_valid_i((mem_grant_valid && mem_grant_write) || (reenc_mem_grant && reenc_mem_req.write)),
+      .in_ready_o(write_queue_in_ready),
+      .in_data_i  (mem_grant_valid ? {1'b0, mem_grant_xts, mem_grant_idx} :
+                                     {1'b1, 1'b0, trk_idx_t'(reenc_mem_req.id[MEM_ID_INDEX_W-1:0])}),
       .out_valid_o(write_queue_out_valid),
       .out_ready_i(write_queue_out_ready),
-      .out_data_o (write_queue_out),
-      .count_o    ()
+      .out_data_o(write_queue_out),
+      .count_o()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
   // track the buffer that holds the streamed line
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wline_xts_q <= 1'b0;
-      wread_xts_q <= 1'b0;
+      wline_xts_q   <= 1'b0;
+      wread_xts_q   <= 1'b0;
+      wline_reenc_q <= 1'b0;
+      wread_reenc_q <= 1'b0;
     end else begin
       if (write_queue_out_valid && write_queue_out_ready) begin
-        wline_xts_q <= write_queue_out[TRK_IDX_W];
+        wline_xts_q   <= write_queue_out[TRK_IDX_W];
+        wline_reenc_q <= write_queue_out[TRK_IDX_W+1];
       end
-      wread_xts_q <= wline_xts_q;
+      wread_xts_q   <= wline_xts_q;
+      wread_reenc_q <= wline_reenc_q;
     end
   end
 
   // XTS lines send their ciphertext with every strobe set, each beat as it
   // lands or from the output buffer once it has landed
-  assign wstream_enable = !post_rd_en && (wline_xts_q ? !merge_rd_en : !enc_in_rd_en);
+  assign wstream_enable = wline_xts_q ? (!post_merge && !merge_rd_en) :
+                                        (!post_rd_en && !enc_in_rd_en);
   assign wstream_beat_ready = !wline_xts_q ||
       (land_count[wstream_line_idx] > land_count_t'(wstream_line_beat));
   assign wstream_beat_land = wline_xts_q && land.valid && land.encrypt &&
                              (land.idx == wstream_line_idx) && (land.beat == wstream_line_beat);
-  assign wstream_rd_data = wread_xts_q ? {out_buf_rd_data, {STRB_W{1'b1}}} : in_buf_rd_data;
+  always_comb begin
+    if (wread_reenc_q) begin
+      wstream_rd_data = {reenc_wdata, {STRB_W{1'b1}}};
+    end else if (wread_xts_q) begin
+      wstream_rd_data = {out_buf_rd_data, {STRB_W{1'b1}}};
+    end else begin
+      wstream_rd_data = in_buf_rd_data;
+    end
+  end
 
   // stream memory write beats from the line buffers
   // Memory beats carry no sideband and need no completion event, so those outputs stay open.
@@ -550,8 +649,9 @@ module cie_tracker
   assign mem_bresp = mem_trk_bresp_valid_i && (mem_trk_bresp_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
   assign mem_bresp_idx = trk_idx_t'(mem_trk_bresp_i.id[MEM_ID_INDEX_W-1:0]);
 
-  // send key lookups, one per cycle
+  // send key lookups, one per cycle, the job's in a cycle no entry sends one
   assign lookup_issue_en = !lookup_valid_q || pkc_trk_lookup_ready_i;
+  assign reenc_lookup_grant = reenc_lookup_valid && lookup_issue_en && !lookup_grant_valid;
 
   cie_tracker_arbiter u_lookup_arbiter (
       .clk_i        (clk_i),
@@ -566,7 +666,7 @@ module cie_tracker
     if (!rst_ni) begin
       lookup_valid_q <= 1'b0;
     end else if (lookup_issue_en) begin
-      lookup_valid_q <= lookup_grant_valid;
+      lookup_valid_q <= lookup_grant_valid || reenc_lookup_grant;
     end
   end
 
@@ -583,6 +683,8 @@ module cie_tracker
       lookup_q.ctr <= entry_ctl[lookup_grant_idx].ctr;
       lookup_q.page <= page_addr_t'(entry_info[lookup_grant_idx].line_addr >> LINE_INDEX_W);
       lookup_q.major <= entry_info[lookup_grant_idx].major;
+    end else if (reenc_lookup_grant) begin
+      lookup_q <= reenc_lookup;
     end
   end
 
@@ -601,17 +703,21 @@ module cie_tracker
 
   assign unpin_entry = entry_info[encode(unpin_grant)].pkc_entry;
 
+  assign reenc_release_grant = reenc_release_valid && !unpin_grant_valid;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_valid_q <= 1'b0;
     end else begin
-      release_valid_q <= unpin_grant_valid;
+      release_valid_q <= unpin_grant_valid || reenc_release_grant;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (unpin_grant_valid) begin
       release_entry_q <= unpin_entry;
+    end else if (reenc_release_grant) begin
+      release_entry_q <= reenc_release_entry;
     end
   end
 
@@ -658,8 +764,8 @@ module cie_tracker
       .trk_pkc_issue_rd_valid_o(trk_pkc_issue_rd_valid_o),
       .trk_pkc_issue_rd_entry_o(trk_pkc_issue_rd_entry_o),
       .pkc_trk_issue_key_i     (pkc_trk_issue_key_i),
-      .trk_pkc_data_rd_valid_o (trk_pkc_data_rd_valid_o),
-      .trk_pkc_data_rd_entry_o (trk_pkc_data_rd_entry_o),
+      .trk_pkc_data_rd_valid_o (xts_data_rd_valid),
+      .trk_pkc_data_rd_entry_o (xts_data_rd_entry),
       .pkc_trk_data_key_i      (pkc_trk_data_key_i),
       .pkc_trk_ctr_data_i      (pkc_trk_ctr_data_i),
       .ks_land_o               (ks_land),
@@ -669,14 +775,16 @@ module cie_tracker
       .post_rd_en_o            (post_rd_en),
       .post_rd_addr_o          (post_rd_addr),
       .ks_rd_data_i            (ks_buf_rd_data),
-      .trk_ghash_valid_o       (trk_ghash_valid_o),
-      .trk_ghash_req_o         (trk_ghash_req_o),
-      .trk_aes_valid_o         (trk_aes_valid_o),
-      .trk_aes_decrypt_o       (trk_aes_decrypt_o),
-      .trk_aes_key_o           (trk_aes_key_o),
-      .trk_aes_data_o          (trk_aes_data_o),
-      .trk_aes_pre_xor_o       (trk_aes_pre_xor_o),
-      .trk_aes_tag_o           (trk_aes_tag_o),
+      .trk_ghash_valid_o       (xts_ghash_valid),
+      .trk_ghash_req_o         (xts_ghash_req),
+      .lanes_next_o            (xts_lanes_next),
+      .ghash_next_o            (xts_ghash_next),
+      .trk_aes_valid_o         (xts_aes_valid),
+      .trk_aes_decrypt_o       (xts_aes_decrypt),
+      .trk_aes_key_o           (xts_aes_key),
+      .trk_aes_data_o          (xts_aes_data),
+      .trk_aes_pre_xor_o       (xts_aes_pre_xor),
+      .trk_aes_tag_o           (xts_aes_tag),
       .aes_trk_post_valid_i    (aes_trk_post_valid_i),
       .aes_trk_post_tag_i      (aes_trk_post_tag_i),
       .trk_aes_post_xor_o      (trk_aes_post_xor_o),
@@ -710,11 +818,15 @@ module cie_tracker
   );
 
   // Share the read port: counter-mode post reads, merge reads, then XTS and
-  // counter-mode memory writes, then responses.
-  assign rresp_enable = !post_rd_en && !merge_rd_en && !(wstream_rd_en && wline_xts_q);
-  assign out_buf_rd_en = post_rd_en || merge_rd_en || (wstream_rd_en && wline_xts_q) || rresp_rd_en;
+  // counter-mode memory writes, then responses. A post read takes the port
+  // only for a partial write that merges into an old line, because a whole
+  // write replaces every byte.
+  assign post_idx = trk_idx_t'(post_rd_addr >> BEAT_SHIFT);
+  assign post_merge = post_rd_en && entry_ctl[post_idx].partial && !entry_ctl[post_idx].ctr_zero;
+  assign rresp_enable = !post_merge && !merge_rd_en && !(wstream_rd_en && wline_xts_q);
+  assign out_buf_rd_en = post_merge || merge_rd_en || (wstream_rd_en && wline_xts_q) || rresp_rd_en;
   always_comb begin
-    if (post_rd_en) begin
+    if (post_merge) begin
       out_buf_rd_addr = post_rd_addr;
     end else if (merge_rd_en) begin
       out_buf_rd_addr = merge_rd_addr;
@@ -741,8 +853,8 @@ module cie_tracker
   // Keystream of counter-mode reads, and of the read half of partial writes.
   // Responses XOR it into the ciphertext, and write merges read it at post time.
   assign rresp_rd_ctr   = entry_ctl[rresp_line_idx].ctr;
-  assign ks_buf_rd_en   = post_rd_en || (rresp_rd_en && rresp_rd_ctr);
-  assign ks_buf_rd_addr = post_rd_en ? post_rd_addr : rresp_rd_addr;
+  assign ks_buf_rd_en   = post_merge || (rresp_rd_en && rresp_rd_ctr);
+  assign ks_buf_rd_addr = post_merge ? post_rd_addr : rresp_rd_addr;
 
   cie_ram_1r1w #(
       .WIDTH(DATA_W),
@@ -834,10 +946,11 @@ module cie_tracker
       .out_side_o   (rresp_out_side)
   );
 
-  // Beats of a counter-mode line wait at the queue head for its tag check.
-  // A failed check or a memory error turns them into zero SLVERR beats.
+  // Beats of a counter-mode line wait at the queue head for its tag check,
+  // and the first one leaves in the cycle the check passes. A failed check
+  // or a memory error turns them into zero SLVERR beats.
   assign rresp_out_decided = !rresp_out_side.gated || entry_ctl[rresp_out_side.idx].tag_checked ||
-                             entry_ctl[rresp_out_side.idx].error;
+                             check_pass[rresp_out_side.idx] || entry_ctl[rresp_out_side.idx].error;
   assign rresp_out_failed = rresp_out_side.gated && entry_ctl[rresp_out_side.idx].error;
   assign trk_fe_rbeat_valid_o = rresp_out_valid && rresp_out_decided;
   assign rresp_out_ready = fe_trk_rbeat_ready_i && rresp_out_decided;
@@ -1006,8 +1119,9 @@ module cie_tracker
   assign trk_mde_incr_valid_o = incr_valid_q;
   assign trk_mde_incr_o = incr_q;
 
-  // send write tags, one per cycle
+  // send write tags, one per cycle, the job's in a cycle no entry sends one
   assign tag_issue_en = !tag_valid_q || mde_trk_tag_ready_i;
+  assign reenc_tag_grant = reenc_tag_valid && tag_issue_en && !tag_grant_valid;
 
   cie_tracker_arbiter u_tag_arbiter (
       .clk_i        (clk_i),
@@ -1024,7 +1138,7 @@ module cie_tracker
     if (!rst_ni) begin
       tag_valid_q <= 1'b0;
     end else if (tag_issue_en) begin
-      tag_valid_q <= tag_grant_valid;
+      tag_valid_q <= tag_grant_valid || reenc_tag_grant;
     end
   end
 
@@ -1033,6 +1147,8 @@ module cie_tracker
       tag_q.page <= page_idx_t'(entry_info[tag_grant_idx].line_addr >> LINE_INDEX_W);
       tag_q.line <= line_idx_t'(entry_info[tag_grant_idx].line_addr);
       tag_q.tag  <= swap_tag(residual[tag_grant_idx]);
+    end else if (reenc_tag_grant) begin
+      tag_q <= reenc_tag;
     end
   end
 
@@ -1041,7 +1157,8 @@ module cie_tracker
   assign trk_mde_ctr_held_o = ctr_held;
 
   // GHASH results of the data port
-  assign hash_result = ghash_trk_valid_i && !ghash_trk_result_i.side;
+  assign hash_result = ghash_trk_valid_i && !ghash_trk_result_i.side &&
+                       !ghash_trk_result_i.tag[REENC_GHASH_BIT];
 
   // raise line faults, one per cycle
   cie_tracker_arbiter u_fault_arbiter (
@@ -1053,13 +1170,15 @@ module cie_tracker
       .grant_valid_o(fault_grant_valid)
   );
 
-  assign fault_grant_idx = encode(fault_grant);
+  assign fault_grant_idx   = encode(fault_grant);
+
+  assign reenc_fault_grant = reenc_fault_valid && !fault_grant_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_valid_q <= 1'b0;
     end else begin
-      fault_valid_q <= fault_grant_valid;
+      fault_valid_q <= fault_grant_valid || reenc_fault_grant;
     end
   end
 
@@ -1071,10 +1190,113 @@ module cie_tracker
       fault_q.id <= entry_info[fault_grant_idx].id;
       fault_q.write <= entry_ctl[fault_grant_idx].write;
       fault_q.internal <= 1'b0;
+    end else if (reenc_fault_grant) begin
+      fault_q <= reenc_fault;
     end
   end
 
   assign trk_fault_valid_o = fault_valid_q;
   assign trk_fault_o = fault_q;
+
+  // share the data lanes, the GHASH port and the key bank read with the job
+  assign reenc_lanes_grant = reenc_lanes_valid && !xts_lanes_next;
+  assign reenc_ghash_grant = reenc_ghash_want && !xts_ghash_next;
+  assign reenc_data_rd_grant = reenc_data_rd_valid && !xts_data_rd_valid;
+
+  assign trk_aes_valid_o = xts_aes_valid || reenc_aes_valid;
+  assign trk_aes_decrypt_o = reenc_aes_valid ? 1'b0 : xts_aes_decrypt;
+  assign trk_aes_key_o = reenc_aes_valid ? reenc_aes_key : xts_aes_key;
+  assign trk_aes_data_o = reenc_aes_valid ? reenc_aes_data : xts_aes_data;
+  assign trk_aes_pre_xor_o = reenc_aes_valid ? '0 : xts_aes_pre_xor;
+  assign trk_aes_tag_o = reenc_aes_valid ? reenc_aes_tag : xts_aes_tag;
+  assign trk_ghash_valid_o = xts_ghash_valid || reenc_ghash_valid;
+  assign trk_ghash_req_o = reenc_ghash_valid ? reenc_ghash_req : xts_ghash_req;
+  assign trk_pkc_data_rd_valid_o = xts_data_rd_valid || reenc_data_rd_grant;
+  assign trk_pkc_data_rd_entry_o = xts_data_rd_valid ? xts_data_rd_entry : reenc_data_rd_entry;
+
+  // memory returns of class 3, and the job's W beats
+  assign reenc_rbeat = mem_trk_rbeat_valid_i &&
+                       (mem_trk_rbeat_i.id[MEM_ID_W-1-:2] == MEM_CLASS_REENC);
+  assign reenc_bresp = mem_trk_bresp_valid_i &&
+                       (mem_trk_bresp_i.id[MEM_ID_W-1-:2] == MEM_CLASS_REENC);
+  assign reenc_wdata_rd_en = wstream_rd_en && wline_reenc_q;
+  assign reenc_overflow = mde_trk_incr_answer_valid_i &&
+                          (mde_trk_incr_answer_i.status == CTR_INCR_OVERFLOW);
+
+  // re-encryption job
+  cie_tracker_reenc u_reenc (
+      .clk_i                  (clk_i),
+      .rst_ni                 (rst_ni),
+      .entry_ctl_i            (entry_ctl),
+      .entry_info_i           (entry_info),
+      .overflow_i             (reenc_overflow),
+      .overflow_idx_i         (mde_trk_incr_answer_i.idx),
+      .idle_o                 (reenc_idle),
+      .committing_o           (reenc_committing),
+      .trigger_idx_o          (reenc_trigger),
+      .hold_o                 (reenc_hold),
+      .commit_o               (reenc_commit),
+      .fail_o                 (reenc_fail),
+      .done_o                 (trk_regs_reenc_done_o),
+      .zeroize_i              (ks_zeroize_valid_i),
+      .zeroize_slot_i         (ks_zeroize_slot_i),
+      .data_rd_valid_o        (reenc_data_rd_valid),
+      .data_rd_grant_i        (reenc_data_rd_grant),
+      .data_rd_entry_o        (reenc_data_rd_entry),
+      .data_key_i             (pkc_trk_data_key_i.key),
+      .ctr_data_i             (pkc_trk_ctr_data_i),
+      .release_valid_o        (reenc_release_valid),
+      .release_grant_i        (reenc_release_grant),
+      .release_entry_o        (reenc_release_entry),
+      .lookup_valid_o         (reenc_lookup_valid),
+      .lookup_grant_i         (reenc_lookup_grant),
+      .lookup_o               (reenc_lookup),
+      .answer_valid_i         (pkc_trk_answer_valid_i),
+      .answer_i               (pkc_trk_answer_i),
+      .commit_valid_o         (trk_mde_commit_valid_o),
+      .commit_ready_i         (mde_trk_commit_ready_i),
+      .commit_req_o           (trk_mde_commit_o),
+      .commit_answer_valid_i  (mde_trk_commit_answer_valid_i),
+      .commit_answer_i        (mde_trk_commit_answer_i),
+      .tag_read_valid_o       (trk_mde_tag_read_valid_o),
+      .tag_read_ready_i       (mde_trk_tag_read_ready_i),
+      .tag_read_o             (trk_mde_tag_read_o),
+      .tag_read_answer_valid_i(mde_trk_tag_read_answer_valid_i),
+      .tag_read_answer_i      (mde_trk_tag_read_answer_i),
+      .tag_write_valid_o      (reenc_tag_valid),
+      .tag_write_grant_i      (reenc_tag_grant),
+      .tag_write_o            (reenc_tag),
+      .mem_valid_o            (reenc_mem_valid),
+      .mem_grant_i            (reenc_mem_grant),
+      .mem_req_o              (reenc_mem_req),
+      .rbeat_valid_i          (reenc_rbeat),
+      .rbeat_i                (mem_trk_rbeat_i),
+      .bresp_valid_i          (reenc_bresp),
+      .bresp_i                (mem_trk_bresp_i),
+      .wdata_rd_en_i          (reenc_wdata_rd_en),
+      .wdata_slot_i           (reenc_slot_t'(wstream_rd_addr >> BEAT_SHIFT)),
+      .wdata_beat_i           ((BEATS > 1) ? beat_idx_t'(wstream_rd_addr) : '0),
+      .wdata_o                (reenc_wdata),
+      .lanes_valid_o          (reenc_lanes_valid),
+      .lanes_grant_i          (reenc_lanes_grant),
+      .aes_valid_o            (reenc_aes_valid),
+      .aes_key_o              (reenc_aes_key),
+      .aes_data_o             (reenc_aes_data),
+      .aes_tag_o              (reenc_aes_tag),
+      .aes_valid_i            (aes_trk_valid_i),
+      .aes_data_i             (aes_trk_data_i),
+      .aes_tag_i              (aes_trk_tag_i),
+      .ghash_want_o           (reenc_ghash_want),
+      .ghash_grant_i          (reenc_ghash_grant),
+      .ghash_valid_o          (reenc_ghash_valid),
+      .ghash_req_o            (reenc_ghash_req),
+      .ghash_valid_i          (ghash_trk_valid_i),
+      .ghash_result_i         (ghash_trk_result_i),
+      .fault_valid_o          (reenc_fault_valid),
+      .fault_grant_i          (reenc_fault_grant),
+      .fault_o                (reenc_fault)
+  );
+
+  assign trk_regs_reenc_commit_o = reenc_commit;
 
 endmodule

@@ -36,12 +36,13 @@ module cie_tracker_entries
     input logic     mem_bresp_error_i,
 
     // key steps
-    input trk_vec_t    lookup_grant_i,
-    input logic        answer_i,
-    input pkc_answer_t answer_data_i,
-    input trk_vec_t    unpin_grant_i,
-    input logic        zeroize_i,
-    input slot_t       zeroize_slot_i,
+    input trk_vec_t                  lookup_grant_i,
+    input logic                      answer_i,
+    input pkc_answer_t               answer_data_i,
+    input trk_vec_t                  unpin_grant_i,
+    input logic                      zeroize_i,
+    input slot_t                     zeroize_slot_i,
+    input logic        [KEY_IDS-1:0] key_ctr_valid_i,
 
     // crypto steps
     input trk_vec_t tweak_grant_i,
@@ -73,6 +74,14 @@ module cie_tracker_entries
     input trk_idx_t         hash_idx_i,
     input data_tag_t        hash_value_i,
 
+    // re-encryption job
+    input logic     reenc_idle_i,
+    input logic     reenc_committing_i,
+    input trk_idx_t reenc_trigger_i,
+    input trk_vec_t reenc_hold_i,
+    input logic     reenc_commit_i,
+    input logic     reenc_fail_i,
+
     // response steps
     input trk_vec_t rresp_grant_i,
     input logic     rresp_done_i,
@@ -96,6 +105,7 @@ module cie_tracker_entries
     output trk_vec_t                   tag_cand_o,
     output trk_vec_t                   fault_cand_o,
     output data_tag_t   [TRACKERS-1:0] residual_o,
+    output trk_vec_t                   check_pass_o,
     output logic                       ctr_held_o,
     output trk_vec_t                   entry_free_o,
     output entry_ctl_t  [TRACKERS-1:0] entry_ctl_o,
@@ -163,6 +173,8 @@ module cie_tracker_entries
   land_count_t [TRACKERS-1:0] hash_count_d;
   trk_vec_t check_now;
   trk_vec_t check_fail;
+  trk_vec_t commit_sel;
+  trk_vec_t fail_sel;
 
   logic pass_r_valid;
   trk_idx_t pass_r_idx;
@@ -175,6 +187,7 @@ module cie_tracker_entries
   assign mem_ready_o = mem_ready_q;
   assign land_count_o = land_count_q;
   assign residual_o = residual_q;
+  assign check_pass_o = check_now & ~check_fail;
 
   // XTS and counter-mode lines learn their key and counter state after insert.
   assign insert_req = insert_req_i.req;
@@ -196,6 +209,8 @@ module cie_tracker_entries
   assign j0_sel = j0_i ? decode(j0_idx_i) : '0;
   assign hash_sel = hash_i ? decode(hash_idx_i) : '0;
   assign ctr_answer_ok = (ctr_answer_data_i.status == CTR_OK);
+  assign commit_sel = reenc_commit_i ? decode(reenc_trigger_i) : '0;
+  assign fail_sel = reenc_fail_i ? decode(reenc_trigger_i) : '0;
   assign ctr_answer_zero = (ctr_answer_data_i.major == '0) && (ctr_answer_data_i.minor == '0);
 
   // gather flag vectors
@@ -281,6 +296,7 @@ module cie_tracker_entries
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       ctr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && !ctl_q[i].no_mem && !ctl_q[i].ctr_sent &&
+                      !reenc_hold_i[i] &&
                       (!ctl_q[i].line_pred_valid ||
                        (!ctl_q[i].write && ctl_q[i].line_pred_read &&
                         (pred_started[i] || pred_answered[i])));
@@ -290,7 +306,8 @@ module cie_tracker_entries
                           ctl_q[i].ctr_answered && !ctl_q[i].lookup_sent && !ctl_q[i].retry);
       incr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].write && !ctl_q[i].no_mem &&
                        ctl_q[i].key_ready && ctl_q[i].wdata_done && !ctl_q[i].incr_sent &&
-                       !ctl_q[i].retry &&
+                       !ctl_q[i].retry && !reenc_hold_i[i] &&
+                       !(!reenc_idle_i && (info_q[i].minor == '1)) &&
                        !(zeroize_i && (slot_t'(info_q[i].key_id) == zeroize_slot_i)) &&
                        (!ctl_q[i].partial || ctl_q[i].ctr_zero ||
                         (ctl_q[i].tag_checked && ctl_q[i].rmw_done && ctl_q[i].ks_done));
@@ -412,12 +429,16 @@ module cie_tracker_entries
                          (slot_t'(info_q[i].key_id) == zeroize_slot_i);
       end
       if (ctl_q[i].write && ctl_q[i].ctr) begin
-        zeroize_hit[i] = zeroize_hit[i] && !ctl_q[i].incr_sent;
+        zeroize_hit[i] = zeroize_hit[i] &&
+                         (!ctl_q[i].incr_sent ||
+                          (ctl_q[i].overflow &&
+                           !(reenc_committing_i && (reenc_trigger_i == trk_idx_t'(i)))));
       end else if (ctl_q[i].write) begin
         zeroize_hit[i] = zeroize_hit[i] && !ctl_q[i].enc_started && !enc_grant_i[i];
       end else begin
         zeroize_hit[i] = zeroize_hit[i] && !rresp_grant_i[i] &&
-                         (!ctl_q[i].picked || (ctl_q[i].gated && !ctl_q[i].tag_checked));
+                         (!ctl_q[i].picked ||
+                          (ctl_q[i].gated && !ctl_q[i].tag_checked && !check_pass_o[i]));
       end
     end
   end
@@ -513,6 +534,12 @@ module cie_tracker_entries
         end else if (!ctl_q[i].write) begin
           ctl_d[i].ctr_zero = ctr_answer_zero;
           ctl_d[i].no_mem   = ctl_q[i].no_mem || ctr_answer_zero;
+
+          // A read at (0, 0) never looks up its key, so refuse a key ID
+          // without a counter-mode working key here.
+          if (ctr_answer_zero && !key_ctr_valid_i[info_q[i].key_id]) begin
+            ctl_d[i].error = 1'b1;
+          end
         end else if (!ctl_q[i].rmw_started && !ctl_q[i].ks_issued) begin
           ctl_d[i].ctr_zero = ctr_answer_zero;
         end
@@ -531,11 +558,36 @@ module cie_tracker_entries
           CTR_INCR_RETRY: begin
             ctl_d[i].retry = 1'b1;
           end
+          // The job takes the write and its pin, and looks up the new page
+          // key under this entry. An overflow during another job retries.
+          CTR_INCR_OVERFLOW: begin
+            if (reenc_idle_i) begin
+              ctl_d[i].overflow = 1'b1;
+              ctl_d[i].pinned = 1'b0;
+              ctl_d[i].key_ready = 1'b0;
+              ctl_d[i].key_answered = 1'b0;
+            end else begin
+              ctl_d[i].retry = 1'b1;
+            end
+          end
           default: begin
             ctl_d[i].error  = 1'b1;
             ctl_d[i].no_mem = 1'b1;
           end
         endcase
+      end
+
+      // the job has committed, the write takes minor 0 of the new major
+      if (commit_sel[i]) begin
+        ctl_d[i].overflow = 1'b0;
+        ctl_d[i].incr_done = 1'b1;
+        ctl_d[i].tweak_issued = 1'b0;
+        ctl_d[i].tweak_done = 1'b0;
+        ctl_d[i].tag_checked = 1'b0;
+      end
+      if (fail_sel[i]) begin
+        ctl_d[i].error  = 1'b1;
+        ctl_d[i].no_mem = 1'b1;
       end
 
       // Look up again after a retry once the pin is returned. A partial write
@@ -691,7 +743,7 @@ module cie_tracker_entries
         residual_d[i] = ctl_q[i].write && ctl_q[i].rmw_started ? residual_q[i] :
             swap_tag(ctr_answer_data_i.tag);
       end
-      if (incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) begin
+      if ((incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) || commit_sel[i]) begin
         residual_d[i]   = '0;
         hash_count_d[i] = '0;
       end
@@ -705,6 +757,7 @@ module cie_tracker_entries
       check_now[i] = ctl_q[i].ctr && !ctl_q[i].tag_checked &&
                      (ctl_q[i].tweak_done || (j0_sel[i] && ctl_q[i].tweak_issued)) &&
                      !(incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) &&
+                     !commit_sel[i] &&
                      (hash_count_d[i] == land_count_t'(BEATS));
       check_fail[i] = check_now[i] && !(ctl_q[i].write && ctl_q[i].incr_done) &&
                       (residual_d[i] != '0);
@@ -727,7 +780,7 @@ module cie_tracker_entries
 
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      if (ctr_answer_sel[i] || incr_answer_sel[i] || j0_sel[i] || hash_sel[i]) begin
+      if (ctr_answer_sel[i] || incr_answer_sel[i] || j0_sel[i] || hash_sel[i] || commit_sel[i]) begin
         residual_q[i] <= residual_d[i];
       end
     end
@@ -797,6 +850,10 @@ module cie_tracker_entries
       end
       if (incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) begin
         info_q[i].minor <= incr_answer_data_i.minor;
+      end
+      if (commit_sel[i]) begin
+        info_q[i].major <= info_q[i].major + 1'b1;
+        info_q[i].minor <= '0;
       end
       if (fault_set[i]) begin
         info_q[i].fault <= fault_kind[i];

@@ -72,9 +72,11 @@ module cie_tracker_xts
     output buf_addr_t post_rd_addr_o,
     input  data_t     ks_rd_data_i,
 
-    // GHASH data port
+    // GHASH data port, and the lanes and GHASH port taken in the next cycle
     output logic       trk_ghash_valid_o,
     output ghash_req_t trk_ghash_req_o,
+    output logic       lanes_next_o,
+    output logic       ghash_next_o,
 
     // AES data lanes
     // Tags are wider than the op fields, so their top bits are not read back.
@@ -146,6 +148,21 @@ module cie_tracker_xts
   data_t ghash_data_q;
   data_t ghash_data;
 
+  logic ks_key_load;
+  key256_t ks_key_q;
+  logic rbeat_powers_held;
+  logic rbeat_port;
+  logic powers_load_q;
+  logic powers_valid_q;
+  trk_idx_t powers_idx_q;
+  ctr_data_key_t powers_q;
+  logic ghash_held_q;
+  ctr_data_key_t ghash_powers;
+  logic enc_port;
+  logic cpost_merge;
+  logic busy_free;
+  logic fresh_free;
+
   logic enc_busy_q;
   trk_idx_t enc_idx_q;
   beat_idx_t enc_beat_q;
@@ -193,6 +210,20 @@ module cie_tracker_xts
   /* verilator lint_off UNUSEDSIGNAL */
   lane_tag_t land_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decide whether a lane op of this kind may issue its beat in this cycle.
+  // The post read of a counter-mode write takes the input buffer, and the
+  // output buffer only when the write merges into an old line.
+  function automatic logic lanes_free(enc_kind_e kind, logic first_beat, logic beat_in,
+                                      logic beat_decrypt, logic beat_port, logic post_read,
+                                      logic post_merge);
+    logic port;
+    logic land;
+    port = (kind != ENC_CTR_KS) || first_beat;
+    land = (kind != ENC_CTR_KS);
+    return !(beat_in && (beat_decrypt || (port && beat_port) || land)) &&
+           !(post_read && (kind == ENC_XTS)) && !(post_merge && (kind == ENC_CTR_HASH));
+  endfunction
 
   // pick one tweak per cycle
   cie_tracker_arbiter u_tweak_arbiter (
@@ -270,12 +301,19 @@ module cie_tracker_xts
       .rd_data_o(tweak_post)
   );
 
-  // Encryption and late decryption take the lanes only in cycles without a
-  // memory read beat. Every cycle then starts at most one landing, which
+  // Ops that land in the output buffer take the lanes only in cycles without
+  // a memory read beat. Every cycle then starts at most one landing, which
   // bounds the direct landing skid. A counter-mode write reads its plaintext
-  // at post time, which holds the lanes and the buffer reads for that cycle.
+  // at post time, which holds the buffer reads for that cycle. Keystream ops
+  // land in their own buffer and read no line buffer, so they run beside
+  // counter-mode and bypass read beats and need the data bank only for
+  // their first beat.
   assign cpost = aes_trk_post_valid_i && post_tag.cwrite;
-  assign busy_go = enc_busy_q && !mem_rbeat_i && !cpost;
+  assign cpost_merge = cpost && entry_ctl_i[post_idx].partial && !entry_ctl_i[post_idx].ctr_zero;
+  assign busy_free = lanes_free(
+      enc_kind_q, enc_beat_q == '0, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, cpost_merge
+  );
+  assign busy_go = enc_busy_q && busy_free;
   assign enc_last = (enc_beat_q == LAST_BEAT);
   assign enc_pick_en = !enc_busy_q || (busy_go && enc_last);
 
@@ -292,13 +330,17 @@ module cie_tracker_xts
 
   // A line picked while the lanes are idle issues its first beat in the pick
   // cycle. Its buffers and tweak were written at least a cycle earlier.
-  assign fresh_go = !enc_busy_q && enc_grant_valid && !mem_rbeat_i && !cpost;
+  assign fresh_free = lanes_free(
+      grant_kind, 1'b1, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, cpost_merge
+  );
+  assign fresh_go = !enc_busy_q && enc_grant_valid && fresh_free;
   assign enc_go = busy_go || fresh_go;
   assign enc_cur_idx = enc_busy_q ? enc_idx_q : enc_grant_idx;
   assign enc_cur_beat = enc_busy_q ? enc_beat_q : '0;
   assign enc_cur_partial = enc_busy_q ? enc_partial_q : entry_ctl_i[enc_grant_idx].partial;
   assign enc_cur_decrypt = enc_busy_q ? enc_decrypt_q : !entry_ctl_i[enc_grant_idx].write;
   assign enc_cur_kind = enc_busy_q ? enc_kind_q : grant_kind;
+  assign enc_port = (enc_cur_kind != ENC_CTR_KS) || (enc_cur_beat == '0);
 
   // A counter-mode pick is a keystream, the encryption of a write, or the
   // hash of a write's landed ciphertext.
@@ -351,9 +393,13 @@ module cie_tracker_xts
   assign raw_beat_idx_o = mem_rbeat_idx_i;
 
   // Read keys, tweak and data one cycle ahead of the issue. A counter-mode
-  // read beat reads its H powers for the GHASH op.
-  assign pre_valid = (mem_rbeat_i && (rbeat_decrypt || rbeat_ctr)) || enc_go;
-  assign pre_idx = (mem_rbeat_i && (rbeat_decrypt || rbeat_ctr)) ? mem_rbeat_idx_i : enc_cur_idx;
+  // read beat reads its H powers for the GHASH op, unless the previous read
+  // already brought the powers of its line.
+  assign rbeat_powers_held = powers_valid_q && (powers_idx_q == mem_rbeat_idx_i) &&
+                             (mem_rbeat_beat_i != '0);
+  assign rbeat_port = rbeat_decrypt || (rbeat_ctr && !rbeat_powers_held);
+  assign pre_valid = (mem_rbeat_i && rbeat_port) || (enc_go && enc_port);
+  assign pre_idx = (mem_rbeat_i && rbeat_port) ? mem_rbeat_idx_i : enc_cur_idx;
 
   assign trk_pkc_data_rd_valid_o = pre_valid;
   assign trk_pkc_data_rd_entry_o = entry_info_i[pre_idx].pkc_entry;
@@ -377,11 +423,13 @@ module cie_tracker_xts
   assign direct_data_o = mem_rbeat_data_i;
 
   // issue register
+  assign lanes_next_o = (mem_rbeat_i && rbeat_decrypt) || (enc_go && (enc_cur_kind != ENC_CTR_HASH));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       iss_valid_q <= 1'b0;
     end else begin
-      iss_valid_q <= (mem_rbeat_i && rbeat_decrypt) || (enc_go && (enc_cur_kind != ENC_CTR_HASH));
+      iss_valid_q <= lanes_next_o;
     end
   end
 
@@ -445,6 +493,7 @@ module cie_tracker_xts
   end
 
   assign iss_tag = '{
+          reenc: 1'b0,
           ks: iss_ks_q,
           cwrite: iss_cwrite_q,
           encrypt: iss_encrypt_q,
@@ -453,9 +502,27 @@ module cie_tracker_xts
           idx: iss_idx_q
       };
 
-  assign trk_aes_valid_o = iss_valid_q;
+  // keep the page key of a counter-mode op for its later beats
+  assign ks_key_load = iss_valid_q && iss_ctr_q && (iss_beat_q == '0);
+
+  always_ff @(posedge clk_i) begin
+    if (ks_key_load) begin
+      ks_key_q <= pkc_trk_data_key_i.key;
+    end
+  end
+
+  assign trk_aes_valid_o   = iss_valid_q;
   assign trk_aes_decrypt_o = !iss_encrypt_q;
-  assign trk_aes_key_o = iss_encrypt_q ? pkc_trk_data_key_i.key : pkc_trk_data_key_i.final_pair;
+
+  always_comb begin
+    if (iss_ctr_q && (iss_beat_q != '0)) begin
+      trk_aes_key_o = ks_key_q;
+    end else if (iss_encrypt_q) begin
+      trk_aes_key_o = pkc_trk_data_key_i.key;
+    end else begin
+      trk_aes_key_o = pkc_trk_data_key_i.final_pair;
+    end
+  end
   assign trk_aes_tag_o = AES_TAG_W'(iss_tag);
 
   assign op_last_o = trk_aes_valid_o && (iss_beat_q == LAST_BEAT);
@@ -466,13 +533,14 @@ module cie_tracker_xts
   assign post_tag = lane_tag_t'(aes_trk_post_tag_i[$bits(lane_tag_t)-1:0]);
   assign post_idx = post_tag.idx;
 
-  assign near_o = aes_trk_post_valid_i && !post_tag.encrypt && (post_tag.beat == '0);
+  assign near_o = aes_trk_post_valid_i && !post_tag.reenc && !post_tag.encrypt &&
+                  (post_tag.beat == '0);
   assign near_idx_o = post_tag.idx;
 
   always_ff @(posedge clk_i) begin
     if (aes_trk_post_valid_i) begin
       post_beat_q <= post_tag.beat;
-      post_ctr_q <= post_tag.ks || post_tag.cwrite;
+      post_ctr_q <= post_tag.ks || post_tag.cwrite || post_tag.reenc;
       post_cwrite_q <= post_tag.cwrite;
       post_zero_q <= entry_ctl_i[post_idx].ctr_zero;
     end
@@ -519,7 +587,7 @@ module cie_tracker_xts
   end
 
   assign land_o = '{
-          valid: aes_trk_valid_i && !land_tag.ks,
+          valid: aes_trk_valid_i && !land_tag.ks && !land_tag.reenc,
           raw: 1'b0,
           encrypt: land_tag.encrypt,
           error: land_tag.error,
@@ -528,7 +596,7 @@ module cie_tracker_xts
       };
 
   // land keystream in its own buffer
-  assign ks_land_o = aes_trk_valid_i && land_tag.ks;
+  assign ks_land_o = aes_trk_valid_i && land_tag.ks && !land_tag.reenc;
   assign ks_land_idx_o = land_tag.idx;
   assign ks_land_beat_o = land_tag.beat;
   assign ks_land_data_o = land_data_o;
@@ -536,22 +604,26 @@ module cie_tracker_xts
   // Hash counter-mode ciphertext, read beats as they arrive and write lines
   // from the output buffer once they have landed. The small build sends one
   // block per op, and the length term goes with beat 0.
+  assign ghash_next_o = (mem_rbeat_i && rbeat_ctr) || (enc_go && (enc_cur_kind == ENC_CTR_HASH));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ghash_valid_q <= 1'b0;
     end else begin
-      ghash_valid_q <= (mem_rbeat_i && rbeat_ctr) || (enc_go && (enc_cur_kind == ENC_CTR_HASH));
+      ghash_valid_q <= ghash_next_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (mem_rbeat_i && rbeat_ctr) begin
       ghash_buf_q  <= 1'b0;
+      ghash_held_q <= rbeat_powers_held;
       ghash_idx_q  <= mem_rbeat_idx_i;
       ghash_beat_q <= mem_rbeat_beat_i;
       ghash_data_q <= mem_rbeat_data_i;
     end else if (enc_go) begin
       ghash_buf_q  <= 1'b1;
+      ghash_held_q <= 1'b0;
       ghash_idx_q  <= enc_cur_idx;
       ghash_beat_q <= enc_cur_beat;
     end
@@ -559,14 +631,37 @@ module cie_tracker_xts
 
   assign ghash_data = ghash_buf_q ? out_rd_data_i : ghash_data_q;
 
+  // Keep the H powers of the last read beat that fetched them, so that the
+  // later beats of its line leave the data bank to the keystream ops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      powers_load_q  <= 1'b0;
+      powers_valid_q <= 1'b0;
+      powers_idx_q   <= '0;
+    end else begin
+      powers_load_q <= mem_rbeat_i && rbeat_ctr && !rbeat_powers_held;
+      if (mem_rbeat_i && rbeat_ctr && !rbeat_powers_held) begin
+        powers_valid_q <= 1'b1;
+        powers_idx_q   <= mem_rbeat_idx_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (powers_load_q) begin
+      powers_q <= pkc_trk_ctr_data_i;
+    end
+  end
+
+  assign ghash_powers = ghash_held_q ? powers_q : pkc_trk_ctr_data_i;
+
   always_comb begin
     trk_ghash_req_o = '0;
     for (int unsigned lane = 0; lane < GHASH_MULTS; lane++) begin
       trk_ghash_req_o.pair[lane].block = swap_bytes(ghash_data[128*lane+:128]);
-      trk_ghash_req_o.pair[lane].power =
-          pkc_trk_ctr_data_i.power[int'(ghash_beat_q)*AES_LANES+lane];
+      trk_ghash_req_o.pair[lane].power = ghash_powers.power[int'(ghash_beat_q)*AES_LANES+lane];
     end
-    trk_ghash_req_o.addend = (ghash_beat_q == '0) ? pkc_trk_ctr_data_i.length_product : '0;
+    trk_ghash_req_o.addend = (ghash_beat_q == '0) ? ghash_powers.length_product : '0;
     trk_ghash_req_o.tag = GHASH_TAG_W'(ghash_idx_q);
   end
 
