@@ -82,6 +82,8 @@ module cie_mem_port_checker
   logic b_error;
   logic r_meta;
   logic b_meta;
+  logic r_trk;
+  logic b_trk;
   logic trk_write_fire;
   logic mde_write_fire;
   logic trk_w_fire;
@@ -101,6 +103,8 @@ module cie_mem_port_checker
   assign b_error = mem_ime_bresp_i inside {AXI_RESP_SLVERR, AXI_RESP_DECERR};
   assign r_meta = mem_ime_rid_i[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META};
   assign b_meta = mem_ime_bid_i[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META};
+  assign r_trk = mem_ime_rid_i[MEM_ID_W-1-:2] inside {MEM_CLASS_DATA, MEM_CLASS_REENC};
+  assign b_trk = mem_ime_bid_i[MEM_ID_W-1-:2] inside {MEM_CLASS_DATA, MEM_CLASS_REENC};
   assign trk_write_fire = trk_mem_req_valid_i && mem_trk_req_ready_o && trk_mem_req_i.write;
   assign mde_write_fire = mde_mem_req_valid_i && mem_mde_req_ready_o && mde_mem_req_i.write;
   assign trk_w_fire = trk_mem_wbeat_valid_i && mem_trk_wbeat_ready_o;
@@ -213,9 +217,9 @@ module cie_mem_port_checker
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> writes_q[mem_ime_bid_i] != '0);
 
-  // data class returns reach the tracker next cycle
+  // data and re-encryption class returns reach the tracker next cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    r_fire && (mem_ime_rid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA) |=> mem_trk_rbeat_valid_o
+    r_fire && r_trk |=> mem_trk_rbeat_valid_o
         && (mem_trk_rbeat_o.id == $past(
       mem_ime_rid_i
   )) && (mem_trk_rbeat_o.data == $past(
@@ -227,20 +231,20 @@ module cie_mem_port_checker
   )));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    b_fire && (mem_ime_bid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA) |=> mem_trk_bresp_valid_o
+    b_fire && b_trk |=> mem_trk_bresp_valid_o
         && (mem_trk_bresp_o.id == $past(
       mem_ime_bid_i
   )) && (mem_trk_bresp_o.error == $past(
       b_error
   )));
 
-  // nothing reaches the tracker without a data class return
+  // nothing reaches the tracker without a data or re-encryption class return
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trk_rbeat_valid_o |-> $past(
-      r_fire && (mem_ime_rid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA)
+      r_fire && r_trk
   ));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trk_bresp_valid_o |-> $past(
-      b_fire && (mem_ime_bid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA)
+      b_fire && b_trk
   ));
 
   // metadata class returns reach the metadata engine next cycle

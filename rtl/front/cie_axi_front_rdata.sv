@@ -58,21 +58,42 @@ module cie_axi_front_rdata
   logic push;
   logic queue_ready;
   logic fill;
+  logic fill_mid;
+  logic forward;
+  logic forward_start;
+  beat_idx_t start_chunk;
+  logic start_last;
+  logic push_mid;
+  logic push_start;
   logic start;
   beat_idx_t fill_slot;
   read_beat_t read_beat;
+  logic read_beat_error;
+  data_t read_beat_data;
   read_beat_t queue_out;
 
-  // next R beat and the internal beat it needs
+  // Take the next R beat from the line buffer, or straight from the tracker
+  // in the cycle its internal beat arrives. A line's first beat is forwarded
+  // only once every R beat of the previous line has been pushed, so that the
+  // tracker handshake never depends on the push.
   assign chunk = offset_chunk(run_beat_offset(run_q.offset, run_q.wrap_mask, run_q.size, beat_q));
-  assign available = (RECEIVED_W'(chunk) < received_q);
+  assign fill_mid = trk_fe_rbeat_valid_i && (received_q != ALL_RECEIVED);
+  assign forward = fill_mid && (RECEIVED_W'(chunk) == received_q) && (fill_slot == chunk);
+  assign available = (RECEIVED_W'(chunk) < received_q) || forward;
   assign beat_last = (beat_q == run_q.beats_m1);
-  assign push = !done_q && available && queue_ready;
+  assign push_mid = !done_q && available && queue_ready;
+
+  assign start_chunk = offset_chunk(trk_fe_rbeat_i.desc.offset);
+  assign forward_start = trk_fe_rbeat_valid_i && (received_q == ALL_RECEIVED) && done_q &&
+                         (start_chunk == fill_slot);
+  assign start_last = (trk_fe_rbeat_i.desc.beats_m1 == '0);
+  assign push_start = forward_start && queue_ready;
+  assign push = push_mid || push_start;
 
   // The next line may start while the last R beat of this one is pushed, because the line buffer
   // is read before it is overwritten.
   assign fe_trk_rbeat_ready_o = rst_ni && ((received_q != ALL_RECEIVED) || done_q
-                                           || (push && beat_last));
+                                           || (push_mid && beat_last));
   assign fill = trk_fe_rbeat_valid_i && fe_trk_rbeat_ready_o;
   assign start = fill && (received_q == ALL_RECEIVED);
   assign fill_slot = trk_fe_rbeat_i.beat;
@@ -95,8 +116,8 @@ module cie_axi_front_rdata
     end else begin
       if (start) begin
         received_q <= RECEIVED_W'(1);
-        done_q <= 1'b0;
-        beat_q <= '0;
+        done_q <= push_start && start_last;
+        beat_q <= push_start ? line_offset_t'(1) : '0;
       end else begin
         if (fill) begin
           received_q <= received_q + 1'b1;
@@ -122,11 +143,23 @@ module cie_axi_front_rdata
   end
 
   // build the R beat, error lines return zero data
-  assign read_beat.id = id_q;
-  assign read_beat.data = error_q ? '0 : line_q[chunk];
-  assign read_beat.resp = error_q ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
-  assign read_beat.last = beat_last && run_q.burst_last;
-  assign read_beat.run_last = beat_last;
+  assign read_beat_data = (forward || forward_start) ? trk_fe_rbeat_i.data : line_q[chunk];
+
+  always_comb begin
+    if (forward_start) begin
+      read_beat.id = trk_fe_rbeat_i.id;
+      read_beat_error = trk_fe_rbeat_i.error || trk_fe_rbeat_i.desc.burst_error;
+      read_beat.last = start_last && trk_fe_rbeat_i.desc.burst_last;
+      read_beat.run_last = start_last;
+    end else begin
+      read_beat.id = id_q;
+      read_beat_error = error_q;
+      read_beat.last = beat_last && run_q.burst_last;
+      read_beat.run_last = beat_last;
+    end
+    read_beat.data = read_beat_error ? '0 : read_beat_data;
+    read_beat.resp = read_beat_error ? AXI_RESP_SLVERR : AXI_RESP_OKAY;
+  end
 
   // decouple RREADY from the tracker
   cie_fifo #(

@@ -119,6 +119,7 @@ module cie_keystore
   logic pending_q;
   logic pending_activate_q;
   slot_t pending_slot_q;
+  logic read_wait_q;
   logic job_active_q;
   slot_t job_slot_q;
   logic abort_q;
@@ -287,9 +288,19 @@ module cie_keystore
     activation_req.tag = MDU_TAG_W'(load_tag);
   end
 
+  // The share RAM port is registered, so the shares of a derivation read
+  // arrive a cycle after the request is set up.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= 1'b0;
+    end else begin
+      read_wait_q <= derive_issue;
+    end
+  end
+
   // Shares stay at zero outside a request, so no key share toggles the bus
   // while nothing is offered.
-  assign ks_mdu_req_valid_o = pending_q && !withdraw_late;
+  assign ks_mdu_req_valid_o = pending_q && !withdraw_late && !read_wait_q;
   assign ks_mdu_req_o = pending_activate_q ? activation_req : derive.job;
 
   always_comb begin

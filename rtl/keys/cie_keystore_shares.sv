@@ -14,7 +14,7 @@ module cie_keystore_shares
     input logic    [ENTRY_W-1:0] ks_work_entry_i,
     input key256_t [ SHARES-1:0] ks_work_shares_i,
 
-    // derivation reads, data one cycle after the grant
+    // derivation reads, data two cycles after the grant
     input  logic                  ks_read_valid_i,
     input  logic    [ENTRY_W-1:0] ks_read_entry_i,
     output logic                  ks_read_grant_o,
@@ -46,7 +46,10 @@ module cie_keystore_shares
   logic mask_used;
 
   logic [ENTRY_W-1:0] walk_entry_q;
+  logic walk_issue_q;
   logic walk_read_q;
+  logic walk_keep_q;
+  logic walk_busy;
   logic walk_live;
   logic walk_step;
 
@@ -59,6 +62,10 @@ module cie_keystore_shares
   logic ram_write;
   logic [ENTRY_W-1:0] ram_entry;
   key256_t [SHARES-1:0] ram_write_shares;
+  logic ram_enable_q;
+  logic ram_write_q;
+  logic [ENTRY_W-1:0] ram_entry_q;
+  key256_t [SHARES-1:0] ram_write_shares_q;
   key256_t [SHARES-1:0] ram_read_shares;
   key256_t [SHARES-1:0] refreshed;
 
@@ -116,13 +123,19 @@ module cie_keystore_shares
   // data is held for the derivation request, so nothing else may touch the
   // port while ks_read_hold_i is high. An activation result cannot arrive
   // then, because the masked unit is idle while the request waits.
+  //
+  // The port is registered in front of the RAMs, so read data arrives two
+  // cycles after the choice. A refresh keeps the port for both cycles, and an
+  // activation result in the first one cancels its write half, which would
+  // otherwise put the older shares back.
   assign walk_live = ks_entry_live_i[walk_entry_q];
-  assign refresh_write = walk_read_q && walk_live && !ks_work_valid_i;
-  assign ks_read_grant_o = ks_read_valid_i && !ks_read_hold_i && !ks_work_valid_i && !walk_read_q;
-  assign wipe_write = wipe_valid && !ks_read_hold_i && !ks_work_valid_i && !walk_read_q
+  assign walk_busy = walk_issue_q || walk_read_q;
+  assign refresh_write = walk_read_q && walk_keep_q && walk_live && !ks_work_valid_i;
+  assign ks_read_grant_o = ks_read_valid_i && !ks_read_hold_i && !ks_work_valid_i && !walk_busy;
+  assign wipe_write = wipe_valid && !ks_read_hold_i && !ks_work_valid_i && !walk_busy
       && !ks_read_valid_i;
   assign refresh_read = mask_full && walk_live && !ks_read_hold_i && !ks_work_valid_i
-      && !walk_read_q && !ks_read_valid_i && !wipe_valid;
+      && !walk_busy && !ks_read_valid_i && !wipe_valid;
   assign mask_used = refresh_write;
 
   // A refresh whose write loses the port is read again later with the same mask.
@@ -131,9 +144,13 @@ module cie_keystore_shares
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_entry_q <= '0;
+      walk_issue_q <= 1'b0;
       walk_read_q  <= 1'b0;
+      walk_keep_q  <= 1'b0;
     end else begin
-      walk_read_q <= refresh_read;
+      walk_issue_q <= refresh_read;
+      walk_read_q  <= walk_issue_q;
+      walk_keep_q  <= walk_issue_q && walk_live && !ks_work_valid_i;
       if (walk_step) begin
         walk_entry_q <= (walk_entry_q == LAST_ENTRY) ? '0 : walk_entry_q + 1'b1;
       end
@@ -182,6 +199,26 @@ module cie_keystore_shares
     end
   end
 
+  // Register the port, because its address and enables fan out to every
+  // macro of the share RAMs.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_enable_q <= 1'b0;
+      ram_write_q  <= 1'b0;
+      ram_entry_q  <= '0;
+    end else begin
+      ram_enable_q <= ram_enable;
+      ram_write_q  <= ram_write;
+      ram_entry_q  <= ram_entry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ram_enable && ram_write) begin
+      ram_write_shares_q <= ram_write_shares;
+    end
+  end
+
   // one RAM per share
   for (genvar share = 0; share < SHARES; share++) begin : g_share
     cie_ram_1p #(
@@ -189,10 +226,10 @@ module cie_keystore_shares
         .DEPTH(ENTRIES)
     ) u_ram (
         .clk_i    (clk_i),
-        .en_i     (ram_enable),
-        .wr_i     (ram_write),
-        .addr_i   (ram_entry),
-        .wr_data_i(ram_write_shares[share]),
+        .en_i     (ram_enable_q),
+        .wr_i     (ram_write_q),
+        .addr_i   (ram_entry_q),
+        .wr_data_i(ram_write_shares_q[share]),
         .rd_data_o(ram_read_shares[share])
     );
   end

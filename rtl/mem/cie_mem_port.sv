@@ -125,6 +125,8 @@ module cie_mem_port
   logic [1:0] b_resp_q;
   logic r_meta;
   logic b_meta;
+  logic r_trk;
+  logic b_trk;
   mem_rbeat_t rbeat;
   mem_bresp_t bresp;
 
@@ -349,9 +351,15 @@ module cie_mem_port
   assign b_meta = (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_TAG)
       || (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_META);
 
-  assign mem_trk_rbeat_valid_o = r_valid_q && (r_id_q[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
+  // the tracker takes its entries' returns and those of its re-encryption job
+  assign r_trk = (r_id_q[MEM_ID_W-1-:2] == MEM_CLASS_DATA) ||
+                 (r_id_q[MEM_ID_W-1-:2] == MEM_CLASS_REENC);
+  assign b_trk = (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_DATA) ||
+                 (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_REENC);
+
+  assign mem_trk_rbeat_valid_o = r_valid_q && r_trk;
   assign mem_trk_rbeat_o = rbeat;
-  assign mem_trk_bresp_valid_o = b_valid_q && (b_id_q[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
+  assign mem_trk_bresp_valid_o = b_valid_q && b_trk;
   assign mem_trk_bresp_o = bresp;
   assign mem_mde_rbeat_valid_o = r_valid_q && r_meta;
   assign mem_mde_rbeat_o = rbeat;

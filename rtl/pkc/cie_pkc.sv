@@ -133,7 +133,8 @@ module cie_pkc
   entry_vec_t                     entry_need_q;
   entry_vec_t                     entry_ctr_q;
   entry_vec_t                     entry_again_q;
-  pkc_tag_t                       entry_tag_q          [    ENTRIES];
+  // Tags are matched in parallel, so keep them packed and out of memory inference.
+  pkc_tag_t       [  ENTRIES-1:0] entry_tag_q;
   pin_count_t                     entry_pins_q         [    ENTRIES];
   entry_vec_t                     entry_pinned;
   entry_vec_t                     entry_kill;
@@ -191,6 +192,10 @@ module cie_pkc
   pkc_idx_t                       pick_unpin_entry_q;
   logic                           late_unpin_valid;
   pkc_idx_t                       late_unpin_entry;
+  logic                           late_unpin_valid_q;
+  pkc_idx_t                       late_unpin_entry_q;
+  logic                           tag_release_valid_q;
+  pkc_idx_t                       tag_release_entry_q;
 
   // derivation request and the one job in flight
   logic                           derive_valid_q;
@@ -468,23 +473,36 @@ module cie_pkc
       };
   assign tag_answer_valid = waiter_answer_valid && waiter_answer.waiter >= waiter_idx_t'(TRACKERS);
 
-  // Register the pins that a lookup takes and an error answer gives back, so
-  // the count update starts from flops. The taken pin already counts in
-  // entry_pinned while it waits.
+  // Register the pins that a lookup takes and that answers and the tagger
+  // give back, so the count update starts from flops. The taken pin already
+  // counts in entry_pinned while it waits, and a pin given back late only
+  // keeps its entry from replacement a cycle longer.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      attach_pin_valid_q <= 1'b0;
-      attach_pin_entry_q <= '0;
-      pick_unpin_valid_q <= 1'b0;
-      pick_unpin_entry_q <= '0;
+      attach_pin_valid_q  <= 1'b0;
+      attach_pin_entry_q  <= '0;
+      pick_unpin_valid_q  <= 1'b0;
+      pick_unpin_entry_q  <= '0;
+      late_unpin_valid_q  <= 1'b0;
+      late_unpin_entry_q  <= '0;
+      tag_release_valid_q <= 1'b0;
+      tag_release_entry_q <= '0;
     end else begin
-      attach_pin_valid_q <= attach_valid && attach_pin;
-      pick_unpin_valid_q <= pick_unpin_valid;
+      attach_pin_valid_q  <= attach_valid && attach_pin;
+      pick_unpin_valid_q  <= pick_unpin_valid;
+      late_unpin_valid_q  <= late_unpin_valid;
+      tag_release_valid_q <= tag_release_valid;
       if (attach_valid && attach_pin) begin
         attach_pin_entry_q <= attach_entry;
       end
       if (pick_unpin_valid) begin
         pick_unpin_entry_q <= pick_unpin_entry;
+      end
+      if (late_unpin_valid) begin
+        late_unpin_entry_q <= late_unpin_entry;
+      end
+      if (tag_release_valid) begin
+        tag_release_entry_q <= tag_release_entry;
       end
     end
   end
@@ -506,8 +524,8 @@ module cie_pkc
             + pin_count_t'(attach_pin_valid_q && attach_pin_entry_q == pkc_idx_t'(e))
             - pin_count_t'(pick_unpin_valid_q && pick_unpin_entry_q == pkc_idx_t'(e))
             - pin_count_t'(trk_pkc_release_valid_i && trk_pkc_release_entry_i == pkc_idx_t'(e))
-            - pin_count_t'(tag_release_valid && tag_release_entry == pkc_idx_t'(e))
-            - pin_count_t'(late_unpin_valid && late_unpin_entry == pkc_idx_t'(e));
+            - pin_count_t'(tag_release_valid_q && tag_release_entry_q == pkc_idx_t'(e))
+            - pin_count_t'(late_unpin_valid_q && late_unpin_entry_q == pkc_idx_t'(e));
 
         if (alloc_s2 && victim_entry == pkc_idx_t'(e)) begin
           entry_valid_q[e] <= 1'b1;
