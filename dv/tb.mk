@@ -8,6 +8,16 @@ TB_BUILD_JOBS ?= $(shell echo $$(( ($$(nproc) + 1) / 2 )))
 TB_TIMEOUT ?= 600
 export TB_TIMEOUT
 
+# Compile the Verilator C++ through ccache when it is installed. Paths are
+# hashed relative to the tree, so a mutant's copy of the tree finds the
+# objects that the original compiled.
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(CURDIR)/build/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 TB_SOURCES := dv/tb/cie_axi_if.sv dv/tb/cie_apb_if.sv dv/tb/cie_reset_if.sv dv/tb/cie_tb_pkg.sv \
   dv/tb/cie_scoreboard.sv dv/tb/cie_tb.sv
 TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/model/*.c dv/model/*.h) \
@@ -15,7 +25,9 @@ TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/model/*.c dv/model/*.h) \
 TB_RTL_LISTS = -f rtl/cie_$(1).f -f rtl/cie_checkers.f
 # the tree epoch probe needs the metadata engine
 TB_DEFINES := $(if $(wildcard rtl/mde),+define+CIE_TB_HAS_MDE)
-TB_VFLAGS := $(TB_DEFINES) --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
+# One C++ file per generated class file rather than a few large groups, so
+# that a one-line RTL change recompiles only the files it touches.
+TB_VFLAGS := $(TB_DEFINES) --output-groups 0 --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
   -Idv/tb -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lcrypto $(wildcard rtl/lint/waivers.vlt)
 
 # test lists: name, seed name, seed

@@ -9,7 +9,7 @@ AES_TEST_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_aes.f rtl/checkers/cie_aes_chec
   dv/aes/cie_aes_tb.sv dv/aes/cie_aes_ref.c
 # Compile the bench at -O0, because the unrolled tables make optimized C++
 # builds slow and the run itself takes seconds.
-AES_VERILATOR_FLAGS = --binary --timing --assert -j 4 --x-assign unique --x-initial unique \
+AES_VERILATOR_FLAGS = --binary -Idv/lib --timing --assert -j 4 --x-assign unique --x-initial unique \
   --top-module cie_aes_tb -LDFLAGS -lcrypto -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
 .PHONY: test-aes

@@ -146,32 +146,13 @@ module cie_aes_tb;
     end
   end
 
-  // Stop a run that keeps failing or never ends, with a FAIL line the make target counts
+  // run control
+  localparam string UNIT_NAME = "aes";
   localparam int unsigned ERROR_LIMIT = 200;
+  localparam int unsigned ERRORS_SHOWN = 10;
   localparam longint unsigned CYCLE_LIMIT = 50_000_000;
 
-  function automatic void stop_run(string reason);
-    $display("[aes] ERROR cycle %0d: %s", cycle, reason);
-    $display("FAIL run stopped: %s", reason);
-    $display("[aes] %0d passed, %0d failed", passed, failed + 1);
-    $finish;
-  endfunction
-
-  always @(posedge clk) begin
-    if (cycle > CYCLE_LIMIT) begin
-      stop_run($sformatf("cycle watchdog, no end after %0d cycles", CYCLE_LIMIT));
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors >= ERROR_LIMIT) begin
-      stop_run($sformatf("more than %0d errors", ERROR_LIMIT));
-    end
-    if (errors <= 10) begin
-      $display("[aes] ERROR cycle %0d: %s", cycle, message);
-    end
-  endfunction
+  `include "cie_unit_run.svh"
 
   function automatic aes_block_t random_block();
     return {$urandom(), $urandom(), $urandom(), $urandom()};
@@ -397,16 +378,7 @@ module cie_aes_tb;
 
   task automatic end_test(string name, int unsigned errors_before, int unsigned checks_before);
     drain();
-    if (checks == checks_before) begin
-      fail("no result was checked");
-    end
-    if (errors == errors_before) begin
-      passed++;
-      $display("PASS %s (%0d checks)", name, checks - checks_before);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors - errors_before);
-    end
+    count_test(name, errors_before, checks_before);
   endtask
 
   // run the FIPS 197 vector through every lane both ways

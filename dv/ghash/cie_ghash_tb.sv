@@ -139,32 +139,13 @@ module cie_ghash_tb;
     cycle <= cycle + 1;
   end
 
-  // Stop a run that keeps failing or never ends, with a FAIL line the make target counts
+  // run control
+  localparam string UNIT_NAME = "ghash";
   localparam int unsigned ERROR_LIMIT = 200;
+  localparam int unsigned ERRORS_SHOWN = 10;
   localparam longint unsigned CYCLE_LIMIT = 2_000_000;
 
-  function automatic void stop_run(string reason);
-    $display("[ghash] ERROR cycle %0d: %s", cycle, reason);
-    $display("FAIL run stopped: %s", reason);
-    $display("[ghash] %0d passed, %0d failed", passed, failed + 1);
-    $finish;
-  endfunction
-
-  always @(posedge clk) begin
-    if (cycle > CYCLE_LIMIT) begin
-      stop_run($sformatf("cycle watchdog, no end after %0d cycles", CYCLE_LIMIT));
-    end
-  end
-
-  function automatic void fail(string message);
-    errors++;
-    if (errors >= ERROR_LIMIT) begin
-      stop_run($sformatf("more than %0d errors", ERROR_LIMIT));
-    end
-    if (errors <= 10) begin
-      $display("[ghash] ERROR cycle %0d: %s", cycle, message);
-    end
-  endfunction
+  `include "cie_unit_run.svh"
 
   // reference wrappers
 
@@ -529,16 +510,7 @@ module cie_ghash_tb;
     drain();
     $display("[ghash]   %0d data ops, %0d side ops, %0d lines, %0d cycles with a side op waiting",
              data_ops, side_grants, line_checks, starved_cycles);
-    if (checks == checks_before) begin
-      fail("no result was checked");
-    end
-    if (errors == errors_before) begin
-      passed++;
-      $display("PASS %s (%0d checks)", name, checks - checks_before);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", name, errors - errors_before);
-    end
+    count_test(name, errors_before, checks_before);
   endtask
 
   // Cross-check the two references on random keys, and Algorithm 1 on the

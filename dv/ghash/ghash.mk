@@ -8,7 +8,7 @@ GHASH_TEST_SEED ?= 5113
 GHASH_TEST_BUILDS := large small
 GHASH_TEST_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_ghash.f rtl/checkers/cie_ghash_checker.sv \
   dv/ghash/cie_ghash_tb.sv dv/ghash/cie_ghash_ref.c
-GHASH_VERILATOR_FLAGS = --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+GHASH_VERILATOR_FLAGS = --binary -Idv/lib --timing --assert -j 2 --x-assign unique --x-initial unique \
   --top-module cie_ghash_tb -LDFLAGS -lcrypto
 
 .PHONY: test-ghash

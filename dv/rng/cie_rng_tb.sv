@@ -185,30 +185,13 @@ module cie_rng_tb;
   int unsigned mdu_takes;
   int unsigned kst_takes;
 
-  // Stop a run that keeps failing or never ends, with a FAIL line the make target counts
+  // run control
+  localparam string UNIT_NAME = "rng";
   localparam int unsigned ERROR_LIMIT = 200;
+  localparam int unsigned ERRORS_SHOWN = 200;
   localparam longint unsigned CYCLE_LIMIT = 40_000_000;
 
-  function automatic void stop_run(string reason);
-    $display("[rng] ERROR cycle %0d: %s", cycle, reason);
-    $display("FAIL run stopped: %s", reason);
-    $display("[rng] %0d passed, %0d failed", passed, failed + 1);
-    $finish;
-  endfunction
-
-  always @(posedge clk) begin
-    if (cycle > CYCLE_LIMIT) begin
-      stop_run($sformatf("cycle watchdog, no end after %0d cycles", CYCLE_LIMIT));
-    end
-  end
-
-  task automatic fail(string message);
-    errors++;
-    if (errors >= ERROR_LIMIT) begin
-      stop_run($sformatf("more than %0d errors", ERROR_LIMIT));
-    end
-    $display("[rng] ERROR cycle %0d: %s", cycle, message);
-  endtask
+  `include "cie_unit_run.svh"
 
   task automatic check(bit condition, string message);
     checks++;
@@ -549,16 +532,7 @@ module cie_rng_tb;
   endtask
 
   task automatic end_test();
-    if (checks == test_checks) begin
-      fail("no result was checked");
-    end
-    if (errors == test_errors) begin
-      passed++;
-      $display("PASS %s (%0d checks)", test_name, checks - test_checks);
-    end else begin
-      failed++;
-      $display("FAIL %s (%0d errors)", test_name, errors - test_errors);
-    end
+    count_test(test_name, test_errors, test_checks);
   endtask
 
   // The vectors give key and IV as bytes whose bits, least significant bit
