@@ -85,6 +85,7 @@ struct run {
   /* counter mode */
   unsigned ctr_serial;
   int ctr_pristine;
+  int ctr_read_optional;
   int ctr_tamper;
 
   /* fault log entry of the run, and whether it may wait out the key-wait limit */
@@ -124,6 +125,8 @@ struct line_entry {
   unsigned ctr_serial;
   uint8_t plain[LINE_BYTES];
   uint64_t plain_known;
+  uint8_t stored_plain[LINE_BYTES];
+  uint64_t stored_known;
   unsigned minor;
   int ctr_written;
   int tag_known;
@@ -223,6 +226,8 @@ static uint32_t counter_upper[CIE_CNT_TRAFFIC];
 
 /* counter-mode job and unchecked writes */
 static line_entry_t *job_page;
+static uint64_t ctr_jobs;
+static int ctr_minor_limit_seen;
 static uint64_t ctr_unchecked;
 
 /* tree epoch as handed over, and the health alarm as the raw bit shows it */
@@ -420,6 +425,8 @@ static line_entry_t *ctr_line(uint64_t line_addr)
     entry->ctr_serial = serial;
     memset(entry->plain, 0, LINE_BYTES);
     entry->plain_known = FULL_LINE;
+    memset(entry->stored_plain, 0, LINE_BYTES);
+    entry->stored_known = FULL_LINE;
     entry->minor = 0;
     entry->ctr_written = 0;
     entry->tag_known = 0;
@@ -451,6 +458,13 @@ static void ctr_key_seen(const run_t *run)
   page->key_major = page->major;
 }
 
+/* A write at minor 127 starts a job that derives the page's next major, and its write fails
+ * if that derivation reaches the key-wait limit. */
+static int ctr_overflow_may_wait(const run_t *run)
+{
+  return run->burst->write && ctr_line(run->line_addr)->minor == CIE_MINOR_MAX;
+}
+
 /* A health alarm stops derivation, so a request whose page has not shown its session key under
  * this generation and major may wait past the key-wait limit. The walk's keys are taken to be
  * cached with the page's own key. */
@@ -459,7 +473,8 @@ static int ctr_key_may_wait(const run_t *run)
   line_entry_t *page = ctr_page(run->line_addr);
 
   return ctr_alarm_possible && (!page->key_used || page->key_generation != run->key_generation ||
-                                page->key_major != page->major || page->job);
+                                page->key_major != page->major || page->job ||
+                                ctr_overflow_may_wait(run));
 }
 
 static int ctr_session(const uint8_t data_key[CIE_KEY_BYTES], uint64_t line_addr, uint64_t major,
@@ -493,6 +508,7 @@ static void ctr_overflow(line_entry_t *page, uint64_t line_addr)
   page->job = 1;
   page->job_major = page->major;
   page->major++;
+  ctr_jobs++;
   page->job_lines = 1ull << (line_addr & (CIE_LINES_PER_PAGE - 1));
   for (line = 0; line < CIE_LINES_PER_PAGE; line++) {
     line_entry_t *entry = ctr_line(first + line);
@@ -562,8 +578,9 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
       errors += report(time, "memory W", access->id, addr,
                        "re-encryption write with no overflow job", "job", "none");
     }
-    plain = entry->plain;
-    plain_known = entry->plain_known;
+    /* the job re-encrypts what memory holds, not a write still on its way */
+    plain = entry->stored_plain;
+    plain_known = entry->stored_known;
     key_id = attr.key_id;
     generation = attr.key_generation;
     majors[candidates] = page->major;
@@ -622,8 +639,15 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
   /* a write from before the job leaves its line at minor 0 for the job to re-encrypt */
   entry->minor = found == 1 ? 0 : minors[found];
   entry->ctr_written = 1;
+  if (entry->minor == CIE_MINOR_MAX) {
+    ctr_minor_limit_seen = 1;
+  }
   memcpy(entry->raw, access->data, LINE_BYTES);
   entry->known = FULL_LINE;
+  if (plain != entry->stored_plain) {
+    memcpy(entry->stored_plain, plain, LINE_BYTES);
+  }
+  entry->stored_known = plain_known;
   if (page->job && page->job_lines == FULL_LINE) {
     page->job = 0;
   }
@@ -1169,9 +1193,14 @@ static void run_attach(run_t *run)
 
     memcpy(run->data, plain ? entry->plain : entry->raw, LINE_BYTES);
     run->known = plain ? entry->plain_known : entry->known & ~entry->uncertain_bytes;
+    /* a line with no write in flight is still at (0, 0) when the engine looks up its counter */
+    run->ctr_read_optional = plain && run->ctr_pristine;
     for (other = entry->head; other != NULL; other = other->line_next) {
       if (other->burst->write && (!other->fault || other->unchecked) && !other->data_complete) {
         run->pending_writes++;
+      }
+      if (other->burst->write && (!other->fault || other->unchecked)) {
+        run->ctr_read_optional = 0;
       }
     }
   }
@@ -1633,6 +1662,38 @@ static void ctr_doubt(void)
 #define CTR_STATUS_HEALTH_ALARM 0x04u
 #define CTR_STATUS_STARTUP_DONE 0x08u
 
+/* Counter-mode runs already waiting for a session key when an alarm becomes possible may now
+ * wait past the key-wait limit, like runs looked up during the alarm. */
+static void ctr_alarm_queue(burst_queue_t *queue)
+{
+  burst_t *burst;
+  unsigned i;
+
+  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
+    for (i = 0; i < burst->run_count; i++) {
+      run_t *run = &burst->runs[i];
+      int state = run->wait_state;
+
+      if (run->fault || run->unchecked || run->either || run->policy != CIE_POLICY_CTR ||
+          !ctr_key_may_wait(run)) {
+        continue;
+      }
+      key_drop_run(run);
+      run->wait_state = state == CIE_WAIT_NONE ? CIE_WAIT_ALARM : state;
+    }
+  }
+}
+
+static void ctr_alarm_rises(void)
+{
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    ctr_alarm_queue(&read_queue[i]);
+    ctr_alarm_queue(&write_queue[i]);
+  }
+}
+
 void cie_model_entropy(int raw_bit)
 {
   cie_regs_entropy(raw_bit);
@@ -1643,7 +1704,10 @@ void cie_model_entropy(int raw_bit)
     ctr_last_raw_bit = raw_bit;
   }
   if (ctr_stuck_cycles >= CTR_STUCK_CYCLES) {
-    ctr_alarm_possible = 1;
+    if (!ctr_alarm_possible) {
+      ctr_alarm_possible = 1;
+      ctr_alarm_rises();
+    }
     ctr_alarm_cleared = 0;
   }
 }
@@ -2128,19 +2192,29 @@ static int write_may_read(const run_t *run)
          !(run->data_complete && run->mask == FULL_LINE);
 }
 
+/* Give a data read to the oldest run on its line that needs one. A counter-mode read of a line
+ * at (0, 0) may skip its memory read, so it takes one only when no other run needs it, because
+ * it stays on the line until its whole burst is answered and a later read or partial write on
+ * the line must not lose its own read. */
 static run_t *mem_read_match(line_entry_t *entry)
 {
   run_t *run;
+  run_t *skipped = NULL;
 
   for (run = entry->head; run != NULL; run = run->line_next) {
     if (!run->burst->write && (run->needs_mem || run->unchecked) && !run->mem_assigned) {
-      return run;
+      if (!run->ctr_read_optional || run->unchecked) {
+        return run;
+      }
+      if (skipped == NULL) {
+        skipped = run;
+      }
     }
     if (run->burst->write && !run->mem_assigned && write_may_read(run)) {
       return run;
     }
   }
-  return NULL;
+  return skipped;
 }
 
 static void mem_assign(mem_access_t *access, run_t *run)
@@ -2912,6 +2986,23 @@ int cie_model_ctr_counter(uint64_t line_addr, uint64_t *major, unsigned *minor)
 uint64_t cie_model_ctr_unchecked(void)
 {
   return ctr_unchecked;
+}
+
+/* Re-encryption jobs seen through their triggering write, counted since the first reset */
+uint64_t cie_model_ctr_jobs(void)
+{
+  return ctr_jobs;
+}
+
+int cie_model_ctr_job_running(void)
+{
+  return job_page != NULL && job_page->job;
+}
+
+/* A line has reached minor 127, so a job may start, or be abandoned, without a memory write */
+int cie_model_ctr_overflow_possible(void)
+{
+  return ctr_minor_limit_seen;
 }
 
 static int image_line(void *context, uint64_t addr, uint8_t line[LINE_BYTES])

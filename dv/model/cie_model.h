@@ -58,6 +58,9 @@ int cie_model_tree_epoch_known(uint8_t epoch[12]);
 uint64_t cie_model_nonce_count(void);
 int cie_model_ctr_counter(uint64_t line_addr, uint64_t *major, unsigned *minor);
 uint64_t cie_model_ctr_unchecked(void);
+uint64_t cie_model_ctr_jobs(void);
+int cie_model_ctr_job_running(void);
+int cie_model_ctr_overflow_possible(void);
 unsigned cie_model_ctr_image_check(uint64_t time);
 
 uint64_t cie_model_splitmix64(uint64_t addr);

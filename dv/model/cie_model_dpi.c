@@ -258,6 +258,11 @@ uint64_t cie_dpi_ctr_unchecked(void)
   return cie_model_ctr_unchecked();
 }
 
+uint64_t cie_dpi_ctr_jobs(void)
+{
+  return cie_model_ctr_jobs();
+}
+
 unsigned cie_dpi_ctr_image_check(uint64_t time)
 {
   return cie_model_ctr_image_check(time);

@@ -70,6 +70,9 @@
 #define IRQ_LOCKDOWN 0x10u
 #define COUNTER_CTR_FIRST 6
 #define COUNTER_KEY_MISSES 11
+#define REG_CNT_OVERFLOWS 0x130u
+#define IRQ_TREE_FAILED 0x20u
+#define IRQ_REENC_DONE 0x40u
 
 #define FAULT_ENTRIES 16u
 #define FAULT_LOST_MAX 65535u
@@ -131,6 +134,11 @@ typedef struct {
   int locked;
   unsigned ctr_generation;
   uint8_t master[CIE_KEY_BYTES];
+
+  /* the key before the last zeroize, for writes that had taken their counter and complete */
+  int previous_valid;
+  unsigned previous_generation;
+  uint8_t previous_master[CIE_KEY_BYTES];
 } key_slot_t;
 
 /* The tree as far as the ports have shown it. INIT lasts until a STATUS read or an accepted
@@ -202,6 +210,7 @@ static keys_t keys;
 static tree_t tree;
 static fault_log_t faults;
 static uint32_t counter_setup[CIE_CNT_TRAFFIC];
+static uint64_t overflow_base;
 
 static unsigned report_value(uint64_t time, const char *channel, unsigned addr, const char *what,
                              uint64_t expected, uint64_t actual)
@@ -251,6 +260,7 @@ void cie_regs_reset(void)
   memset(&history, 0, sizeof history);
   memset(&faults, 0, sizeof faults);
   memset(counter_setup, 0, sizeof counter_setup);
+  overflow_base = cie_model_ctr_jobs();
   regs.key_wait_limit = 4096;
   regs.entropy_cfg = 0x00000808;
   regs.rct_cutoff = 41;
@@ -306,6 +316,9 @@ static void slot_drop(uint64_t time, unsigned slot)
   if (key->state != KEY_EMPTY) {
     cie_model_key_dropped(time, slot);
   }
+  key->previous_valid = key->ctr_state != KEY_EMPTY;
+  key->previous_generation = key->ctr_generation;
+  memcpy(key->previous_master, key->master, CIE_KEY_BYTES);
   key->state = KEY_EMPTY;
   key->generation++;
   key->pair_used = 0;
@@ -325,6 +338,7 @@ static void tree_init_start(uint64_t time)
     keys.slots[slot].ctr_generation++;
     keys.slots[slot].ctr_used = 0;
     keys.slots[slot].pair_used = 0;
+    keys.slots[slot].previous_valid = 0;
   }
   keys.slots[config.key_ids].state = KEY_EMPTY;
   tree.state = TREE_INIT;
@@ -971,6 +985,25 @@ void cie_regs_ctr_looked_up(void)
   history.ctr_lookups = 1;
 }
 
+/* CNT_OVERFLOWS against the jobs seen through their triggering writes. A job counts once it
+ * commits, which is before its triggering write reaches memory, so one more job may show. If the
+ * counter moves only at the end of a job, the running job may not show yet. */
+static unsigned overflow_count_read(uint64_t time, uint32_t prdata)
+{
+  uint64_t seen = cie_model_ctr_jobs() - overflow_base;
+  uint64_t lower = seen - (cie_model_ctr_job_running() && seen > 0 ? 1 : 0);
+  uint64_t upper = seen + (cie_model_ctr_overflow_possible() ? 1 : 0);
+  uint32_t offset = prdata - (uint32_t)lower;
+
+  if (offset > (uint32_t)(upper - lower)) {
+    char what[64];
+
+    snprintf(what, sizeof what, "CNT_OVERFLOWS out of range, lower=0x%" PRIx64 " upper", lower);
+    return report_value(time, "APB read", REG_CNT_OVERFLOWS, what, upper, prdata);
+  }
+  return 0;
+}
+
 /* APB access */
 
 typedef struct {
@@ -1015,6 +1048,12 @@ static void status_register(reg_info_t *info, unsigned addr)
       info->compare_mask = ~(0x1u | IRQ_FAULT_LOGGED | IRQ_FAULT_LOST);
       if (history.locked) {
         info->compare_mask &= ~IRQ_LOCKDOWN;
+      }
+      if (tree.doubt) {
+        info->compare_mask &= ~IRQ_TREE_FAILED;
+      }
+      if (cie_model_ctr_overflow_possible()) {
+        info->compare_mask &= ~IRQ_REENC_DONE;
       }
       if (history.load_started) {
         info->compare_mask &= ~0x8u;
@@ -1161,7 +1200,7 @@ static reg_info_t reg_decode(unsigned addr)
     case REG_IRQ_ENABLE:
       info.writable = 1;
       info.storage = &regs.irq_enable;
-      info.write_mask = 0x1fu;
+      info.write_mask = 0x7fu;
       break;
     case REG_KEY_WAIT_LIMIT:
       info.writable = 1;
@@ -1396,6 +1435,9 @@ unsigned cie_regs_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, u
     }
     return errors;
   }
+  if (addr == REG_CNT_OVERFLOWS && !cie_regs_ctr_in_doubt()) {
+    errors += overflow_count_read(time, prdata);
+  }
   if ((prdata & info.compare_mask) != (info.value & info.compare_mask)) {
     errors += report_value(time, channel, addr, "PRDATA", info.value & info.compare_mask,
                            prdata & info.compare_mask);
@@ -1442,6 +1484,10 @@ int cie_regs_ctr_keys(unsigned key_id, unsigned generation, uint8_t data_key[CIE
 {
   const key_slot_t *key = &keys.slots[key_id % MAX_KEY_IDS];
 
+  if (key->previous_valid && key->previous_generation == generation && tree.epoch_known) {
+    return cie_activate_ctr(key->previous_master, tree.epoch, data_key) == 0 &&
+           working_key(&keys.slots[config.key_ids], tree_key);
+  }
   if (key->ctr_generation != generation) {
     return 0;
   }

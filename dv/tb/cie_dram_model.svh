@@ -26,6 +26,7 @@ class cie_dram_model;
     bit [MEM_ID_W-1:0] id;
     bit [1:0] resp;
     longint unsigned ready_cycle;
+    line_addr_t line;
   } bresp_t;
 
   typedef struct {
@@ -67,6 +68,18 @@ class cie_dram_model;
   longint unsigned reads_passed;
   longint unsigned bresps_passed;
   longint unsigned interleaved_beats;
+
+  // Metadata hooks: one-shot read errors, held read data and B responses, extra B delay per
+  // memory ID class, and reads that pass an earlier write whose B has not been sent
+  bit [1:0] read_error_once[line_addr_t];
+  bit hold_read[line_addr_t];
+  bit hold_bresp[line_addr_t];
+  int unsigned bresp_delay[4];
+  bit stale_reads;
+  line_t unacked_image[line_addr_t];
+  int unsigned unacked_writes[line_addr_t];
+  int unsigned stale_read_count;
+  longint unsigned last_write_cycle[line_addr_t];
 
   // Last R beat of every read line and every W beat, kept only when a test asks
   bit keep_beats;
@@ -164,6 +177,7 @@ class cie_dram_model;
 
   // Drop everything in flight, contents stay
   function void clear();
+    unacked_writes.delete();
     reads.delete();
     aws.delete();
     wbeats.delete();
@@ -198,6 +212,7 @@ class cie_dram_model;
   // Oldest outstanding entry of its ID and due
   function bit read_eligible(int index);
     if (reads[index].ready_cycle > now_cycle()) return 1'b0;
+    if (hold_read.exists(reads[index].line) && reads[index].beat == 0) return 1'b0;
     for (int older = 0; older < index; older++) begin
       if (reads[older].id == reads[index].id) return 1'b0;
     end
@@ -206,6 +221,7 @@ class cie_dram_model;
 
   function bit bresp_eligible(int index);
     if (bresps[index].ready_cycle > now_cycle()) return 1'b0;
+    if (hold_bresp.exists(bresps[index].line)) return 1'b0;
     for (int older = 0; older < index; older++) begin
       if (bresps[older].id == bresps[index].id) return 1'b0;
     end
@@ -217,10 +233,18 @@ class cie_dram_model;
       read_t item;
       line_addr_t line = line_of(vif.araddr);
       check_request("read", vif.araddr, vif.arlen, vif.arsize, vif.arburst);
-      item.id = vif.arid;
+      item.id   = vif.arid;
       item.line = line;
       item.resp = read_error.exists(line) ? read_error[line] : AXI_RESP_OKAY;
+      if (read_error_once.exists(line)) begin
+        item.resp = read_error_once[line];
+        read_error_once.delete(line);
+      end
       item.data = (item.resp == AXI_RESP_OKAY) ? peek(line) : random_line();
+      if (unacked_writes.exists(line) && unacked_writes[line] > 0) begin
+        stale_read_count++;
+        if (stale_reads && item.resp == AXI_RESP_OKAY) item.data = unacked_image[line];
+      end
       item.ready_cycle = ready_time();
       item.beat = 0;
       reads.push_back(item);
@@ -267,6 +291,8 @@ class cie_dram_model;
     end
 
     if (vif.bvalid && vif.bready) begin
+      line_addr_t acked = bresps[current_bresp].line;
+      if (unacked_writes.exists(acked) && unacked_writes[acked] > 0) unacked_writes[acked]--;
       if (current_bresp > 0) bresps_passed++;
       bresps.delete(current_bresp);
       current_bresp = -1;
@@ -291,10 +317,17 @@ class cie_dram_model;
       end
       response.id = request.id;
       response.resp = write_error.exists(request.line) ? write_error[request.line] : AXI_RESP_OKAY;
-      response.ready_cycle = ready_time();
+      response.ready_cycle = ready_time() + 64'(bresp_delay[request.id[MEM_ID_W-1-:2]]);
+      response.line = request.line;
+      if (!unacked_writes.exists(request.line) || unacked_writes[request.line] == 0) begin
+        unacked_image[request.line]  = peek(request.line);
+        unacked_writes[request.line] = 0;
+      end
+      unacked_writes[request.line]++;
       if (response.resp == AXI_RESP_OKAY) mem[request.line] = value;
       bresps.push_back(response);
       last_wstrb[request.line] = strobes;
+      last_write_cycle[request.line] = now_cycle();
       write_count++;
       line_writes[request.line] = line_writes.exists(request.line) ? line_writes[request.line] + 1 :
           1;

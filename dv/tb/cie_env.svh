@@ -68,10 +68,15 @@ class cie_env;
     return (llc.last_progress > apb.last_progress) ? llc.last_progress : apb.last_progress;
   endfunction
 
+  // Count a stall from the later of the last progress and the last cycle with
+  // nothing pending, so that a quiet wait is not charged to the next request.
   task watchdog();
+    longint unsigned quiet_cycle = 0;
     while (!done) begin
       @(posedge sys.clk);
-      if (llc.pending() > 0 && now_cycle() > last_progress() + 64'(stall_limit)) begin
+      if (llc.pending() == 0) quiet_cycle = now_cycle();
+      if (llc.pending() > 0 && now_cycle() > last_progress() + 64'(stall_limit) &&
+          now_cycle() > quiet_cycle + 64'(stall_limit)) begin
         cie_report::error($sformatf(
                           "no progress for %0d cycles, %0d reads and %0d writes outstanding",
                           stall_limit,

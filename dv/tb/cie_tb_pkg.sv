@@ -45,6 +45,7 @@ package cie_tb_pkg;
   import "DPI-C" function int cie_dpi_tree_epoch_known(output epoch_t epoch);
   import "DPI-C" function longint unsigned cie_dpi_nonce_count();
   import "DPI-C" function longint unsigned cie_dpi_ctr_unchecked();
+  import "DPI-C" function longint unsigned cie_dpi_ctr_jobs();
   import "DPI-C" function int cie_dpi_ctr_counter(
     input longint unsigned line_addr,
     output longint unsigned major,

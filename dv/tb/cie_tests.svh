@@ -86,6 +86,47 @@ class cie_tests;
       "perf_ctr_bandwidth": perf_ctr_bandwidth();
       "perf_ctr_latency": perf_ctr_latency();
       "ctr_tb_self_check": ctr_tb_self_check();
+      "ctr_overflow_under_traffic": ctr_overflow_under_traffic();
+      "ctr_overflow_two_writes": ctr_overflow_two_writes();
+      "ctr_overflow_two_partial_writes": ctr_overflow_two_partial_writes();
+      "murphi_overflow_partial_pair": murphi_overflow_partial_pair();
+      "murphi_overflow_second_write": murphi_overflow_second_write();
+      "ctr_overflow_many_pages": ctr_overflow_many_pages();
+      "alarm_during_overflow": alarm_during_overflow();
+      "zeroize_during_overflow": zeroize_during_overflow();
+      "zeroize_under_write_load": zeroize_under_write_load();
+      "health_alarm_during_derivation": health_alarm_during_derivation();
+      "ctr_zeroize_under_load": ctr_zeroize_under_load();
+      "counters_after_random": counters_after_random();
+      "fault_log_contents": fault_log_contents();
+      "meta_cold_walks": meta_cold_walks();
+      "meta_footprint_random": meta_footprint_random();
+      "meta_attack_block_flip": meta_attack_block_flip();
+      "meta_attack_node_flip": meta_attack_node_flip();
+      "meta_attack_block_replay": meta_attack_block_replay();
+      "meta_attack_node_replay": meta_attack_node_replay();
+      "walk_vs_sibling_eviction": walk_vs_sibling_eviction();
+      "writeback_stress_scattered": writeback_stress_scattered();
+      "tree_flip_under_writeback": tree_flip_under_writeback();
+      "ctr_write_during_writeback": ctr_write_during_writeback();
+      "tree_chain_discard_replay": tree_chain_discard_replay();
+      "tree_init_under_traffic": tree_init_under_traffic();
+      "xts_across_tree_init": xts_across_tree_init();
+      "tag_line_evict_refetch": tag_line_evict_refetch();
+      "murphi_chain_reservation": murphi_chain_reservation();
+      "murphi_entry_retire_ack": murphi_entry_retire_ack();
+      "murphi_sealed_increment": murphi_sealed_increment();
+      "murphi_shared_node_fetch": murphi_shared_node_fetch();
+      "murphi_tree_failed": murphi_tree_failed();
+      "murphi_tag_retire_ack": murphi_tag_retire_ack();
+      "murphi_tag_fetch_order": murphi_tag_fetch_order();
+      "murphi_pipe_sealed_write": murphi_pipe_sealed_write();
+      "murphi_pipe_evict_race": murphi_pipe_evict_race();
+      "murphi_pipe_slice_forward": murphi_pipe_slice_forward();
+      "murphi_pipe_fill_bypass": murphi_pipe_fill_bypass();
+      "murphi_pipe_early_increment": murphi_pipe_early_increment();
+      "murphi_pipe_install_generation": murphi_pipe_install_generation();
+      "murphi_pipe_init_generation": murphi_pipe_init_generation();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2512,5 +2553,7 @@ class cie_tests;
 
   `include "cie_tests_fault.svh"
   `include "cie_tests_ctr.svh"
+  `include "cie_tests_ovf.svh"
+  `include "cie_tests_meta.svh"
 
 endclass

@@ -136,7 +136,7 @@ task expect_irq(bit [31:0] expected, bit [31:0] mask);
   cie_report::check((status & mask) == (expected & mask), $sformatf(
                     "IRQ_STATUS %08h, expected %08h under mask %08h", status, expected, mask));
   env.wait_cycles(2);
-  level = (status & enable & 32'h1F) != 0;
+  level = (status & enable & 32'h7F) != 0;
   cie_report::check(
       cie_irq_line::level == level, $sformatf(
       "ime_irq_o %0d with IRQ_STATUS %08h and IRQ_ENABLE %08h", cie_irq_line::level, status, enable
@@ -703,9 +703,9 @@ task reg_access_fault_registers();
   env.reg_read(REG_COUNTER_BASE + 2, data, 1'b1);
   expect_empty_log(0);
 
-  cie_report::info("IRQ_ENABLE keeps five bits, IRQ_STATUS clears by writing one");
+  cie_report::info("IRQ_ENABLE keeps seven bits, IRQ_STATUS clears by writing one");
   env.reg_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  env.reg_expect(REG_IRQ_ENABLE, 32'h1F);
+  env.reg_expect(REG_IRQ_ENABLE, 32'h7F);
   env.reg_write(REG_IRQ_ENABLE, 32'h0000_0015, 1'b0, 4'b0001);
   env.reg_expect(REG_IRQ_ENABLE, 32'h15);
   env.reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);

@@ -1,0 +1,1161 @@
+// Overflow, fault handling under load, key events and counters
+
+localparam int unsigned OVF_MINOR_MAX = 127;
+localparam int unsigned OVF_JOB_CYCLES = 20_000;
+localparam int unsigned OVF_ZEROIZE_DELAY = 150;
+localparam bit [31:0] IRQ_REENC_DONE = 32'h40;
+localparam bit [31:0] IRQ_KEY_DONE = 32'h08;
+localparam bit [31:0] IRQ_LOCKDOWN = 32'h10;
+localparam int unsigned COUNT_CTR_HITS = 6;
+localparam int unsigned COUNT_CTR_MISSES = 7;
+localparam int unsigned COUNT_META_FETCHES = 8;
+localparam int unsigned COUNT_TAG_FETCHES = 9;
+localparam int unsigned COUNT_META_WRITES = 10;
+localparam int unsigned COUNT_OVERFLOWS = 12;
+localparam int unsigned AREA_LOG2 = 36;
+
+// Counter values the specification gives each line, kept beside the model's
+longint unsigned ovf_major[line_addr_t];
+int unsigned ovf_minor[line_addr_t];
+int unsigned ovf_jobs;
+longint unsigned ovf_jobs_before;
+
+function line_addr_t ovf_page_of(line_addr_t line);
+  return line & ~line_addr_t'(63);
+endfunction
+
+function int unsigned ovf_minor_of(line_addr_t line);
+  return ovf_minor.exists(line) ? ovf_minor[line] : 0;
+endfunction
+
+function longint unsigned ovf_major_of(line_addr_t line);
+  line_addr_t page = ovf_page_of(line);
+  return ovf_major.exists(page) ? ovf_major[page] : 0;
+endfunction
+
+// Advance the expected counter of one written line, across an overflow
+function void ovf_count_write(line_addr_t line);
+  line_addr_t page = ovf_page_of(line);
+  if (ovf_minor_of(line) < OVF_MINOR_MAX) begin
+    ovf_minor[line] = ovf_minor_of(line) + 1;
+    return;
+  end
+  ovf_major[page] = ovf_major_of(line) + 1;
+  for (int index = 0; index < 64; index++) ovf_minor[page+line_addr_t'(index)] = 0;
+  ovf_jobs++;
+endfunction
+
+task ovf_bring_up(int unsigned keys, output bit ready);
+  ctr_bring_up(keys, ready);
+  ovf_jobs_before = cie_dpi_ctr_jobs();
+  env.reg_write(REG_IRQ_ENABLE, IRQ_REENC_DONE);
+endtask
+
+// Write one line whole, again and again, with its writes in order under one ID
+task ovf_rewrite(addr_t address, int unsigned writes, int unsigned round = 0);
+  line_addr_t line = line_of(address);
+  bit [AXI_ID_W-1:0] id = AXI_ID_W'(line[5:0] + 8'h40);
+  for (int count = 0; count < int'(writes); count++) begin
+    void'(ctr_write_line(id, address, ctr_pattern(line, round * 256 + count)));
+    ovf_count_write(line);
+    while (llc.aw_queue.size() > 16) env.wait_cycles(1);
+  end
+endtask
+
+// Bring lines to minor 127, several in flight together
+task ovf_raise(const ref addr_t addresses[$]);
+  int unsigned finished = 0;
+  cie_report::info($sformatf("raise %0d lines to minor %0d", addresses.size(), OVF_MINOR_MAX));
+  foreach (addresses[index]) begin
+    int unsigned needed = OVF_MINOR_MAX - ovf_minor_of(line_of(addresses[index]));
+    fork
+      automatic addr_t address = addresses[index];
+      automatic int unsigned writes = needed;
+      begin
+        ovf_rewrite(address, writes, 1);
+        finished++;
+      end
+    join_none
+  end
+
+  // count the writers home, because a wait fork would also wait for the response monitors
+  while (finished < addresses.size()) env.wait_cycles(1);
+  env.wait_idle();
+  foreach (addresses[index]) begin
+    line_addr_t line = line_of(addresses[index]);
+    ovf_expect_counter(line, ovf_major_of(line), OVF_MINOR_MAX);
+  end
+endtask
+
+function void ovf_expect_counter(line_addr_t line, longint unsigned major, int minor,
+                                 int other_minor = -1);
+  longint unsigned model_major;
+  int model_minor;
+  void'(cie_dpi_ctr_counter(64'(line), model_major, model_minor));
+  cie_report::check(model_major == major && (model_minor == minor || model_minor == other_minor),
+                    $sformatf(
+                    "line %09h at counter (%0d, %0d) in the model, expected (%0d, %0d)%s",
+                    line,
+                    model_major,
+                    model_minor,
+                    major,
+                    minor,
+                    (other_minor >= 0) ? $sformatf(
+                        " or minor %0d", other_minor
+                    ) : ""
+                    ));
+endfunction
+
+// Every line of a page under its expected major, with DRAM holding the ciphertext
+task ovf_expect_page(int unsigned slot, addr_t page_base, bit check_minors = 1'b1);
+  for (int index = 0; index < 64; index++) begin
+    line_addr_t line = line_of(line_address(page_base, index));
+    longint unsigned major;
+    int minor;
+    if (check_minors) ovf_expect_counter(line, ovf_major_of(line), ovf_minor_of(line));
+
+    // a line never written since the tree was initialized still holds its initial contents
+    if (cie_dpi_ctr_counter(64'(line), major, minor) == 0) continue;
+    void'(ctr_check_image(slot, line, 1'b0));
+  end
+endtask
+
+// Wait for the job to end, then compare CNT_OVERFLOWS and IRQ bit 6 with the expected jobs
+task ovf_expect_jobs(string step, int unsigned jobs, bit ended);
+  bit [31:0] count;
+  bit [31:0] status;
+  longint unsigned model_jobs;
+  env.wait_cycles(OVF_JOB_CYCLES / 4);
+  model_jobs = cie_dpi_ctr_jobs() - ovf_jobs_before;
+  env.reg_read(counter_address(COUNT_OVERFLOWS), count);
+  cie_report::check(count == jobs, $sformatf(
+                    "CNT_OVERFLOWS reads %0d %s, expected %0d", count, step, jobs));
+  cie_report::check(model_jobs == jobs, $sformatf(
+                    "model saw %0d re-encryption jobs %s, expected %0d", model_jobs, step, jobs));
+  env.reg_read(REG_IRQ_STATUS, status);
+  cie_report::check(
+      status[6] == ended, $sformatf(
+      "IRQ_STATUS %08h %s: re-encryption done bit %0d, expected %0d", status, step, status[6], ended
+      ));
+  env.wait_cycles(2);
+  cie_report::check(
+      cie_irq_line::level == ended, $sformatf(
+      "ime_irq_o %0d %s with the re-encryption done bit enabled", cie_irq_line::level, step));
+  if (ended) begin
+    env.reg_write(REG_IRQ_STATUS, IRQ_REENC_DONE);
+    env.reg_expect(REG_IRQ_STATUS, 32'd0, IRQ_REENC_DONE);
+  end
+endtask
+
+function cie_axi_txn ovf_partial_write(bit [AXI_ID_W-1:0] id, addr_t address, int unsigned round);
+  cie_axi_txn txn = ctr_write_line(id, address, ctr_pattern(line_of(address), round));
+  random_strobes(txn, 50);
+  txn.wstrb[0][0] = 1'b0;
+  return txn;
+endfunction
+
+// Overflow tests
+
+// A minor overflow while reads and writes on its page and on another page are in flight
+task ctr_overflow_under_traffic();
+  bit ready;
+  addr_t page_base;
+  addr_t other_base;
+  addr_t trigger;
+  addr_t raised[$];
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 4 * PAGE_BYTES;
+  other_base = ctr_region_base(0) + 5 * PAGE_BYTES;
+  trigger = line_address(page_base, 21);
+
+  cie_report::info("both pages written, every other line of the overflow page left unwritten");
+  for (int line = 0; line < 64; line += 2) begin
+    if (line != 21) ovf_rewrite(line_address(page_base, line), 1);
+  end
+  for (int line = 0; line < 64; line++) ovf_rewrite(line_address(other_base, line), 1);
+  env.wait_idle();
+  raised.push_back(trigger);
+  ovf_raise(raised);
+
+  cie_report::info("the 128th write with traffic on both pages in flight");
+  backpressure_on();
+  for (int count = 0; count < 24; count++) begin
+    int unsigned line = $urandom_range(63);
+    void'(ctr_read(random_id(16), line_address(page_base, line)));
+    void'(ctr_read(random_id(16), line_address(other_base, $urandom_range(63))));
+    if (count == 8) begin
+      void'(ctr_write_line(8'h80, trigger, ctr_pattern(line_of(trigger), 900)));
+      ovf_count_write(line_of(trigger));
+    end
+    if (count % 3 == 0 && line != 21) begin
+      void'(ctr_write_line(
+          random_id(
+              16
+          ),
+          line_address(
+              page_base, line
+          ),
+          ctr_pattern(
+              line_of(line_address(page_base, line)), 901 + count)
+      ));
+    end
+    void'(ctr_write_line(
+        random_id(
+            16
+        ),
+        line_address(
+            other_base, count
+        ),
+        ctr_pattern(
+            line_of(line_address(other_base, count)), 901 + count)
+    ));
+  end
+  env.wait_idle();
+  llc.set_backpressure(100, 100);
+  dram.set_backpressure(100, 100);
+  ovf_expect_jobs("after the overflow", 1, 1'b1);
+
+  // lines written around the job may take their counter before or after it
+  cie_report::info("the page moved to major 1 and DRAM holds its ciphertext");
+  ovf_expect_counter(line_of(trigger), 1, 0);
+  ovf_expect_page(0, page_base, 1'b0);
+  for (int line = 0; line < 64; line++) begin
+    longint unsigned major;
+    int minor;
+    void'(cie_dpi_ctr_counter(64'(line_of(line_address(page_base, line))), major, minor));
+    cie_report::check(major == 1, $sformatf("line %0d of the page at major %0d", line, major));
+  end
+  ovf_expect_page(0, other_base, 1'b0);
+  ctr_read_back(page_base, 64);
+  ctr_read_back(other_base, 64);
+  ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
+
+// Two writes at minor 127 on one page. The second waits for the job and takes minor 1.
+task ovf_pair(bit partial, bit with_reads, addr_t first, addr_t second, bit [AXI_ID_W-1:0] first_id,
+              bit [AXI_ID_W-1:0] second_id, int unsigned round);
+  line_addr_t first_line = line_of(first);
+  line_addr_t second_line = line_of(second);
+  if (partial) begin
+    void'(ovf_partial_write(first_id, first, round));
+    void'(ovf_partial_write(second_id, second, round + 1));
+  end else begin
+    void'(ctr_write_line(first_id, first, ctr_pattern(first_line, round)));
+    void'(ctr_write_line(second_id, second, ctr_pattern(second_line, round + 1)));
+  end
+  if (with_reads) begin
+    void'(ctr_read(first_id, second));
+    void'(ctr_read(random_id(16), first));
+  end
+  ovf_count_write(first_line);
+  ovf_count_write(second_line);
+  env.wait_idle();
+endtask
+
+// Either write may find the job first, so the pair ends at minors 0 and 1 in either order
+function void ovf_expect_pair(addr_t first, addr_t second, longint unsigned major);
+  longint unsigned first_major;
+  int first_minor;
+  void'(cie_dpi_ctr_counter(64'(line_of(first)), first_major, first_minor));
+  ovf_expect_counter(line_of(first), major, 0, 1);
+  ovf_expect_counter(line_of(second), major, (first_minor == 0) ? 1 : 0);
+
+  // follow the order the engine chose, so that the next raise ends at minor 127
+  if (first_major == major && first_minor inside {0, 1}) begin
+    ovf_minor[line_of(first)]  = first_minor;
+    ovf_minor[line_of(second)] = 1 - first_minor;
+  end
+endfunction
+
+task ovf_pair_test(bit partial, bit with_reads);
+  bit ready;
+  addr_t page_base;
+  addr_t first;
+  addr_t second;
+  addr_t raised[$];
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 7 * PAGE_BYTES;
+  first = line_address(page_base, 3);
+  second = line_address(page_base, 40);
+  for (int line = 0; line < 64; line += 5) ovf_rewrite(line_address(page_base, line), 1);
+  raised.push_back(first);
+  raised.push_back(second);
+  ovf_raise(raised);
+
+  cie_report::info($sformatf(
+                   "two %s writes at minor 127 on one page%s",
+                   partial ? "partial" : "whole",
+                   with_reads ? ", with reads in flight" : ""
+                   ));
+  ovf_pair(partial, with_reads, first, second, 8'h11, 8'h22, 700);
+  ovf_expect_jobs("after two writes at minor 127", 1, 1'b1);
+  ovf_expect_pair(first, second, 1);
+  ovf_expect_page(0, page_base, 1'b0);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
+
+task ctr_overflow_two_writes();
+  ovf_pair_test(1'b0, 1'b1);
+endtask
+
+task ctr_overflow_two_partial_writes();
+  ovf_pair_test(1'b1, 1'b0);
+endtask
+
+// Partial writes to lines 0 and 1 at minor 127, each line first in turn, then with a read of
+// line 1 behind the write to line 0 in ID order
+task murphi_overflow_partial_pair();
+  bit ready;
+  addr_t page_base;
+  addr_t line0;
+  addr_t line1;
+  addr_t raised[$];
+  env.cycle_budget = 3_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 9 * PAGE_BYTES;
+  line0 = line_address(page_base, 0);
+  line1 = line_address(page_base, 1);
+  raised.push_back(line0);
+  raised.push_back(line1);
+
+  for (int round = 0; round < 3; round++) begin
+    bit [AXI_ID_W-1:0] id = 8'h01;
+    ovf_raise(raised);
+    cie_report::info($sformatf("round %0d: partial writes to lines 0 and 1 under ID 1", round));
+    if (round == 1) begin
+      void'(ovf_partial_write(id, line1, 800 + round));
+      void'(ovf_partial_write(id, line0, 810 + round));
+    end else begin
+      void'(ovf_partial_write(id, line0, 800 + round));
+      void'(ovf_partial_write(id, line1, 810 + round));
+    end
+    if (round == 2) void'(ctr_read(id, line1));
+    ovf_count_write(line_of(line0));
+    ovf_count_write(line_of(line1));
+    env.wait_idle();
+    ovf_expect_jobs($sformatf("after round %0d", round), round + 1, 1'b1);
+    ovf_expect_pair(line0, line1, round + 1);
+    ctr_read_back(page_base, 2);
+  end
+  ovf_expect_page(0, page_base, 1'b0);
+  ctr_expect_log_empty("after three overflows");
+  ctr_finish();
+endtask
+
+// A merged partial write to B finds minor 127 while the job started by A runs
+task murphi_overflow_second_write();
+  bit ready;
+  addr_t page_base;
+  addr_t line_a;
+  addr_t line_b;
+  addr_t raised[$];
+  int unsigned reads_before;
+  longint unsigned deadline;
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 11 * PAGE_BYTES;
+  line_a = line_address(page_base, 10);
+  line_b = line_address(page_base, 50);
+  raised.push_back(line_a);
+  raised.push_back(line_b);
+  ovf_raise(raised);
+
+  cie_report::info("partial write to B, then to A once B has read its line");
+  reads_before = dram.line_reads.exists(line_of(line_b)) ? dram.line_reads[line_of(line_b)] : 0;
+  void'(ovf_partial_write(8'h01, line_b, 820));
+  deadline = now_cycle() + 2_000;
+  while (now_cycle() < deadline && (!dram.line_reads.exists(
+      line_of(line_b)
+  ) || dram.line_reads[line_of(
+      line_b
+  )] == reads_before)) begin
+    env.wait_cycles(1);
+  end
+  cie_report::check(now_cycle() < deadline, "partial write to B made no memory read");
+  void'(ovf_partial_write(8'h01, line_a, 821));
+  ovf_count_write(line_of(line_a));
+  ovf_count_write(line_of(line_b));
+  env.wait_idle();
+  ovf_expect_jobs("after the two partial writes", 1, 1'b1);
+  ovf_expect_pair(line_a, line_b, 1);
+  ovf_expect_page(0, page_base, 1'b0);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
+
+// The nonce set across many overflows of several pages
+task ctr_overflow_many_pages();
+  bit ready;
+  addr_t bases[3];
+  addr_t raised[$];
+  addr_t hot;
+  env.cycle_budget = 4_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  foreach (bases[index]) bases[index] = ctr_region_base(0) + addr_t'(13 + index) * PAGE_BYTES;
+  hot = line_address(bases[0], 33);
+  for (int index = 0; index < 3; index++) begin
+    for (int line = index; line < 64; line += 4) ovf_rewrite(line_address(bases[index], line), 1);
+  end
+  env.wait_idle();
+
+  cie_report::info("one line written 260 times, so its page overflows twice");
+  fork
+    ovf_rewrite(hot, 260, 2);
+    begin
+      // the other pages overflow while the hot page's jobs may run
+      raised.push_back(line_address(bases[1], 5));
+      raised.push_back(line_address(bases[2], 62));
+      ovf_raise(raised);
+      ovf_rewrite(line_address(bases[1], 5), 3, 3);
+      ovf_rewrite(line_address(bases[2], 62), 1, 3);
+    end
+  join
+  env.wait_idle();
+  ovf_expect_jobs("after four overflows", 4, 1'b1);
+  ovf_expect_counter(line_of(hot), 2, 4);
+  ovf_expect_counter(line_of(line_address(bases[1], 5)), 1, 2);
+  ovf_expect_counter(line_of(line_address(bases[2], 62)), 1, 0);
+  foreach (bases[index]) ovf_expect_page(0, bases[index]);
+  foreach (bases[index]) ctr_read_back(bases[index], 64);
+  ctr_expect_log_empty("after the overflows");
+  ctr_finish();
+endtask
+
+// A health alarm stops the derivation of the job's new key. The triggering write reaches the
+// key-wait limit, the job is abandoned, and after the reseed the write overflows normally.
+task alarm_during_overflow();
+  bit ready;
+  addr_t page_base;
+  addr_t cached_base;
+  addr_t trigger;
+  addr_t raised[$];
+  bit [31:0] data;
+  int unsigned limit = 300;
+  bit [AXI_ID_W-1:0] id = 8'hB3;
+  line_t old_cipher;
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 17 * PAGE_BYTES;
+  cached_base = ctr_region_base(0) + 18 * PAGE_BYTES;
+  trigger = line_address(page_base, 7);
+  for (int line = 0; line < 64; line += 3) ovf_rewrite(line_address(page_base, line), 1);
+  ctr_fill(cached_base, 64);
+  raised.push_back(trigger);
+  ovf_raise(raised);
+  env.reg_write(REG_KEY_WAIT_LIMIT, limit);
+
+  cie_report::info("health alarm, then the write at minor 127");
+  cie_entropy::stuck_value = $urandom_range(1);
+  cie_entropy::stuck = 1'b1;
+  env.poll(REG_STATUS, STATUS_HEALTH_ALARM, STATUS_HEALTH_ALARM, "health alarm", 20_000, data);
+  old_cipher = dram.peek(line_of(trigger));
+  ctr_line_fails[line_of(trigger)] = 1'b1;
+  ctr_clear_seen(int'(id));
+  void'(ctr_write_line(id, trigger, ctr_pattern(line_of(trigger), 950)));
+  for (int line = 0; line < 64; line += 2) begin
+    void'(ctr_read(random_id(16), line_address(cached_base, line)));
+  end
+  env.wait_idle();
+  env.wait_cycles(2);
+  ctr_line_fails.delete(line_of(trigger));
+  cie_report::check(ctr_bresp_seen.exists(int'(id)) && ctr_bresp_seen[int'(id)] == AXI_RESP_SLVERR,
+                    "write at minor 127 not refused through the alarm");
+  cie_report::check(dram.peek(line_of(trigger)) == old_cipher,
+                    "abandoned job's triggering line changed in DRAM");
+  fault_settle();
+  ctr_expect_fault(line_of(trigger), id, 0, 1'b1, FAULT_KEY_WAIT);
+  ctr_expect_log_empty("after the key-wait fault");
+  ovf_expect_jobs("after the abandoned job", 0, 1'b1);
+  ovf_expect_counter(line_of(trigger), 0, OVF_MINOR_MAX);
+  ovf_expect_page(0, page_base);
+
+  cie_report::info("clear the alarm and reseed, the write overflows the page");
+  cie_entropy::stuck = 1'b0;
+  env.reg_write(REG_HEALTH_CTRL, 32'h1);
+  env.reg_write(REG_IRQ_STATUS, IRQ_HEALTH | IRQ_FAULT_LOGGED);
+  env.poll(REG_STATUS, 32'hC, 32'h8, "reseed after the alarm clear", 50_000, data);
+  void'(ctr_write_line(id, trigger, ctr_pattern(line_of(trigger), 951)));
+  ovf_count_write(line_of(trigger));
+  env.wait_idle();
+  ovf_expect_jobs("after the reseed", 1, 1'b1);
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+  ctr_read_back(cached_base, 64);
+  ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
+
+// Zeroize while a job runs: once before it can commit and once after it has committed
+task zeroize_during_overflow();
+  bit ready;
+  addr_t page_base;
+  addr_t other_base;
+  addr_t raised[$];
+  int unsigned committed = 0;
+  env.cycle_budget = 3_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+  page_base  = ctr_region_base(0) + 20 * PAGE_BYTES;
+  other_base = ctr_region_base(1);
+  for (int line = 0; line < 64; line += 2) ovf_rewrite(line_address(page_base, line), 1);
+  ctr_fill(other_base, 64);
+
+  for (int round = 0; round < 2; round++) begin
+    addr_t trigger = line_address(page_base, 16 + round);
+    line_addr_t written_line = line_of(line_address(page_base, 32 + 2 * round));
+    int unsigned writes_before;
+    longint unsigned deadline;
+    cie_axi_txn write;
+    raised.delete();
+    raised.push_back(trigger);
+    ovf_raise(raised);
+
+    cie_report::info($sformatf(
+                     "round %0d: write at minor 127, zeroize %s the job commits",
+                     round,
+                     round == 0 ? "before" : "after"
+                     ));
+    writes_before = dram.line_writes.exists(written_line) ? dram.line_writes[written_line] : 0;
+    ctr_key_open[0] = 1'b1;
+    write = ctr_write_line(8'h90, trigger, ctr_pattern(line_of(trigger), 960 + round));
+    for (int line = 0; line < 8; line++) begin
+      void'(ctr_read(random_id(16), line_address(page_base, line * 8 + 1)));
+      void'(ctr_read(random_id(16), line_address(other_base, line)));
+    end
+
+    // Let the write reach its overflow before the zeroize, which would otherwise refuse it
+    // ahead of its increment. The new page key then takes far longer than this to derive.
+    if (round == 0) begin
+      while (write.accept_cycle == 0) env.wait_cycles(1);
+      env.wait_cycles(OVF_ZEROIZE_DELAY);
+      cie_report::info($sformatf(
+                       "zeroize %0d cycles after the write was accepted", OVF_ZEROIZE_DELAY));
+    end
+
+    // after the commit the job rewrites every other line, so a new write there shows it
+    if (round == 1) begin
+      deadline = now_cycle() + OVF_JOB_CYCLES;
+      while (now_cycle() < deadline && (!dram.line_writes.exists(
+          written_line
+      ) || dram.line_writes[written_line] == writes_before)) begin
+        env.wait_cycles(1);
+      end
+      cie_report::check(
+          now_cycle() < deadline, $sformatf(
+          "re-encryption of line %09h not seen within %0d cycles", written_line, OVF_JOB_CYCLES));
+    end
+    env.zeroize_key(0);
+    ctr_key_open.delete(0);
+    ctr_key_refused[0] = 1'b1;
+    env.wait_idle();
+    expect_within(key_vector(REG_KEY_BUSY_LO, 0), 32'd0, key_bit(0), 10_000);
+    env.wait_cycles(OVF_JOB_CYCLES / 4);
+    if (cie_dpi_ctr_jobs() - ovf_jobs_before > committed) begin
+      committed++;
+      ovf_count_write(line_of(trigger));
+    end
+    cie_report::check(round == 0 || committed == 1, "job committed before the zeroize was lost");
+    ovf_expect_jobs($sformatf("after zeroize round %0d", round), committed, 1'b1);
+
+    cie_report::info("reload the key and use the same pages");
+    env.load_key(0, masters[0]);
+    ctr_key_refused.delete(0);
+    if (committed > 0) ovf_expect_page(0, page_base, 1'b0);
+    ctr_read_back(page_base, 64);
+    ctr_read_back(other_base, 64);
+    void'(ctr_write_line(8'h91, trigger, ctr_pattern(line_of(trigger), 970 + round)));
+    env.wait_idle();
+    ctr_read_back(page_base, 64);
+    if (committed == round) begin
+      // the write above overflowed the page itself
+      committed++;
+      ovf_count_write(line_of(trigger));
+      ovf_expect_jobs("after the reload", committed, 1'b1);
+    end else begin
+      ovf_count_write(line_of(trigger));
+    end
+  end
+  ctr_finish();
+endtask
+
+// Counter-mode write load on two keys, one zeroized mid-stream and reloaded, three rounds
+task zeroize_under_write_load();
+  bit ready;
+  addr_t base;
+  addr_t other_base;
+  int unsigned lines = 256;
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+  base = ctr_region_base(0) + 24 * PAGE_BYTES;
+  other_base = ctr_region_base(1) + 24 * PAGE_BYTES;
+  ctr_fill(base, lines);
+  ctr_fill(other_base, 64);
+  backpressure_on();
+
+  for (int round = 0; round < 3; round++) begin
+    int unsigned zeroize_at = $urandom_range(20, 120);
+    cie_report::info($sformatf("round %0d: writes in flight, zeroize after %0d", round, zeroize_at
+                     ));
+    ctr_key_open[0] = 1'b1;
+    for (int count = 0; count < 160; count++) begin
+      addr_t address = line_address(base, $urandom_range(lines - 1));
+      if (count % 4 == 3) void'(ovf_partial_write(random_id(64), address, 1000 + count));
+      else
+        void'(ctr_write_line(random_id(64), address, ctr_pattern(line_of(address), 1000 + count)));
+      if (count % 8 == 0)
+        void'(ctr_write_line(
+            random_id(
+                64
+            ),
+            line_address(
+                other_base, count / 8
+            ),
+            ctr_pattern(
+                line_of(other_base) + count, round)
+        ));
+      if (count == int'(zeroize_at)) begin
+        env.zeroize_key(0);
+        ctr_key_open.delete(0);
+        ctr_key_refused[0] = 1'b1;
+      end
+      while (llc.aw_queue.size() > 24) env.wait_cycles(1);
+    end
+    env.wait_idle();
+    expect_within(key_vector(REG_KEY_BUSY_LO, 0), 32'd0, key_bit(0), 10_000);
+
+    cie_report::info("reload, refused writes left their lines unchanged");
+    env.load_key(0, masters[0]);
+    ctr_key_refused.delete(0);
+    ctr_read_back(base, lines);
+    ctr_read_back(other_base, 64);
+    for (int line = 0; line < int'(lines); line += 17) begin
+      line_addr_t target = line_of(line_address(base, line));
+      if (!ctr_unknown.exists(target) || ctr_unknown[target] == '0)
+        void'(ctr_check_image(0, target, 1'b0));
+    end
+  end
+  ctr_expect_log_empty("after the zeroize rounds");
+  ctr_finish();
+endtask
+
+// Fault handling under load
+
+// A health alarm while page keys are being derived, with requests waiting to the key-wait limit
+task health_alarm_during_derivation();
+  bit ready;
+  addr_t cached_base;
+  addr_t fresh_base;
+  bit [31:0] data;
+  int unsigned limit = 400;
+  int unsigned fresh_pages = 6;
+  line_addr_t certain[$];
+  line_addr_t possible[$];
+  cie_axi_txn waiting[$];
+  int unsigned entries;
+  env.cycle_budget = 1_500_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  cached_base = ctr_region_base(0);
+  fresh_base  = ctr_region_base(0) + 40 * PAGE_BYTES;
+  ctr_fill(cached_base, 64);
+  env.reg_write(REG_KEY_WAIT_LIMIT, limit);
+  env.reg_write(REG_IRQ_ENABLE, IRQ_HEALTH | IRQ_FAULT_LOGGED);
+
+  // Requests to fresh pages start derivations, then the alarm stops them. A derivation that
+  // ended first serves its page, so the early requests may go either way.
+  cie_report::info("requests to pages without session keys, then a health alarm");
+  env.reg_write(REG_RCT_CUTOFF, 32'd2);
+  for (int page = 0; page < int'(fresh_pages); page++) begin
+    addr_t address = fresh_base + addr_t'(page) * PAGE_BYTES + 40'h80;
+    ctr_line_open[line_of(address)] = 1'b1;
+    if (page % 2 == 0)
+      waiting.push_back(ctr_write_line(
+                        AXI_ID_W'(8'hD0 + page), address, ctr_pattern(line_of(address), 5)));
+    else waiting.push_back(ctr_read(AXI_ID_W'(8'hD0 + page), address));
+    possible.push_back(line_of(address));
+  end
+  cie_entropy::stuck_value = $urandom_range(1);
+  cie_entropy::stuck = 1'b1;
+  env.poll(REG_STATUS, STATUS_HEALTH_ALARM, STATUS_HEALTH_ALARM, "health alarm", 20_000, data);
+
+  // never-written lines may read as zeros without their page key, so only writes must fail
+  cie_report::info("writes after the alarm wait to the limit, cached pages keep working");
+  for (int page = 0; page < 4; page++) begin
+    addr_t address = fresh_base + addr_t'(fresh_pages + page) * PAGE_BYTES;
+    ctr_line_fails[line_of(address)] = 1'b1;
+    waiting.push_back(ctr_write_line(
+                      AXI_ID_W'(8'hE0 + page), address, ctr_pattern(line_of(address), 6)));
+    certain.push_back(line_of(address));
+  end
+  for (int line = 0; line < 64; line++) begin
+    if (line % 2) void'(ctr_read(random_id(16), line_address(cached_base, line)));
+    else
+      void'(ctr_write_line(
+          random_id(
+              16
+          ),
+          line_address(
+              cached_base, line
+          ),
+          ctr_pattern(
+              line_of(line_address(cached_base, line)), 7)
+      ));
+  end
+  env.wait_idle();
+  foreach (certain[index]) begin
+    cie_report::check(dram.accesses(certain[index]) == 0, $sformatf(
+                      "line %09h reached memory through the alarm", certain[index]));
+  end
+  for (int index = fresh_pages; index < waiting.size(); index++) begin
+    cie_report::check(waiting[index].done_cycle >= waiting[index].accept_cycle + limit, $sformatf(
+                      "request on line %09h answered after %0d cycles, the limit is %0d",
+                      line_of(
+                          waiting[index].addr
+                      ),
+                      waiting[index].done_cycle - waiting[index].accept_cycle,
+                      limit
+                      ));
+  end
+
+  cie_report::info("key-wait faults in the log");
+  fault_settle();
+  env.reg_read(REG_FAULT_COUNT, data);
+  entries = data[4:0];
+  cie_report::check(entries >= certain.size() && entries <= certain.size() + possible.size(),
+                    $sformatf(
+                    "%0d fault entries, expected %0d to %0d",
+                    entries,
+                    certain.size(),
+                    certain.size() + possible.size()
+                    ));
+  for (int entry = 0; entry < int'(entries); entry++) begin
+    bit [31:0] data0;
+    bit [31:0] data1;
+    bit known = 1'b0;
+    read_fault(data0, data1);
+    foreach (waiting[index]) begin
+      cie_reg_model::fault_t fault = env.regs.fault_entry(
+          line_of(
+              waiting[index].addr
+          ),
+          8'(waiting[index].id),
+          waiting[index].write,
+          cie_reg_model::FAULT_KEY_WAIT
+      );
+      if (data0 == cie_reg_model::fault_data0(fault) && data1 == cie_reg_model::fault_data1(fault))
+        known = 1'b1;
+    end
+    cie_report::check(
+        known, $sformatf(
+        "fault entry %08h %08h is not a key-wait fault of a waiting request", data1, data0));
+    env.reg_write(REG_FAULT_POP, 32'h1);
+  end
+  ctr_expect_log_empty("after the key-wait faults");
+  expect_irq(IRQ_HEALTH | IRQ_FAULT_LOGGED, IRQ_HEALTH | IRQ_FAULT_LOGGED);
+
+  cie_report::info("clear and reseed, derivation resumes");
+  cie_entropy::stuck = 1'b0;
+  env.reg_write(REG_RCT_CUTOFF, 32'd41);
+  env.reg_write(REG_HEALTH_CTRL, 32'h1);
+  env.reg_write(REG_IRQ_STATUS, IRQ_HEALTH | IRQ_FAULT_LOGGED);
+  env.poll(REG_STATUS, 32'hC, 32'h8, "reseed after the alarm clear", 50_000, data);
+  expect_irq(32'd0, IRQ_HEALTH | IRQ_FAULT_LOGGED);
+  ctr_line_open.delete();
+  ctr_line_fails.delete();
+  ctr_unknown.delete();
+  for (int page = 0; page < int'(fresh_pages) + 4; page++) begin
+    addr_t address = fresh_base + addr_t'(page) * PAGE_BYTES + ((page < int'(fresh_pages)) ? 40'h80 : 0);
+    void'(ctr_write_line(random_id(16), address, ctr_pattern(line_of(address), 8)));
+  end
+  env.wait_idle();
+  for (int page = 0; page < int'(fresh_pages) + 4; page++) begin
+    addr_t address = fresh_base + addr_t'(page) * PAGE_BYTES + ((page < int'(fresh_pages)) ? 40'h80 : 0);
+    void'(ctr_read(random_id(16), address));
+    void'(ctr_check_image(0, line_of(address), 1'b0));
+  end
+  ctr_read_back(cached_base, 64);
+  ctr_expect_log_empty("after the reseed");
+  ctr_finish();
+endtask
+
+// Zeroize under counter-mode load, during a page-key derivation and during an activation
+task ctr_zeroize_under_load();
+  bit ready;
+  addr_t base;
+  addr_t other_base;
+  bit [31:0] status;
+  env.cycle_budget = 2_500_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+  base = ctr_region_base(0);
+  other_base = ctr_region_base(1);
+  ctr_fill(base, 128);
+  ctr_fill(other_base, 64);
+  backpressure_on();
+
+  cie_report::info("zeroize under mixed counter-mode load");
+  ctr_key_open[0] = 1'b1;
+  for (int count = 0; count < 200; count++) begin
+    bit write = $urandom_range(1);
+    void'(ctr_random_burst(write, base, 128, 64, 8));
+    if (count % 5 == 0) void'(ctr_random_burst(write, other_base, 64, 64, 8));
+    if (count == 90) begin
+      env.zeroize_key(0);
+      ctr_key_open.delete(0);
+      ctr_key_refused[0] = 1'b1;
+    end
+    while (llc.ar_queue.size() + llc.aw_queue.size() > 16) env.wait_cycles(1);
+  end
+  env.wait_idle();
+  expect_within(key_vector(REG_KEY_BUSY_LO, 0), 32'd0, key_bit(0), 10_000);
+  env.load_key(0, masters[0]);
+  ctr_key_refused.delete(0);
+  ctr_read_back(base, 128);
+
+  cie_report::info("zeroize while fresh pages derive their session keys");
+  ctr_key_open[0] = 1'b1;
+  for (int page = 0; page < 8; page++) begin
+    addr_t address = base + addr_t'(60 + page) * PAGE_BYTES;
+    void'(ctr_write_line(random_id(16), address, ctr_pattern(line_of(address), 20)));
+    void'(ctr_read(random_id(16), address + 40'h40));
+  end
+  env.wait_cycles(4);
+  env.zeroize_key(0);
+  ctr_key_open.delete(0);
+  ctr_key_refused[0] = 1'b1;
+  env.wait_idle();
+  expect_within(key_vector(REG_KEY_BUSY_LO, 0), 32'd0, key_bit(0), 10_000);
+
+  cie_report::info("a never-written line of the zeroized key ID is refused");
+  begin
+    line_addr_t fresh = line_of(base + 100 * PAGE_BYTES);
+    bit [1:0] resp;
+    ctr_attacked_read(fresh, 8'h6B, resp);
+    cie_report::check(
+        resp == AXI_RESP_SLVERR, $sformatf(
+        "never-written line %09h of zeroized key ID 0 read with %s", fresh, resp_name(resp)));
+  end
+
+  cie_report::info("zeroize while the reload activates");
+  masters[0] = cie_env::random_key();
+  env.load_key(0, masters[0], 1'b0);
+  env.wait_cycles(20);
+  env.zeroize_key(0);
+  env.poll(REG_STATUS, STATUS_KEY_BUSY, 32'd0, "aborted LOAD", 20_000, status);
+  env.reg_expect(REG_KEY_STATUS, {16'd0, 8'd0, 8'h04}, 32'h0000_FF04);
+  env.reg_expect(key_vector(REG_KEY_CTR_VALID_LO, 0), 32'd0, key_bit(0));
+  for (int line = 0; line < 4; line++) void'(ctr_read(random_id(16), line_address(base, line)));
+  env.wait_idle();
+
+  // a new master key makes the old ciphertext fail its tags, so the pages start afresh
+  cie_report::info("reload with a new key and use the same pages");
+  env.reg_write(REG_IRQ_STATUS, IRQ_KEY_DONE);
+  env.load_key(0, masters[0]);
+  ctr_key_refused.delete(0);
+  for (int line = 0; line < 128; line++) begin
+    ctr_poisoned[line_of(line_address(base, line))] = 1'b1;
+  end
+  ctr_fill(base, 128, 30);
+  for (int page = 0; page < 8; page++) begin
+    addr_t address = base + addr_t'(60 + page) * PAGE_BYTES;
+    void'(ctr_write_line(random_id(16), address, ctr_pattern(line_of(address), 31)));
+    void'(ctr_write_line(random_id(16), address + 40'h40, ctr_pattern(line_of(address) + 1, 31)));
+  end
+  env.wait_idle();
+  ctr_read_back(base, 128);
+  for (int line = 0; line < 128; line += 9) begin
+    void'(ctr_check_image(0, line_of(line_address(base, line)), 1'b0));
+  end
+  ctr_read_back(other_base, 64);
+  ctr_expect_log_empty("after the reload");
+  ctr_finish();
+endtask
+
+// Counters
+
+function int unsigned ovf_area_count(bit writes, addr_t base);
+  int unsigned total = 0;
+  if (writes) begin
+    foreach (dram.line_writes[line]) begin
+      if (addr_t'({line, 6'd0}) >> AREA_LOG2 == base >> AREA_LOG2) total += dram.line_writes[line];
+    end
+  end else begin
+    foreach (dram.line_reads[line]) begin
+      if (addr_t'({line, 6'd0}) >> AREA_LOG2 == base >> AREA_LOG2) total += dram.line_reads[line];
+    end
+  end
+  return total;
+endfunction
+
+task counters_after_random();
+  bit ready;
+  int unsigned keys = (KEY_IDS < 4) ? KEY_IDS : 4;
+  addr_t xts_base = TEST_BASE;
+  addr_t bypass_base = TEST_BASE + 8 * PAGE_BYTES;
+  bit [31:0] xts_page = 32'(xts_base >> PAGE_OFFSET_W);
+  int unsigned counts[TRAFFIC_COUNTERS];
+  int unsigned ctr_lines_ok = 0;
+  bit ctr_pages[line_addr_t];
+  bit xts_keys_used[int unsigned];
+  bit [31:0] value[ALL_COUNTERS];
+  int unsigned expected;
+  env.cycle_budget = 1_500_000;
+  foreach (counts[counter]) counts[counter] = 0;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+
+  cie_report::info("XTS keys 2 and 3 and a bypass region");
+  for (int unsigned slot = 2; slot < keys; slot++) begin
+    masters[slot] = cie_env::random_key();
+    env.load_key(slot, masters[slot]);
+  end
+  env.set_region(2, xts_page, xts_page + 3, POLICY_XTS, 8'd2);
+  env.set_region(3, xts_page + 4, xts_page + 7, POLICY_XTS, 8'(keys - 1));
+  env.set_region(4, xts_page + 8, xts_page + 11, POLICY_BYPASS, 8'd0);
+
+  cie_report::info("random bursts over counter mode, XTS and bypass, with error bursts");
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    env.reg_read(counter_address(counter), value[counter]);
+  end
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    if (counter < int'(TRAFFIC_COUNTERS) || counter == int'(COUNT_OVERFLOWS)) begin
+      cie_report::check(value[counter] == 0, $sformatf(
+                        "%s reads %0d before any traffic", counter_name(counter), value[counter]));
+    end
+  end
+  llc.keep_finished = 1'b1;
+  backpressure_on();
+  for (int count = 0; count < 900; count++) begin
+    int unsigned kind = $urandom_range(9);
+    bit write = ($urandom_range(99) < 50);
+    if (kind < 3) void'(ctr_random_burst(write, ctr_region_base(0), 256, 256, 32));
+    else if (kind < 5)
+      void'(ctr_random_burst(write, ctr_region_base(1) + 3 * PAGE_BYTES, 128, 256, 32));
+    else if (kind < 6) void'(random_burst(write, xts_base, 512, 256, 32));
+    else if (kind < 8) void'(random_burst(write, bypass_base, 256, 256, 32));
+    else if (kind < 9)
+      void'(request(
+          write, random_id(16), line_address(bypass_base, 3), 4, BEAT_SIZE, AXI_BURST_FIXED
+      ));
+    else void'(request(write, random_id(16), line_address(CTR_AREA, $urandom_range(63)), BEATS));
+    while (llc.ar_queue.size() + llc.aw_queue.size() > 16) env.wait_cycles(1);
+    if (count % 100 == 50)
+      env.reg_read(counter_address($urandom_range(ALL_COUNTERS - 1)), value[0]);
+  end
+  env.wait_idle();
+  llc.set_backpressure(100, 100);
+  dram.set_backpressure(100, 100);
+  env.wait_cycles(500);
+
+  foreach (llc.finished[index]) begin
+    cie_axi_txn txn = llc.finished[index];
+    if (txn.illegal) begin
+      count_response(txn, counts);
+      continue;
+    end
+    foreach (txn.beat_addr[beat]) begin
+      line_addr_t line = line_of(txn.beat_addr[beat]);
+      bit counter_mode;
+      if (beat > 0 && line == line_of(txn.beat_addr[beat-1])) continue;
+      counter_mode = env.regs.policy(line) == POLICY_CTR && !env.regs.access_fault(line);
+      counts[txn.write?COUNT_WRITE : COUNT_READ]++;
+      if (counter_mode ? ctr_fails(line) : env.regs.refused(line)) counts[COUNT_ERROR]++;
+      if (!env.regs.access_fault(line)) counts[COUNT_BYPASS+env.regs.policy(line)]++;
+      if (counter_mode) begin
+        ctr_lines_ok++;
+        ctr_pages[ovf_page_of(line)] = 1'b1;
+      end
+      if (env.regs.policy(line) == POLICY_XTS) xts_keys_used[int'(env.regs.key_id(line))] = 1'b1;
+    end
+  end
+  llc.finished.delete();
+  llc.keep_finished = 1'b0;
+
+  // The traffic counters are exact against the testbench's own count of line runs, and the
+  // memory counters against the DRAM model, which sees every access the engine issues.
+  cie_report::info("every counter after the traffic");
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    env.reg_read(counter_address(counter), value[counter]);
+  end
+  for (int counter = 0; counter < int'(TRAFFIC_COUNTERS); counter++) begin
+    cie_report::check(
+        value[counter] == counts[counter], $sformatf(
+        "%s reads %0d, expected %0d", counter_name(counter), value[counter], counts[counter]));
+  end
+  expected = ovf_area_count(1'b0, CTR_AREA) + ovf_area_count(1'b0, TREE_AREA);
+  cie_report::check(value[COUNT_META_FETCHES] == expected, $sformatf(
+                    "CNT_META_FETCHES reads %0d, DRAM saw %0d counter block and node reads",
+                    value[COUNT_META_FETCHES],
+                    expected
+                    ));
+  expected = ovf_area_count(1'b0, TAG_AREA);
+  cie_report::check(
+      value[COUNT_TAG_FETCHES] == expected, $sformatf(
+      "CNT_TAG_FETCHES reads %0d, DRAM saw %0d tag line reads", value[COUNT_TAG_FETCHES], expected
+      ));
+  expected = ovf_area_count(1'b1, CTR_AREA) + ovf_area_count(1'b1, TREE_AREA) +
+      ovf_area_count(1'b1, TAG_AREA);
+  cie_report::check(value[COUNT_META_WRITES] == expected, $sformatf(
+                    "CNT_META_WRITES reads %0d, DRAM saw %0d metadata and tag line writes",
+                    value[COUNT_META_WRITES],
+                    expected
+                    ));
+  cie_report::check(value[COUNT_CTR_HITS] + value[COUNT_CTR_MISSES] >= ctr_lines_ok, $sformatf(
+                    "CNT_CTR_HITS %0d and CNT_CTR_MISSES %0d sum below the %0d counter-mode runs",
+                    value[COUNT_CTR_HITS],
+                    value[COUNT_CTR_MISSES],
+                    ctr_lines_ok
+                    ));
+  cie_report::check(value[COUNT_KEY_MISSES] >= ctr_pages.size() + xts_keys_used.size(), $sformatf(
+                    "CNT_KEY_MISSES reads %0d, below %0d counter-mode pages and %0d XTS keys",
+                    value[COUNT_KEY_MISSES],
+                    ctr_pages.size(),
+                    xts_keys_used.size()
+                    ));
+  cie_report::check(value[COUNT_OVERFLOWS] == 0, $sformatf(
+                    "CNT_OVERFLOWS reads %0d without a line at minor 127", value[COUNT_OVERFLOWS]));
+  cie_report::info($sformatf(
+                   "%0d read runs, %0d write runs, %0d errors, %0d counter-mode runs on %0d pages",
+                   counts[COUNT_READ],
+                   counts[COUNT_WRITE],
+                   counts[COUNT_ERROR],
+                   ctr_lines_ok,
+                   ctr_pages.size()
+                   ));
+  ctr_finish();
+endtask
+
+// Fault log contents and interrupts
+
+task fault_log_contents();
+  bit ready;
+  addr_t base;
+  addr_t bypass_base = TEST_BASE;
+  line_addr_t victim;
+  cie_reg_model::fault_t expected[$];
+  bit [31:0] data;
+  bit [1:0] resp;
+  int unsigned limit = 300;
+  env.cycle_budget = 1_500_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+  base   = ctr_region_base(1);
+  victim = line_of(line_address(base, 9));
+  env.reg_write(REG_IRQ_ENABLE, 32'h7F);
+  env.reg_write(REG_IRQ_STATUS, 32'h7F);
+  expect_irq(32'd0, 32'h7F);
+  ctr_fill(base, 32);
+
+  cie_report::info("data memory error on a bypass read, type 6");
+  memory_fault("bypass read", 1'b0, 1'b0, line_address(bypass_base, 0), AXI_RESP_SLVERR, 8'h31,
+               expected);
+  expect_irq(IRQ_FAULT_LOGGED, 32'h7F);
+
+  cie_report::info("data tag mismatch with lockdown, type 1");
+  env.reg_write(key_vector(REG_LOCKDOWN_EN_LO, 1), key_bit(1));
+  dram.flip_bit(victim, $urandom_range(LINE_W - 1));
+  ctr_poisoned[victim] = 1'b1;
+  ctr_attacked_read(victim, 8'h32, resp);
+  cie_report::check(resp == AXI_RESP_SLVERR, $sformatf("tampered line read with %s", resp_name(resp)
+                    ));
+  ctr_key_refused[1] = 1'b1;
+  env.regs.key_state[1] = cie_reg_model::KEY_NONE;
+  expect_within(key_vector(REG_KEY_LOCKED_LO, 1), key_bit(1), key_bit(1), 2000);
+  fault_settle();
+  expected.push_back(env.regs.fault_entry(victim, 8'h32, 1'b0, FAULT_DATA_TAG));
+  expect_fault_count(expected.size(), 0);
+  expect_irq(IRQ_FAULT_LOGGED | IRQ_LOCKDOWN, 32'h7F);
+
+  cie_report::info("key-wait limit through a health alarm, type 8");
+  env.reg_write(REG_KEY_WAIT_LIMIT, limit);
+  cie_entropy::stuck_value = $urandom_range(1);
+  cie_entropy::stuck = 1'b1;
+  env.poll(REG_STATUS, STATUS_HEALTH_ALARM, STATUS_HEALTH_ALARM, "health alarm", 20_000, data);
+  expect_irq(IRQ_HEALTH | IRQ_FAULT_LOGGED | IRQ_LOCKDOWN, 32'h7F);
+  begin
+    addr_t address = ctr_region_base(0) + 50 * PAGE_BYTES;
+    ctr_line_fails[line_of(address)] = 1'b1;
+    void'(ctr_write_line(8'h33, address, ctr_pattern(line_of(address), 1)));
+    env.wait_idle();
+    fault_settle();
+    expected.push_back(env.regs.fault_entry(
+                       line_of(address), 8'h33, 1'b1, cie_reg_model::FAULT_KEY_WAIT));
+  end
+  expect_fault_count(expected.size(), 0);
+
+  cie_report::info("alarm cleared, fields and order of the first entries");
+  cie_entropy::stuck = 1'b0;
+  env.reg_write(REG_HEALTH_CTRL, 32'h1);
+  env.poll(REG_STATUS, 32'hC, 32'h8, "reseed after the alarm clear", 50_000, data);
+  foreach (expected[index]) pop_fault(expected[index]);
+  expect_empty_log(0);
+  expected.delete();
+
+  cie_report::info("more faults than entries");
+  for (int index = 0; index < int'(FAULT_LOG_ENTRIES) + 5; index++) begin
+    addr_t address = line_address(bypass_base, 8 + index);
+    bit [7:0] id = 8'h40 + 8'(index);
+    dram.read_error[line_of(address)] = (index % 2) ? AXI_RESP_DECERR : AXI_RESP_SLVERR;
+    void'(llc.read(id, address));
+    env.wait_idle();
+    fault_settle();
+    expected.push_back(env.regs.fault_entry(
+                       line_of(address), id, 1'b0, cie_reg_model::FAULT_DATA_MEMORY));
+  end
+  dram.read_error.delete();
+  expect_fault_count(FAULT_LOG_ENTRIES, 5);
+  expect_irq(IRQ_HEALTH | IRQ_FAULT_LOGGED | IRQ_FAULT_LOST | IRQ_LOCKDOWN, 32'h7F);
+  for (int index = 0; index < int'(FAULT_LOG_ENTRIES); index++) pop_fault(expected[index]);
+  expect_empty_log(5);
+  env.reg_write(REG_FAULT_POP, 32'h2);
+  expect_empty_log(0);
+
+  cie_report::info("every interrupt bit clears by writing one to it alone");
+  for (int bit_index = 0; bit_index < 7; bit_index++) begin
+    bit [31:0] status;
+    env.reg_read(REG_IRQ_STATUS, status);
+    env.reg_write(REG_IRQ_STATUS, 32'd1 << bit_index);
+    expect_irq(status & ~(32'd1 << bit_index), 32'h7F);
+  end
+
+  cie_report::info("lock cleared by software, key command done on the reload");
+  env.zeroize_key(1);
+  expect_within(key_vector(REG_KEY_LOCKED_LO, 1), 32'd0, key_bit(1), 2000);
+  expect_within(key_vector(REG_KEY_BUSY_LO, 1), 32'd0, key_bit(1), 5000);
+  expect_irq(32'd0, 32'h7F);
+  env.load_key(1, masters[1]);
+  expect_irq(IRQ_KEY_DONE, 32'h7F);
+  env.reg_write(REG_IRQ_STATUS, IRQ_KEY_DONE);
+  expect_irq(32'd0, 32'h7F);
+  ctr_key_refused.delete(1);
+  void'(ctr_write_line(random_id(16), {victim, 6'd0}, ctr_pattern(victim, 4)));
+  env.wait_idle();
+  ctr_read_back(base, 32);
+  expect_empty_log(0);
+  expect_irq(32'd0, 32'h7F);
+  ctr_finish();
+endtask
