@@ -42,6 +42,9 @@ UNIT_TESTS = [
     ("rtl/mdc/", "mdc"),
     ("rtl/regs/cie_regfile", "reg_access"),
     ("rtl/regs/cie_region_lookup", "metadata_area"),
+    ("rtl/regs/cie_fault_log", "regs"),
+    ("rtl/regs/cie_lockdown", "regs"),
+    ("rtl/regs/cie_counters", "regs"),
     ("rtl/mem/", "mem_errors"),
     ("rtl/tracker/cie_tracker_xts", "xts_traffic"),
     ("rtl/tracker/cie_tracker_land", "mixed_return_paths"),
@@ -49,24 +52,40 @@ UNIT_TESTS = [
     ("rtl/tracker/", "same_line_races"),
     ("rtl/front/", "random_traffic"),
     ("rtl/keys/", "xts_zeroize_during_activation"),
+    ("rtl/pkc/cie_pkc_tagger", "pkc"),
     ("rtl/pkc/", "xts_zeroize_during_derivation"),
 ]
 
 
-def catching_test(path, row):
+def catching_test(path, row, chosen=None):
     build = "large" if row % 2 else "small"
+    if chosen:
+        return f"{chosen}:{build}"
     for prefix, test in UNIT_TESTS:
         if path.startswith(prefix):
             return f"{test}:{build}"
     raise SystemExit(f"no catching test for {path}")
 
 
-def candidates(files):
+def drawn_before(existing):
+    lines = set()
+    for row in existing:
+        fields = row.split("\t")
+        if row.startswith("M") and len(fields) > 5:
+            lines.add((fields[2], fields[5]))
+    return lines
+
+
+def candidates(files, match, taken):
     rows = []
     for path in files:
         text = (ROOT / path).read_text().splitlines()
         for number, line in enumerate(text, 1):
             if SKIP.match(line) or len(line.strip()) < 6:
+                continue
+            if match and not re.search(match, line):
+                continue
+            if (path, line.strip()) in taken:
                 continue
             for name, pattern, new in OPERATORS:
                 if re.search(pattern, line):
@@ -103,16 +122,19 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", required=True, help="readable seed name of this draw")
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--match", help="draw only lines matching this regular expression")
+    parser.add_argument("--test", help="catching test of every drawn row, instead of the unit's default")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    rows = candidates(args.files)
+    # a line already in the table is never drawn again
+    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
+    rows = candidates(args.files, args.match, drawn_before(existing))
     control = [r for r in rows if CONTROL.search(r[2])]
     other = [r for r in rows if not CONTROL.search(r[2])]
     half = args.count // 2
     drawn = shuf(control, half, args.seed + "-control") + shuf(other, args.count - half, args.seed + "-data")
 
-    existing = TABLE.read_text().splitlines() if TABLE.exists() else []
     next_id = max((int(line.split("\t")[0][1:]) for line in existing if line.startswith("M")), default=0)
     with TABLE.open("a") as table:
         if not existing:
@@ -122,7 +144,7 @@ def main():
             name, mutated = mutate(line)
             kind = "control" if CONTROL.search(line) else "data"
             next_id += 1
-            test = catching_test(path, next_id)
+            test = catching_test(path, next_id, args.test)
             table.write("\t".join([f"M{next_id:02d}", kind, path, str(number), name,
                                    line.strip(), mutated.strip(), test]) + "\n")
             print(f"drew M{next_id:02d} {path}:{number} {name}")

@@ -3,7 +3,9 @@
 import concurrent.futures
 import os
 import pathlib
+import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -19,7 +21,19 @@ UNIT_BENCHES = {
     "mdu": "MDU_BUILDS",
     "ghash": "GHASH_TEST_BUILDS",
     "mdc": "MDC_BUILDS",
+    "pkc": "PKC_TEST_BUILDS",
+    "regs": "REGS_TEST_BUILDS",
+    "trk": "TRK_TEST_BUILDS",
 }
+
+# Wall-clock limit of one unit bench run. Passing it is no kill, because only
+# a failed check or the bench's own cycle watchdog counts.
+UNIT_TIMEOUT = int(os.environ.get("MUTANT_UNIT_TIMEOUT", "1800"))
+BUILD_JOBS = os.environ.get("MUTANT_BUILD_JOBS", "2")
+
+# Share one compiler cache between the tree and every copy, so a copy
+# recompiles only the C++ files that its fault changes.
+CACHE_ENV = {"CCACHE_DIR": os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache"))}
 
 
 def rows():
@@ -33,10 +47,17 @@ def rows():
         yield fields
 
 
-def make(copy, log, *args):
+def make(copy, log, *args, timeout=None):
     with open(log, "a") as out:
-        return subprocess.run(["make", "--no-print-directory", *args], cwd=copy,
-                              stdout=out, stderr=subprocess.STDOUT).returncode
+        process = subprocess.Popen(["make", "--no-print-directory", *args], cwd=copy,
+                                   env={**os.environ, **CACHE_ENV}, stdout=out,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
 
 
 def run_one(fields):
@@ -82,17 +103,18 @@ def run_one(fields):
 
     # build and run the catching test; only a failed check or the cycle watchdog kills
     if name in UNIT_BENCHES:
-        make(copy, log, f"test-{name}", f"{UNIT_BENCHES[name]}={build}")
+        status = make(copy, log, f"test-{name}", f"{UNIT_BENCHES[name]}={build}",
+                      timeout=UNIT_TIMEOUT)
         text = log.read_text()
         if "build failed" in text:
             verdict = "NOBUILD"
-        elif f"{build} did not finish" in text and "timed out" in text:
+        elif status is None or (f"{build} did not finish" in text and "timed out" in text):
             verdict = "TIMEOUT"
-        elif "0 failed" in text.splitlines()[-1]:
+        elif re.search(r"(?<!\d)0 failed", text.splitlines()[-1] if text else ""):
             verdict = "SURVIVED"
         else:
             verdict = "KILLED"
-    elif make(copy, log, f"tb-build-{build}", "TB_BUILD_JOBS=2") != 0:
+    elif make(copy, log, f"tb-build-{build}", f"TB_BUILD_JOBS={BUILD_JOBS}") != 0:
         verdict = "NOBUILD"
     else:
         make(copy, log, "test-one", f"BUILD={build}", f"TEST={name}")
@@ -116,6 +138,19 @@ def main():
     todo = list(rows())
     print(f"mutants: {len(todo)} deliberate test bugs, {jobs} at a time", flush=True)
     WORK.mkdir(parents=True, exist_ok=True)
+
+    # Build the tree's own top-level testbenches first, one at a time with
+    # every job, so that the copies start from a full compiler cache instead
+    # of compiling the same files side by side.
+    builds = sorted({fields[7].split(":")[1] for fields in todo
+                     if fields[7].split(":")[0] not in UNIT_BENCHES
+                     and not (ROOT / "dv/mutants/eqy" / f"{fields[0]}.eqy").exists()})
+    for build in builds:
+        print(f"mutants: building the {build} testbench of the tree", flush=True)
+        if make(ROOT, WORK / "tree_build.log", f"tb-build-{build}", f"TB_BUILD_JOBS={jobs}") != 0:
+            print(f"mutants: the tree's {build} testbench does not build, see {WORK}/tree_build.log")
+            return 1
+
     verdicts = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for verdict in pool.map(run_one, todo):
