@@ -21,9 +21,15 @@ UNITS = {
     "u_aes_pipeline": "AES pipeline",
     "u_aes_side_arb": "AES side-lane arbiter",
     "u_reset_sync": "reset synchronizer",
+    "u_ghash": "GHASH unit",
+    "u_mde": "metadata engine",
+    "u_mde.u_mdc": "metadata cache",
     "top": "top level",
     "port": "top-level port",
 }
+
+# units kept inside another unit, reported on their own rows
+NESTED_UNITS = ["u_mde.u_mdc"]
 
 # the masked derivation unit and the DRBG that feeds its masks
 MASKED_PATHS = ["u_mdu", "u_rng.u_drbg"]
@@ -128,8 +134,27 @@ def unit_total(areas, path):
 def pin_unit(pin):
     if "/" not in pin:
         return "port"
-    head = pin.split("/")[0]
-    return head if head in UNITS else "top"
+    parts = pin.split("/")
+    for nested in NESTED_UNITS:
+        if ".".join(parts[:nested.count(".") + 1]) == nested:
+            return nested
+    return parts[0] if parts[0] in UNITS else "top"
+
+
+def check_units(areas):
+    """Fail when a unit of the table was not kept or an unknown unit was."""
+    expected = {path for path in UNITS if path not in ("top", "port") and "." not in path}
+    kept = set(areas["top"]["children"])
+    missing = sorted(expected - kept)
+    unknown = sorted(kept - expected)
+    if missing:
+        raise ReportError(f"units missing from the netlist: {', '.join(missing)}")
+    if unknown:
+        raise ReportError(f"units without a name in the report: {', '.join(unknown)}")
+    for nested in NESTED_UNITS + MASKED_PATHS:
+        parent = nested.rsplit(".", 1)[0]
+        if "." in nested and nested not in areas.get(parent, {}).get("children", []):
+            raise ReportError(f"{nested} was not kept as its own module")
 
 
 def read_timing(sta_log, build, tool):
@@ -247,10 +272,11 @@ def main():
          f"repair and timing {args.repair_seconds} s, total {total_seconds} s")
     emit("")
 
-    # area per unit
+    # area per unit, a nested unit on its own row and out of its parent
+    check_units(areas)
     top_children = [child for child in areas["top"]["children"]]
     rows = []
-    for path in top_children + ["top"]:
+    for path in top_children + NESTED_UNITS + ["top"]:
         if path == "top":
             total = {
                 "std_area": areas["top"]["std_area"],
@@ -259,6 +285,15 @@ def main():
             }
         else:
             total = unit_total(areas, path)
+        for nested in NESTED_UNITS:
+            if nested.rsplit(".", 1)[0] == path:
+                sub = unit_total(areas, nested)
+                total["std_area"] -= sub["std_area"]
+                total["std_cells"] -= sub["std_cells"]
+                for macro, count in sub["macros"].items():
+                    total["macros"][macro] -= count
+                    if total["macros"][macro] == 0:
+                        del total["macros"][macro]
         rows.append((path, total))
     design_std = sum(total["std_area"] for _, total in rows)
     design_cells = sum(total["std_cells"] for _, total in rows)
@@ -267,7 +302,9 @@ def main():
     emit(f"| {'Unit':<28} | {'Instance':<16} | {'Cells':>8} | {'Area':>10} | {'Share':>6} | {'Macros':>6} |")
     emit(f"|{'-' * 30}|{'-' * 18}|{'-' * 10}|{'-' * 12}|{'-' * 8}|{'-' * 8}|")
     for path, total in sorted(rows, key=lambda row: -row[1]["std_area"]):
-        name = UNITS.get(path, path)
+        name = UNITS[path]
+        if any(nested.rsplit(".", 1)[0] == path for nested in NESTED_UNITS):
+            name += " (own)"
         share = 100.0 * total["std_area"] / design_std
         macro_count = sum(total["macros"].values())
         emit(f"| {name:<28} | {path:<16} | {total['std_cells']:>8} | {total['std_area']:>10.1f} "

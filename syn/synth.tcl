@@ -30,14 +30,16 @@ read_slang -D SYNTHESIS -D CIE_RAM_MACROS --keep-hierarchy --ignore-assertions -
 setattr -unset init
 hierarchy -check -top cie_top
 
-# Keep every unit below the top and the DRBG of the randomness unit as its own
-# module, so area is reported per unit. The AES stages are kept as well, so ABC
-# maps them one at a time. Everything else below a unit is flattened.
+# Keep every unit below the top, the DRBG of the randomness unit and the
+# metadata cache inside the metadata engine as their own modules, so area is
+# reported per unit. The AES stages are kept as well, so ABC maps them one at a
+# time. Everything else below a unit is flattened.
 set kept 0
 foreach module [split [string trim [tee -q -s result.string select -list-mod *]] "\n"] {
   set module [string trim $module]
   if {[regexp {^cie_\w+\$cie_top\.u_\w+$} $module] ||
       [regexp {^cie_rng_drbg\$cie_top\.u_rng\.u_\w+$} $module] ||
+      [regexp {^cie_mdc\$cie_top\.u_mde\.u_mdc$} $module] ||
       [regexp {^cie_aes_stage\$cie_top\.u_aes_pipeline\.gen_stage\[\d+\]\.u_\w+$} $module]} {
     # brackets are wildcards in a selection, so match them with ?
     setattr -mod -set keep_hierarchy 1 [string map {[ ? ] ?} $module]
