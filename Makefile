@@ -105,7 +105,7 @@ test-model:
 	$(MAKE) --no-print-directory -C dv/model test vectors
 
 # model and unit testbenches first, then the top-level suite
-test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-mde test-pkc test-regs test-top
+test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-mde test-pkc test-regs test-trk test-top
 
 # apply every deliberate test bug of the mutant table to a copy and run its catching test
 mutants:

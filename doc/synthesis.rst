@@ -30,11 +30,13 @@ Each build writes its results to ``build/synth/<build>/``. Set ``SYNTH_ROOT`` to
 Flow
 ====
 
-The units below ``cie_top``, the DRBG of the randomness unit and each AES stage are kept as modules, and everything below them is flattened. Area is summed per unit from the kept modules. ABC maps each module for the clock period with the default delay script of the ``abc`` pass.
+The units below ``cie_top``, the DRBG of the randomness unit, the metadata cache inside the metadata engine and each AES stage are kept as modules, and everything below them is flattened. Area is summed per unit from the kept modules. The metadata cache has its own row, and the metadata engine row is given without it. ABC maps each module for the clock period with the default delay script of the ``abc`` pass.
+
+The report script knows every unit instance of ``cie_top`` by name. It fails when one of them was not kept as a module, because its area would otherwise be counted in the top level, and when a kept module has no name in the script.
 
 Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when the flow defines ``CIE_RAM_MACROS``, and synthesis stops if a larger array is left in flops. Two-port arrays use the 1R1W register-file macros (``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``). One-port arrays use the SRAM macros (``fakeram7_128x64``, ``fakeram_32x46``, ``fakeram_256x128``, ``fakeram7_64x256``). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
 
-The flop FIFO (``cie_fifo``) keeps its slots in a packed array, so Yosys never infers a memory for it, whatever its width.
+The flop FIFO (``cie_fifo``) keeps its slots in a packed array, so Yosys never infers a memory for it, whatever its width. The page-key cache does the same with its entry tags (``entry_tag_q``), which are compared in parallel and must stay in flops. As an unpacked array they were inferred as a memory of 8,512 bits on the small build and stopped synthesis.
 
 The macro models in ``syn/macros/`` hold their read data until the next read, as the flop model does. The platform's own Verilog models differ (they drive X on an idle cycle, and the register-file model has one port), so they are not used. ``make test-ram`` compares the macro tiling with the flop model for every shape used, and ``make synth`` runs it first.
 
@@ -58,6 +60,27 @@ The clock is 2222 ps. The LLC, memory and APB ports get a third of the cycle out
 
 Only data pins are timed, because the reset tree is not buffered before placement. Recovery and removal checks are off, and paths from ``rst_ni`` and from the reset synchronizer are false paths. The synchronized reset also gates some ready outputs, so those uses must be timed after reset buffering.
 
+Register stages for timing
+==========================
+
+Two paths that failed in earlier runs were cut with a register stage in the RTL. The clock was not changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Register stage
+     - Effect on behaviour
+   * - Key store (``cie_keystore_shares``)
+     - activation result, refresh and derivation read through the port mux into the address, enable and data pins of every share macro
+     - address, enable, write and write data of the share RAM port (``ram_*_q``)
+     - A derivation read returns its shares two cycles after the grant, so the request to the masked derivation unit is offered a cycle later (``read_wait_q``). A refresh holds the port for both cycles of its read, and an activation result in the first cycle cancels its write half, which is retried with the same mask.
+   * - Page-key cache (``cie_pkc``)
+     - late NO_KEY answers and tagger releases into the pin counters of every entry
+     - valid and entry of both pin returns (``late_unpin_*_q``, ``tag_release_*_q``)
+     - A returned pin keeps its entry from replacement one cycle longer. Pins taken by a lookup and returned by an error answer were already registered.
+
 Checks
 ======
 
@@ -66,7 +89,33 @@ Checks
 Results
 =======
 
-Both builds were measured with ``make synth-large`` and ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2), on a machine shared with other jobs. The large build's repair was timed from a copy of its netlist.
+The integrated tree, with the GHASH unit, the metadata cache and the metadata engine in ``cie_top``, has been synthesized to a netlist on the small build only. The runs below were made with ``make synth-small`` and ``make synth-large`` on a machine shared with other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Build
+     - Outcome
+   * - integrated tree before the register stages
+     - small
+     - Yosys stopped after 11 min. The page-key cache's ``entry_tag_q`` (8,512 bits) was inferred as a memory above 4,096 bits.
+   * - integrated tree before the register stages
+     - large
+     - stopped by hand after 14 min, because the same array stops it
+   * - with the register stages and the packed page-key cache tags
+     - large
+     - Yosys stopped after 41 min. The metadata cache's tag arrays ``u_lines.line_tag_q`` (4,864 bits) and ``u_tags.line_tag_q`` (5,376 bits) are read at several ports without a clock and were inferred as memories above 4,096 bits.
+   * - with the register stages and the packed page-key cache tags
+     - small
+     - passed the array check, with no array above 3,072 bits left in flops, and was still in ABC mapping after 79 min, with 12 modules mapped
+   * - with the metadata cache's tag arrays and the eviction buffer's data packed, and the re-encryption job and metadata write-back in
+     - small
+     - finished in 64 min: 165,883 µm² of standard cells and 49 macros (7,538 µm²), the masked derivation unit and its DRBG 1.7%, worst slack −519.1 ps after repair with 192 failing endpoints
+
+On the small build the worst paths start at the metadata engine's tree-initialization state and end at the page-key cache's issue-bank read address (−519.1 ps), the tracker's side-lane minor (−349.1 ps) and the metadata cache's victim pointer (−313.2 ps), and run from the re-encryption job's state into the tracker entries' control (−313.0 ps). They are not fixed yet. The large build has not been run since its tag arrays were packed.
+
+The figures below were taken before the GHASH unit, the metadata cache and the metadata engine joined ``cie_top`` and before the register stages, with ``make synth-large`` and ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2). The large build's repair was timed from a copy of its netlist.
 
 .. list-table::
    :header-rows: 1
@@ -100,4 +149,4 @@ On the small build, the only endpoints that fail before the repair are the chip 
 
 The repair found 17 slew and 7 capacitance violations in the small build and fixed them by resizing 15 cells, without a buffer. The library's limits are loose for pin loads alone, so only the worst single drivers change.
 
-The large build still fails after the repair on two groups. The key store's share RAM port (652 endpoints, −1,920.6 ps) is driven from the LOAD and refresh state through one port mux into the address, enable and data pins of 36 macros, and the repair found only 816 slew and 14 capacitance violations, which it fixed by resizing 806 cells without a buffer. The page-key cache's pin counters (3,202 endpoints, −1,120.0 ps) fail within that unit. The AXI front end, the region lookup, the tracker's allocation and the memory port have no failing endpoint.
+The large build still fails after the repair on two groups. The key store's share RAM port (652 endpoints, −1,920.6 ps) is driven from the LOAD and refresh state through one port mux into the address, enable and data pins of 36 macros, and the repair found only 816 slew and 14 capacitance violations, which it fixed by resizing 806 cells without a buffer. The page-key cache's pin counters (3,202 endpoints, −1,120.0 ps) fail within that unit. The AXI front end, the region lookup, the tracker's allocation and the memory port have no failing endpoint. The register stages of the key store's share RAM port and of the page-key cache's pin returns were added for these two groups.

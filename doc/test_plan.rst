@@ -252,6 +252,71 @@ Each test below runs on the large and the small build (``make test-top``).
        key ID wait at least KEY_WAIT_LIMIT cycles, get SLVERR without a
        memory write and log two entries of type 8, while a cached key keeps
        working. After the alarm clear and reseed the key ID works.
+   * - ctr_overflow_under_traffic
+     - A line brought to minor 127, then its 128th write with reads and
+       writes to the same page and to another page in flight under
+       backpressure. The page moves to major 1, the triggering line ends at
+       (1, 0), DRAM holds the ciphertext of every line under the counter
+       the model gives it, CNT_OVERFLOWS reads 1 and IRQ_STATUS bit 6 is set
+       and clears by writing one.
+   * - ctr_overflow_two_writes, ctr_overflow_two_partial_writes
+     - Two lines of one page at minor 127 written back to back (whole lines
+       with reads of both lines behind them, or partial writes). Both
+       complete with OKAY, one job runs, and the two lines end at minors 0
+       and 1 under major 1 in either order.
+   * - murphi_overflow_partial_pair, murphi_overflow_second_write
+     - The two Murphi counterexamples of the same names in
+       ``dv/tests/cases``: partial writes at minor 127 under one ID in both
+       orders and with a read behind them, and a merged partial write that
+       finds the job of another line running. Every request completes and
+       the merged data reads back.
+   * - ctr_overflow_many_pages
+     - One line written 260 times, so its page overflows twice and the line
+       ends at (2, 4), while two other pages overflow once each. Four jobs
+       are counted and the nonce set sees no repeated pair.
+   * - alarm_during_overflow
+     - A write at minor 127 during a health alarm. Its job cannot derive the
+       new page key, so the write gets SLVERR with a fault of type 8, the
+       line stays unchanged in DRAM, CNT_OVERFLOWS stays 0 and IRQ_STATUS bit
+       6 is set by the abandoned job. Reads on a cached page complete. After
+       the clear and reseed the same write overflows the page.
+   * - zeroize_during_overflow
+     - The key ID of a page zeroized just after its write at minor 127, and
+       in a second round once the job has been seen re-encrypting another
+       line. A committed job completes under the zeroize. After the reload
+       both pages read back and CNT_OVERFLOWS matches the jobs the model
+       saw.
+   * - zeroize_under_write_load
+     - Three rounds of whole and partial counter-mode writes on two keys, one
+       of which is zeroized mid-stream and reloaded. Writes that got SLVERR
+       leave their lines unchanged, and sampled lines hold their ciphertext
+       in DRAM.
+   * - health_alarm_during_derivation
+     - Requests to six pages without session keys, then a health alarm while
+       their keys are derived. Writes issued after the alarm wait at least
+       KEY_WAIT_LIMIT cycles, get SLVERR without memory access and log type
+       8. Every logged entry belongs to a waiting request. Cached pages keep
+       working, and after the clear and reseed every page is written and
+       read back.
+   * - ctr_zeroize_under_load
+     - A zeroize under random counter-mode bursts, a zeroize while eight
+       fresh pages derive their keys, and a zeroize during the activation of
+       a reload (KEY_STATUS shows the aborted LOAD). The key ID is then
+       loaded with a new key and the same pages are rewritten and read back.
+   * - counters_after_random
+     - Every counter read after 900 random bursts over counter mode, XTS,
+       bypass, error bursts and metadata lines (two seeds). The six traffic
+       counters must equal the line runs the testbench counts. The fetch and
+       write counters must equal the metadata reads and writes the DRAM
+       model saw. The hit and miss counters must sum to at least the
+       counter-mode runs, the key miss counter must reach the counter-mode
+       pages and XTS keys used, and CNT_OVERFLOWS must read 0.
+   * - fault_log_contents
+     - A data memory error, a data tag mismatch on a key ID with lockdown
+       enabled, and a key-wait fault during a health alarm, checked field by
+       field in arrival order, then 21 memory errors that keep 16 entries and
+       count 5 lost. Every IRQ_STATUS bit is cleared by writing one to it
+       alone, the lock is cleared by a zeroize, and the reload raises bit 3.
 
 The last five are known failures while the fault log, the traffic counters
 and tree initialization are not built (``dv/tests/cases/known_failures.txt``).
@@ -259,6 +324,162 @@ So is health_alarm, because its reads on key 1 reach the key-wait limit and
 the model then expects their faults of type 8 in the log.
 The model takes a fault entry as logged 40 ns after the response of its
 line, and faults whose windows overlap may appear in either order.
+
+The overflow tests (ctr_overflow_*, murphi_overflow_*, alarm_during_overflow
+and zeroize_during_overflow) are known failures while overflow
+re-encryption is not built.
+ctr_zeroize_under_load is a known failure because a never-written line of a
+zeroized key ID is answered OKAY with zero data, where the interface
+specification (section Errors) requires SLVERR.
+
+The model checks every counter read over APB. It predicts the six traffic
+counters within bounds that close when the engine is idle, because a run is
+counted when its response leaves. It counts the re-encryption jobs whose
+triggering write it has seen, and accepts CNT_OVERFLOWS one above that
+count, because a job commits before its triggering write reaches memory.
+The metadata counters depend on the metadata cache contents, so the model
+does not predict them once counter-mode lines have been looked up. The
+tests compare them with the DRAM model instead. IRQ_STATUS bit 6 is
+accepted either way once a line has reached minor 127, and bit 5 while the
+model is unsure whether the tree has failed.
+Metadata tests
+==============
+
+These tests drive counter mode over the metadata side at the top level:
+walks, the write-back of counter blocks and tree nodes, tag lines, attacks on
+metadata in DRAM and tree initialization. Each runs on both builds with the
+seed named in ``dv/tests/cases/tests.txt``.
+
+Most of them need dirty counter blocks and nodes to leave the metadata cache
+(256 lines in the large build, 64 in the small build). They touch a pool of
+scattered pages four times the cache size, spread over the whole protected
+window, under one counter-mode region. A test that needs a metadata line in
+DRAM writes the pool until the DRAM model has seen that line written after
+its children, and fails with a message naming the line if that does not
+happen within eight rounds. A counter-mode write answered SLVERR during
+these rounds fails the test with a message saying that the engine did not
+write dirty metadata back. Every wait is bounded by the cycle watchdog.
+
+The DRAM model has these hooks for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Hook
+     - Effect
+   * - ``read_error_once``
+     - The next read of a line returns the given response, later reads are
+       clean.
+   * - ``hold_read``, ``hold_bresp``
+     - The read data or the B of a line is held until the test releases it.
+   * - ``bresp_delay``
+     - Extra B latency for one memory ID class (for example tag lines).
+   * - ``stale_reads``
+     - A read of a line with a write whose B has not been sent returns the
+       image from before that write. ``stale_read_count`` counts such reads
+       whether or not the option is set, and every test that sets it
+       requires the count to stay zero.
+   * - ``last_write_cycle``
+     - The cycle of the last write to each line, used to see that a path
+       was written back child first.
+
+When a metadata line that the engine reads back differs from what it wrote,
+the model stops predicting counter-mode outcomes and the fault log until the
+next tree initialization. The tests then check the attacked request, the
+fault log entry and the clean lines themselves. An entry raised by the
+metadata engine is checked for its type, its metadata line address, the
+internal bit and a zero AXI ID and write bit. Its key slot is not compared.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - meta_cold_walks
+     - Reads, writes and read-backs on eight pages whose paths share no
+       node, then on pages that first meet at each level, with a tree
+       initialization between groups. Pristine paths make no metadata read,
+       and DRAM holds the expected ciphertext.
+   * - meta_footprint_random
+     - 4,000 random counter-mode bursts over the pool, mixed with XTS and
+       bypass, under backpressure, then a read-back. No clean read is
+       flagged, the fault log stays empty and the nonce set grows with every
+       write.
+   * - meta_attack_block_flip, meta_attack_node_flip
+     - A bit flipped in a written-back counter block, or in the node above
+       a page at each level (a tree initialization between levels). A read
+       of the page fails exactly when the attacked line was fetched, with
+       fault type 2 or 3 at the line's address, fails again on a second
+       read, and every pool line reads clean.
+   * - meta_attack_block_replay, meta_attack_node_replay
+     - A counter block, or an L1 node, written back twice, and its first
+       image put back in DRAM with the data line and tag line of that time,
+       once the line has left the cache. The same checks as for a flip.
+   * - walk_vs_sibling_eviction, murphi_shared_node_fetch
+     - A walk of P0 holds the read data of the L1 node N (200 or 4,000
+       cycles) while pressure evicts the dirty block of P1 under N. Every
+       read is clean and the model checks that N's version rises at each
+       write and that its slots match its children.
+   * - ctr_write_during_writeback, murphi_sealed_increment,
+       murphi_entry_retire_ack
+     - The B of a counter block (or of N) is held while it is evicted, and
+       a write to its page (or to P1) arrives in that window. The held line
+       is not read from DRAM until its B, no read passes an unacknowledged
+       write, and every line reads back.
+   * - writeback_stress_scattered, murphi_chain_reservation
+     - 6,000 random bursts on the pool, the second with XTS and bypass
+       traffic, and every request answered.
+   * - tree_flip_under_writeback
+     - The same load with three L1 or L2 nodes flipped per phase. Lines may
+       fail, but every request is answered, a fetched flip is logged, and
+       after a tree initialization the pool reads as zero.
+   * - tree_chain_discard_replay, murphi_tree_failed
+     - The fetch of N by the chain of P0 returns SLVERR once. STATUS.tree_failed
+       rises, a fault of type 7 is logged, and every counter-mode request
+       gets SLVERR without memory access, also after the old block of P0 is
+       put back (first test only). After TREE_CMD the line reads as zero.
+   * - tree_init_under_traffic
+     - Three initializations under counter-mode traffic on two keys.
+       Requests in flight may complete or fail, later ones are refused, and
+       after the keys are loaded again the same lines read as zero and are
+       written under the new epoch with no repeated nonce.
+   * - xts_across_tree_init
+     - XTS reads and writes through an initialization. KEY_VALID stays,
+       no XTS read waits 400 cycles or more, and the data and ciphertext
+       read back unchanged.
+   * - tag_line_evict_refetch, murphi_tag_retire_ack,
+       murphi_tag_fetch_order
+     - Tag lines evicted with tag-line B delayed by 200 cycles and stale
+       reads enabled, with the B (second test) or the fetch (third test) of
+       the tag line of line 0 held. Clean reads are never flagged.
+   * - murphi_pipe_sealed_write, murphi_pipe_evict_race
+     - Writes to a page spread over the window in which its dirty block is
+       evicted. Both lines read back and a further write is checked by the
+       nonce set.
+   * - murphi_pipe_slice_forward
+     - Whole-line writes to lines 0 to 2 of a resident page issued back to
+       back, four rounds. Each minor ends at 4.
+   * - murphi_pipe_fill_bypass
+     - A write timed around the fill of its counter block, on pristine
+       pages and then on pages whose blocks were written back.
+   * - murphi_pipe_early_increment
+     - A write that reaches the key-wait limit during a health alarm gets
+       SLVERR and fault type 8 and leaves its minor, and the line then reads
+       its first data.
+   * - murphi_pipe_install_generation
+     - A write waiting for its page key is dropped by a zeroize, and writes
+       under the reloaded key read back.
+   * - murphi_pipe_init_generation
+     - A tree initialization 20 cycles after a write to a page without a
+       session key, then a write and read under the new epoch.
+
+The ports cannot choose the metadata cache's victim, the cycle of an
+eviction or the order between a walk and a chain, so the tests that
+reproduce the Murphi counterexamples repeat their step at several offsets
+and print how often the race was reached. The overflow counterexamples are
+tested with the overflow tests.
 
 Unit testbenches
 ================
@@ -437,35 +658,6 @@ review table names the case each one covers.
 
    * - Planned test
      - What it will check
-   * - ctr_overflow_two_writes
-     - Two writes at minor 127 on one page with reads in flight.
-   * - ctr_overflow_two_partial_writes
-     - Two partial writes at minor 127 on one page whose read halves are
-       done. The job must not deadlock.
-   * - ctr_write_during_writeback
-     - A write to a line whose counter block is in the write-back window.
-   * - walk_vs_sibling_eviction
-     - A walk on an L1 node while a dirty sibling is evicted.
-   * - writeback_stress_scattered, tree_flip_under_writeback
-     - Scattered pages under write-back load, with tree bits flipped. Every
-       request ends with a response, never a hang.
-   * - tree_chain_discard_replay
-     - A single error on a parent fetch of a write-back chain, then a replay
-       of the old counter block. The tree-failed state must answer SLVERR.
-   * - tree_init_under_traffic
-     - Counter-mode traffic, tree initialization, key reload and traffic to
-       the same lines. No (session key, nonce) pair may repeat.
-   * - tag_line_evict_refetch
-     - A tag line evicted with its write held in a DRAM model that lets a
-       read pass an unacknowledged write. A clean read must not be flagged.
-   * - zeroize_during_overflow, and zeroize during a counter-mode
-       derivation
-     - Zeroize with traffic in flight, then reload and access the same
-       pages.
-   * - alarm_during_overflow, health_alarm_during_derivation
-     - Requests with cached keys continue, others fail at the key-wait
-       limit, derivation resumes after clear and reseed. With XTS alone the
-       key-wait limit is reached only by key_wait_xts_alarm.
    * - derive_three_shares
      - In the large build the working key stays in three shares from
        activation to derivation, checked with the second-order TVLA run
