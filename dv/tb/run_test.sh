@@ -12,6 +12,7 @@ log=${result%.result}.log
 
 # run from random initial state under the named seed
 mkdir -p "$(dirname "$result")"
+start=$SECONDS
 if [ ! -x "$binary" ]; then
   printf '%-4s %-5s %-20s %-11s %s\n' FAIL "$build" "$test" "$seed_name" "not built" | tee "$result"
   exit 0
@@ -37,4 +38,5 @@ fi
 
 # show the measured figures now, because the suite stops at a failed target
 grep '^PERF' "$log"
-printf '%-4s %-5s %-20s %-11s %s\n' "$verdict" "$build" "$test" "$seed_name" "$detail" | tee "$result"
+printf '%-4s %-5s %-20s %-11s %s (%d s)\n' "$verdict" "$build" "$test" "$seed_name" "$detail" \
+  $((SECONDS - start)) | tee "$result"
