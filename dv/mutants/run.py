@@ -21,6 +21,7 @@ UNIT_BENCHES = {
     "mdu": "MDU_BUILDS",
     "ghash": "GHASH_TEST_BUILDS",
     "mdc": "MDC_BUILDS",
+    "mde": "MDE_BUILDS",
     "pkc": "PKC_TEST_BUILDS",
     "regs": "REGS_TEST_BUILDS",
     "trk": "TRK_TEST_BUILDS",
