@@ -263,7 +263,12 @@ module cie_mde_tb;
     bit error;
   } mem_write_t;
 
-  mem_read_t  mem_read_q [$];
+  // memory traffic as the engine counts it
+  int unsigned counted_meta_fetches;
+  int unsigned counted_tag_fetches;
+  int unsigned counted_meta_writes;
+
+  mem_read_t mem_read_q[$];
   mem_write_t mem_write_q[$];
   mem_write_t mem_bresp_q[$];
 
@@ -671,6 +676,9 @@ module cie_mde_tb;
   endtask
 
   task automatic memory_accept();
+    counted_meta_fetches += 32'(count.meta_fetch);
+    counted_tag_fetches += 32'(count.tag_fetch);
+    counted_meta_writes += 32'(count.meta_write);
     if (mem_req_valid && mem_req_ready) begin
       line_addr_t addr = mem_req.line_addr;
       check(mem_req.id[MEM_ID_W-1-:2] inside {MEM_CLASS_TAG, MEM_CLASS_META},
@@ -904,6 +912,14 @@ module cie_mde_tb;
   endtask
 
   task automatic test_end(string name, int unsigned checks_before);
+    // Compare the engine's fetch and write counts with the requests taken
+    // here. Both are sampled in the cycle of the address handshake.
+    check(counted_meta_fetches == meta_reads, $sformatf(
+          "%0d metadata fetches counted, %0d issued", counted_meta_fetches, meta_reads));
+    check(counted_tag_fetches == mem_reads - meta_reads, $sformatf(
+          "%0d tag fetches counted, %0d issued", counted_tag_fetches, mem_reads - meta_reads));
+    check(counted_meta_writes == mem_writes, $sformatf(
+          "%0d metadata and tag writes counted, %0d issued", counted_meta_writes, mem_writes));
     if (test_errors == 0) begin
       passed++;
       $display("PASS %s (%0d checks)", name, checks - checks_before);
