@@ -628,6 +628,49 @@ catching test is still owed is listed with its reason in
 ``dv/mutants/known_survivors.txt``. ``make mutants`` reports it and counts it
 neither as killed nor as waived.
 
+Each draw names its seed, its files and the unit testbench that must catch
+its rows. The rows of the metadata engine, the metadata cache, the
+re-encryption job and the register file's lockdown, fault log and counters
+(M66 to M79) were drawn from the tree at that time as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 54 10 10 12
+
+   * - Seed
+     - Files
+     - Rows
+     - Test
+     - Result
+   * - tourmaline
+     - ``rtl/mde/cie_mde.sv``, ``cie_mde_evb.sv``, ``cie_mde_mem.sv``,
+       ``cie_mde_walk.sv``
+     - M66 to M69
+     - ``mde``
+     - 4 killed
+   * - corundum
+     - ``rtl/mdc/cie_mdc.sv``, ``cie_mdc_lines.sv``, ``cie_mdc_tags.sv``
+     - M70, M71
+     - ``mdc``
+     - 1 killed, M70 open
+   * - wollastonite
+     - ``rtl/tracker/cie_tracker_reenc.sv``
+     - M72 to M75
+     - ``trk``
+     - 3 killed, M74 open
+   * - sillimanite
+     - ``rtl/regs/cie_lockdown.sv``, ``cie_fault_log.sv``,
+       ``cie_counters.sv``
+     - M76 to M79
+     - ``regs``
+     - 4 killed
+
+For example, the first draw is
+``python3 dv/mutants/draw.py --seed tourmaline --count 4 --test mde`` with
+the four files. M66 survived the metadata engine testbench until it was
+made to compare the engine's fetch and write counts with the requests its
+memory model takes.
+
 Cover points
 ============
 
