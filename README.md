@@ -133,7 +133,7 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 - The large build's `perf_ctr_bandwidth` is long rather than stalled. It runs about 202,000 cycles, which took 359 s here and can pass the runner's 600 s limit (`TB_TIMEOUT`) on a loaded machine. All three counter-mode streams run at one line every two cycles on that build.
 - `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The large build has not been synthesized since the integration: its first run stopped after 41 minutes at the array check on the metadata cache's two tag arrays, which are now packed, and no second run was made. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
-- Four mutants survive their tests and are not yet proved equivalent. M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store always moves the generation with the zeroize broadcast, so M57 can only act on stimulus that the key store never produces, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. M70 and M74 are equivalent in function by reading of the RTL only. eqy cannot match M70, whose outputs differ in timing, and M74 would need a proof over the tracker and the AES pipeline together, which has not been written. All four are listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Nine rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, and the metadata cache's M50 and M52). Of the 69 rows, 60 are killed, three proved, two waived and four open. M66 to M79 were added for the metadata engine (M66 to M69), the metadata cache (M70, M71), the re-encryption job (M72 to M75) and the register file's lockdown, fault log and counters (M76 to M79), and 12 of them are killed by their unit testbench. The counts for M02 to M65 are those of their last run, because only the new rows were run after the draw. M66 counts a metadata fetch in every cycle in which the memory port could take one, and it was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows.
+- Four mutants survive their tests and are not yet proved equivalent. M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store always moves the generation with the zeroize broadcast, so M57 can only act on stimulus that the key store never produces, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. M70 and M74 are equivalent in function by reading of the RTL only. eqy cannot match M70, whose outputs differ in timing, and M74 needs a proof over the tracker and the AES pipeline together. An eqy run over both on the small build was stopped after 14 minutes, still partitioning. All four are listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Nine rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, and the metadata cache's M50 and M52). Of the 69 rows, 60 are killed, three proved, two waived and four open. M66 to M79 were added for the metadata engine (M66 to M69), the metadata cache (M70, M71), the re-encryption job (M72 to M75) and the register file's lockdown, fault log and counters (M76 to M79), and 12 of them are killed by their unit testbench. The counts for M02 to M65 are those of their last run, because only the new rows were run after the draw. M66 counts a metadata fetch in every cycle in which the memory port could take one, and it was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: coverage, formal proofs, `make pnr`, the gate-level run from X, and the TVLA leakage check. The cover points of `doc/test_plan.rst` are listed but not measured.
