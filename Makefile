@@ -26,6 +26,15 @@ unit_sources = rtl/build/$(2)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_sy
 
 .PHONY: all lint lint-format format elab test test-model mutants ci
 
+# Compile the Verilator runtime at -O3 instead of its default -Os. Every
+# multi-cycle assertion asks the runtime for its kill count on each
+# evaluation, and at -Os that call alone took about 45% of a top-level run.
+VERILATOR_RUNTIME_FLAGS := -MAKEFLAGS OPT_GLOBAL=-O3
+
+# A sub-make that runs under a caller's job slots shares them; run alone, it
+# takes the given number of its own.
+jobs_flag = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(1))
+
 all: lint elab test
 
 # lint each shipped build and each standalone unit on both builds, then check the formatting
@@ -102,10 +111,45 @@ include dv/murphi/murphi.mk
 
 # reference model self-test and its cross-check against Python's cryptography package
 test-model:
-	$(MAKE) --no-print-directory -C dv/model test vectors
+	@mkdir -p build/model
+	@echo "test-model: self-test and vectors"
+	@$(MAKE) --no-print-directory -C dv/model test vectors >build/model/test.log 2>&1; status=$$?; \
+	cat build/model/test.log; \
+	awk -v status=$$status '/^[0-9]+ passed, [0-9]+ failed$$/ {passed += $$1; failed += $$3} \
+	  END {if (status != 0 && failed == 0) failed = 1; \
+	       printf "test-model: %d passed, %d failed\n", passed, failed; exit failed != 0}' build/model/test.log
 
-# model and unit testbenches first, then the top-level suite
-test: test-model test-aes test-rng test-mdu test-ghash test-mdc test-mde test-pkc test-regs test-trk test-top
+# Run the model, the unit testbenches and the top-level suite side by side
+# on one set of job slots, longest first. Each suite keeps its own verdict
+# line, and the last line adds them up.
+TEST_SUITES := top trk pkc mde mdc aes ghash mdu regs rng model
+TEST_JOBS ?= $(shell nproc)
+TEST_OUT := build/suites
+
+test:
+	@rm -rf $(TEST_OUT) && mkdir -p $(TEST_OUT)
+	@echo "test: $(words $(TEST_SUITES)) suites on $(TEST_JOBS) job slots"
+	@$(MAKE) --no-print-directory -k $(call jobs_flag,$(TEST_JOBS)) -Otarget \
+	  $(addprefix test-suite-,$(TEST_SUITES)) 2>&1 | tee $(TEST_OUT)/test.log
+	@passed=0; failed=0; broken=0; \
+	for suite in $(TEST_SUITES); do \
+	  status=missing; seconds=0; \
+	  [ -f $(TEST_OUT)/$$suite.status ] && read status seconds <$(TEST_OUT)/$$suite.status; \
+	  counts=$$(grep -E "^test-$$suite: [0-9]+ passed, [0-9]+ failed$$" $(TEST_OUT)/test.log | tail -n 1); \
+	  set -- $${counts:-none 0 passed, 0 failed}; \
+	  passed=$$((passed + $$2)); failed=$$((failed + $$4)); \
+	  if [ "$$status" = 0 ] && [ -n "$$counts" ]; then verdict=passed; \
+	  else verdict=FAILED; broken=$$((broken + 1)); [ "$$4" -gt 0 ] || failed=$$((failed + 1)); fi; \
+	  [ -n "$$counts" ] && counts="$$2 passed, $$4 failed"; \
+	  printf 'test: %-6s %-7s %s, %s s\n' $$suite $$verdict "$${counts:-no verdict line}" $$seconds; \
+	done; \
+	echo "test: $$broken of $(words $(TEST_SUITES)) suites failed"; \
+	echo "test: $$passed passed, $$failed failed"; \
+	[ $$broken -eq 0 ]
+
+test-suite-%:
+	@start=$$(date +%s); $(MAKE) --no-print-directory test-$*; status=$$?; \
+	echo "$$status $$(($$(date +%s) - start))" >$(TEST_OUT)/$*.status
 
 # apply every deliberate test bug of the mutant table to a copy and run its catching test
 mutants:

@@ -27,7 +27,7 @@ TB_RTL_LISTS = -f rtl/cie_$(1).f -f rtl/cie_checkers.f
 TB_DEFINES := $(if $(wildcard rtl/mde),+define+CIE_TB_HAS_MDE)
 # One C++ file per generated class file rather than a few large groups, so
 # that a one-line RTL change recompiles only the files it touches.
-TB_VFLAGS := $(TB_DEFINES) --output-groups 0 --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
+TB_VFLAGS := $(TB_DEFINES) --output-groups 0 --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
   -Idv/tb -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lcrypto $(wildcard rtl/lint/waivers.vlt)
 
 # test lists: name, seed name, seed
@@ -52,7 +52,7 @@ tb-build-%: $(TB_OUT)/%/obj/Vcie_tb
 	@true
 
 define TB_RUN_RULE
-$(call tb_result,$(1),$(2)): tb-force
+$(call tb_result,$(1),$(2)): tb-force $(TB_OUT)/$(1)/obj/Vcie_tb
 	@dv/tb/run_test.sh $(TB_OUT)/$(1)/obj/Vcie_tb $(1) $(call tb_field,$(2),1) \
 	  $(call tb_field,$(2),2) $(call tb_field,$(2),3) $$@
 endef
@@ -61,11 +61,14 @@ $(foreach build,$(TB_BUILDS),$(foreach case,$(TB_CASES) $(TB_PERF_CASES),\
 
 tb-force:
 
-# Build, run every case of a list on the given builds, then count verdicts
+# Build, run every case of a list on the given builds, then count verdicts.
+# The builds and the runs share one set of job slots, so the runs of one
+# build start while the other still compiles, and a case whose build failed
+# is left without a result and counted as failed.
 define TB_SUITE
 	@rm -rf $(foreach build,$(1),$(TB_OUT)/$(build)/results)
-	-@$(MAKE) --no-print-directory -k -j2 $(foreach build,$(1),tb-build-$(build))
-	-@$(MAKE) --no-print-directory -k -j$(TB_JOBS) $(foreach build,$(1),$(call tb_results,$(build),$(2)))
+	-@$(MAKE) --no-print-directory -k $(call jobs_flag,$(TB_JOBS)) \
+	  $(foreach build,$(1),$(call tb_results,$(build),$(2)))
 	@passed=0; failed=0; known=0; \
 	for result in $(foreach build,$(1),$(call tb_results,$(build),$(2))); do \
 	  test=$$(basename $$result | cut -d. -f1); \
@@ -75,7 +78,7 @@ define TB_SUITE
 	  else failed=$$((failed + 1)); [ -f $$result ] || echo "FAIL $$result not run"; fi; \
 	done; \
 	echo "known failures: $$known"; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "$@: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 endef
 

@@ -7,10 +7,10 @@ AES_TEST_SEED ?= 197
 AES_TEST_BUILDS := large small
 AES_TEST_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_aes.f rtl/checkers/cie_aes_checker.sv \
   dv/aes/cie_aes_tb.sv dv/aes/cie_aes_ref.c
-# Compile the bench at -O0, because the unrolled tables make optimized C++
-# builds slow and the run itself takes seconds.
-AES_VERILATOR_FLAGS = --binary -Idv/lib --timing --assert -j 4 --x-assign unique --x-initial unique \
-  --top-module cie_aes_tb -LDFLAGS -lcrypto -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+# Compile the generated bench at -O0, because the unrolled tables make
+# optimized C++ builds slow and the run itself takes seconds.
+AES_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) -Idv/lib --timing --assert -j 4 --x-assign unique --x-initial unique \
+  --top-module cie_aes_tb -LDFLAGS -lcrypto -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
 
 .PHONY: test-aes
 test-aes:
@@ -38,5 +38,5 @@ test-aes:
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "test-aes: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0

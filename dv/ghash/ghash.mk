@@ -8,7 +8,7 @@ GHASH_TEST_SEED ?= 5113
 GHASH_TEST_BUILDS := large small
 GHASH_TEST_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_ghash.f rtl/checkers/cie_ghash_checker.sv \
   dv/ghash/cie_ghash_tb.sv dv/ghash/cie_ghash_ref.c
-GHASH_VERILATOR_FLAGS = --binary -Idv/lib --timing --assert -j 2 --x-assign unique --x-initial unique \
+GHASH_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) -Idv/lib --timing --assert -j 2 --x-assign unique --x-initial unique \
   --top-module cie_ghash_tb -LDFLAGS -lcrypto
 
 .PHONY: test-ghash
@@ -37,7 +37,7 @@ test-ghash:
 	    failed=$$((failed + 1)); \
 	  fi; \
 	done; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "test-ghash: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 
 # synthesis and timing of the whole unit with the OpenROAD flow, outside CI

@@ -6,7 +6,7 @@ MDC_DV_WORK ?= $(MDC_DV_REPO)/build/mdc
 MDC_BUILDS := large small
 MDC_SEEDS := dv/tests/cases/mdc_seeds.txt
 MDC_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_mdc.f rtl/checkers/cie_mdc_checker.sv dv/mdc/cie_mdc_tb.sv
-MDC_VERILATOR_FLAGS = --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+MDC_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert -j 2 --x-assign unique --x-initial unique \
   --top-module cie_mdc_tb
 
 .PHONY: test-mdc
@@ -43,6 +43,6 @@ test-mdc:
 	  fi; \
 	done; \
 	test $$runs -gt 0 || { echo "test-mdc: nothing ran"; failed=1; }; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "test-mdc: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 

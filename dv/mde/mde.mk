@@ -6,7 +6,7 @@ MDE_DV_WORK ?= $(MDE_DV_REPO)/build/mde
 MDE_BUILDS := large small
 MDE_SEEDS := dv/tests/cases/mde_seeds.txt
 MDE_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_mde.f rtl/checkers/cie_mdc_checker.sv rtl/checkers/cie_mde_checker.sv dv/mde/cie_mde_tb.sv
-MDE_VERILATOR_FLAGS = --binary --timing --assert -j 2 --x-assign unique --x-initial unique \
+MDE_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert -j 2 --x-assign unique --x-initial unique \
   --top-module cie_mde_tb
 
 .PHONY: test-mde
@@ -43,6 +43,6 @@ test-mde:
 	  fi; \
 	done; \
 	test $$runs -gt 0 || { echo "test-mde: nothing ran"; failed=1; }; \
-	echo "$$passed passed, $$failed failed"; \
+	echo "test-mde: $$passed passed, $$failed failed"; \
 	test $$failed -eq 0
 

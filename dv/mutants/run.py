@@ -8,6 +8,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -58,6 +59,27 @@ def make(copy, log, *args, timeout=None):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+
+
+# Start the slowest rows first so that no long row is left alone at the end.
+# Proofs and top-level rows verilate and compile the whole testbench; unit
+# benches are ordered by the run time of their own build and tests.
+UNIT_ORDER = ["trk", "pkc", "mdc", "mde", "aes", "mdu", "ghash", "regs", "rng"]
+
+
+def cost_rank(fields):
+    name = fields[7].split(":")[0]
+    if (ROOT / "dv/mutants/eqy" / f"{fields[0]}.eqy").exists():
+        return (0, 0)
+    if name not in UNIT_BENCHES:
+        return (1, 0)
+    return (2, UNIT_ORDER.index(name) if name in UNIT_ORDER else len(UNIT_ORDER))
+
+
+def run_timed(fields):
+    start = time.monotonic()
+    verdict = run_one(fields)
+    return f"{verdict} ({time.monotonic() - start:.0f} s)"
 
 
 def run_one(fields):
@@ -134,8 +156,9 @@ def run_one(fields):
 
 
 def main():
-    jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+    jobs = int(os.environ.get("MUTANT_JOBS", str(os.cpu_count() or 2)))
     todo = list(rows())
+    start = time.monotonic()
     print(f"mutants: {len(todo)} deliberate test bugs, {jobs} at a time", flush=True)
     WORK.mkdir(parents=True, exist_ok=True)
 
@@ -151,11 +174,15 @@ def main():
             print(f"mutants: the tree's {build} testbench does not build, see {WORK}/tree_build.log")
             return 1
 
-    verdicts = []
+    # print each verdict as it comes, then keep them in table order
+    done = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for verdict in pool.map(run_one, todo):
-            print(verdict, flush=True)
-            verdicts.append(verdict)
+        futures = {pool.submit(run_timed, fields): fields[0]
+                   for fields in sorted(todo, key=cost_rank)}
+        for future in concurrent.futures.as_completed(futures):
+            done[futures[future]] = future.result()
+            print(f"[{len(done)}/{len(todo)}] {done[futures[future]]}", flush=True)
+    verdicts = [done[fields[0]] for fields in todo]
     # a waived survivor carries its reason in a ninth column; at most two may be waived
     waived = {fields[0] for fields in todo if len(fields) > 8 and fields[8].startswith("waived:")}
     # an open survivor, whose proof or test is still owed, is listed with its reason in known_survivors.txt
@@ -175,7 +202,8 @@ def main():
             print(f"mutants: {v.split()[1]} is listed as a known survivor but ended {v.split()[0]}")
     (WORK / "summary.txt").write_text("\n".join(verdicts) + "\n")
     print(f"mutants: {killed} of {len(verdicts)} killed, {proved} proved equivalent, "
-          f"{excused} waived survivors, {len(open_rows)} known survivors still open")
+          f"{excused} waived survivors, {len(open_rows)} known survivors still open, "
+          f"{time.monotonic() - start:.0f} s")
     if len(waived) > 2:
         print(f"mutants: {len(waived)} rows are waived, at most two may be")
         return 1
