@@ -107,7 +107,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 
 The test command is `make test`. It runs the reference model test, the nine unit testbenches and the top-level suite side by side on one set of job slots, as many as the machine has cores (`TEST_JOBS` to change). The Verilator builds inside the suites take their compile jobs from the same slots, so no more compiles and simulations run at once than there are slots. A unit testbench's output is printed when it ends, and each top-level result as soon as it is known. Every suite ends with a line `test-<suite>: N passed, M failed`. `make test` then prints each suite's verdict, counts and wall-clock time, and a last line with the sum of the counts. It fails when any suite fails. A top-level test listed in `dv/tests/cases/known_failures.txt` is reported as a known failure and counted apart. The whole output is also kept in `build/suites/test.log`.
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants` and prints the wall-clock and CPU time of each. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change).
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants` and prints the wall-clock and CPU time of each. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change), except elaboration. Its time is set by one long Yosys run for each build, so it runs on two slots beside lint and test, and its output is printed once the test phase is over.
 
 Most of the CI time is spent running the top-level tests. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long.
 
