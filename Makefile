@@ -31,6 +31,10 @@ unit_sources = rtl/build/$(2)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_sy
 # evaluation, and at -Os that call alone took about 45% of a top-level run.
 VERILATOR_RUNTIME_FLAGS := -MAKEFLAGS OPT_GLOBAL=-O3
 
+# Unit benches whose whole run takes a few seconds compile their generated
+# C++ at -O0, which halves the build and costs less than it saves.
+UNIT_OPT_FLAGS := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"
+
 # A sub-make that runs under a caller's job slots shares them; run alone, it
 # takes the given number of its own.
 jobs_flag = $(if $(findstring jobserver-auth,$(MAKEFLAGS)),,-j$(1))

@@ -6,7 +6,7 @@ MDU_DV_WORK ?= $(MDU_DV_REPO)/build/mdu
 MDU_TEST_SEED ?= 1947
 MDU_BUILDS := large small
 MDU_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_mdu.f rtl/checkers/cie_mdu_checker.sv
-MDU_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) -Idv/lib --timing --assert -j 2 --x-assign unique --x-initial unique \
+MDU_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) $(UNIT_OPT_FLAGS) -Idv/lib --timing --assert -j 2 --x-assign unique --x-initial unique \
   --top-module cie_mdu_tb -LDFLAGS -lcrypto
 
 .PHONY: test-mdu lint-mdu cells-mdu

@@ -10,7 +10,7 @@ PKC_TEST_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_aes.f rtl/aes/cie_aes_side_arb.
   -f rtl/cie_pkc.f rtl/checkers/cie_aes_checker.sv rtl/checkers/cie_aes_side_arb_checker.sv \
   rtl/checkers/cie_ghash_checker.sv rtl/checkers/cie_pkc_checker.sv dv/pkc/cie_pkc_tb.sv \
   dv/pkc/cie_pkc_ref.c dv/model/cie_crypto.c dv/model/cie_ctr.c
-PKC_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert -j 2 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --x-assign unique --x-initial unique \
+PKC_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) $(UNIT_OPT_FLAGS) --timing --assert -j 2 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --x-assign unique --x-initial unique \
   --top-module cie_pkc_tb -CFLAGS -I$(PKC_DV_REPO)/dv/model -LDFLAGS -lcrypto
 
 .PHONY: test-pkc

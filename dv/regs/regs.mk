@@ -10,7 +10,7 @@ REGS_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/rng/cie_rng_pkg.sv rtl/regs/cie_fault
   rtl/regs/cie_lockdown.sv rtl/regs/cie_counters.sv rtl/regs/cie_regfile.sv \
   rtl/checkers/cie_fault_log_checker.sv rtl/checkers/cie_lockdown_checker.sv \
   rtl/checkers/cie_counters_checker.sv rtl/checkers/cie_regfile_checker.sv dv/regs/cie_regs_tb.sv
-REGS_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert -j 2 --x-assign unique --x-initial unique \
+REGS_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) $(UNIT_OPT_FLAGS) --timing --assert -j 2 --x-assign unique --x-initial unique \
   -Wno-PINCONNECTEMPTY --top-module cie_regs_tb
 
 .PHONY: test-regs

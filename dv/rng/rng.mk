@@ -7,7 +7,7 @@ RNG_TEST_SEED ?= 90
 RNG_TEST_BUILDS := large small
 RNG_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv -f rtl/cie_rng.f \
   rtl/checkers/cie_rng_checker.sv dv/rng/cie_rng_tb.sv dv/rng/cie_rng_ref.c
-RNG_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) -Idv/lib --timing --assert --timescale 1ns/1ps -j 2 --x-assign unique --x-initial unique \
+RNG_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) $(UNIT_OPT_FLAGS) -Idv/lib --timing --assert --timescale 1ns/1ps -j 2 --x-assign unique --x-initial unique \
   --top-module cie_rng_tb
 
 .PHONY: test-rng

@@ -15,7 +15,7 @@ TRK_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv rtl/lib/cie_ram_1r1w.s
   rtl/tracker/cie_tracker.sv rtl/checkers/cie_tracker_checker.sv \
   rtl/checkers/cie_tracker_stream_checker.sv rtl/checkers/cie_ghash_checker.sv \
   dv/trk/cie_trk_tb.sv dv/trk/cie_trk_ref.c
-TRK_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert -j 2 --x-assign unique --x-initial unique \
+TRK_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) $(UNIT_OPT_FLAGS) --timing --assert -j 2 --x-assign unique --x-initial unique \
   --top-module cie_trk_tb -LDFLAGS -lcrypto
 
 .PHONY: test-trk

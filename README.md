@@ -109,7 +109,7 @@ The test command is `make test`. It runs the reference model test, the nine unit
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants` and prints the wall-clock and CPU time of each. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change), except elaboration. Its time is set by one long Yosys run for each build, so it runs on two slots beside lint and test, and its output is printed once the test phase is over.
 
-Most of the CI time is spent running the top-level tests. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long.
+Most of the CI time is spent running the top-level tests. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ of the top-level testbench keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long. The page-key cache, masked derivation unit, randomness unit, register file and tracker testbenches run for a few seconds, so their generated C++ is compiled at -O0 (`UNIT_OPT_FLAGS`). That roughly halves their build time and lengthens their runs by less than it saves.
 
 The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`), and `make mutants` builds the tree's own testbenches before the copies. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. `make mutants` runs one row per core (`MUTANT_JOBS` to change), the eqy proofs and the rows caught by a top-level test first. It prints each verdict with its wall-clock time as the row ends, and keeps the verdicts in table order in `build/mutants/summary.txt`.
 
