@@ -109,7 +109,7 @@ The test command is `make test`. It runs the reference model test, the nine unit
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants` and prints the wall-clock and CPU time of each. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change), except elaboration. Its time is set by one long Yosys run for each build, so it runs on two slots beside lint and test, and its output is printed once the test phase is over.
 
-Most of the CI time is spent running the top-level tests. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ of the top-level testbench keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long. The page-key cache, masked derivation unit, randomness unit, register file and tracker testbenches run for a few seconds, so their generated C++ is compiled at -O0 (`UNIT_OPT_FLAGS`). That roughly halves their build time and lengthens their runs by less than it saves.
+The top-level test runs are the largest part of `make test`. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ of the top-level testbench keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long. The page-key cache, masked derivation unit, randomness unit, register file and tracker testbenches run for a few seconds, so their generated C++ is compiled at -O0 (`UNIT_OPT_FLAGS`). That roughly halves their build time and lengthens their runs by less than it saves.
 
 The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`), and `make mutants` builds the tree's own testbenches before the copies. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. `make mutants` runs one row per core (`MUTANT_JOBS` to change), the eqy proofs and the rows caught by a top-level test first. It prints each verdict with its wall-clock time as the row ends, and keeps the verdicts in table order in `build/mutants/summary.txt`.
 
@@ -125,6 +125,8 @@ The top-level testbench is written as one C++ file per generated class file (`--
 
 ## Known issues
 
+- The CI run time has not been measured end to end since the test suites were put side by side and the Verilator runtime was compiled at -O3. On the development machine, shared with other work at a load of about 35 on 8 cores, the two top-level builds of `make test` were still compiling after 40 minutes, and the measurement was stopped in the test phase. Whether CI meets its 30-minute aim is therefore not known.
+- Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache stop with the tracker checker's progress assertion (an entry busy for 100,000 cycles) on both builds. The engine keeps working, but too slowly and unfairly: one walk or one chain runs at a time, a chain takes 3,000 to 5,000 cycles (about 560 cycles a level in the tag step, thought to be a page-key derivation for each node tag key, not confirmed), and the waiting entries are replayed lowest index first, so high-numbered entries can wait for a walk past the bound. The write-back side is therefore exercised only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
 - `xts_zeroize_under_load` fails on the large build with seed kyanite, an XTS regression of this release: after a zeroize under load and a reload, two reads of line 0x00400047c0 return the line's blocks 2 and 3 different from the model. The test passes on a tree with the re-encryption job alone and on a tree with the counter-mode bandwidth and latency changes of the tracker alone, and fails with both. It is listed in `dv/tests/cases/known_failures.txt` and not yet diagnosed.
