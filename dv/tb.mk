@@ -64,10 +64,13 @@ tb-force:
 # Build, run every case of a list on the given builds, then count verdicts.
 # The builds and the runs share one set of job slots, so the runs of one
 # build start while the other still compiles, and a case whose build failed
-# is left without a result and counted as failed.
+# is left without a result and counted as failed. The sub-make line is
+# marked with + because make sees no $(MAKE) in a recipe written through
+# call, and would otherwise hold back every result under output sync until
+# the whole suite ends.
 define TB_SUITE
 	@rm -rf $(foreach build,$(1),$(TB_OUT)/$(build)/results)
-	-@$(MAKE) --no-print-directory -k $(call jobs_flag,$(TB_JOBS)) \
+	-+@$(MAKE) --no-print-directory -k $(call jobs_flag,$(TB_JOBS)) \
 	  $(foreach build,$(1),$(call tb_results,$(build),$(2)))
 	@passed=0; failed=0; known=0; \
 	for result in $(foreach build,$(1),$(call tb_results,$(build),$(2))); do \
