@@ -125,7 +125,7 @@ The top-level testbench is written as one C++ file per generated class file (`--
 
 ## Known issues
 
-- The CI run time has not been measured end to end since the test suites were put side by side and the Verilator runtime was compiled at -O3. On the development machine, shared with other work at a load of about 35 on 8 cores, the two top-level builds of `make test` were still compiling after 40 minutes, and the measurement was stopped in the test phase. Whether CI meets its 30-minute aim is therefore not known.
+- The CI run time has not been measured end to end since the test suites were put side by side and the Verilator runtime was compiled at -O3. A `.ci/run` on a clean clone, on the development machine shared with other work at a load of about 35 on 8 cores, was stopped 59 minutes into the test phase: lint took 125 s, elaboration 515 s, the unit suites had all passed, both top-level builds were ready after 47 minutes and 109 of the 202 top-level runs had ended, every failure among them a listed known failure. That run had neither elaboration beside the test phase nor the -O0 unit builds. Whether CI meets its 30-minute aim is therefore not known.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache stop with the tracker checker's progress assertion (an entry busy for 100,000 cycles) on both builds. The engine keeps working, but too slowly and unfairly: one walk or one chain runs at a time, a chain takes 3,000 to 5,000 cycles (about 560 cycles a level in the tag step, thought to be a page-key derivation for each node tag key, not confirmed), and the waiting entries are replayed lowest index first, so high-numbered entries can wait for a walk past the bound. The write-back side is therefore exercised only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
