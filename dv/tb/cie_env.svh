@@ -15,6 +15,7 @@ class cie_env;
   string seed_name;
   longint unsigned cycle_budget = 400_000;
   int unsigned stall_limit = 5_000;
+  longint unsigned cycle_cap;
   longint unsigned release_cycle;
   bit done;
 
@@ -25,10 +26,11 @@ class cie_env;
   function new(virtual cie_reset_if sys, virtual cie_axi_if #(.ID_W(AXI_ID_W)) llc_bus,
                virtual cie_axi_if #(.ID_W(MEM_ID_W)) mem_bus, virtual cie_apb_if apb_bus);
     this.sys = sys;
+    if (!$value$plusargs("CYCLE_CAP=%d", cycle_cap)) cycle_cap = 0;
     regs = new();
     dram = new(mem_bus);
-    llc = new(llc_bus, regs, dram);
-    apb = new(apb_bus);
+    llc  = new(llc_bus, regs, dram);
+    apb  = new(apb_bus);
   endfunction
 
   // Give rst_ni a falling edge before the first clock edge, whatever its random initial value
@@ -83,6 +85,10 @@ class cie_env;
                           llc.reads_outstanding,
                           llc.writes_outstanding
                           ));
+        finish();
+      end
+      if (cycle_cap != 0 && now_cycle() > cycle_cap) begin
+        cie_report::error($sformatf("stopped at the known-failure cycle cap of %0d", cycle_cap));
         finish();
       end
       if (now_cycle() > cycle_budget) begin

@@ -17,8 +17,15 @@ if [ ! -x "$binary" ]; then
   printf '%-4s %-5s %-20s %-11s %s\n' FAIL "$build" "$test" "$seed_name" "not built" | tee "$result"
   exit 0
 fi
+
+# Stop a listed known failure at a fixed cycle cap, because most of them hang
+# until a progress check fires; KNOWN_FAILURE_CYCLE_CAP=0 runs them in full.
+cap=0
+known=$(dirname "$0")/../tests/cases/known_failures.txt
+if grep -q "^$test " "$known"; then cap=${KNOWN_FAILURE_CYCLE_CAP:-150000}; fi
+
 timeout "${TB_TIMEOUT:-600}" "$binary" +TEST="$test" +SEED_NAME="$seed_name" +SEED="$seed" \
-  +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
+  +CYCLE_CAP="$cap" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
 status=$?
 
 # pass only on a clean exit with a PASSED verdict
