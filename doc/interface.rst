@@ -1108,12 +1108,14 @@ The job runs in four steps:
    and writes it at minor 0 under the new key with its new tag. A line at
    (0, 0) is not read.
 
-The job's AES operations, GHASH operations and memory accesses take only
-cycles that the tracker entries leave free, so they never delay a request on
-another page. You see the job's memory accesses with ID class 3. A line that
-fails its tag check is logged with fault type 1, and a line whose read
-returns a memory error with type 6, both with the internal bit set. The job
-leaves such a line as it is.
+The job's AES operations, GHASH operations, page-key reads and memory
+requests take cycles that the tracker entries leave free. A job that has
+waited 16 cycles for the AES lanes, the GHASH data port, the page-key read
+port or the memory request port takes that port in the next cycle in which
+the port can accept it and no memory read beat needs it. You see the job's
+memory accesses with ID class 3. A line that fails its tag check is logged
+with fault type 1, and a line whose read returns a memory error with type 6,
+both with the internal bit set. The job leaves such a line as it is.
 
 CNT_OVERFLOWS counts each committed job, and IRQ_STATUS bit 6 is set when a
 job ends, committed or abandoned. The job ends once every line has been

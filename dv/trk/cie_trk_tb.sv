@@ -1581,6 +1581,225 @@ module cie_trk_tb;
     end_test();
   endtask
 
+  // A zeroize after the commit lets the job and its triggering write complete.
+  task automatic test_overflow_zeroize_committed();
+    bit error;
+    line_addr_t line;
+    int unsigned commits_before;
+    int unsigned ends;
+    begin_test("ctr_overflow_zeroize_committed");
+    fill_page(32'h80b, major_t'(1), '{4});
+    line = page_line(32'h80b, 4);
+    plain_of[line] = random_line();
+    commits_before = job_commits;
+    ends = job_ends;
+    fork
+      write_line_task(line, axi_id_t'(71), KEY_NORMAL, plain_of[line], all_strobes(), error);
+      begin
+        while (!trk_regs_reenc_commit) begin
+          @(posedge clk);
+        end
+        repeat (3) @(posedge clk);
+        $display("[trk] zeroize %0d cycles after the commit", 3);
+        zeroize_valid <= 1'b1;
+        zeroize_slot  <= slot_t'(KEY_NORMAL);
+        @(posedge clk);
+        zeroize_valid <= 1'b0;
+      end
+    join
+    check(!error, "the triggering write of a committed job was answered SLVERR");
+    wait_job_end(ends + 1);
+    drain();
+    check(job_commits == commits_before + 1, "the job did not commit once");
+    check(ctr_minor[line] == '0, "the triggering write did not take minor 0");
+    check_page(32'h80b, major_t'(2));
+    end_test();
+  endtask
+
+  // Longest run of cycles in which the job asked for a shared port and was
+  // refused. The memory port counts only cycles in which it could take the job.
+  localparam int unsigned TURN_WAIT = 16;
+
+  int unsigned lanes_waited;
+  int unsigned ghash_waited;
+  int unsigned data_rd_waited;
+  int unsigned mem_waited;
+  int unsigned lanes_wait_max;
+  int unsigned ghash_wait_max;
+  int unsigned data_rd_wait_max;
+  int unsigned mem_wait_max;
+
+  function automatic int unsigned wait_run(int unsigned run, bit waiting);
+    return waiting ? run + 1 : 0;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lanes_waited   <= 0;
+      ghash_waited   <= 0;
+      data_rd_waited <= 0;
+      mem_waited     <= 0;
+    end else begin
+      lanes_waited <= wait_run(lanes_waited, u_dut.reenc_lanes_valid && !u_dut.reenc_lanes_grant);
+      ghash_waited <= wait_run(ghash_waited, u_dut.reenc_ghash_want && !u_dut.reenc_ghash_grant);
+      data_rd_waited <= wait_run(
+          data_rd_waited, u_dut.reenc_data_rd_valid && !u_dut.reenc_data_rd_grant
+      );
+      if (!u_dut.reenc_mem_valid || u_dut.reenc_mem_grant) begin
+        mem_waited <= 0;
+      end else if (u_dut.mem_issue_en &&
+                   (!u_dut.reenc_mem_req.write || u_dut.write_queue_in_ready)) begin
+        mem_waited <= mem_waited + 1;
+      end
+      lanes_wait_max   <= (lanes_waited > lanes_wait_max) ? lanes_waited : lanes_wait_max;
+      ghash_wait_max   <= (ghash_waited > ghash_wait_max) ? ghash_waited : ghash_wait_max;
+      data_rd_wait_max <= (data_rd_waited > data_rd_wait_max) ? data_rd_waited : data_rd_wait_max;
+      mem_wait_max     <= (mem_waited > mem_wait_max) ? mem_waited : mem_wait_max;
+    end
+  end
+
+  // A job under whole-line writes to other pages, sent as fast as the
+  // tracker takes them, gets each shared port within TURN_WAIT cycles.
+  task automatic test_overflow_fairness();
+    localparam int unsigned FLOOD_PAGES = 4;
+    localparam int unsigned FLOOD_LIMIT = 40000;
+    bit error;
+    bit flood_stop;
+    line_addr_t line;
+    int unsigned ends;
+    int unsigned sent;
+    int unsigned answered;
+    int unsigned refused;
+    longint unsigned flood_start;
+    begin_test("ctr_overflow_fairness");
+    fill_page(32'h80a, major_t'(1), '{12});
+    for (int unsigned page = 0; page < FLOOD_PAGES; page++) begin
+      for (int unsigned n = 0; n < LINES_PER_PAGE; n++) begin
+        preload(page_line(32'h810 + page, n), KEY_NORMAL, '0, minor_t'(1), random_line());
+      end
+    end
+    line = page_line(32'h80a, 12);
+    plain_of[line] = random_line();
+    ends = job_ends;
+    flood_stop = 1'b0;
+    sent = 0;
+    answered = 0;
+    refused = 0;
+    fork
+      begin
+        write_line_task(line, axi_id_t'(70), KEY_NORMAL, plain_of[line], all_strobes(), error);
+        check(!error, "the write at minor 127 was answered SLVERR");
+      end
+
+      // Reserve an entry in every cycle the tracker offers one. Each request is
+      // inserted LOOKUP_STAGES cycles after its reservation and its data
+      // follows at one beat per cycle. Driven on the falling edge, so that the
+      // offered index is stable.
+      begin
+        trk_idx_t insert_idx[$];
+        line_addr_t insert_line[$];
+        longint unsigned insert_due[$];
+        trk_wbeat_t beats[$];
+        while (!(mde_trk_incr_answer_valid && mde_trk_incr_answer.status == CTR_INCR_OVERFLOW)) begin
+          @(posedge clk);
+        end
+        issue_lock.get(1);
+        flood_start = cycle;
+        $display("[trk] job started, writes to %0d other pages at full rate", FLOOD_PAGES);
+        while (!flood_stop || insert_idx.size() != 0 || beats.size() != 0) begin
+          @(negedge clk);
+          fe_trk_alloc_valid = 1'b0;
+          lkp_trk_req_valid  = 1'b0;
+          fe_trk_wbeat_valid = 1'b0;
+          if (beats.size() != 0) begin
+            fe_trk_wbeat_valid = 1'b1;
+            fe_trk_wbeat = beats.pop_front();
+          end
+          if (insert_idx.size() != 0 && insert_due[0] <= cycle) begin
+            trk_idx_t idx;
+            line_t data;
+            idx = insert_idx.pop_front();
+            lkp_trk_req_valid = 1'b1;
+            lkp_trk_req.req = '{
+                line_addr: insert_line.pop_front(),
+                write: 1'b1,
+                id: axi_id_t'(128 + sent % 64),
+                idx: idx,
+                desc: '{
+                    offset: '0,
+                    wrap_mask: '0,
+                    size: 3'(BEAT_SIZE),
+                    beats_m1: LINE_OFFSET_W'(BEATS - 1),
+                    burst_first: 1'b1,
+                    burst_last: 1'b1,
+                    burst_error: 1'b0
+                }
+            };
+            lkp_trk_req.attr = '{policy: POLICY_CTR, key_id: KEY_NORMAL, access_fault: 1'b0};
+            plain_of[lkp_trk_req.req.line_addr] = random_line();
+            data = plain_of[lkp_trk_req.req.line_addr];
+            void'(insert_due.pop_front());
+            for (int unsigned b = 0; b < BEATS; b++) begin
+              beats.push_back('{idx: idx, beat: beat_idx_t'(b), data: data[DATA_W*b+:DATA_W],
+                              strb: '1});
+            end
+            sent++;
+          end
+          if (!flood_stop && trk_fe_alloc_ready && beats.size() + BEATS * insert_idx.size() < 4 * BEATS) begin
+            fe_trk_alloc_valid = 1'b1;
+            insert_idx.push_back(trk_fe_alloc_idx);
+            insert_line.push_back(page_line(
+                                  32'h810 + (sent + insert_idx.size()) % FLOOD_PAGES,
+                                  ((sent + insert_idx.size()) / FLOOD_PAGES) % LINES_PER_PAGE
+                                  ));
+            insert_due.push_back(cycle + longint'(LOOKUP_STAGES));
+          end
+          if (job_ends > ends || cycle - flood_start > longint'(FLOOD_LIMIT)) begin
+            flood_stop = 1'b1;
+          end
+        end
+        @(negedge clk);
+        fe_trk_alloc_valid = 1'b0;
+        lkp_trk_req_valid  = 1'b0;
+        fe_trk_wbeat_valid = 1'b0;
+        issue_lock.put(1);
+      end
+    join
+    check(job_ends > ends, $sformatf(
+          "the job did not end within %0d cycles of full-rate traffic", FLOOD_LIMIT));
+    $display("[trk] fairness: job %0d cycles, %0d writes to other pages during it", job_cycles[$],
+             sent);
+    $display("[trk] fairness: longest job wait for lanes %0d, GHASH %0d, key bank %0d, memory %0d",
+             lanes_wait_max, ghash_wait_max, data_rd_wait_max, mem_wait_max);
+    check(
+        lanes_wait_max <= TURN_WAIT && ghash_wait_max <= TURN_WAIT &&
+          data_rd_wait_max <= TURN_WAIT && mem_wait_max <= TURN_WAIT,
+        $sformatf("the job waited more than %0d cycles for a shared port", TURN_WAIT));
+    for (int unsigned waited = 0; answered < sent && waited < WAIT_LIMIT; waited++) begin
+      @(posedge clk);
+      for (int unsigned k = 128; k < 192; k++) begin
+        while (blines.exists(
+            axi_id_t'(k)
+        ) && blines[axi_id_t'(k)].size() != 0) begin
+          trk_bline_t completion;
+          completion = blines[axi_id_t'(k)].pop_front();
+          answered++;
+          refused += int'(completion.error);
+        end
+      end
+    end
+    drain();
+    check(answered == sent && refused == 0, $sformatf(
+          "%0d of %0d writes to other pages answered, %0d with SLVERR", answered, sent, refused));
+    check_page(32'h80a, major_t'(2));
+    for (int unsigned page = 0; page < FLOOD_PAGES; page++) begin
+      for (int unsigned n = 0; n < LINES_PER_PAGE; n += 7) begin
+        check_stored(page_line(32'h810 + page, n), KEY_NORMAL);
+      end
+    end
+    end_test();
+  endtask
+
   // Random reads, whole and partial writes over a few lines, many in flight,
   // with memory stalls. Expected data follows the order of acceptance.
   task automatic test_random();
@@ -1765,6 +1984,8 @@ module cie_trk_tb;
     test_overflow_tampered_line();
     test_same_line_rewrite();
     test_overflow_zeroize();
+    test_overflow_zeroize_committed();
+    test_overflow_fairness();
 
     $display("[trk] %0d increments, %0d tags, %0d read events, %0d write events, %0d errors",
              increments, tag_writes, read_events, write_events, error_events);

@@ -362,6 +362,8 @@ module cie_tracker
   logic reenc_fault_valid;
   logic reenc_fault_grant;
   fault_event_t reenc_fault;
+  logic reenc_crypto_turn;
+  logic reenc_mem_turn;
 
   // entry reservation
   cie_tracker_alloc u_alloc (
@@ -496,9 +498,10 @@ module cie_tracker
       .rd_data_o(in_buf_rd_data)
   );
 
-  // pick one memory access per cycle
+  // Pick one memory access per cycle. The entries stand aside while the
+  // job has its turn.
   assign write_vec = mem_write;
-  assign mem_req = mem_ready & ~(write_queue_in_ready ? '0 : write_vec);
+  assign mem_req = reenc_mem_turn ? '0 : (mem_ready & ~(write_queue_in_ready ? '0 : write_vec));
   assign mem_issue_en = !mem_req_valid_q || mem_trk_req_ready_i;
 
   cie_tracker_arbiter u_mem_arbiter (
@@ -739,6 +742,7 @@ module cie_tracker
       .tweak_done_idx_o        (tweak_done_idx),
       .enc_cand_i              (enc_cand),
       .enc_grant_o             (enc_grant),
+      .enc_hold_i              (reenc_crypto_turn),
       .op_last_o               (op_last),
       .op_last_idx_o           (op_last_idx),
       .op_last_encrypt_o       (op_last_encrypt),
@@ -1294,7 +1298,9 @@ module cie_tracker
       .ghash_result_i         (ghash_trk_result_i),
       .fault_valid_o          (reenc_fault_valid),
       .fault_grant_i          (reenc_fault_grant),
-      .fault_o                (reenc_fault)
+      .fault_o                (reenc_fault),
+      .crypto_turn_o          (reenc_crypto_turn),
+      .mem_turn_o             (reenc_mem_turn)
   );
 
   assign trk_regs_reenc_commit_o = reenc_commit;

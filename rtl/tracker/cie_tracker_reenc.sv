@@ -97,7 +97,11 @@ module cie_tracker_reenc
     // fault log
     output logic         fault_valid_o,
     input  logic         fault_grant_i,
-    output fault_event_t fault_o
+    output fault_event_t fault_o,
+
+    // turns taken from the tracker entries after a long wait
+    output logic crypto_turn_o,
+    output logic mem_turn_o
 );
 
   localparam int unsigned TAG_PARTS = TAG_LINE_PARTS;
@@ -105,6 +109,10 @@ module cie_tracker_reenc
   localparam int unsigned LINE_COUNT_W = LINE_INDEX_W + 1;
   localparam int unsigned OP_COUNT = 2 * (BEATS + 1);
   localparam int unsigned OP_W = $clog2(OP_COUNT + 1);
+
+  // cycles the job waits for a shared port before the entries leave it one
+  localparam int unsigned REENC_TURN_WAIT = 16;
+  localparam int unsigned TURN_COUNT_W = $clog2(REENC_TURN_WAIT + 1);
 
   // a slot and its op kind fit the index field of a lane tag
   if (TRK_IDX_W < REENC_SLOT_W + 2) begin : gen_tag_check
@@ -247,6 +255,11 @@ module cie_tracker_reenc
 
   reenc_slot_t rbeat_slot;
   reenc_slot_t bresp_slot;
+
+  logic [TURN_COUNT_W-1:0] lanes_wait_q;
+  logic [TURN_COUNT_W-1:0] ghash_wait_q;
+  logic [TURN_COUNT_W-1:0] data_rd_wait_q;
+  logic [TURN_COUNT_W-1:0] mem_wait_q;
 
   // pick the lowest slot of a request vector
   function automatic reenc_slot_t pick(slot_vec_t vec);
@@ -842,5 +855,37 @@ module cie_tracker_reenc
       end
     end
   end
+
+  // Count the cycles each request of the job has waited. After
+  // REENC_TURN_WAIT of them the entries leave the port to the job until it
+  // is granted, so traffic on other pages cannot stop a job.
+  function automatic logic [TURN_COUNT_W-1:0] wait_next(logic [TURN_COUNT_W-1:0] count, logic want,
+                                                        logic grant);
+    if (!want || grant) begin
+      return '0;
+    end else if (count == TURN_COUNT_W'(REENC_TURN_WAIT)) begin
+      return count;
+    end
+    return count + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lanes_wait_q   <= '0;
+      ghash_wait_q   <= '0;
+      data_rd_wait_q <= '0;
+      mem_wait_q     <= '0;
+    end else begin
+      lanes_wait_q   <= wait_next(lanes_wait_q, lanes_valid_o, lanes_grant_i);
+      ghash_wait_q   <= wait_next(ghash_wait_q, ghash_want_o, ghash_grant_i);
+      data_rd_wait_q <= wait_next(data_rd_wait_q, data_rd_valid_o, data_rd_grant_i);
+      mem_wait_q     <= wait_next(mem_wait_q, mem_valid_o, mem_grant_i);
+    end
+  end
+
+  assign crypto_turn_o = (lanes_valid_o && (lanes_wait_q == TURN_COUNT_W'(REENC_TURN_WAIT))) ||
+                         (ghash_want_o && (ghash_wait_q == TURN_COUNT_W'(REENC_TURN_WAIT))) ||
+                         (data_rd_valid_o && (data_rd_wait_q == TURN_COUNT_W'(REENC_TURN_WAIT)));
+  assign mem_turn_o = mem_valid_o && (mem_wait_q == TURN_COUNT_W'(REENC_TURN_WAIT));
 
 endmodule

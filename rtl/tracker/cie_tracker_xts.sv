@@ -23,6 +23,7 @@ module cie_tracker_xts
     output trk_idx_t tweak_done_idx_o,
     input  trk_vec_t enc_cand_i,
     output trk_vec_t enc_grant_o,
+    input  logic     enc_hold_i,
     output logic     op_last_o,
     output trk_idx_t op_last_idx_o,
     output logic     op_last_encrypt_o,
@@ -313,7 +314,7 @@ module cie_tracker_xts
   assign busy_free = lanes_free(
       enc_kind_q, enc_beat_q == '0, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, cpost_merge
   );
-  assign busy_go = enc_busy_q && busy_free;
+  assign busy_go = enc_busy_q && busy_free && !enc_hold_i;
   assign enc_last = (enc_beat_q == LAST_BEAT);
   assign enc_pick_en = !enc_busy_q || (busy_go && enc_last);
 
@@ -333,7 +334,7 @@ module cie_tracker_xts
   assign fresh_free = lanes_free(
       grant_kind, 1'b1, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, cpost_merge
   );
-  assign fresh_go = !enc_busy_q && enc_grant_valid && fresh_free;
+  assign fresh_go = !enc_busy_q && enc_grant_valid && fresh_free && !enc_hold_i;
   assign enc_go = busy_go || fresh_go;
   assign enc_cur_idx = enc_busy_q ? enc_idx_q : enc_grant_idx;
   assign enc_cur_beat = enc_busy_q ? enc_beat_q : '0;
