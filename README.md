@@ -52,7 +52,7 @@ Built and tested:
 - Page-key cache: 128 or 48 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, counter-mode page keys with H = E_K(0) on the side lane and H^2 to H^5 and L*H on the GHASH unit, a tagger for counter-block and tree-node tags under tree-derived keys, and the key-wait limit, with its own testbench against the reference model. XTS pairs stay through a tree initialization.
 - GHASH unit: four 128 x 128 multipliers (large build) or one (small build), partial products summed before one reduction, two pipeline stages, a data port that is never refused and a side port for metadata tags and the H-power precompute, with its own testbench against OpenSSL GCM and a bitwise reference.
 - Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root (one walk at a time), an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line once its tag is computed and updates the parent slot (one chain at a time, never beside a walk), the tree-failed state after a discarded chain, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
-- Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. It takes the AES lanes, the GHASH data port and the memory port only in cycles the tracker entries leave free. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
+- Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
 - Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
 - Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples are kept as directed test cases for counter mode.
@@ -98,7 +98,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make test` | the reference model self-test and vector cross-check, the AES pipeline, randomness unit, masked derivation unit, GHASH unit, metadata cache, metadata engine, page-key cache, register file and tracker testbenches, and every top-level test on both builds |
 | `make perf` | the bandwidth and latency measurements above; it fails while a target is missed |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANTS="M41 M57"` runs some, `MUTANT_JOBS` sets how many run at once) |
-| `make test-trk` | the tracker's own testbench (20 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
+| `make test-trk` | the tracker's own testbench (22 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
 | `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
 | `make synth` | synthesis and timing of both builds on ASAP7 at 2222 ps, then OpenROAD's repair_design and timing again, with area per unit and the masked-unit ratio (outside CI; on the integrated tree the small build alone takes more than an hour on a shared machine); `make synth-large` and `make synth-small` run one |
 | `make test-ram` | the RAM wrappers' macro tiling against their flop model (run by `make synth`) |
@@ -123,9 +123,9 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache stop with the tracker checker's progress assertion (an entry busy for 100,000 cycles) on both builds. The engine keeps working, but too slowly and unfairly: one walk or one chain runs at a time, a chain takes 3,000 to 5,000 cycles (about 560 cycles a level in the tag step, thought to be a page-key derivation for each node tag key, not confirmed), and the waiting entries are replayed lowest index first, so high-numbered entries can wait for a walk past the bound. The write-back side is therefore exercised only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
-- `xts_zeroize_under_load` fails on the large build with seed kyanite, an XTS regression of this release: after a zeroize under load and a reload, two reads of line 0x00400047c0 return the line's blocks 2 and 3 different from the model. The test passes on a tree with the re-encryption job alone and on a tree with the counter-mode bandwidth and latency changes of the tracker alone, and fails with both. It is listed in `dv/tests/cases/known_failures.txt` and not yet diagnosed.
-- Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit; the model counts no committed job and leaves writes unchecked, not yet diagnosed), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
-- The re-encryption job takes the AES lanes, the GHASH data port and the memory port only in cycles the tracker entries leave free, so heavy traffic on other pages can delay a job without bound while the requests on its page wait. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
+- `xts_zeroize_under_load` fails on the large build with seed kyanite. After a zeroize under load and a reload, two reads of line 0x00400047c0 return bytes 0 to 31 (blocks 0 and 1) different from the model. A cycle trace of the tracker entries on that line shows the tracker following the zeroize table: a partial write with ID 0x38 over bytes 0 to 31 had not started its encryption and was answered SLVERR without a memory write, while a later whole-line write with ID 0x10 had started its encryption 140 cycles before the zeroize, so it completed with OKAY and wrote DRAM. The reads return the data of that write, and the model expects the old bytes 0 to 31 from before the dropped partial write. The model has not been changed, so the test stays in `dv/tests/cases/known_failures.txt`.
+- Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit, not yet diagnosed: the model still holds the triggering write open at the zeroize, which comes after the job has rewritten line 34 of the page, never sees its memory write and so counts no committed job and leaves 29 writes unchecked, while in the tracker's own testbench a zeroize three cycles after the commit lets the triggering write and the job complete), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
+- The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,310 cycles on the large build and 4,949 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
