@@ -125,7 +125,7 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache stop with the tracker checker's progress assertion (an entry busy for 100,000 cycles) on both builds. The engine keeps working, but too slowly and unfairly: one walk or one chain runs at a time, a chain takes 3,000 to 5,000 cycles (about 560 cycles a level in the tag step, thought to be a page-key derivation for each node tag key, not confirmed), and the waiting entries are replayed lowest index first, so high-numbered entries can wait for a walk past the bound. The write-back side is therefore exercised only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
 - `xts_zeroize_under_load` fails on the large build with seed kyanite. After a zeroize under load and a reload, two reads of line 0x00400047c0 return bytes 0 to 31 (blocks 0 and 1) different from the model. A cycle trace of the tracker entries on that line shows the tracker following the zeroize table: a partial write with ID 0x38 over bytes 0 to 31 had not started its encryption and was answered SLVERR without a memory write, while a later whole-line write with ID 0x10 had started its encryption 140 cycles before the zeroize, so it completed with OKAY and wrote DRAM. The reads return the data of that write, and the model expects the old bytes 0 to 31 from before the dropped partial write. The model has not been changed, so the test stays in `dv/tests/cases/known_failures.txt`.
 - Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit, on both builds: the test checks for one committed job in all, where CNT_OVERFLOWS and the model both count two because the reload write of round 0 overflowed as well, the DRAM contents of the triggering line after the reload differ from the model's image at counter (2, 0), which is not yet diagnosed, and the model cannot check the 29 job writes made after the zeroize. In the tracker's own testbench a zeroize three cycles after the commit lets the triggering write and the job complete), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
-- The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,310 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
+- The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
