@@ -119,6 +119,25 @@ module cie_pkc
     return index;
   endfunction
 
+  // first set bit at or after start, wrapping
+  function automatic pkc_idx_t next_entry(entry_vec_t vector, pkc_idx_t start);
+    entry_vec_t upper;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      upper[i] = vector[i] && pkc_idx_t'(i) >= start;
+    end
+    return |upper ? first_entry(upper) : first_entry(vector);
+  endfunction
+
+  // entries from start up to and including stop, wrapping
+  function automatic entry_vec_t entry_span(pkc_idx_t start, pkc_idx_t stop);
+    entry_vec_t vector;
+    for (int unsigned i = 0; i < ENTRIES; i++) begin
+      vector[i] = start <= stop ? pkc_idx_t'(i) >= start && pkc_idx_t'(i) <= stop
+                                : pkc_idx_t'(i) >= start || pkc_idx_t'(i) <= stop;
+    end
+    return vector;
+  endfunction
+
   function automatic entry_vec_t entry_onehot(logic valid, pkc_idx_t index);
     entry_vec_t vector = '0;
     for (int unsigned i = 0; i < ENTRIES; i++) begin
@@ -173,6 +192,10 @@ module cie_pkc
   logic                           alloc_s2;
   entry_vec_t                     free_vec;
   entry_vec_t                     evict_vec;
+  entry_vec_t                     cold_vec;
+  entry_vec_t                     entry_used_q;
+  pkc_idx_t                       hand_q;
+  logic                           hand_move;
   pkc_idx_t                       victim_entry;
 
   // resolved lookup into the waiter table
@@ -204,6 +227,11 @@ module cie_pkc
   logic                           derive_live_q;
   logic                           derive_load;
   pkc_idx_t                       derive_pick;
+  entry_vec_t                     need_tree;
+  entry_vec_t                     need_other;
+  logic                           tree_turn_q;
+  pkc_idx_t                       tree_hand_q;
+  pkc_idx_t                       other_hand_q;
   logic                           derive_ctr;
   seq_t                           seq_q;
   logic                           outstanding_q;
@@ -398,11 +426,38 @@ module cie_pkc
       : !xts_valid_span[tag_s2_q.slot] || kill_xts[tag_s2_q.slot];
   assign alloc_s2 = lookup_valid_s2_q && !no_key_s2 && !hit_s2 && !join_s2;
 
-  // replace a free entry first, then an installed one nobody pins
+  // Replace a free entry first, then an installed one nobody pins. The
+  // installed ones are taken in turn from a hand that passes over entries
+  // used since it last came by, so a key derived for a chain or a hot page
+  // outlives a burst of misses on other pages.
   always_comb begin
-    free_vec = ~entry_valid_q & ~entry_pinned;
+    free_vec  = ~entry_valid_q & ~entry_pinned;
     evict_vec = entry_valid_q & entry_ready_q & ~entry_pinned;
-    victim_entry = |free_vec ? first_entry(free_vec) : first_entry(evict_vec);
+    cold_vec  = evict_vec & ~entry_used_q;
+    if (|free_vec) begin
+      victim_entry = first_entry(free_vec);
+    end else if (|cold_vec) begin
+      victim_entry = next_entry(cold_vec, hand_q);
+    end else begin
+      victim_entry = next_entry(evict_vec, hand_q);
+    end
+  end
+
+  assign hand_move = alloc_s2 && !(|free_vec);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_used_q <= '0;
+      hand_q <= '0;
+    end else begin
+      if (hand_move) begin
+        hand_q <= victim_entry + 1'b1;
+        entry_used_q <= |cold_vec ? entry_used_q & ~entry_span(hand_q, victim_entry) : '0;
+      end
+      if (lookup_valid_s2_q && hit_s2) begin
+        entry_used_q[hit_entry_s2] <= 1'b1;
+      end
+    end
   end
 
   always_comb begin
@@ -560,8 +615,36 @@ module cie_pkc
   end
 
   // Issue one derivation at a time and only while the install register is
-  // free, so a result always finds it empty.
-  assign derive_pick = first_entry(entry_need_q);
+  // free, so a result always finds it empty. Tree keys and the others take
+  // turns, because a walk or chain waiting on a tree key holds up many
+  // entries, and each group is served in turn from its own hand.
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      need_tree[e] = entry_need_q[e] && entry_tag_q[e].slot == TREE_SLOT;
+    end
+    need_other = entry_need_q & ~need_tree;
+    if (|need_tree && (tree_turn_q || !(|need_other))) begin
+      derive_pick = next_entry(need_tree, tree_hand_q);
+    end else begin
+      derive_pick = next_entry(need_other, other_hand_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tree_turn_q  <= 1'b1;
+      tree_hand_q  <= '0;
+      other_hand_q <= '0;
+    end else if (derive_load) begin
+      tree_turn_q <= !need_tree[derive_pick];
+      if (need_tree[derive_pick]) begin
+        tree_hand_q <= derive_pick + 1'b1;
+      end else begin
+        other_hand_q <= derive_pick + 1'b1;
+      end
+    end
+  end
+
   assign derive_ctr = entry_ctr_q[derive_pick];
   assign derive_load = !derive_valid_q && !outstanding_q && !install_busy_q && |entry_need_q
       && !entry_kill[derive_pick];
