@@ -137,7 +137,7 @@ A lookup runs through a five-stage pipeline that never stalls. It looks up the p
    * - Cache port taken, fill of the block in progress, tag array busy
      - nothing, it is looked up again at once
 
-Waiting lookups are looked up again ahead of new ones, lowest tracker entry first. The lookups of the page a walk has just installed go before the others, and no walk starts until they have been looked up again, so a walk of another page in the same set cannot evict the block before it is used. Answers come in any order and carry the tracker entry. A write lookup leaves the line handle of its block with its tracker entry for the increment. Give ``write`` low on the lookup of a partial write, because only a read lookup returns the stored tag.
+Waiting lookups are looked up again ahead of new ones. The lookups of the page a walk has just installed go before the others, and no walk starts until they have been looked up again, so a walk of another page in the same set cannot evict the block before it is used. The others are looked up again in tracker entry order, starting from the entry after the one that started the last walk, and a new lookup that misses starts no walk while an earlier miss still waits. Walks therefore go round the waiting entries in turn. Answers come in any order and carry the tracker entry. A write lookup leaves the line handle of its block with its tracker entry for the increment. Give ``write`` low on the lookup of a partial write, because only a read lookup returns the stored tag.
 
 Increments
 ----------

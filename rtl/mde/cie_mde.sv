@@ -90,6 +90,15 @@ module cie_mde
     return index;
   endfunction
 
+  // first set bit at or after start, wrapping
+  function automatic trk_idx_t trk_next(trk_vec_t vector, trk_idx_t start);
+    trk_vec_t upper;
+    for (int unsigned t = 0; t < TRACKERS; t++) begin
+      upper[t] = vector[t] && trk_idx_t'(t) >= start;
+    end
+    return |upper ? trk_first(upper) : trk_first(vector);
+  endfunction
+
   function automatic logic [LINE_BIT_W-1:0] minor_offset(line_idx_t line);
     return LINE_BIT_W'(MINOR_BASE) + LINE_BIT_W'(line) * LINE_BIT_W'(MINOR_W);
   endfunction
@@ -178,6 +187,8 @@ module cie_mde
   logic                                        replay_take;
   logic                                        new_turn_q;
   trk_vec_t                                    first_q;
+  trk_idx_t                                    replay_turn_q;
+  trk_vec_t                                    walk_waiting;
 
   // lookup pipeline
   logic                                        walk_lookup;
@@ -327,16 +338,19 @@ module cie_mde
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       replay_ready[t] = wait_state_q[t] inside {WAIT_RETRY, WAIT_FAULT}
           || (!open && wait_state_q[t] != WAIT_NONE);
+      walk_waiting[t] = wait_entry_q[t].missed && wait_state_q[t] inside {WAIT_RETRY, WAIT_WALK};
     end
   end
 
   // The waiters of the page a walk has just installed replay first, and no
   // walk starts before they have, so that a walk of another page in the same
-  // set cannot evict the block before it is used.
+  // set cannot evict the block before it is used. The others replay from the
+  // entry after the last one that started a walk, so walks go round the
+  // waiting entries in turn.
   assign replay_idx = |(replay_ready & first_q) ? trk_first(
       replay_ready & first_q
-  ) : trk_first(
-      replay_ready
+  ) : trk_next(
+      replay_ready, replay_turn_q
   );
 
   // After a replay the next cycle goes to a new lookup if one is offered, so
@@ -349,8 +363,12 @@ module cie_mde
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       new_turn_q <= 1'b0;
+      replay_turn_q <= '0;
     end else begin
       new_turn_q <= replay_take;
+      if (p1_walk_start) begin
+        replay_turn_q <= p1_req_q.idx + 1'b1;
+      end
     end
   end
   assign lookup_take = trk_mde_lookup_valid_i && mde_trk_lookup_ready_o;
@@ -412,7 +430,9 @@ module cie_mde
   assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !engine_read
       && !commit_read;
   assign p1_miss = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_MISS;
-  assign p1_walk_start = p1_miss && walk_idle && chain_idle && !(|first_q);
+  // A new miss starts no walk while earlier misses wait for their turn.
+  assign p1_walk_start = p1_miss && walk_idle && chain_idle && !(|first_q)
+      && (p1_req_q.missed || !(|walk_waiting));
 
   always_comb begin
     p1_wait = 1'b0;
