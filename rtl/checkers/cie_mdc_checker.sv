@@ -225,9 +225,9 @@ module cie_mdc_checker
     end
   end
 
-  // the write-back holds until taken and is acknowledged once
+  // the write-back holds until taken or dropped, and is acknowledged once
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mdc_eng_tag_writeback_valid_o && !eng_mdc_tag_writeback_ready_i
+      mdc_eng_tag_writeback_valid_o && !eng_mdc_tag_writeback_ready_i && !eng_mdc_invalidate_i
       |=> mdc_eng_tag_writeback_valid_o && $stable(
       mdc_eng_tag_writeback_o
   ))

@@ -255,7 +255,10 @@ module cie_mde_mem
   // Counter blocks and nodes go first and are written whole.
   assign meta_write_ready_o = wb_state_q == WB_IDLE;
   assign wb_meta_take = meta_write_valid_i && meta_write_ready_o;
-  assign mde_mdc_tag_writeback_ready_o = wb_state_q == WB_IDLE && !meta_write_valid_i;
+  // A write-back offered in the cycle of a tree initialization's drop is
+  // refused, because the drop clears its hold entry and its acknowledge
+  // would find nothing to release.
+  assign mde_mdc_tag_writeback_ready_o = wb_state_q == WB_IDLE && !meta_write_valid_i && !drop_i;
   assign wb_take = (mdc_mde_tag_writeback_valid_i && mde_mdc_tag_writeback_ready_o) || wb_meta_take;
   assign wb_line = wb_q.data;
   assign wb_last_beat = wb_beat_q == beat_idx_t'(TAG_BEATS - 1);
