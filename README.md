@@ -122,7 +122,7 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 ## Known issues
 
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
-- The top-level tests that drive write-back chains over footprints larger than the metadata cache still stop with the tracker checker's progress assertion (an entry busy for 100,000 cycles). The limit is the masked derivation unit, which is busy almost every cycle in these tests. Every counter block and node has its own tag key, so a walk or chain needs one derivation (510 cycles) for each level that it verifies or tags and that the page-key cache does not hold, and these derivations share the unit with the tracker's page keys. In meta_footprint_random on the large build (seed stibnite), traced up to cycle 119,500, the unit ran 207 derivations with the previous release's order and 212 with the current one. With the previous order, 63 of 64 tree-key lookups missed the page-key cache and a chain took 7,162 cycles on average (3,003 to 18,899) for 5.4 levels. The longest chain waited 18,322 cycles for its block tag, because derivations were started lowest cache entry first and its entry sat behind 32 page keys. Tree keys and page keys now take turns at the unit, and the page-key cache replaces its entries with a clock hand instead of lowest entry first. Over the same cycles a chain then took 7,333 cycles on average (6,261 to 8,294) for 7.2 levels, about 1,000 cycles a level, and 4 of 53 tree-key lookups hit. Chains no longer wait behind queued page keys, but they are not shorter on average, because a page that is touched again has lost its tree keys. Page keys make up about 70% of the derivations, and in both traces up to 40 keys waited for the unit at once (about 21,000 cycles of work), so a tracker entry that misses its page key can also wait for a long time. These figures come from `$display` probes of the chain state and the page-key cache in a scratch copy of the tree, not from a make target. Waiting lookups are now replayed from the entry after the one that started the last walk, so walks go round the waiting entries. With these changes all eighteen tests still fail on the small build. Sixteen stop at the progress assertion (meta_footprint_random at cycle 429,225 and murphi_chain_reservation at cycle 160,126, for example), and walk_vs_sibling_eviction and murphi_tree_failed stop earlier at the testbench's own limit of 20,000 cycles without a response, with 27 writes outstanding (at cycles 74,720 and 57,579). On the large build meta_footprint_random stops at the progress assertion at cycle 180,537, and walk_vs_sibling_eviction stops at the testbench's limit at cycle 122,096 with 67 writes outstanding, where the previous release stopped at the progress assertion at cycle 123,591. The other sixteen were not run on the large build. Taking turns at the unit has a cost: in a scratch build that starts derivations lowest cache entry first but keeps the other changes, walk_vs_sibling_eviction on the small build runs to cycle 136,109 before the progress assertion, because page keys then wait less. The previous release stops there at cycle 104,573. The write-back side is exercised in full only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
+- The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most of them at the tracker checker's progress assertion (an entry busy for 100,000 cycles). The limit is the masked derivation unit, which is busy almost every cycle in these tests. Every counter block and node has its own tag key, so a walk or chain needs one derivation (510 cycles) for each level that it verifies or tags and that the page-key cache does not hold, and these derivations share the unit with the tracker's page keys. In meta_footprint_random on the large build (seed stibnite), traced up to cycle 119,500, the unit ran 207 derivations with the previous release's order and 212 with the current one. With the previous order, 63 of 64 tree-key lookups missed the page-key cache and a chain took 7,162 cycles on average (3,003 to 18,899) for 5.4 levels. The longest chain waited 18,322 cycles for its block tag, because derivations were started lowest cache entry first and its entry sat behind 32 page keys. Tree keys and page keys now take turns at the unit, and the page-key cache replaces its entries with a clock hand instead of lowest entry first. Over the same cycles a chain then took 7,333 cycles on average (6,261 to 8,294) for 7.2 levels, about 1,000 cycles a level, and 4 of 53 tree-key lookups hit. Chains no longer wait behind queued page keys, but they are not shorter on average, because a page that is touched again has lost its tree keys. Page keys make up about 70% of the derivations, and in both traces up to 40 keys waited for the unit at once (about 21,000 cycles of work), so a tracker entry that misses its page key can also wait for a long time. These figures come from `$display` probes of the chain state and the page-key cache in a scratch copy of the tree, not from a make target. Waiting lookups are now replayed from the entry after the one that started the last walk, so walks go round the waiting entries. With these changes all eighteen tests still fail on the small build. Sixteen stop at the progress assertion (meta_footprint_random at cycle 429,225 and murphi_chain_reservation at cycle 160,126, for example), and walk_vs_sibling_eviction and murphi_tree_failed stop earlier at the testbench's own limit of 20,000 cycles without a response, with 27 writes outstanding (at cycles 74,720 and 57,579). On the large build meta_footprint_random stops at the progress assertion at cycle 180,537 in the probed copy, and walk_vs_sibling_eviction stops at the testbench's limit at cycle 122,096 with 67 writes outstanding, where the previous release stopped at the progress assertion at cycle 123,591. The other sixteen were not run on the large build. Taking turns at the unit has a cost: in a scratch build that starts derivations lowest cache entry first but keeps the other changes, walk_vs_sibling_eviction on the small build runs to cycle 136,109 before the progress assertion, because page keys then wait less. The previous release stops there at cycle 104,573. The write-back side is exercised in full only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
 - `xts_zeroize_under_load` fails on the large build with seed kyanite, an XTS regression of this release: after a zeroize under load and a reload, two reads of line 0x00400047c0 return the line's blocks 2 and 3 different from the model. The test passes on a tree with the re-encryption job alone and on a tree with the counter-mode bandwidth and latency changes of the tracker alone, and fails with both. It is listed in `dv/tests/cases/known_failures.txt` and not yet diagnosed.
 - Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit; the model counts no committed job and leaves writes unchecked, not yet diagnosed), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
 - The re-encryption job takes the AES lanes, the GHASH data port and the memory port only in cycles the tracker entries leave free, so heavy traffic on other pages can delay a job without bound while the requests on its page wait. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
