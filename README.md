@@ -128,7 +128,7 @@ The top-level testbench is written as one C++ file per generated class file (`--
 - The CI run time has not been measured end to end since the test suites were put side by side and the Verilator runtime was compiled at -O3. A `.ci/run` on a clean clone, on the development machine shared with other work at a load of about 35 on 8 cores, was stopped 59 minutes into the test phase: lint took 125 s, elaboration 515 s, the unit suites had all passed, both top-level builds were ready after 47 minutes and 109 of the 202 top-level runs had ended, every failure among them a listed known failure. That run had neither elaboration beside the test phase nor the -O0 unit builds. Whether CI meets its 30-minute aim is therefore not known.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
-- The top-level tests that drive write-back chains over footprints larger than the metadata cache stop with the tracker checker's progress assertion (an entry busy for 100,000 cycles) on both builds. The engine keeps working, but too slowly and unfairly: one walk or one chain runs at a time, a chain takes 3,000 to 5,000 cycles (about 560 cycles a level in the tag step, thought to be a page-key derivation for each node tag key, not confirmed), and the waiting entries are replayed lowest index first, so high-numbered entries can wait for a walk past the bound. The write-back side is therefore exercised only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
+- The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most of them at the tracker checker's progress assertion (an entry busy for 100,000 cycles). The limit is the masked derivation unit, which is busy almost every cycle in these tests. Every counter block and node has its own tag key, so a walk or chain needs one derivation (510 cycles) for each level that it verifies or tags and that the page-key cache does not hold, and these derivations share the unit with the tracker's page keys. In meta_footprint_random on the large build (seed stibnite), traced up to cycle 119,500, the unit ran 207 derivations with the previous release's order and 212 with the current one. With the previous order, 63 of 64 tree-key lookups missed the page-key cache and a chain took 7,162 cycles on average (3,003 to 18,899) for 5.4 levels. The longest chain waited 18,322 cycles for its block tag, because derivations were started lowest cache entry first and its entry sat behind 32 page keys. Tree keys and page keys now take turns at the unit, and the page-key cache replaces its entries with a clock hand instead of lowest entry first. Over the same cycles a chain then took 7,333 cycles on average (6,261 to 8,294) for 7.2 levels, about 1,000 cycles a level, and 4 of 53 tree-key lookups hit. Chains no longer wait behind queued page keys, but they are not shorter on average, because a page that is touched again has lost its tree keys. Page keys make up about 70% of the derivations, and in both traces up to 40 keys waited for the unit at once (about 21,000 cycles of work), so a tracker entry that misses its page key can also wait for a long time. These figures come from `$display` probes of the chain state and the page-key cache in a scratch copy of the tree, not from a make target. Waiting lookups are now replayed from the entry after the one that started the last walk, so walks go round the waiting entries. With these changes all eighteen tests still fail on the small build. Sixteen stop at the progress assertion (meta_footprint_random at cycle 429,225 and murphi_chain_reservation at cycle 160,126, for example), and walk_vs_sibling_eviction and murphi_tree_failed stop earlier at the testbench's own limit of 20,000 cycles without a response, with 27 writes outstanding (at cycles 74,720 and 57,579). On the large build meta_footprint_random stops at the progress assertion at cycle 180,537 in the probed copy, and walk_vs_sibling_eviction stops at the testbench's limit at cycle 122,096 with 67 writes outstanding, where the previous release stopped at the progress assertion at cycle 123,591. The other sixteen were not run on the large build. Taking turns at the unit has a cost: in a scratch build that starts derivations lowest cache entry first but keeps the other changes, walk_vs_sibling_eviction on the small build runs to cycle 136,109 before the progress assertion, because page keys then wait less. The previous release stops there at cycle 104,573. The write-back side is exercised in full only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
 - `xts_zeroize_under_load` fails on the large build with seed kyanite. After a zeroize under load and a reload, two reads of line 0x00400047c0 return bytes 0 to 31 (blocks 0 and 1) different from the model. A cycle trace of the tracker entries on that line shows the tracker following the zeroize table: a partial write with ID 0x38 over bytes 0 to 31 had not started its encryption and was answered SLVERR without a memory write, while a later whole-line write with ID 0x10 had started its encryption 140 cycles before the zeroize, so it completed with OKAY and wrote DRAM. The reads return the data of that write, and the model expects the old bytes 0 to 31 from before the dropped partial write. The model has not been changed, so the test stays in `dv/tests/cases/known_failures.txt`.
 - Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit, on both builds: the test checks for one committed job in all, where CNT_OVERFLOWS and the model both count two because the reload write of round 0 overflowed as well, the DRAM contents of the triggering line after the reload differ from the model's image at counter (2, 0), which is not yet diagnosed, and the model cannot check the 29 job writes made after the zeroize. In the tracker's own testbench a zeroize three cycles after the commit lets the triggering write and the job complete), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
