@@ -85,6 +85,8 @@ class cie_tests;
       "ctr_key_wait_alarm": ctr_key_wait_alarm();
       "perf_ctr_bandwidth": perf_ctr_bandwidth();
       "perf_ctr_latency": perf_ctr_latency();
+      "perf_ctr_distinct": perf_ctr_distinct();
+      "perf_ctr_new_page": perf_ctr_new_page();
       "ctr_tb_self_check": ctr_tb_self_check();
       "ctr_overflow_under_traffic": ctr_overflow_under_traffic();
       "ctr_overflow_two_writes": ctr_overflow_two_writes();

@@ -1117,6 +1117,108 @@ task perf_ctr_bandwidth();
   ctr_finish();
 endtask
 
+// Stream over every line of a list of pages, one direction
+task ctr_page_stream(string policy, string name, addr_t pages[$], bit write, bit counter_mode,
+                     output real rate);
+  longint unsigned start;
+  longint unsigned stop;
+  int unsigned lines = pages.size() * 64;
+  for (int line = 0; line < int'(lines); line++) begin
+    addr_t address = line_address(pages[line/64], line % 64);
+    bit [AXI_ID_W-1:0] id = AXI_ID_W'(line % 64);
+    if (counter_mode && write) void'(ctr_write(id, address));
+    else if (counter_mode) void'(ctr_read(id, address));
+    else if (write) void'(llc.write(id, address));
+    else void'(llc.read(id, address));
+  end
+  start = now_cycle();
+  env.wait_idle();
+  stop = (llc.last_r_cycle > llc.last_b_cycle) ? llc.last_r_cycle : llc.last_b_cycle;
+  rate = real'(lines) / real'(stop - start);
+  $display("PERF %s %-7s %-13s %0d lines in %0d cycles: %0.3f lines/cycle, %0.2f GB/s", BUILD_NAME,
+           policy, name, lines, stop - start, rate, rate * LINE_BYTES / CLOCK_PERIOD_NS);
+endtask
+
+function void ctr_report_share(string figure, real ctr_rate, real bypass_rate);
+  $display("PERF %s counter %s bandwidth %0.1f%% of bypass (known limit, no target)", BUILD_NAME,
+           figure, 100.0 * ctr_rate / bypass_rate);
+endfunction
+
+// Counter-mode streams over written pages whose metadata has left the cache. The pages lie 512
+// apart, so each brings its counter block and its own L1 to L3 nodes, and the footprint of
+// MDC_LINES / 2 pages needs about twice the metadata cache.
+task perf_ctr_distinct();
+  int unsigned pages = MDC_LINES / 2;
+  int unsigned stride_pages = 512;
+  bit ready;
+  addr_t bypass_pages[$];
+  addr_t ctr_pages[$];
+  addr_t first = PROT_WINDOW + 40'h400_0000;
+  bit [31:0] first_page = 32'(first >> PAGE_OFFSET_W);
+  real bypass_rate[2];
+  real ctr_rate[2];
+  env.cycle_budget = 4_000_000;
+  env.stall_limit = 50_000;
+  dram.jitter = 0;
+
+  for (int page = 0; page < int'(pages); page++) begin
+    bypass_pages.push_back(TEST_BASE + addr_t'(page) * PAGE_BYTES);
+    ctr_pages.push_back(first + addr_t'(page * stride_pages) * PAGE_BYTES);
+  end
+  cie_report::info($sformatf("bypass reference over %0d pages", pages));
+  ctr_page_stream("bypass", "reads", bypass_pages, 1'b0, 1'b0, bypass_rate[0]);
+  ctr_page_stream("bypass", "writes", bypass_pages, 1'b1, 1'b0, bypass_rate[1]);
+
+  ctr_bring_up(1, ready);
+  if (!ready) return;
+  env.set_region(1, first_page, first_page + pages * stride_pages - 1, POLICY_CTR, 8'd0);
+  cie_report::info($sformatf("fill %0d pages spaced %0d pages apart", pages, stride_pages));
+  foreach (ctr_pages[page]) ctr_fill(ctr_pages[page], 64);
+
+  cie_report::info("streams over the written pages");
+  ctr_page_stream("counter", "distinct reads", ctr_pages, 1'b0, 1'b1, ctr_rate[0]);
+  ctr_page_stream("counter", "distinct writes", ctr_pages, 1'b1, 1'b1, ctr_rate[1]);
+  ctr_report_share("distinct reads", ctr_rate[0], bypass_rate[0]);
+  ctr_report_share("distinct writes", ctr_rate[1], bypass_rate[1]);
+  ctr_finish();
+endtask
+
+// Counter-mode streams into pages never touched since the tree was initialized, so every page
+// derives its page key and creates its counter block on chip
+task perf_ctr_new_page();
+  int unsigned pages = 64;
+  bit ready;
+  addr_t bypass_pages[$];
+  addr_t read_pages[$];
+  addr_t write_pages[$];
+  real bypass_rate[2];
+  real ctr_rate[2];
+  env.cycle_budget = 3_000_000;
+  env.stall_limit = 20_000;
+  dram.jitter = 0;
+
+  for (int page = 0; page < int'(pages); page++) begin
+    bypass_pages.push_back(TEST_BASE + addr_t'(page) * PAGE_BYTES);
+    write_pages.push_back(ctr_region_base(0) + addr_t'(page) * PAGE_BYTES);
+    read_pages.push_back(ctr_region_base(0) + addr_t'(pages + page) * PAGE_BYTES);
+  end
+  cie_report::info($sformatf("bypass reference over %0d pages", pages));
+  ctr_page_stream("bypass", "reads", bypass_pages, 1'b0, 1'b0, bypass_rate[0]);
+  ctr_page_stream("bypass", "writes", bypass_pages, 1'b1, 1'b0, bypass_rate[1]);
+
+  ctr_bring_up(1, ready);
+  if (!ready) return;
+  cie_report::info($sformatf("streams into %0d new pages each", pages));
+  ctr_page_stream("counter", "new-page reads", read_pages, 1'b0, 1'b1, ctr_rate[0]);
+  ctr_page_stream("counter", "new-page writes", write_pages, 1'b1, 1'b1, ctr_rate[1]);
+  ctr_report_share("new-page reads", ctr_rate[0], bypass_rate[0]);
+  ctr_report_share("new-page writes", ctr_rate[1], bypass_rate[1]);
+
+  cie_report::info("read back the written pages");
+  foreach (write_pages[page]) ctr_read_back(write_pages[page], 64);
+  ctr_finish();
+endtask
+
 // Unloaded counter-mode reads of written lines whose metadata is resident
 task perf_ctr_latency();
   bit ready;
