@@ -476,6 +476,13 @@ module cie_scoreboard
     longint unsigned t = now();
 
     observed_time = t;
+
+    // A counter read shows the runs answered before its setup cycle. Take its lower bound
+    // before this cycle's responses, which the register file may not have counted yet.
+    if (apb_ime_psel_i && !apb_ime_penable_i) begin
+      cie_dpi_apb_setup();
+    end
+
     // pass an AW and AR of one cycle in that order
     if (llc_aw_fire) begin
       errors_q += cie_dpi_aw(
@@ -553,9 +560,6 @@ module cie_scoreboard
       errors_q += cie_dpi_b(t, int'(ime_llc_bid_o), int'(ime_llc_bresp_o));
     end
 
-    if (apb_ime_psel_i && !apb_ime_penable_i) begin
-      cie_dpi_apb_setup();
-    end
     if (apb_fire) begin
       errors_q += cie_dpi_apb(
           t,
