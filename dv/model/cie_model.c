@@ -30,6 +30,9 @@
 #define FULL_LINE (~0ull)
 #define BLOCK_BYTES 16
 
+/* earlier data-line tags kept per line for tag-line copies that reach memory late */
+#define CTR_TAG_HISTORY 8
+
 typedef struct run run_t;
 typedef struct burst burst_t;
 typedef struct line_entry line_entry_t;
@@ -131,6 +134,8 @@ struct line_entry {
   int ctr_written;
   int tag_known;
   uint8_t tag[CIE_TAG_BYTES];
+  unsigned tag_history_count;
+  uint8_t tag_history[CTR_TAG_HISTORY][CIE_TAG_BYTES];
   int tag_pending;
   uint8_t pending_tag[CIE_TAG_BYTES];
 
@@ -143,6 +148,7 @@ struct line_entry {
   int key_used;
   unsigned key_generation;
   uint64_t key_major;
+  uint64_t key_mark;
 
   /* Metadata lines keep the tags of their last two images, because a parent can be written
    * back after its child has moved on once more. */
@@ -430,6 +436,7 @@ static line_entry_t *ctr_line(uint64_t line_addr)
     entry->minor = 0;
     entry->ctr_written = 0;
     entry->tag_known = 0;
+    entry->tag_history_count = 0;
     entry->tag_pending = 0;
     entry->major = 0;
     entry->job = 0;
@@ -445,6 +452,22 @@ static line_entry_t *ctr_page(uint64_t line_addr)
   return ctr_line(line_addr & ~(uint64_t)(CIE_LINES_PER_PAGE - 1));
 }
 
+/* Keys that may have taken a page-key cache entry: page keys and XTS pairs not known to be cached,
+ * and metadata accesses, each of which can need a tagger key. The replacement is not specified, so
+ * any of them can evict a page key used before it. */
+static uint64_t ctr_key_installs;
+
+static void ctr_key_install(void)
+{
+  ctr_key_installs++;
+}
+
+static int ctr_key_cached(const line_entry_t *page, const run_t *run)
+{
+  return page->key_used && page->key_generation == run->key_generation &&
+         page->key_major == page->major && page->key_mark == ctr_key_installs;
+}
+
 /* A page's session key has served a response, so it is in the page-key cache. */
 static void ctr_key_seen(const run_t *run)
 {
@@ -453,9 +476,13 @@ static void ctr_key_seen(const run_t *run)
   if (run->ctr_serial != page->ctr_serial) {
     return;
   }
+  if (!ctr_key_cached(page, run)) {
+    ctr_key_install();
+  }
   page->key_used = 1;
   page->key_generation = run->key_generation;
   page->key_major = page->major;
+  page->key_mark = ctr_key_installs;
 }
 
 /* A write at minor 127 starts a job that derives the page's next major, and its write fails
@@ -472,9 +499,7 @@ static int ctr_key_may_wait(const run_t *run)
 {
   line_entry_t *page = ctr_page(run->line_addr);
 
-  return ctr_alarm_possible && (!page->key_used || page->key_generation != run->key_generation ||
-                                page->key_major != page->major || page->job ||
-                                ctr_overflow_may_wait(run));
+  return ctr_alarm_possible && (!ctr_key_cached(page, run) || ctr_overflow_may_wait(run));
 }
 
 static int ctr_session(const uint8_t data_key[CIE_KEY_BYTES], uint64_t line_addr, uint64_t major,
@@ -627,6 +652,10 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
                        expected_text, actual_text);
     }
     entry->tag_pending = 0;
+    if (entry->tag_known) {
+      memcpy(entry->tag_history[entry->tag_history_count++ % CTR_TAG_HISTORY], entry->tag,
+             CIE_TAG_BYTES);
+    }
     entry->tag_known = 1;
     memcpy(entry->tag, tag, CIE_TAG_BYTES);
     errors += nonce_check(time, "memory W", access->id, addr, session, iv);
@@ -665,8 +694,28 @@ static void tag_line_target(const cie_ctr_layout_t *layout, uint64_t tag_line, u
   *line_addr = (layout->prot_base >> LINE_SHIFT) + global;
 }
 
-/* Every strobed tag must be the tag of the last data write of its line, or of one still on
- * its way to memory, which is then checked when it arrives. */
+static int ctr_tag_of_line(const line_entry_t *entry, const uint8_t tag[CIE_TAG_BYTES])
+{
+  unsigned kept = entry->tag_history_count < CTR_TAG_HISTORY ? entry->tag_history_count
+                                                             : CTR_TAG_HISTORY;
+  unsigned index;
+
+  if (!entry->tag_known) {
+    return 0;
+  }
+  if (memcmp(entry->tag, tag, CIE_TAG_BYTES) == 0) {
+    return 1;
+  }
+  for (index = 0; index < kept; index++) {
+    if (memcmp(entry->tag_history[index], tag, CIE_TAG_BYTES) == 0) {
+      return 1;
+    }
+  }
+  return 0;
+}
+
+/* Every strobed tag must be the tag of a data write of its line, or of one still on its way to
+ * memory, which is then checked when it arrives. */
 static unsigned ctr_tag_write(uint64_t time, const mem_access_t *access,
                               const cie_ctr_layout_t *layout, uint64_t tag_line)
 {
@@ -695,7 +744,10 @@ static unsigned ctr_tag_write(uint64_t time, const mem_access_t *access,
       ctr_unchecked++;
       continue;
     }
-    if (entry->tag_known && memcmp(entry->tag, tag, CIE_TAG_BYTES) == 0) {
+    /* A copy of the tag line taken before the line's last write can reach memory after it, while
+     * the newer copy stays on chip, so an earlier tag of the line is accepted too. */
+    if (ctr_tag_of_line(entry, tag)) {
+      entry->tag_pending = 0;
       continue;
     }
     entry->tag_pending = 1;
@@ -1171,6 +1223,9 @@ static void run_attach(run_t *run)
   run->either = !run->fault && attr.key_either;
   run->wait_state = run->fault ? CIE_WAIT_NONE : attr.key_wait;
   run->key_generation = attr.key_generation;
+  if (attr.key_new && !run->fault) {
+    ctr_key_install();
+  }
   memcpy(run->key1, attr.key1, CIE_KEY_BYTES);
   memcpy(run->key2, attr.key2, CIE_KEY_BYTES);
 
@@ -1180,6 +1235,9 @@ static void run_attach(run_t *run)
     cie_regs_ctr_looked_up();
     ctr_line(run->line_addr);
     run->ctr_pristine = !entry->ctr_written;
+    if (!ctr_key_cached(ctr_page(run->line_addr), run)) {
+      ctr_key_install();
+    }
     if (ctr_key_may_wait(run)) {
       run->either = 1;
       /* a line answered SLVERR after waiting through the alarm logs a key-wait fault */
@@ -2386,6 +2444,9 @@ unsigned cie_model_mem_ar(uint64_t time, unsigned id, uint64_t addr, unsigned le
     int kind;
 
     errors += ctr_side_kind(time, "memory AR", id, addr, &layout, &kind, &level, &index);
+    if (kind == CIE_META_BLOCK || kind == CIE_META_NODE) {
+      ctr_key_install();
+    }
     mem_queue_push(&mem_read_queue[id % MEM_IDS], access);
     return errors;
   }
@@ -2651,6 +2712,9 @@ unsigned cie_model_mem_aw(uint64_t time, unsigned id, uint64_t addr, unsigned le
     int kind;
 
     errors += ctr_side_kind(time, "memory AW", id, addr, &layout, &kind, &level, &index);
+    if (kind == CIE_META_BLOCK || kind == CIE_META_NODE) {
+      ctr_key_install();
+    }
   } else {
     mem_write_match(access, entry);
   }

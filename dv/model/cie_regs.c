@@ -78,8 +78,7 @@
 #define FAULT_LOST_MAX 65535u
 #define FAULT_RECORDS 64u
 
-/* The specification does not say how soon after a line's response its fault shows in the log,
- * so an entry is only taken as logged this long after the response (scoreboard time, ns). */
+/* A request's fault entry must be in the log this long after its line's response (ns) */
 #define FAULT_SETTLE_TIME 40u
 
 /* A healthy raw bit never holds one value this long, a stuck one trips the repetition test. */
@@ -530,6 +529,7 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
   attr.key_fault = 0;
   attr.key_either = 0;
   attr.key_wait = CIE_WAIT_NONE;
+  attr.key_new = 0;
   attr.key_generation = 0;
 
   if (area_hit(AREA_CTR, addr) || area_hit(AREA_TAG, addr) || area_hit(AREA_TREE, addr)) {
@@ -559,6 +559,7 @@ cie_line_attr_t cie_regs_lookup(uint64_t line_addr)
     if (keys.alarm_possible && !key->pair_used && key->state != KEY_EMPTY) {
       attr.key_wait = key->state == KEY_READY ? CIE_WAIT_ALARM : CIE_WAIT_MIXED;
     }
+    attr.key_new = !key->pair_used;
     attr.key_generation = key->generation;
     memcpy(attr.key1, key->key1, CIE_KEY_BYTES);
     memcpy(attr.key2, key->key2, CIE_KEY_BYTES);

@@ -50,6 +50,7 @@ typedef struct {
   int key_fault;
   int key_either;
   int key_wait;
+  int key_new;
   unsigned key_generation;
   uint8_t key1[32];
   uint8_t key2[32];

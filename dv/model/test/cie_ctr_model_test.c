@@ -724,7 +724,8 @@ static void test_unknown_epoch(const char *build)
 }
 
 /* A health alarm leaves a write on a page without a session key free to fail at the key-wait
- * limit, while a page whose key has served a response must still complete. */
+ * limit, while a page whose key has served a response must still complete until another key
+ * may have replaced it in the page-key cache. */
 static void hold_entropy(int stuck)
 {
   for (unsigned cycle = 0; cycle < 64; cycle++) {
@@ -748,15 +749,25 @@ static void test_alarm_wait(const char *build)
   errors = bring_up(0x41, 1);
   errors += full_write(2, base + 0x40, plain, 0, 1);
   hold_entropy(1);
+  errors += refused_write(2, base + 0x80, plain);
+  snprintf(name, sizeof name, "%s: write on a page with its key refused during an alarm is caught",
+           build);
+  expect_caught(name, errors);
+  cie_model_reset(tick());
+  dram_count = 0;
+
+  errors = bring_up(0x43, 1);
+  errors += full_write(2, base + 0x40, plain, 0, 1);
+  hold_entropy(1);
   errors += refused_write(2, base + 0x3040, plain);
   snprintf(name, sizeof name, "%s: write on a page without its key may fail during an alarm",
            build);
   expect(name, errors + cie_model_final(tick()), 0);
 
   errors = refused_write(2, base + 0x80, plain);
-  snprintf(name, sizeof name, "%s: write on a page with its key refused during an alarm is caught",
-           build);
-  expect_caught(name, errors);
+  snprintf(name, sizeof name,
+           "%s: write on a page whose key another derivation may have replaced may fail", build);
+  expect(name, errors + cie_model_final(tick()), 0);
   cie_model_reset(tick());
   dram_count = 0;
 
