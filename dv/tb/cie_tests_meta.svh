@@ -76,16 +76,32 @@ function void meta_forget_lines();
   ctr_key_open.delete();
 endfunction
 
-// Counter-mode requests already accepted may complete or fail once the tree is initialized
+// Counter-mode requests already accepted may complete or fail once the tree is initialized. A
+// write that was counted for the nonce set when it was accepted is taken back, because a dropped
+// write adds no pair.
 function void meta_drop_in_flight();
   for (int id = 0; id < 2 ** AXI_ID_W; id++) begin
     foreach (llc.reads_out[id][index]) begin
       if (meta_in_window(llc.reads_out[id][index].addr)) llc.reads_out[id][index].either = 1'b1;
     end
     foreach (llc.writes_out[id][index]) begin
-      if (meta_in_window(llc.writes_out[id][index].addr)) llc.writes_out[id][index].either = 1'b1;
+      cie_axi_txn txn = llc.writes_out[id][index];
+      if (!meta_in_window(txn.addr) || txn.either) continue;
+      if (txn.exp_bresp == AXI_RESP_OKAY) ctr_write_runs -= meta_line_runs(txn);
+      txn.either = 1'b1;
     end
   end
+endfunction
+
+function int unsigned meta_line_runs(cie_axi_txn txn);
+  int unsigned runs = 0;
+  line_addr_t  previous = '1;
+  foreach (txn.beat_addr[beat]) begin
+    line_addr_t line = line_of(txn.beat_addr[beat]);
+    if (beat == 0 || line != previous) runs++;
+    previous = line;
+  end
+  return runs;
 endfunction
 
 function bit meta_in_window(addr_t address);
@@ -236,15 +252,15 @@ task meta_read_pool();
   env.wait_idle();
 endtask
 
-// Faults raised by the metadata engine: internal, no AXI ID, no write bit, metadata line address.
-// The key slot of such an entry is not specified, so it is not compared.
+// Faults raised by the metadata engine: internal, no AXI ID, no write bit, the tree key slot and
+// the metadata line address
 task meta_expect_fault(line_addr_t line, bit [3:0] kind, string step);
   bit [31:0] count;
   bit [31:0] data0;
   bit [31:0] data1;
   addr_t address = {line, 6'd0};
-  bit [31:0] expected1 = {1'b1, 1'b1, 2'b00, kind, 1'b0, 7'd0, 8'd0, address[39:32]};
-  bit [31:0] mask = 32'hFF80_FFFF;
+  bit [31:0] expected1 = {1'b1, 1'b1, 2'b00, kind, 1'b0, 7'(KEY_IDS), 8'd0, address[39:32]};
+  bit [31:0] mask = 32'hFFFF_FFFF;
   env.reg_read(REG_FAULT_COUNT, count);
   cie_report::check(
       count[4:0] != 0, $sformatf(
