@@ -898,6 +898,12 @@ updated. A tag line that is being written back is still used by lookups
 until memory has answered its write, and a fetch or a second write-back of
 that tag line waits until then, so a stale copy is never read back.
 
+A data line is checked against the copy of its tag line that the engine
+holds. A tag changed in DRAM while its tag line is on chip is therefore not
+seen at once. It is caught by the first read of the data line after the tag
+line has been fetched again, unless the engine has written that tag over it
+in between.
+
 Tree
 ----
 
@@ -1291,7 +1297,12 @@ AES-256_W(D(1))`` and ``K2 = AES-256_W(D(2)) || AES-256_W(D(3))``. Block
 
 Only a finished session key leaves the masked unit, recombined. It is kept
 in the page-key cache until its slot is zeroized, its page moves to a new
-major, or the tree is initialized.
+major, the tree is initialized, or the cache needs its entry. The page-key
+cache holds 128 entries in the large build and 48 in the small build, shared
+by page keys, XTS key pairs and the keys of counter block and node tags, and
+it replaces an unpinned entry when a new key needs room. Which entry it
+replaces is not specified, so any later derivation can evict a page key, and
+the next request on that page then waits for it again.
 
 Generations
 -----------
@@ -1374,6 +1385,11 @@ STATUS.tree_init_busy set:
    back, and a new tree epoch is drawn from the DRBG.
 5. The root is cleared to all zero and STATUS.tree_failed clears.
    STATUS.tree_ready is set and STATUS.tree_init_busy clears.
+
+A counter-mode request whose AR or AW handshake comes in a cycle after the
+one in which the TREE_CMD write completes (PREADY high in its access phase)
+is new and gets SLVERR. A request accepted in that cycle or earlier is in
+flight, so it completes or gets SLVERR as in steps 1 and 2.
 
 Every line in the window then reads as zero. XTS and bypass traffic keeps
 running through the initialization. Before counter-mode traffic can run
@@ -1474,6 +1490,12 @@ and a fault of type 8 is logged. Cycles in which derivation runs normally
 are not counted, so a queue of ordinary derivations never triggers the
 limit.
 
+A request held behind the re-encryption job of its page does not count
+while it is held. The job counts for its own derivation, and only the
+triggering write gets SLVERR when the job reaches the limit. The held
+request counts again once the job has ended and it waits for a page key of
+its own.
+
 
 Errors
 ======
@@ -1560,10 +1582,19 @@ entry that arrives while the log holds 16 entries is lost even if a pop
 takes effect in the same cycle. Writing one to FAULT_POP bit 1 clears the
 lost count. Entries lost in the cycle of the clear are counted after it.
 
+An entry raised by a request is in the log, and IRQ_STATUS bit 1 is set,
+no later than 18 cycles (40 ns) after the last R beat of its run or the B of
+its burst is accepted. A read of FAULT_COUNT that starts after that shows
+it.
+
 An entry raised by the metadata engine or by a re-encryption job, rather
 than by a request, has the internal bit set and its AXI ID and write bit
 zero. Its address is the address of the metadata line or data line
-concerned.
+concerned. An entry of type 2, 3 or 4 carries the address of the counter
+block, tree node or tag line whose fetch or check failed, and an entry of
+type 7 carries the address of the parent node whose fetch failed. These four
+types carry the tree key slot number (64 or 16) in their key slot field,
+because the metadata belongs to the tree rather than to a key ID.
 
 Interrupt
 ---------
@@ -1609,7 +1640,9 @@ The traffic and miss counters are 32-bit, read-only, and wrap around. A
 reset clears them. The traffic counters count line runs as defined under
 `Line runs`_, so a WRAP burst that visits its first line twice counts two.
 They are incremented when the run's response leaves (the last R beat of the
-run, or the line's completion for a write). The hit and miss counters depend
+run, or the line's completion for a write). A run is counted at the latest
+by the end of the cycle in which that R beat or the burst's B is accepted, so
+a counter read whose APB setup phase comes in a later cycle shows it. The hit and miss counters depend
 on the metadata cache contents, which this specification does not fix, so a
 test can check their sums but not their split.
 

@@ -323,7 +323,8 @@ and tree initialization are not built (``dv/tests/cases/known_failures.txt``).
 So is health_alarm, because its reads on key 1 reach the key-wait limit and
 the model then expects their faults of type 8 in the log.
 The model takes a fault entry as logged 40 ns after the response of its
-line, and faults whose windows overlap may appear in either order.
+line, the bound given in the interface specification, and faults whose
+windows overlap may appear in either order.
 
 The overflow tests (ctr_overflow_*, murphi_overflow_*, alarm_during_overflow
 and zeroize_during_overflow) are known failures while overflow
@@ -334,7 +335,8 @@ specification (section Errors) requires SLVERR.
 
 The model checks every counter read over APB. It predicts the six traffic
 counters within bounds that close when the engine is idle, because a run is
-counted when its response leaves. It counts the re-encryption jobs whose
+counted when its response leaves. The lower bound of a read holds the runs
+answered before its APB setup cycle. It counts the re-encryption jobs whose
 triggering write it has seen, and accepts CNT_OVERFLOWS one above that
 count, because a job commits before its triggering write reaches memory.
 The metadata counters depend on the metadata cache contents, so the model
@@ -389,7 +391,14 @@ the model stops predicting counter-mode outcomes and the fault log until the
 next tree initialization. The tests then check the attacked request, the
 fault log entry and the clean lines themselves. An entry raised by the
 metadata engine is checked for its type, its metadata line address, the
-internal bit and a zero AXI ID and write bit. Its key slot is not compared.
+internal bit, a zero AXI ID and write bit, and the tree key slot number.
+
+During a health alarm the model lets a counter-mode request wait for its
+page key, and fail at the key-wait limit, unless that key has served a
+response since the last event that could have replaced it in the page-key
+cache. Such events are the first use of another page key or XTS key pair
+and every counter block or tree node access to memory, because the
+specification does not fix the cache's victim.
 
 .. list-table::
    :header-rows: 1
@@ -442,7 +451,9 @@ internal bit and a zero AXI ID and write bit. Its key slot is not compared.
        put back (first test only). After TREE_CMD the line reads as zero.
    * - tree_init_under_traffic
      - Three initializations under counter-mode traffic on two keys.
-       Requests in flight may complete or fail, later ones are refused, and
+       Requests in flight may complete or fail, requests accepted in any
+       cycle after the one in which the TREE_CMD write completes are
+       refused, and
        after the keys are loaded again the same lines read as zero and are
        written under the new epoch with no repeated nonce.
    * - xts_across_tree_init
@@ -561,6 +572,18 @@ when ``make perf`` stops at a missed target.
      - Counter-mode read latency over 64 single-line reads of written lines
        with resident metadata
      - The maximum is above the target
+   * - perf_ctr_distinct
+     - Counter-mode streaming reads and writes over every line of MDC_LINES
+       / 2 written pages spaced 512 pages apart, whose counter blocks and L1
+       to L3 nodes need about twice the metadata cache, as a share of bypass
+       over as many lines
+     - Never, a known limit without a target
+   * - perf_ctr_new_page
+     - Counter-mode streaming reads and writes into 64 pages each that were
+       never touched since the tree was initialized, so every page derives
+       its key, as a share of bypass over as many lines. The written pages
+       are then read back.
+     - Never, a known limit without a target
 
 Read latency is counted from the last memory R beat of a line to the last
 LLC R beat of the same read, with one read in flight at a time.
