@@ -1228,6 +1228,11 @@ task meta_tag_traffic(bit hold_one, bit fetch_held);
   ctr_read_back(base, 64);
   ctr_expect_log_empty("after the tag-line evictions");
   ctr_finish();
+
+  // A tag-line write-back issued near the end still waits for its delayed B, which the
+  // scoreboard requires before the test ends.
+  for (int cycle = 0; cycle < 2000 && !dram.idle(); cycle++) env.wait_cycles(1);
+  cie_report::check(dram.idle(), "memory accesses still open 2,000 cycles after the last response");
 endtask
 
 task tag_line_evict_refetch();
