@@ -1173,7 +1173,10 @@ task perf_ctr_distinct();
   if (!ready) return;
   env.set_region(1, first_page, first_page + pages * stride_pages - 1, POLICY_CTR, 8'd0);
   cie_report::info($sformatf("fill %0d pages spaced %0d pages apart", pages, stride_pages));
-  foreach (ctr_pages[page]) ctr_fill(ctr_pages[page], 64);
+  foreach (ctr_pages[page]) begin
+    ctr_fill(ctr_pages[page], 64);
+    if (page % 16 == 15) cie_report::info($sformatf("%0d pages written", page + 1));
+  end
 
   cie_report::info("streams over the written pages");
   ctr_page_stream("counter", "distinct reads", ctr_pages, 1'b0, 1'b1, ctr_rate[0]);
