@@ -72,6 +72,8 @@ Built and tested:
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` |
 | Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 56.4%, 56.2% and 56.3%, target missed | 95.0%, 56.2% and 59.2%, writes and mix below target | `make perf` |
+| Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
+| Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree, before the key store and page-key cache register stages (target 0) | −2,241.2 ps and −1,920.6 ps, target missed | −83.5 ps and +340.6 ps | `make synth` |
 | Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | not read | 4.8% | `make synth` |
@@ -84,7 +86,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The latency rows and the counter-mode bandwidth row were measured by running those perf tests one at a time (`dv/tb/run_test.sh` with the cases of `dv/tests/cases/perf.txt`) on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The latency rows and the counter-mode bandwidth row were measured by running those perf tests one at a time (`dv/tb/run_test.sh` with the cases of `dv/tests/cases/perf.txt`) on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. The distinct-line and new-page rows were measured on this tree by running perf_ctr_distinct and perf_ctr_new_page one at a time in the same way. The distinct-line streams cover every line of MDC_LINES / 2 written pages (128 in the large build, 32 in the small build) spaced 512 pages apart, so that their counter blocks and L1 to L3 nodes need about twice the metadata cache. The new-page streams cover 64 pages each. Reads of never-written lines can pass bypass on the small build, because the engine does not read every such line from memory before it answers with zeros. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
@@ -124,12 +126,13 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache stop with the tracker checker's progress assertion (an entry busy for 100,000 cycles) on both builds. The engine keeps working, but too slowly and unfairly: one walk or one chain runs at a time, a chain takes 3,000 to 5,000 cycles (about 560 cycles a level in the tag step, thought to be a page-key derivation for each node tag key, not confirmed), and the waiting entries are replayed lowest index first, so high-numbered entries can wait for a walk past the bound. The write-back side is therefore exercised only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
 - `xts_zeroize_under_load` fails on the large build with seed kyanite, an XTS regression of this release: after a zeroize under load and a reload, two reads of line 0x00400047c0 return the line's blocks 2 and 3 different from the model. The test passes on a tree with the re-encryption job alone and on a tree with the counter-mode bandwidth and latency changes of the tracker alone, and fails with both. It is listed in `dv/tests/cases/known_failures.txt` and not yet diagnosed.
-- Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit; the model counts no committed job and leaves writes unchecked, not yet diagnosed), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
+- Other known failing top-level tests, run by `make test` and reported as known failures: zeroize_during_overflow (a zeroize after the job's commit; the model counts no committed job and leaves writes unchecked, not yet diagnosed) and murphi_pipe_early_increment on the small build with seed magnesite. In that test the metadata engine logs a fault of type 7 for a tree node during a health alarm and the tree enters the failed state, where the specification lets a request wait through the alarm for its key and keeps type 7 for a failed parent fetch of a chain. It is thought to be the tagger's no_key answer during a chain, which the engine treats as a discarded chain (see the first item).
 - The re-encryption job takes the AES lanes, the GHASH data port and the memory port only in cycles the tracker entries leave free, so heavy traffic on other pages can delay a job without bound while the requests on its page wait. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
 - Counter-mode bandwidth targets missed (`make perf`). On the small build, streaming writes reach 56.2% of bypass and the even mix 59.2%, against 90%. The tracker's lane sequencer runs both the encryption of a write line and a second pass that reads the landed ciphertext back from the output buffer for GHASH, so a write line takes eight sequencer cycles where the channel moves a line every 4.5. Hashing each ciphertext beat as it lands would remove the second pass, but it needs the line's H powers at landing and a free GHASH data port cycle, which counter-mode read beats also take. On the large build every keystream op reads the page key from the data bank, and every counter-mode read beat reads its H powers from the same port, which limits counter-mode reads to one line every two cycles until the keystream takes K from the issue-bank read of E(J0).
+- The large build's `perf_ctr_distinct` did not finish within 2,400 s of wall-clock time on the shared machine, still filling its 128 written pages spaced 512 pages apart, so the large build's distinct-line figure is not measured. On the small build the same test passes, and filling its 32 pages takes about 2,100 cycles a page against 290 for bypass, because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. It is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` is long rather than stalled. It runs about 202,000 cycles, which took 359 s here and can pass the runner's 600 s limit (`TB_TIMEOUT`) on a loaded machine. All three counter-mode streams run at one line every two cycles on that build.
 - `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The large build has not been synthesized since the integration: its first run stopped after 41 minutes at the array check on the metadata cache's two tag arrays, which are now packed, and no second run was made. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
@@ -137,5 +140,5 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: coverage, formal proofs, `make pnr`, the gate-level run from X, and the TVLA leakage check. The cover points of `doc/test_plan.rst` are listed but not measured.
-- The specification leaves open questions raised by the tests, among them how soon a fault entry must be visible after its response, whether a flipped tag in DRAM must be caught while its tag line is held on chip, from which cycle after the TREE_CMD write a new counter-mode request is refused, which key slot and address an internal fault entry of types 2, 3, 4 and 7 carries, whether a request held behind a re-encryption job counts key-wait cycles, and how soon a traffic counter shows a run. The tests take the readings stated in `doc/test_plan.rst`.
+- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes after the cycle of the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The one metadata entry seen so far, the type 7 entry of murphi_pipe_early_increment on the small build, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
