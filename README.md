@@ -72,7 +72,7 @@ Built and tested:
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` |
 | Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 56.4%, 56.2% and 56.3%, target missed | 95.0%, 56.2% and 59.2%, writes and mix below target | `make perf` |
-| Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
+| Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree, before the key store and page-key cache register stages (target 0) | −2,241.2 ps and −1,920.6 ps, target missed | −83.5 ps and +340.6 ps | `make synth` |
@@ -132,7 +132,7 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 - The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
 - Counter-mode bandwidth targets missed (`make perf`). On the small build, streaming writes reach 56.2% of bypass and the even mix 59.2%, against 90%. The tracker's lane sequencer runs both the encryption of a write line and a second pass that reads the landed ciphertext back from the output buffer for GHASH, so a write line takes eight sequencer cycles where the channel moves a line every 4.5. Hashing each ciphertext beat as it lands would remove the second pass, but it needs the line's H powers at landing and a free GHASH data port cycle, which counter-mode read beats also take. On the large build every keystream op reads the page key from the data bank, and every counter-mode read beat reads its H powers from the same port, which limits counter-mode reads to one line every two cycles until the keystream takes K from the issue-bank read of E(J0).
-- The large build's `perf_ctr_distinct` did not finish within 2,400 s of wall-clock time on the shared machine, still filling its 128 written pages spaced 512 pages apart, so the large build's distinct-line figure is not measured. On the small build the same test passes, and filling its 32 pages takes about 2,100 cycles a page against 290 for bypass, because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. It is listed in `dv/tests/cases/known_failures.txt`.
+- The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` is long rather than stalled. It runs about 202,000 cycles, which took 359 s here and can pass the runner's 600 s limit (`TB_TIMEOUT`) on a loaded machine. All three counter-mode streams run at one line every two cycles on that build.
 - `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The large build has not been synthesized since the integration: its first run stopped after 41 minutes at the array check on the metadata cache's two tag arrays, which are now packed, and no second run was made. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
