@@ -72,6 +72,8 @@ Built and tested:
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` |
 | Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 56.4%, 56.2% and 56.3%, target missed | 95.0%, 56.2% and 59.2%, writes and mix below target | `make perf` |
+| Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
+| Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree, before the key store and page-key cache register stages (target 0) | −2,241.2 ps and −1,920.6 ps, target missed | −83.5 ps and +340.6 ps | `make synth` |
 | Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | not read | 4.8% | `make synth` |
@@ -84,7 +86,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The latency rows and the counter-mode bandwidth row were measured by running those perf tests one at a time (`dv/tb/run_test.sh` with the cases of `dv/tests/cases/perf.txt`) on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The latency rows and the counter-mode bandwidth row were measured by running those perf tests one at a time (`dv/tb/run_test.sh` with the cases of `dv/tests/cases/perf.txt`) on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. The distinct-line and new-page rows were measured on this tree by running perf_ctr_distinct and perf_ctr_new_page one at a time in the same way. The distinct-line streams cover every line of MDC_LINES / 2 written pages (128 in the large build, 32 in the small build) spaced 512 pages apart, so that their counter blocks and L1 to L3 nodes need about twice the metadata cache. The new-page streams cover 64 pages each. Reads of never-written lines can pass bypass on the small build, because the engine does not read every such line from memory before it answers with zeros. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
@@ -130,12 +132,13 @@ The top-level testbench is written as one C++ file per generated class file (`--
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most of them at the tracker checker's progress assertion (an entry busy for 100,000 cycles). The limit is the masked derivation unit, which is busy almost every cycle in these tests. Every counter block and node has its own tag key, so a walk or chain needs one derivation (510 cycles) for each level that it verifies or tags and that the page-key cache does not hold, and these derivations share the unit with the tracker's page keys. In meta_footprint_random on the large build (seed stibnite), traced up to cycle 119,500, the unit ran 207 derivations with the previous release's order and 212 with the current one. With the previous order, 63 of 64 tree-key lookups missed the page-key cache and a chain took 7,162 cycles on average (3,003 to 18,899) for 5.4 levels. The longest chain waited 18,322 cycles for its block tag, because derivations were started lowest cache entry first and its entry sat behind 32 page keys. Tree keys and page keys now take turns at the unit, and the page-key cache replaces its entries with a clock hand instead of lowest entry first. Over the same cycles a chain then took 7,333 cycles on average (6,261 to 8,294) for 7.2 levels, about 1,000 cycles a level, and 4 of 53 tree-key lookups hit. Chains no longer wait behind queued page keys, but they are not shorter on average, because a page that is touched again has lost its tree keys. Page keys make up about 70% of the derivations, and in both traces up to 40 keys waited for the unit at once (about 21,000 cycles of work), so a tracker entry that misses its page key can also wait for a long time. These figures come from `$display` probes of the chain state and the page-key cache in a scratch copy of the tree, not from a make target. Waiting lookups are now replayed from the entry after the one that started the last walk, so walks go round the waiting entries. With these changes all eighteen tests still fail on the small build. Sixteen stop at the progress assertion (meta_footprint_random at cycle 429,225 and murphi_chain_reservation at cycle 160,126, for example), and walk_vs_sibling_eviction and murphi_tree_failed stop earlier at the testbench's own limit of 20,000 cycles without a response, with 27 writes outstanding (at cycles 74,720 and 57,579). On the large build meta_footprint_random stops at the progress assertion at cycle 180,537 in the probed copy, and walk_vs_sibling_eviction stops at the testbench's limit at cycle 122,096 with 67 writes outstanding, where the previous release stopped at the progress assertion at cycle 123,591. The other sixteen were not run on the large build. Taking turns at the unit has a cost: in a scratch build that starts derivations lowest cache entry first but keeps the other changes, walk_vs_sibling_eviction on the small build runs to cycle 136,109 before the progress assertion, because page keys then wait less. The previous release stops there at cycle 104,573. The write-back side is exercised in full only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
 - `xts_zeroize_under_load` fails on the large build with seed kyanite. After a zeroize under load and a reload, two reads of line 0x00400047c0 return bytes 0 to 31 (blocks 0 and 1) different from the model. A cycle trace of the tracker entries on that line shows the tracker following the zeroize table: a partial write with ID 0x38 over bytes 0 to 31 had not started its encryption and was answered SLVERR without a memory write, while a later whole-line write with ID 0x10 had started its encryption 140 cycles before the zeroize, so it completed with OKAY and wrote DRAM. The reads return the data of that write, and the model expects the old bytes 0 to 31 from before the dropped partial write. The model has not been changed, so the test stays in `dv/tests/cases/known_failures.txt`.
-- Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit, on both builds: the test checks for one committed job in all, where CNT_OVERFLOWS and the model both count two because the reload write of round 0 overflowed as well, the DRAM contents of the triggering line after the reload differ from the model's image at counter (2, 0), which is not yet diagnosed, and the model cannot check the 29 job writes made after the zeroize. In the tracker's own testbench a zeroize three cycles after the commit lets the triggering write and the job complete), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
+- Other known failing top-level tests, run by `make test` and reported as known failures: zeroize_during_overflow (a zeroize after the job's commit; the model counts no committed job and leaves writes unchecked, not yet diagnosed) and murphi_pipe_early_increment on the small build with seed magnesite. In that test the metadata engine logs a fault of type 7 for a tree node during a health alarm and the tree enters the failed state, where the specification lets a request wait through the alarm for its key and keeps type 7 for a failed parent fetch of a chain. It is thought to be the tagger's no_key answer during a chain, which the engine treats as a discarded chain (see the first item).
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
 - Counter-mode bandwidth targets missed (`make perf`). On the small build, streaming writes reach 56.2% of bypass and the even mix 59.2%, against 90%. The tracker's lane sequencer runs both the encryption of a write line and a second pass that reads the landed ciphertext back from the output buffer for GHASH, so a write line takes eight sequencer cycles where the channel moves a line every 4.5. Hashing each ciphertext beat as it lands would remove the second pass, but it needs the line's H powers at landing and a free GHASH data port cycle, which counter-mode read beats also take. On the large build every keystream op reads the page key from the data bank, and every counter-mode read beat reads its H powers from the same port, which limits counter-mode reads to one line every two cycles until the keystream takes K from the issue-bank read of E(J0).
+- The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` is long rather than stalled. It runs about 202,000 cycles, which took 359 s here and can pass the runner's 600 s limit (`TB_TIMEOUT`) on a loaded machine. All three counter-mode streams run at one line every two cycles on that build.
 - `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The large build has not been synthesized since the integration: its first run stopped after 41 minutes at the array check on the metadata cache's two tag arrays, which are now packed, and no second run was made. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
@@ -143,5 +146,5 @@ The top-level testbench is written as one C++ file per generated class file (`--
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: coverage, formal proofs, `make pnr`, the gate-level run from X, and the TVLA leakage check. The cover points of `doc/test_plan.rst` are listed but not measured.
-- The specification leaves open questions raised by the tests, among them how soon a fault entry must be visible after its response, whether a flipped tag in DRAM must be caught while its tag line is held on chip, from which cycle after the TREE_CMD write a new counter-mode request is refused, which key slot and address an internal fault entry of types 2, 3, 4 and 7 carries, whether a request held behind a re-encryption job counts key-wait cycles, and how soon a traffic counter shows a run. The tests take the readings stated in `doc/test_plan.rst`.
+- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes after the cycle of the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The one metadata entry seen so far, the type 7 entry of murphi_pipe_early_increment on the small build, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
