@@ -107,6 +107,12 @@ module cie_tracker_xts
 
   localparam beat_idx_t LAST_BEAT = beat_idx_t'(BEATS - 1);
 
+  // Size the write hash queue to cover the lane latency, so that a write
+  // stream is never held by its credit.
+  localparam int unsigned HQ_DEPTH = 16;
+  localparam int unsigned HQ_PTR_W = $clog2(HQ_DEPTH);
+  localparam int unsigned HQ_COUNT_W = $clog2(HQ_DEPTH + 1);
+
   // every line holds exactly BEATS x AES_LANES blocks
   if (DATA_W != AES_LANES * 128) begin : gen_lane_check
     $error("each data beat must fill the AES data lanes");
@@ -142,14 +148,43 @@ module cie_tracker_xts
   data_t post_plain;
 
   logic ghash_valid_q;
-  logic ghash_buf_q;
+  logic ghash_queue_q;
+  logic ghash_queue_held_q;
   trk_idx_t ghash_idx_q;
   beat_idx_t ghash_beat_q;
   data_t ghash_data_q;
   data_t ghash_data;
 
-  logic ks_key_load;
-  key256_t ks_key_q;
+  trk_vec_t key_held_q;
+  trk_vec_t key_ok;
+  trk_vec_t hash_vec;
+  trk_vec_t lane_cand;
+  trk_vec_t lane_grant;
+  logic key_rd_en;
+  key256_t ctr_key;
+
+  logic hq_push;
+  logic hq_valid;
+  logic hq_go;
+  logic hq_port;
+  logic hq_held;
+  logic hq_full;
+  trk_idx_t hq_idx;
+  beat_idx_t hq_beat;
+  logic [HQ_PTR_W-1:0] hq_wr_ptr_q;
+  logic [HQ_PTR_W-1:0] hq_rd_ptr_q;
+  logic [HQ_COUNT_W-1:0] hq_reserved_q;
+  // The slot credit keeps the queue from filling, so its ready and count are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic hq_ready;
+  logic [HQ_COUNT_W-1:0] hq_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  data_t hq_data;
+  logic hpow_load_q;
+  logic hpow_valid_q;
+  trk_idx_t hpow_idx_q;
+  ctr_data_key_t hpow_q;
+
   logic rbeat_powers_held;
   logic rbeat_port;
   logic powers_load_q;
@@ -159,7 +194,6 @@ module cie_tracker_xts
   logic ghash_held_q;
   ctr_data_key_t ghash_powers;
   logic enc_port;
-  logic cpost_merge;
   logic busy_free;
   logic fresh_free;
 
@@ -212,17 +246,16 @@ module cie_tracker_xts
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Decide whether a lane op of this kind may issue its beat in this cycle.
-  // The post read of a counter-mode write takes the input buffer, and the
-  // output buffer only when the write merges into an old line.
-  function automatic logic lanes_free(enc_kind_e kind, logic first_beat, logic beat_in,
-                                      logic beat_decrypt, logic beat_port, logic post_read,
-                                      logic post_merge);
+  // The post read of a counter-mode write takes the input buffer. A write
+  // beat also needs a free slot in the hash queue.
+  function automatic logic lanes_free(enc_kind_e kind, logic beat_in, logic beat_decrypt,
+                                      logic beat_port, logic post_read, logic queue_full);
     logic port;
     logic land;
-    port = (kind != ENC_CTR_KS) || first_beat;
+    port = (kind == ENC_XTS);
     land = (kind != ENC_CTR_KS);
     return !(beat_in && (beat_decrypt || (port && beat_port) || land)) &&
-           !(post_read && (kind == ENC_XTS)) && !(post_merge && (kind == ENC_CTR_HASH));
+           !(post_read && (kind == ENC_XTS)) && !(queue_full && (kind == ENC_CTR_WRITE));
   endfunction
 
   // pick one tweak per cycle
@@ -301,18 +334,56 @@ module cie_tracker_xts
       .rd_data_o(tweak_post)
   );
 
+  // Keep the page key of each counter-mode entry from the issue-bank read of
+  // its J0, so that keystream and write ops leave the data bank to the H powers.
+  cie_ram_1r1w #(
+      .WIDTH($bits(key256_t)),
+      .DEPTH(TRACKERS)
+  ) u_ctr_key_buf (
+      .clk_i    (clk_i),
+      .wr_en_i  (side_valid_q && side_ctr_q),
+      .wr_addr_i(side_idx_q),
+      .wr_data_i(pkc_trk_issue_key_i),
+      .rd_en_i  (key_rd_en),
+      .rd_addr_i(enc_cur_idx),
+      .rd_data_o(ctr_key)
+  );
+
+  // An entry's key is held from the cycle after its write until its next J0
+  // is picked. A new phase clears tweak_issued, which drops the old key.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_held_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        key_held_q[i] <= entry_ctl_i[i].tweak_issued && !tweak_grant_o[i] &&
+                         (key_held_q[i] || (side_valid_q && side_ctr_q && (side_idx_q == trk_idx_t'(i))));
+      end
+    end
+  end
+
+  // Split the counter-mode candidates. A write whose ciphertext has landed
+  // is hashed from the hash queue and takes no lane, so its pick is only
+  // marked. Keystream and write ops wait for their page key.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      key_ok[i] = key_held_q[i] && entry_ctl_i[i].tweak_issued;
+      hash_vec[i] = entry_ctl_i[i].ctr && entry_ctl_i[i].incr_done && entry_ctl_i[i].enc_started;
+      lane_cand[i] = enc_cand_i[i] && !hash_vec[i] && (!entry_ctl_i[i].ctr || key_ok[i]);
+    end
+  end
+
+  assign enc_grant_o = lane_grant | (enc_cand_i & hash_vec);
+
   // Ops that land in the output buffer take the lanes only in cycles without
   // a memory read beat. Every cycle then starts at most one landing, which
   // bounds the direct landing skid. A counter-mode write reads its plaintext
   // at post time, which holds the buffer reads for that cycle. Keystream ops
   // land in their own buffer and read no line buffer, so they run beside
-  // counter-mode and bypass read beats and need the data bank only for
-  // their first beat.
+  // counter-mode and bypass read beats.
   assign cpost = aes_trk_post_valid_i && post_tag.cwrite;
-  assign cpost_merge = cpost && entry_ctl_i[post_idx].partial && !entry_ctl_i[post_idx].ctr_zero;
-  assign busy_free = lanes_free(
-      enc_kind_q, enc_beat_q == '0, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, cpost_merge
-  );
+  assign hq_full = (hq_reserved_q == HQ_COUNT_W'(HQ_DEPTH));
+  assign busy_free = lanes_free(enc_kind_q, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, hq_full);
   assign busy_go = enc_busy_q && busy_free;
   assign enc_last = (enc_beat_q == LAST_BEAT);
   assign enc_pick_en = !enc_busy_q || (busy_go && enc_last);
@@ -320,18 +391,18 @@ module cie_tracker_xts
   cie_tracker_arbiter u_enc_arbiter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (enc_cand_i),
+      .req_i        (lane_cand),
       .enable_i     (enc_pick_en),
-      .grant_o      (enc_grant_o),
+      .grant_o      (lane_grant),
       .grant_valid_o(enc_grant_valid)
   );
 
-  assign enc_grant_idx = encode(enc_grant_o);
+  assign enc_grant_idx = encode(lane_grant);
 
   // A line picked while the lanes are idle issues its first beat in the pick
   // cycle. Its buffers and tweak were written at least a cycle earlier.
   assign fresh_free = lanes_free(
-      grant_kind, 1'b1, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, cpost_merge
+      grant_kind, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, hq_full
   );
   assign fresh_go = !enc_busy_q && enc_grant_valid && fresh_free;
   assign enc_go = busy_go || fresh_go;
@@ -340,15 +411,13 @@ module cie_tracker_xts
   assign enc_cur_partial = enc_busy_q ? enc_partial_q : entry_ctl_i[enc_grant_idx].partial;
   assign enc_cur_decrypt = enc_busy_q ? enc_decrypt_q : !entry_ctl_i[enc_grant_idx].write;
   assign enc_cur_kind = enc_busy_q ? enc_kind_q : grant_kind;
-  assign enc_port = (enc_cur_kind != ENC_CTR_KS) || (enc_cur_beat == '0);
+  assign enc_port = (enc_cur_kind == ENC_XTS);
+  assign key_rd_en = enc_go && (enc_cur_kind != ENC_XTS);
 
-  // A counter-mode pick is a keystream, the encryption of a write, or the
-  // hash of a write's landed ciphertext.
+  // a counter-mode pick is a keystream or the encryption of a write
   always_comb begin
     if (!entry_ctl_i[enc_grant_idx].ctr) begin
       grant_kind = ENC_XTS;
-    end else if (entry_ctl_i[enc_grant_idx].incr_done && entry_ctl_i[enc_grant_idx].enc_started) begin
-      grant_kind = ENC_CTR_HASH;
     end else if (entry_ctl_i[enc_grant_idx].incr_done) begin
       grant_kind = ENC_CTR_WRITE;
     end else begin
@@ -394,21 +463,28 @@ module cie_tracker_xts
 
   // Read keys, tweak and data one cycle ahead of the issue. A counter-mode
   // read beat reads its H powers for the GHASH op, unless the previous read
-  // already brought the powers of its line.
+  // already brought the powers of its line, and so does the head of the
+  // hash queue.
   assign rbeat_powers_held = powers_valid_q && (powers_idx_q == mem_rbeat_idx_i) &&
                              (mem_rbeat_beat_i != '0);
   assign rbeat_port = rbeat_decrypt || (rbeat_ctr && !rbeat_powers_held);
-  assign pre_valid = (mem_rbeat_i && rbeat_port) || (enc_go && enc_port);
-  assign pre_idx = (mem_rbeat_i && rbeat_port) ? mem_rbeat_idx_i : enc_cur_idx;
+  assign pre_valid = (mem_rbeat_i && rbeat_port) || (enc_go && enc_port) || (hq_go && hq_port);
+  always_comb begin
+    if (mem_rbeat_i && rbeat_port) begin
+      pre_idx = mem_rbeat_idx_i;
+    end else if (enc_go && enc_port) begin
+      pre_idx = enc_cur_idx;
+    end else begin
+      pre_idx = hq_idx;
+    end
+  end
 
   assign trk_pkc_data_rd_valid_o = pre_valid;
   assign trk_pkc_data_rd_entry_o = entry_info_i[pre_idx].pkc_entry;
 
   assign in_rd_en_o = enc_go && (enc_cur_kind == ENC_XTS) && !enc_cur_decrypt;
   assign in_rd_addr_o = buf_addr(enc_cur_idx, enc_cur_beat);
-  assign merge_rd_en_o = enc_go && (((enc_cur_kind == ENC_XTS) &&
-                                     (enc_cur_partial || enc_cur_decrypt)) ||
-                                    (enc_cur_kind == ENC_CTR_HASH));
+  assign merge_rd_en_o = enc_go && (enc_cur_kind == ENC_XTS) && (enc_cur_partial || enc_cur_decrypt);
   assign merge_rd_addr_o = buf_addr(enc_cur_idx, enc_cur_beat);
 
   // land bypass and raw beats directly
@@ -423,7 +499,7 @@ module cie_tracker_xts
   assign direct_data_o = mem_rbeat_data_i;
 
   // issue register
-  assign lanes_next_o = (mem_rbeat_i && rbeat_decrypt) || (enc_go && (enc_cur_kind != ENC_CTR_HASH));
+  assign lanes_next_o = (mem_rbeat_i && rbeat_decrypt) || enc_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -502,21 +578,12 @@ module cie_tracker_xts
           idx: iss_idx_q
       };
 
-  // keep the page key of a counter-mode op for its later beats
-  assign ks_key_load = iss_valid_q && iss_ctr_q && (iss_beat_q == '0);
-
-  always_ff @(posedge clk_i) begin
-    if (ks_key_load) begin
-      ks_key_q <= pkc_trk_data_key_i.key;
-    end
-  end
-
-  assign trk_aes_valid_o   = iss_valid_q;
+  assign trk_aes_valid_o = iss_valid_q;
   assign trk_aes_decrypt_o = !iss_encrypt_q;
 
   always_comb begin
-    if (iss_ctr_q && (iss_beat_q != '0)) begin
-      trk_aes_key_o = ks_key_q;
+    if (iss_ctr_q) begin
+      trk_aes_key_o = ctr_key;
     end else if (iss_encrypt_q) begin
       trk_aes_key_o = pkc_trk_data_key_i.key;
     end else begin
@@ -601,10 +668,67 @@ module cie_tracker_xts
   assign ks_land_beat_o = land_tag.beat;
   assign ks_land_data_o = land_data_o;
 
-  // Hash counter-mode ciphertext, read beats as they arrive and write lines
-  // from the output buffer once they have landed. The small build sends one
-  // block per op, and the length term goes with beat 0.
-  assign ghash_next_o = (mem_rbeat_i && rbeat_ctr) || (enc_go && (enc_cur_kind == ENC_CTR_HASH));
+  // Queue the ciphertext of counter-mode writes as it lands. A lane op takes
+  // its queue slot at issue, because landings cannot wait.
+  assign hq_push = aes_trk_valid_i && land_tag.cwrite && !land_tag.reenc;
+
+  cie_fifo #(
+      .WIDTH($bits(trk_idx_t) + $bits(beat_idx_t)),
+      .DEPTH(HQ_DEPTH)
+  ) u_hash_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hq_push),
+      .in_ready_o (hq_ready),
+      .in_data_i  ({land_tag.idx, land_tag.beat}),
+      .out_valid_o(hq_valid),
+      .out_ready_i(hq_go),
+      .out_data_o ({hq_idx, hq_beat}),
+      .count_o    (hq_count)
+  );
+
+  cie_ram_1r1w #(
+      .WIDTH(DATA_W),
+      .DEPTH(HQ_DEPTH)
+  ) u_hash_queue_data (
+      .clk_i    (clk_i),
+      .wr_en_i  (hq_push),
+      .wr_addr_i(hq_wr_ptr_q),
+      .wr_data_i(land_data_o),
+      .rd_en_i  (hq_go),
+      .rd_addr_i(hq_rd_ptr_q),
+      .rd_data_o(hq_data)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hq_wr_ptr_q   <= '0;
+      hq_rd_ptr_q   <= '0;
+      hq_reserved_q <= '0;
+    end else begin
+      if (hq_push) begin
+        hq_wr_ptr_q <= hq_wr_ptr_q + 1'b1;
+      end
+      if (hq_go) begin
+        hq_rd_ptr_q <= hq_rd_ptr_q + 1'b1;
+      end
+      if ((enc_go && (enc_cur_kind == ENC_CTR_WRITE)) != hq_go) begin
+        hq_reserved_q <= hq_go ? hq_reserved_q - 1'b1 : hq_reserved_q + 1'b1;
+      end
+    end
+  end
+
+  // Send the queue head in cycles without a counter-mode read beat, and
+  // fetch its powers only where the data bank is free.
+  assign hq_held = hpow_valid_q && (hpow_idx_q == hq_idx) && (hq_beat != '0);
+  assign hq_port = !hq_held;
+  assign hq_go = hq_valid && !(mem_rbeat_i && rbeat_ctr) &&
+                 !(hq_port && ((mem_rbeat_i && rbeat_decrypt) || (enc_go && enc_port)));
+
+  // Hash counter-mode ciphertext, read beats as they arrive and write beats
+  // from the hash queue. The small build sends one block per op, and the
+  // length term goes with beat 0.
+  assign ghash_next_o = (mem_rbeat_i && rbeat_ctr) || hq_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -616,23 +740,25 @@ module cie_tracker_xts
 
   always_ff @(posedge clk_i) begin
     if (mem_rbeat_i && rbeat_ctr) begin
-      ghash_buf_q  <= 1'b0;
+      ghash_queue_q <= 1'b0;
+      ghash_queue_held_q <= 1'b0;
       ghash_held_q <= rbeat_powers_held;
-      ghash_idx_q  <= mem_rbeat_idx_i;
+      ghash_idx_q <= mem_rbeat_idx_i;
       ghash_beat_q <= mem_rbeat_beat_i;
       ghash_data_q <= mem_rbeat_data_i;
-    end else if (enc_go) begin
-      ghash_buf_q  <= 1'b1;
+    end else if (hq_go) begin
+      ghash_queue_q <= 1'b1;
+      ghash_queue_held_q <= hq_held;
       ghash_held_q <= 1'b0;
-      ghash_idx_q  <= enc_cur_idx;
-      ghash_beat_q <= enc_cur_beat;
+      ghash_idx_q <= hq_idx;
+      ghash_beat_q <= hq_beat;
     end
   end
 
-  assign ghash_data = ghash_buf_q ? out_rd_data_i : ghash_data_q;
+  assign ghash_data = ghash_queue_q ? hq_data : ghash_data_q;
 
   // Keep the H powers of the last read beat that fetched them, so that the
-  // later beats of its line leave the data bank to the keystream ops.
+  // later beats of its line leave the data bank to other ops.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       powers_load_q  <= 1'b0;
@@ -653,7 +779,36 @@ module cie_tracker_xts
     end
   end
 
-  assign ghash_powers = ghash_held_q ? powers_q : pkc_trk_ctr_data_i;
+  // keep the H powers of the write line at the queue head the same way
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hpow_load_q  <= 1'b0;
+      hpow_valid_q <= 1'b0;
+      hpow_idx_q   <= '0;
+    end else begin
+      hpow_load_q <= hq_go && hq_port;
+      if (hq_go && hq_port) begin
+        hpow_valid_q <= 1'b1;
+        hpow_idx_q   <= hq_idx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hpow_load_q) begin
+      hpow_q <= pkc_trk_ctr_data_i;
+    end
+  end
+
+  always_comb begin
+    if (ghash_held_q) begin
+      ghash_powers = powers_q;
+    end else if (ghash_queue_held_q) begin
+      ghash_powers = hpow_q;
+    end else begin
+      ghash_powers = pkc_trk_ctr_data_i;
+    end
+  end
 
   always_comb begin
     trk_ghash_req_o = '0;
