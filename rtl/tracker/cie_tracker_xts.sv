@@ -158,9 +158,13 @@ module cie_tracker_xts
   trk_vec_t key_held_q;
   trk_vec_t key_ok;
   trk_vec_t hash_vec;
+  trk_vec_t ks_vec;
   trk_vec_t lane_cand;
   trk_vec_t lane_grant;
+  trk_vec_t ks_cand;
+  trk_vec_t ks_grant;
   logic key_rd_en;
+  trk_idx_t key_rd_idx;
   key256_t ctr_key;
 
   logic hq_push;
@@ -213,6 +217,20 @@ module cie_tracker_xts
   logic enc_pick_en;
   logic enc_grant_valid;
   trk_idx_t enc_grant_idx;
+
+  logic ks_busy_q;
+  trk_idx_t ks_idx_q;
+  beat_idx_t ks_beat_q;
+  logic ks_free;
+  logic ks_go;
+  logic ks_busy_go;
+  logic ks_fresh_go;
+  logic ks_last;
+  logic ks_pick_en;
+  logic ks_grant_valid;
+  trk_idx_t ks_grant_idx;
+  trk_idx_t ks_cur_idx;
+  beat_idx_t ks_cur_beat;
 
   logic rbeat_xts;
   logic rbeat_raw;
@@ -345,7 +363,7 @@ module cie_tracker_xts
       .wr_addr_i(side_idx_q),
       .wr_data_i(pkc_trk_issue_key_i),
       .rd_en_i  (key_rd_en),
-      .rd_addr_i(enc_cur_idx),
+      .rd_addr_i(key_rd_idx),
       .rd_data_o(ctr_key)
   );
 
@@ -362,18 +380,22 @@ module cie_tracker_xts
     end
   end
 
-  // Split the counter-mode candidates. A write whose ciphertext has landed
-  // is hashed from the hash queue and takes no lane, so its pick is only
-  // marked. Keystream and write ops wait for their page key.
+  // Split the candidates. Keystream ops have a sequencer of their own, which
+  // takes the lanes in cycles that the landing ops leave free. A write whose
+  // ciphertext has landed is hashed from the hash queue and takes no lane,
+  // so its pick is only marked. Keystream and write ops wait for their page key.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       key_ok[i] = key_held_q[i] && entry_ctl_i[i].tweak_issued;
       hash_vec[i] = entry_ctl_i[i].ctr && entry_ctl_i[i].incr_done && entry_ctl_i[i].enc_started;
-      lane_cand[i] = enc_cand_i[i] && !hash_vec[i] && (!entry_ctl_i[i].ctr || key_ok[i]);
+      ks_vec[i] = entry_ctl_i[i].ctr && !entry_ctl_i[i].incr_done;
+      lane_cand[i] = enc_cand_i[i] && !hash_vec[i] && !ks_vec[i] &&
+                     (!entry_ctl_i[i].ctr || key_ok[i]);
+      ks_cand[i] = enc_cand_i[i] && ks_vec[i] && key_ok[i];
     end
   end
 
-  assign enc_grant_o = lane_grant | (enc_cand_i & hash_vec);
+  assign enc_grant_o = lane_grant | ks_grant | (enc_cand_i & hash_vec);
 
   // Ops that land in the output buffer take the lanes only in cycles without
   // a memory read beat. Every cycle then starts at most one landing, which
@@ -412,18 +434,7 @@ module cie_tracker_xts
   assign enc_cur_decrypt = enc_busy_q ? enc_decrypt_q : !entry_ctl_i[enc_grant_idx].write;
   assign enc_cur_kind = enc_busy_q ? enc_kind_q : grant_kind;
   assign enc_port = (enc_cur_kind == ENC_XTS);
-  assign key_rd_en = enc_go && (enc_cur_kind != ENC_XTS);
-
-  // a counter-mode pick is a keystream or the encryption of a write
-  always_comb begin
-    if (!entry_ctl_i[enc_grant_idx].ctr) begin
-      grant_kind = ENC_XTS;
-    end else if (entry_ctl_i[enc_grant_idx].incr_done) begin
-      grant_kind = ENC_CTR_WRITE;
-    end else begin
-      grant_kind = ENC_CTR_KS;
-    end
-  end
+  assign grant_kind = entry_ctl_i[enc_grant_idx].ctr ? ENC_CTR_WRITE : ENC_XTS;
 
   // step through the beats of the line being encrypted
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,6 +457,50 @@ module cie_tracker_xts
       enc_kind_q <= grant_kind;
     end
   end
+
+  // keystream sequencer
+  assign ks_free = !enc_go && lanes_free(
+      ENC_CTR_KS, mem_rbeat_i, rbeat_decrypt, rbeat_port, cpost, hq_full
+  );
+  assign ks_busy_go = ks_busy_q && ks_free;
+  assign ks_last = (ks_beat_q == LAST_BEAT);
+  assign ks_pick_en = !ks_busy_q || (ks_busy_go && ks_last);
+
+  cie_tracker_arbiter u_ks_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .req_i        (ks_cand),
+      .enable_i     (ks_pick_en),
+      .grant_o      (ks_grant),
+      .grant_valid_o(ks_grant_valid)
+  );
+
+  assign ks_grant_idx = encode(ks_grant);
+  assign ks_fresh_go = !ks_busy_q && ks_grant_valid && ks_free;
+  assign ks_go = ks_busy_go || ks_fresh_go;
+  assign ks_cur_idx = ks_busy_q ? ks_idx_q : ks_grant_idx;
+  assign ks_cur_beat = ks_busy_q ? ks_beat_q : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ks_busy_q <= 1'b0;
+      ks_beat_q <= '0;
+    end else if (ks_pick_en) begin
+      ks_busy_q <= ks_grant_valid && !(ks_fresh_go && (LAST_BEAT == '0));
+      ks_beat_q <= ks_fresh_go ? beat_idx_t'(1) : '0;
+    end else if (ks_busy_go) begin
+      ks_beat_q <= ks_beat_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ks_grant_valid) begin
+      ks_idx_q <= ks_grant_idx;
+    end
+  end
+
+  assign key_rd_en = (enc_go && (enc_cur_kind != ENC_XTS)) || ks_go;
+  assign key_rd_idx = enc_go ? enc_cur_idx : ks_cur_idx;
 
   // A read line whose first beat arrives before its tweak, or after the line
   // was failed, lands raw in the output buffer and is decrypted later from
@@ -499,7 +554,7 @@ module cie_tracker_xts
   assign direct_data_o = mem_rbeat_data_i;
 
   // issue register
-  assign lanes_next_o = (mem_rbeat_i && rbeat_decrypt) || enc_go;
+  assign lanes_next_o = (mem_rbeat_i && rbeat_decrypt) || enc_go || ks_go;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -524,12 +579,23 @@ module cie_tracker_xts
       iss_encrypt_q <= (enc_cur_kind != ENC_XTS) || !enc_cur_decrypt;
       iss_late_q <= (enc_cur_kind == ENC_XTS) && enc_cur_decrypt;
       iss_ctr_q <= (enc_cur_kind != ENC_XTS);
-      iss_ks_q <= (enc_cur_kind == ENC_CTR_KS);
+      iss_ks_q <= 1'b0;
       iss_cwrite_q <= (enc_cur_kind == ENC_CTR_WRITE);
       iss_line_q <= line_idx_t'(entry_info_i[enc_cur_idx].line_addr);
       iss_minor_q <= entry_info_i[enc_cur_idx].minor;
       iss_idx_q <= enc_cur_idx;
       iss_beat_q <= enc_cur_beat;
+      iss_error_q <= 1'b0;
+    end else if (ks_go) begin
+      iss_encrypt_q <= 1'b1;
+      iss_late_q <= 1'b0;
+      iss_ctr_q <= 1'b1;
+      iss_ks_q <= 1'b1;
+      iss_cwrite_q <= 1'b0;
+      iss_line_q <= line_idx_t'(entry_info_i[ks_cur_idx].line_addr);
+      iss_minor_q <= entry_info_i[ks_cur_idx].minor;
+      iss_idx_q <= ks_cur_idx;
+      iss_beat_q <= ks_cur_beat;
       iss_error_q <= 1'b0;
     end
   end
