@@ -71,7 +71,7 @@ Built and tested:
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` |
-| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 56.4%, 56.2% and 56.3%, target missed | 95.0%, 56.2% and 59.2%, writes and mix below target | `make perf` |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 86.7% and 84.1%, writes and mix below target | 98.3%, 100.0% and 100.0% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree, before the key store and page-key cache register stages (target 0) | −2,241.2 ps and −1,920.6 ps, target missed | −83.5 ps and +340.6 ps | `make synth` |
 | Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | not read | 4.8% | `make synth` |
@@ -84,7 +84,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The latency rows and the counter-mode bandwidth row were measured by running those perf tests one at a time (`dv/tb/run_test.sh` with the cases of `dv/tests/cases/perf.txt`) on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth row and the counter-mode latency row were measured by running `perf_ctr_bandwidth` and `perf_ctr_latency` one at a time with their cases in `dv/tests/cases/perf.txt`, on the tree of the perf branch, which adds the tracker's page-key buffer, keystream sequencer and write hash queue to this release. On the same branch before those changes the bandwidth test gave 56.4%, 56.2% and 56.3% on the large build and 95.7%, 56.2% and 59.2% on the small build. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
@@ -127,10 +127,10 @@ Most of the CI time is spent compiling the C++ that Verilator writes for the top
 - Other known failing top-level tests, run by `make test` and reported as known failures: traffic_counters on the large build with seed galena, and zeroize_during_overflow (a zeroize after the job's commit; the model counts no committed job and leaves writes unchecked, not yet diagnosed), counters_after_random on the large build with seed calcite (in both, a traffic counter read during traffic shows one run fewer than the model's lower bound), tree_init_under_traffic (counter-mode reads accepted a few cycles after the TREE_CMD write are answered OKAY, where the test expects SLVERR; the specification does not yet say from which cycle a request sees the command), murphi_pipe_early_increment (the model expects no key wait for a page whose session key was evicted from the page-key cache), and tag_line_evict_refetch, murphi_tag_fetch_order and murphi_tag_retire_ack on the large build (the scoreboard reports a tag stored for a line never written with it, not yet diagnosed).
 - The re-encryption job takes the AES lanes, the GHASH data port and the memory port only in cycles the tracker entries leave free, so heavy traffic on other pages can delay a job without bound while the requests on its page wait. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
-- The page-key cache's data bank holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the tracker keys its data-lane keystream ops from the data-bank read. The architecture reads K once from the issue bank for both the keystream and E(J0).
+- The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
-- Counter-mode bandwidth targets missed (`make perf`). On the small build, streaming writes reach 56.2% of bypass and the even mix 59.2%, against 90%. The tracker's lane sequencer runs both the encryption of a write line and a second pass that reads the landed ciphertext back from the output buffer for GHASH, so a write line takes eight sequencer cycles where the channel moves a line every 4.5. Hashing each ciphertext beat as it lands would remove the second pass, but it needs the line's H powers at landing and a free GHASH data port cycle, which counter-mode read beats also take. On the large build every keystream op reads the page key from the data bank, and every counter-mode read beat reads its H powers from the same port, which limits counter-mode reads to one line every two cycles until the keystream takes K from the issue-bank read of E(J0).
-- The large build's `perf_ctr_bandwidth` is long rather than stalled. It runs about 202,000 cycles, which took 359 s here and can pass the runner's 600 s limit (`TB_TIMEOUT`) on a loaded machine. All three counter-mode streams run at one line every two cycles on that build.
+- Counter-mode bandwidth targets missed on the large build (`make perf`). Streaming writes reach 86.7% of bypass and the even mix 84.1%, against 90%, while reads reach 99.9% (the small build meets all three). The cause has not been analysed yet. A likely limit is the entry count, because a counter-mode write holds its entry through its counter lookup, increment, J0, encryption, hash and memory B, and 64 entries at 0.77 lines a cycle means about 83 cycles per write.
+- The large build's `perf_ctr_bandwidth` now runs about 156,000 cycles (it ran 202,000 before the bandwidth changes), which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
 - `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The large build has not been synthesized since the integration: its first run stopped after 41 minutes at the array check on the metadata cache's two tag arrays, which are now packed, and no second run was made. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
 - Two mutants survive their tests and are not yet proved equivalent. M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store always moves the generation with the zeroize broadcast, so M57 can only act on stimulus that the key store never produces, but no eqy proof with that assumption has been written. Both are listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Nine rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, and the metadata cache's M50 and M52). The metadata engine and the lockdown unit have no mutant rows yet.
