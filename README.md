@@ -37,7 +37,7 @@ The interface (ports, registers, bursts, ordering, every error case and the cryp
 
 ## Status
 
-This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root, writes dirty counter blocks and tree nodes back through an eviction buffer with one write-back chain at a time, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues, chief among them the pending-fetch table and parallel walks, and a hang of the top-level tests that drive write-back chains over footprints larger than the metadata cache.
+This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root, writes dirty counter blocks and tree nodes back through an eviction buffer with one write-back chain at a time, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues, chief among them the pending-fetch table and parallel walks. The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail, because every tree level that a walk or chain verifies or tags needs its own tag-key derivation and the masked derivation unit cannot keep up.
 
 Built and tested:
 
@@ -113,6 +113,8 @@ CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make m
 
 The top-level test runs are the largest part of `make test`. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ of the top-level testbench keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long. The page-key cache, masked derivation unit, randomness unit, register file and tracker testbenches run for a few seconds, so their generated C++ is compiled at -O0 (`UNIT_OPT_FLAGS`). That roughly halves their build time and lengthens their runs by less than it saves.
 
+A test listed in `dv/tests/cases/known_failures.txt` is stopped at 150,000 cycles and reported as a known failure, because most of the listed tests run until a progress check fires, which can take several hundred thousand cycles. Set `KNOWN_FAILURE_CYCLE_CAP=0` to run them to their own cycle budget. A listed test that passes within the cap is counted as passed.
+
 The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`), and `make mutants` builds the tree's own testbenches before the copies. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. `make mutants` runs one row per core (`MUTANT_JOBS` to change), the eqy proofs and the rows caught by a top-level test first. It prints each verdict with its wall-clock time as the row ends, and keeps the verdicts in table order in `build/mutants/summary.txt`.
 
 ## Repository
@@ -132,7 +134,7 @@ The top-level testbench is written as one C++ file per generated class file (`--
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most of them at the tracker checker's progress assertion (an entry busy for 100,000 cycles). The limit is the masked derivation unit, which is busy almost every cycle in these tests. Every counter block and node has its own tag key, so a walk or chain needs one derivation (510 cycles) for each level that it verifies or tags and that the page-key cache does not hold, and these derivations share the unit with the tracker's page keys. In meta_footprint_random on the large build (seed stibnite), traced up to cycle 119,500, the unit ran 207 derivations with the previous release's order and 212 with the current one. With the previous order, 63 of 64 tree-key lookups missed the page-key cache and a chain took 7,162 cycles on average (3,003 to 18,899) for 5.4 levels. The longest chain waited 18,322 cycles for its block tag, because derivations were started lowest cache entry first and its entry sat behind 32 page keys. Tree keys and page keys now take turns at the unit, and the page-key cache replaces its entries with a clock hand instead of lowest entry first. Over the same cycles a chain then took 7,333 cycles on average (6,261 to 8,294) for 7.2 levels, about 1,000 cycles a level, and 4 of 53 tree-key lookups hit. Chains no longer wait behind queued page keys, but they are not shorter on average, because a page that is touched again has lost its tree keys. Page keys make up about 70% of the derivations, and in both traces up to 40 keys waited for the unit at once (about 21,000 cycles of work), so a tracker entry that misses its page key can also wait for a long time. These figures come from `$display` probes of the chain state and the page-key cache in a scratch copy of the tree, not from a make target. Waiting lookups are now replayed from the entry after the one that started the last walk, so walks go round the waiting entries. With these changes all eighteen tests still fail on the small build. Sixteen stop at the progress assertion (meta_footprint_random at cycle 429,225 and murphi_chain_reservation at cycle 160,126, for example), and walk_vs_sibling_eviction and murphi_tree_failed stop earlier at the testbench's own limit of 20,000 cycles without a response, with 27 writes outstanding (at cycles 74,720 and 57,579). On the large build meta_footprint_random stops at the progress assertion at cycle 180,537 in the probed copy, and walk_vs_sibling_eviction stops at the testbench's limit at cycle 122,096 with 67 writes outstanding, where the previous release stopped at the progress assertion at cycle 123,591. The other sixteen were not run on the large build. Taking turns at the unit has a cost: in a scratch build that starts derivations lowest cache entry first but keeps the other changes, walk_vs_sibling_eviction on the small build runs to cycle 136,109 before the progress assertion, because page keys then wait less. The previous release stops there at cycle 104,573. The write-back side is exercised in full only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
 - `xts_zeroize_under_load` fails on the large build with seed kyanite. After a zeroize under load and a reload, two reads of line 0x00400047c0 return bytes 0 to 31 (blocks 0 and 1) different from the model. A cycle trace of the tracker entries on that line shows the tracker following the zeroize table: a partial write with ID 0x38 over bytes 0 to 31 had not started its encryption and was answered SLVERR without a memory write, while a later whole-line write with ID 0x10 had started its encryption 140 cycles before the zeroize, so it completed with OKAY and wrote DRAM. The reads return the data of that write, and the model expects the old bytes 0 to 31 from before the dropped partial write. The model has not been changed, so the test stays in `dv/tests/cases/known_failures.txt`.
-- Other known failing top-level tests, run by `make test` and reported as known failures: zeroize_during_overflow (a zeroize after the job's commit; the model counts no committed job and leaves writes unchecked, not yet diagnosed) and murphi_pipe_early_increment on the small build with seed magnesite. In that test the metadata engine logs a fault of type 7 for a tree node during a health alarm and the tree enters the failed state, where the specification lets a request wait through the alarm for its key and keeps type 7 for a failed parent fetch of a chain. It is thought to be the tagger's no_key answer during a chain, which the engine treats as a discarded chain (see the first item).
+- Other known failing top-level tests, run by `make test` and reported as known failures: zeroize_during_overflow on both builds (a zeroize after the job's commit, in round 1: the test's own check expects one committed job in all where CNT_OVERFLOWS and the model both count two, because the reload write of round 0 overflowed as well, the DRAM contents of the triggering line after the reload differ from the model's image at counter (2, 0), which is not yet diagnosed, and the model cannot check the 29 job writes made after the zeroize; in the tracker's own testbench a zeroize three cycles after the commit lets the triggering write and the job complete) and murphi_pipe_early_increment on the small build with seed magnesite. In that test the metadata engine logs a fault of type 7 for a tree node during a health alarm and the tree enters the failed state, where the specification lets a request wait through the alarm for its key and keeps type 7 for a failed parent fetch of a chain. It is thought to be the tagger's no_key answer during a chain, which the engine treats as a discarded chain (see the first item).
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
