@@ -77,8 +77,8 @@ Built and tested:
 | Standard-cell area after synthesis, ASAP7 slow corner, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree, before the key store and page-key cache register stages (target 0) | −2,241.2 ps and −1,920.6 ps, target missed | −83.5 ps and +340.6 ps | `make synth` |
 | Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | not read | 4.8% | `make synth` |
-| Standard-cell area of the integrated tree after synthesis, ASAP7 slow corner | not measured (the run stopped at the array check before the metadata cache's tag arrays were packed) | 165,883 µm², 49 macros (7,538 µm²); largest units the metadata cache 34.3%, AES pipeline 24.4%, tracker 14.4%, metadata engine 10.5% | `make synth-small` |
-| Worst setup slack of the integrated tree at 2222 ps after synthesis, and after repair_design (target 0) | not measured | −519.1 ps and −519.1 ps, target missed | `make synth-small` |
+| Standard-cell area of the integrated tree after synthesis, ASAP7 slow corner | 277,501 µm² including 169 macros (25,972 µm²), Yosys total; largest units the AES pipeline 88,100 µm², tracker 54,500, metadata engine with its cache 53,900, page-key cache 36,900 (tree at the start of this release's last changes, see below) | 165,883 µm², 49 macros (7,538 µm²); largest units the metadata cache 34.3%, AES pipeline 24.4%, tracker 14.4%, metadata engine 10.5% | `make synth-small` |
+| Worst setup slack of the integrated tree at 2222 ps after synthesis, and after repair_design (target 0) | −1,986.4 ps after synthesis (total negative slack −13.3 µs), target missed; repair_design had not finished after 30 minutes and its figure is not measured | −519.1 ps and −519.1 ps, target missed | `make synth-small` |
 | Masked derivation unit and its Trivium DRBG, share of the integrated small build's standard-cell area (target below 15%) | not measured | 1.7% (2,850 µm²) | `make synth-small` |
 | GHASH unit alone after synthesis, 2222 ps | +1,279 ps, 19,388 µm² | +1,475 ps, 4,900 µm² | `make synth-ghash` |
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
@@ -129,7 +129,7 @@ The top-level testbench is written as one C++ file per generated class file (`--
 
 ## Known issues
 
-- The CI run time has not been measured end to end since the test suites were put side by side and the Verilator runtime was compiled at -O3. A `.ci/run` on a clean clone, on the development machine shared with other work at a load of about 35 on 8 cores, was stopped 59 minutes into the test phase: lint took 125 s, elaboration 515 s, the unit suites had all passed, both top-level builds were ready after 47 minutes and 109 of the 202 top-level runs had ended, every failure among them a listed known failure. That run had neither elaboration beside the test phase nor the -O0 unit builds. Whether CI meets its 30-minute aim is therefore not known.
+- CI misses its 30-minute aim. A `.ci/run` on a clean clone with an empty HOME, on this 8-core development machine with one synthesis run beside it, took 46.6 minutes: lint 40 s, elaboration 448 s beside lint and test, `make test` 1,146 s (7,563 CPU seconds) and `make mutants` 1,602 s (10,057 CPU seconds, without four rows whose lines had moved, which took 1,054 s on four slots when run afterwards), about 295 CPU minutes in all. The mutant rows caught by a top-level test recompile the whole testbench, and the row caught by random_traffic on the large build alone takes about 13 minutes. On a machine with fewer cores the run takes longer in proportion.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Not built yet: the pending-fetch table and parallel walk slots. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk places a fetched tree node only where its victim is clean, and otherwise drops the node clean and keeps its verified parent path. A no_key answer from the tagger during a chain, or a cached ancestor that has gone, is treated as a discarded chain (type 7). Chains whose parent fetch fails or mismatches have no test of their own yet.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most of them at the tracker checker's progress assertion (an entry busy for 100,000 cycles). The limit is the masked derivation unit, which is busy almost every cycle in these tests. Every counter block and node has its own tag key, so a walk or chain needs one derivation (510 cycles) for each level that it verifies or tags and that the page-key cache does not hold, and these derivations share the unit with the tracker's page keys. In meta_footprint_random on the large build (seed stibnite), traced up to cycle 119,500, the unit ran 207 derivations with the previous release's order and 212 with the current one. With the previous order, 63 of 64 tree-key lookups missed the page-key cache and a chain took 7,162 cycles on average (3,003 to 18,899) for 5.4 levels. The longest chain waited 18,322 cycles for its block tag, because derivations were started lowest cache entry first and its entry sat behind 32 page keys. Tree keys and page keys now take turns at the unit, and the page-key cache replaces its entries with a clock hand instead of lowest entry first. Over the same cycles a chain then took 7,333 cycles on average (6,261 to 8,294) for 7.2 levels, about 1,000 cycles a level, and 4 of 53 tree-key lookups hit. Chains no longer wait behind queued page keys, but they are not shorter on average, because a page that is touched again has lost its tree keys. Page keys make up about 70% of the derivations, and in both traces up to 40 keys waited for the unit at once (about 21,000 cycles of work), so a tracker entry that misses its page key can also wait for a long time. These figures come from `$display` probes of the chain state and the page-key cache in a scratch copy of the tree, not from a make target. Waiting lookups are now replayed from the entry after the one that started the last walk, so walks go round the waiting entries. With these changes all eighteen tests still fail on the small build. Sixteen stop at the progress assertion (meta_footprint_random at cycle 429,225 and murphi_chain_reservation at cycle 160,126, for example), and walk_vs_sibling_eviction and murphi_tree_failed stop earlier at the testbench's own limit of 20,000 cycles without a response, with 27 writes outstanding (at cycles 74,720 and 57,579). On the large build meta_footprint_random stops at the progress assertion at cycle 180,537 in the probed copy, and walk_vs_sibling_eviction stops at the testbench's limit at cycle 122,096 with 67 writes outstanding, where the previous release stopped at the progress assertion at cycle 123,591. The other sixteen were not run on the large build. Taking turns at the unit has a cost: in a scratch build that starts derivations lowest cache entry first but keeps the other changes, walk_vs_sibling_eviction on the small build runs to cycle 136,109 before the progress assertion, because page keys then wait less. The previous release stops there at cycle 104,573. The write-back side is exercised in full only in the metadata engine's own testbench (`make test-mde`, with evicting random traffic, memory flips at every level, commits, tag reads and a discarded chain). The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay and eight of the Murphi counterexample tests.
@@ -142,9 +142,9 @@ The top-level testbench is written as one C++ file per generated class file (`--
 - Counter-mode bandwidth targets missed on the large build (`make perf`). Streaming writes reach 86.7% of bypass and the even mix 84.1%, against 90%, while reads reach 99.9% (the small build meets all three). The cause has not been analysed yet. A likely limit is the entry count, because a counter-mode write holds its entry through its counter lookup, increment, J0, encryption, hash and memory B, and 64 entries at 0.77 lines a cycle means about 83 cycles per write.
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` now runs about 156,000 cycles (it ran 202,000 before the bandwidth changes), which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The large build has not been synthesized since the integration: its first run stopped after 41 minutes at the array check on the metadata cache's two tag arrays, which are now packed, and no second run was made. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
+- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (Yosys took about 2.5 hours on a shared machine). Its worst slack after synthesis is −1,986.4 ps, from the side lane's tag register at the last AES stage into the tracker entries' control, with a total negative slack of −13.3 µs. Its repair_design step was still running when these figures were taken, so the large build has no figure after repair and no per-unit breakdown of its failing paths. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
-- Four mutants survive their tests and are not yet proved equivalent. M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store always moves the generation with the zeroize broadcast, so M57 can only act on stimulus that the key store never produces, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. M70 and M74 are equivalent in function by reading of the RTL only. eqy cannot match M70, whose outputs differ in timing, and M74 needs a proof over the tracker and the AES pipeline together. An eqy run over both on the small build was stopped after 14 minutes, still partitioning. All four are listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Nine rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, and the metadata cache's M50 and M52). Of the 69 rows, 60 are killed, three proved, two waived and four open. M66 to M79 were added for the metadata engine (M66 to M69), the metadata cache (M70, M71), the re-encryption job (M72 to M75) and the register file's lockdown, fault log and counters (M76 to M79), and 12 of them are killed by their unit testbench. The counts for M02 to M65 are those of their last run, because only the new rows were run after the draw. M66 counts a metadata fetch in every cycle in which the memory port could take one, and it was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows.
+- Four mutants survive their tests and are not yet proved equivalent. M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store always moves the generation with the zeroize broadcast, so M57 can only act on stimulus that the key store never produces, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. M70 and M74 are equivalent in function by reading of the RTL only. eqy cannot match M70, whose outputs differ in timing, and M74 needs a proof over the tracker and the AES pipeline together. An eqy run over both on the small build was stopped after 14 minutes, still partitioning. All four are listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Ten rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, the metadata cache's M50 and M52, and M02, whose line in the tracker's memory request pick was rewritten for the re-encryption job's turn). Four rows (M42, M46, M47, M75) were followed to their loop lines after those moved. Of the 68 rows, 59 are killed, three proved, two waived and four open. M66 to M79 were added for the metadata engine (M66 to M69), the metadata cache (M70, M71), the re-encryption job (M72 to M75) and the register file's lockdown, fault log and counters (M76 to M79), and 12 of them are killed by their unit testbench. These counts come from one `.ci/run` on this tree, in which M42, M46, M47 and M75 were reported as moved before their line numbers were followed, and from a run of those four rows on their own afterwards. M66 counts a metadata fetch in every cycle in which the memory port could take one, and it was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: coverage, formal proofs, `make pnr`, the gate-level run from X, and the TVLA leakage check. The cover points of `doc/test_plan.rst` are listed but not measured.
