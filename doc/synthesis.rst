@@ -112,8 +112,11 @@ The integrated tree, with the GHASH unit, the metadata cache and the metadata en
    * - with the metadata cache's tag arrays and the eviction buffer's data packed, and the re-encryption job and metadata write-back in
      - small
      - finished in 64 min: 165,883 µm² of standard cells and 49 macros (7,538 µm²), the masked derivation unit and its DRBG 1.7%, worst slack −519.1 ps after repair with 192 failing endpoints
+   * - the same tree with the counter-mode bandwidth and metadata-engine fairness changes not yet in
+     - large
+     - finished in 178 min (150 min in Yosys): 251,528 µm² of standard cells and 169 macros (25,973 µm²), the masked derivation unit and its DRBG 1.8%, worst slack −1,986.4 ps after synthesis and −1,945.6 ps after repair with more than 5,000 failing endpoints
 
-On the small build the worst paths start at the metadata engine's tree-initialization state and end at the page-key cache's issue-bank read address (−519.1 ps), the tracker's side-lane minor (−349.1 ps) and the metadata cache's victim pointer (−313.2 ps), and run from the re-encryption job's state into the tracker entries' control (−313.0 ps). They are not fixed yet. The large build has not been run since its tag arrays were packed.
+On the small build the worst paths start at the metadata engine's tree-initialization state and end at the page-key cache's issue-bank read address (−519.1 ps), the tracker's side-lane minor (−349.1 ps) and the metadata cache's victim pointer (−313.2 ps), and run from the re-encryption job's state into the tracker entries' control (−313.0 ps). They are not fixed yet. The large build fails on the same groups by more, because its 512-bit lanes and 64 tracker entries deepen every mux, and adds paths from the last AES stage's side-lane tag into the tracker entries' control (−1,945.6 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps) and from the memory port's B ID into the tracker entries (−829.5 ps). The page-key cache's derivation pick fails at 3,554 endpoints (−624.4 ps).
 
 The figures below were taken before the GHASH unit, the metadata cache and the metadata engine joined ``cie_top`` and before the register stages, with ``make synth-large`` and ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2). The large build's repair was timed from a copy of its netlist.
 

@@ -71,14 +71,14 @@ Built and tested:
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` |
-| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 86.7% and 84.1%, writes and mix below target | 98.3%, 100.0% and 100.0% | `make perf` |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 86.7% and 84.3%, writes and mix below target | 98.3%, 100.0% and 100.0% | `make perf` |
 | Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
 | Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree, before the key store and page-key cache register stages (target 0) | −2,241.2 ps and −1,920.6 ps, target missed | −83.5 ps and +340.6 ps | `make synth` |
 | Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | not read | 4.8% | `make synth` |
-| Standard-cell area of the integrated tree after synthesis, ASAP7 slow corner | 277,501 µm² including 169 macros (25,972 µm²), Yosys total; largest units the AES pipeline 88,100 µm², tracker 54,500, metadata engine with its cache 53,900, page-key cache 36,900 (tree at the start of this release's last changes, see below) | 165,883 µm², 49 macros (7,538 µm²); largest units the metadata cache 34.3%, AES pipeline 24.4%, tracker 14.4%, metadata engine 10.5% | `make synth-small` |
-| Worst setup slack of the integrated tree at 2222 ps after synthesis, and after repair_design (target 0) | −1,986.4 ps after synthesis (total negative slack −13.3 µs), target missed; repair_design had not finished after 30 minutes and its figure is not measured | −519.1 ps and −519.1 ps, target missed | `make synth-small` |
+| Standard-cell area of the integrated tree after synthesis, ASAP7 slow corner | 251,528 µm², 169 macros (25,973 µm²); largest units the AES pipeline 35.0%, tracker 19.0%, page-key cache 12.7%, metadata engine 9.9%, metadata cache 8.0%, GHASH unit 8.0% (tree before this release's last tracker, page-key cache and metadata engine changes) | 165,883 µm², 49 macros (7,538 µm²); largest units the metadata cache 34.3%, AES pipeline 24.4%, tracker 14.4%, metadata engine 10.5% | `make synth-small` |
+| Worst setup slack of the integrated tree at 2222 ps after synthesis, and after repair_design (target 0) | −1,986.4 ps and −1,945.6 ps, more than 5,000 failing endpoints, target missed (same tree) | −519.1 ps and −519.1 ps, target missed | `make synth-small` |
 | Masked derivation unit and its Trivium DRBG, share of the integrated small build's standard-cell area (target below 15%) | not measured | 1.7% (2,850 µm²) | `make synth-small` |
 | GHASH unit alone after synthesis, 2222 ps | +1,279 ps, 19,388 µm² | +1,475 ps, 4,900 µm² | `make synth-ghash` |
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
@@ -86,7 +86,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth row and the counter-mode latency row were measured by running `perf_ctr_bandwidth` and `perf_ctr_latency` one at a time with their cases in `dv/tests/cases/perf.txt`, on the tree of the perf branch, which adds the tracker's page-key buffer, keystream sequencer and write hash queue to this release. On the same branch before those changes the bandwidth test gave 56.4%, 56.2% and 56.3% on the large build and 95.7%, 56.2% and 59.2% on the small build. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth row and the counter-mode latency row were measured by running `perf_ctr_bandwidth` and `perf_ctr_latency` one at a time with their cases in `dv/tests/cases/perf.txt`, on this tree. Before the tracker's page-key buffer, keystream sequencer and write hash queue were added, the bandwidth test gave 56.4%, 56.2% and 56.3% on the large build and 95.7%, 56.2% and 59.2% on the small build. The distinct-line and new-page rows were measured the same way on the tree before this release's changes to the tracker, the page-key cache and the metadata engine. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
@@ -139,10 +139,10 @@ The top-level testbench is written as one C++ file per generated class file (`--
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
-- Counter-mode bandwidth targets missed on the large build (`make perf`). Streaming writes reach 86.7% of bypass and the even mix 84.1%, against 90%, while reads reach 99.9% (the small build meets all three). The cause has not been analysed yet. A likely limit is the entry count, because a counter-mode write holds its entry through its counter lookup, increment, J0, encryption, hash and memory B, and 64 entries at 0.77 lines a cycle means about 83 cycles per write.
+- Counter-mode bandwidth targets missed on the large build (`make perf`). Streaming writes reach 86.7% of bypass and the even mix 84.3%, against 90%, after two attempts, while reads reach 99.9% (the small build meets all three). The cause has not been analysed yet. A likely limit is the entry count, because a counter-mode write holds its entry through its counter lookup, increment, J0, encryption, hash and memory B, and 64 entries at 0.77 lines a cycle means about 83 cycles per write.
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` now runs about 156,000 cycles (it ran 202,000 before the bandwidth changes), which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (Yosys took about 2.5 hours on a shared machine). Its worst slack after synthesis is −1,986.4 ps, from the side lane's tag register at the last AES stage into the tracker entries' control, with a total negative slack of −13.3 µs. Its repair_design step was still running when these figures were taken, so the large build has no figure after repair and no per-unit breakdown of its failing paths. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
+- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. None of these paths has been worked on yet. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair.
 - The masked derivation unit has had no leakage (TVLA) run and no formal masking check, and its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does.
 - Four mutants survive their tests and are not yet proved equivalent. M42 runs a pin-count loop of the page-key cache one index past its last entry, and eqy proved 4,080 of its 4,081 partitions earlier, the one holding `pkc_ks_slot_pinned_o` not finishing in 20 minutes. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store always moves the generation with the zeroize broadcast, so M57 can only act on stimulus that the key store never produces, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. M70 and M74 are equivalent in function by reading of the RTL only. eqy cannot match M70, whose outputs differ in timing, and M74 needs a proof over the tracker and the AES pipeline together. An eqy run over both on the small build was stopped after 14 minutes, still partitioning. All four are listed in `dv/mutants/known_survivors.txt`, reported by `make mutants` and not counted as killed, proved or waived. Two rows (M03, M33) are waived with their reasons in the table, and three (M07, M23, M48) are proved equivalent by eqy, M07 and M48 with a sequential proof. Ten rows left the table because later work removed their lines (M01, M13, M20, M26, M30, the tracker allocation's M10, the key store's M39, the metadata cache's M50 and M52, and M02, whose line in the tracker's memory request pick was rewritten for the re-encryption job's turn). Four rows (M42, M46, M47, M75) were followed to their loop lines after those moved. Of the 68 rows, 59 are killed, three proved, two waived and four open. M66 to M79 were added for the metadata engine (M66 to M69), the metadata cache (M70, M71), the re-encryption job (M72 to M75) and the register file's lockdown, fault log and counters (M76 to M79), and 12 of them are killed by their unit testbench. These counts come from one `.ci/run` on this tree, in which M42, M46, M47 and M75 were reported as moved before their line numbers were followed, and from a run of those four rows on their own afterwards. M66 counts a metadata fetch in every cycle in which the memory port could take one, and it was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
