@@ -248,6 +248,9 @@ module cie_pkc_tb;
       .mde_tag_req_valid_i      (mde_tag_req_valid),
       .tag_mde_req_ready_o      (tag_mde_req_ready),
       .mde_tag_req_i            (mde_tag_req),
+      .mde_key_req_valid_i      (1'b0),
+      .mde_key_req_i            ('0),
+      .key_mde_req_ready_o      (),
       .tag_mde_answer_valid_o   (tag_mde_answer_valid),
       .tag_mde_answer_o         (tag_mde_answer),
       .regs_pkc_key_wait_limit_i(wait_limit),
@@ -565,6 +568,7 @@ module cie_pkc_tb;
       line_t content;
       content = random_line();
       request.op = META_TAG_OP_W'($urandom);
+      request.chain = 1'($urandom);
       if ($urandom % 2) begin
         int unsigned sum;
         request.kind = META_BLOCK;

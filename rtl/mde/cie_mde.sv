@@ -54,6 +54,13 @@ module cie_mde
     input  logic             tag_mde_answer_valid_i,
     input  meta_tag_answer_t tag_mde_answer_i,
 
+    // tree-derived keys asked for ahead of their tag ops
+    output logic          mde_key_req_valid_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          key_mde_req_ready_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output meta_key_req_t mde_key_req_o,
+
     // Configuration and tree control. The protected window and the default
     // policy are applied by the region lookup, not here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -919,6 +926,10 @@ module cie_mde
   assign meta_fetch = chain_fetch_valid ? chain_fetch : walk_fetch;
   assign mde_tag_req_valid_o = chain_tag_valid || walk_tag_valid;
   assign mde_tag_req_o = chain_tag_valid ? chain_tag_req : walk_tag_req;
+
+  // key prefetch not used yet
+  assign mde_key_req_valid_o = 1'b0;
+  assign mde_key_req_o = '0;
 
   // memory faults first, the walk's waits, then the eviction buffer's
   assign mde_fault_valid_o = mem_fault_valid || walk_fault_valid || evb_fault_valid;

@@ -306,6 +306,7 @@ module cie_mde_evb
 
   always_comb begin
     tag_req_o = '{
+        chain: 1'b1,
         op: CHAIN_OP,
         kind: level_q == '0 ? META_BLOCK : META_NODE,
         object: (48'(level_q) << 40) | 48'(page_q >> (3 * 32'(level_q))),

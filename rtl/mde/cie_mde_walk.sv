@@ -266,6 +266,7 @@ module cie_mde_walk
     logic [LINE_W-1:0] line;
     line = data_q[tag_level];
     mde_tag_req_o = '{
+        chain: 1'b0,
         op: META_TAG_OP_W'(tag_level),
         kind: tag_level == '0 ? META_BLOCK : META_NODE,
         object: '0,

@@ -67,6 +67,13 @@ module cie_pkc
     output logic             tag_mde_answer_valid_o,
     output meta_tag_answer_t tag_mde_answer_o,
 
+    // tree-derived keys asked for ahead of their tag ops
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic          mde_key_req_valid_i,
+    input  meta_key_req_t mde_key_req_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          key_mde_req_ready_o,
+
     // key-wait limit and miss counter
     input  logic [31:0] regs_pkc_key_wait_limit_i,
     input  logic        rng_pkc_stalled_i,
@@ -695,6 +702,9 @@ module cie_pkc
   assign pkc_ks_derive_valid_o = derive_valid_q;
   assign pkc_ks_derive_o = derive_q;
   assign pkc_cnt_key_miss_o = derive_load && !entry_again_q[derive_pick];
+
+  // key prefetch not used yet
+  assign key_mde_req_ready_o = 1'b1;
 
   // Follow the job in the key store. A job that saw a stall may have been
   // dropped by a health alarm, and one whose slot changed generation was

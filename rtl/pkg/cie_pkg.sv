@@ -443,7 +443,10 @@ package cie_pkg;
 
   // Object is the window page or (level << 40) | node, epoch the major or
   // version >> 7, nonce the sum of the minors or version & 0x7F.
+  // Chain is set by a write-back chain, whose key derivations go ahead of
+  // every other waiting derivation.
   typedef struct packed {
+    logic chain;
     logic [META_TAG_OP_W-1:0] op;
     meta_kind_e kind;
     logic [47:0] object;
@@ -451,6 +454,14 @@ package cie_pkg;
     logic [15:0] nonce;
     logic [LINE_W-1:0] content;
   } meta_tag_req_t;
+
+  // tree-derived key wanted ahead of its tag op, no answer
+  typedef struct packed {
+    logic chain;
+    meta_kind_e kind;
+    logic [47:0] object;
+    logic [63:0] epoch;
+  } meta_key_req_t;
 
   // 56-bit tag with a zero result already stored as one, or no key
   typedef struct packed {

@@ -292,6 +292,9 @@ module cie_top
   meta_tag_req_t mde_tag_req;
   logic tag_mde_answer_valid;
   meta_tag_answer_t tag_mde_answer;
+  logic mde_key_req_valid;
+  logic key_mde_req_ready;
+  meta_key_req_t mde_key_req;
 
   logic regs_mde_tree_cmd;
   logic mde_tree_ready;
@@ -661,6 +664,9 @@ module cie_top
       .ghash_pkc_result_i       (ghash_client_result),
       .mde_tag_req_valid_i      (mde_tag_req_valid),
       .mde_tag_req_i            (mde_tag_req),
+      .mde_key_req_valid_i      (mde_key_req_valid),
+      .mde_key_req_i            (mde_key_req),
+      .key_mde_req_ready_o      (key_mde_req_ready),
       .mde_tree_init_i          (mde_tree_init),
       .ks_pkc_ctr_valid_i       ({ks_regs_status.tree_key_valid, ks_regs_status.key_ctr_valid}),
       .pkc_ks_derive_valid_o    (pkc_ks_derive_valid),
@@ -863,6 +869,9 @@ module cie_top
       .mde_tag_req_o                  (mde_tag_req),
       .tag_mde_answer_valid_i         (tag_mde_answer_valid),
       .tag_mde_answer_i               (tag_mde_answer),
+      .mde_key_req_valid_o            (mde_key_req_valid),
+      .key_mde_req_ready_i            (key_mde_req_ready),
+      .mde_key_req_o                  (mde_key_req),
       .regs_mde_cfg_i                 (regs_lkp_cfg),
       .regs_mde_tree_cmd_i            (regs_mde_tree_cmd),
       .ks_zeroize_valid_i             (ks_zeroize_valid),
