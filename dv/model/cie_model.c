@@ -145,6 +145,8 @@ struct line_entry {
   uint64_t job_major;
   uint64_t job_lines;
   uint8_t job_minor[CIE_LINES_PER_PAGE];
+  unsigned job_key_id;
+  unsigned job_generation;
   int key_used;
   unsigned key_generation;
   uint64_t key_major;
@@ -521,8 +523,10 @@ static unsigned nonce_check(uint64_t time, const char *channel, unsigned id, uin
   return 0;
 }
 
-/* Lines on the page move to the next major at minor 0. */
-static void ctr_overflow(line_entry_t *page, uint64_t line_addr)
+/* Lines on the page move to the next major at minor 0. A committed job completes through a
+ * zeroize of its key ID, so its writes are checked under the generation of the triggering
+ * write rather than the one a lookup finds afterwards. */
+static void ctr_overflow(line_entry_t *page, uint64_t line_addr, const run_t *run)
 {
   uint64_t first = line_addr & ~(uint64_t)(CIE_LINES_PER_PAGE - 1);
   unsigned line;
@@ -532,6 +536,8 @@ static void ctr_overflow(line_entry_t *page, uint64_t line_addr)
   }
   page->job = 1;
   page->job_major = page->major;
+  page->job_key_id = run->key_id;
+  page->job_generation = run->key_generation;
   page->major++;
   ctr_jobs++;
   page->job_lines = 1ull << (line_addr & (CIE_LINES_PER_PAGE - 1));
@@ -584,7 +590,7 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
     key_id = run->key_id;
     generation = run->key_generation;
     if (entry->minor == CIE_MINOR_MAX) {
-      ctr_overflow(page, access->line_addr);
+      ctr_overflow(page, access->line_addr, run);
       majors[candidates] = page->major;
       minors[candidates++] = 0;
     } else {
@@ -608,6 +614,10 @@ static unsigned ctr_data_write(uint64_t time, const mem_access_t *access, run_t 
     plain_known = entry->stored_known;
     key_id = attr.key_id;
     generation = attr.key_generation;
+    if (page == job_page && page->job) {
+      key_id = page->job_key_id;
+      generation = page->job_generation;
+    }
     majors[candidates] = page->major;
     minors[candidates++] = 0;
     page->job_lines |= 1ull << line;

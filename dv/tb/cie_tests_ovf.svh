@@ -523,6 +523,8 @@ task zeroize_during_overflow();
     addr_t trigger = line_address(page_base, 16 + round);
     line_addr_t written_line = line_of(line_address(page_base, 32 + 2 * round));
     int unsigned writes_before;
+    int unsigned committed_before = committed;
+    bit trigger_written;
     longint unsigned deadline;
     cie_axi_txn write;
     raised.delete();
@@ -534,8 +536,9 @@ task zeroize_during_overflow();
                      round,
                      round == 0 ? "before" : "after"
                      ));
-    writes_before = dram.line_writes.exists(written_line) ? dram.line_writes[written_line] : 0;
+    writes_before   = dram.line_writes.exists(written_line) ? dram.line_writes[written_line] : 0;
     ctr_key_open[0] = 1'b1;
+    ctr_clear_seen(32'h90);
     write = ctr_write_line(8'h90, trigger, ctr_pattern(line_of(trigger), 960 + round));
     for (int line = 0; line < 8; line++) begin
       void'(ctr_read(random_id(16), line_address(page_base, line * 8 + 1)));
@@ -573,7 +576,23 @@ task zeroize_during_overflow();
       committed++;
       ovf_count_write(line_of(trigger));
     end
-    cie_report::check(round == 0 || committed == 1, "job committed before the zeroize was lost");
+    cie_report::check(round == 0 || committed == committed_before + 1,
+                      "job committed before the zeroize was lost");
+
+    // A committed job's triggering write holds minor 0 of the new major and completes, and an
+    // abandoned job's write is refused, so its B fixes what the line holds.
+    trigger_written = ctr_bresp_seen.exists(32'h90) && ctr_bresp_seen[32'h90] == AXI_RESP_OKAY;
+    cie_report::check(trigger_written == (committed > committed_before), $sformatf(
+                      "round %0d: triggering write answered %s with the job %s",
+                      round,
+                      trigger_written ? "OKAY" : "SLVERR",
+                      (committed > committed_before) ? "committed" : "abandoned"
+                      ));
+    if (trigger_written) begin
+      ctr_plain[line_of(trigger)] = ctr_pattern(line_of(trigger), 960 + round);
+      ctr_write_runs++;
+    end
+    ctr_unknown.delete(line_of(trigger));
     ovf_expect_jobs($sformatf("after zeroize round %0d", round), committed, 1'b1);
 
     cie_report::info("reload the key and use the same pages");
@@ -585,7 +604,7 @@ task zeroize_during_overflow();
     void'(ctr_write_line(8'h91, trigger, ctr_pattern(line_of(trigger), 970 + round)));
     env.wait_idle();
     ctr_read_back(page_base, 64);
-    if (committed == round) begin
+    if (committed == committed_before) begin
       // the write above overflowed the page itself
       committed++;
       ovf_count_write(line_of(trigger));
