@@ -129,6 +129,12 @@ class cie_tests;
       "murphi_pipe_early_increment": murphi_pipe_early_increment();
       "murphi_pipe_install_generation": murphi_pipe_install_generation();
       "murphi_pipe_init_generation": murphi_pipe_init_generation();
+      "meta_walk_chain_pristine_node": meta_walk_chain_pristine_node();
+      "meta_write_in_tag_window": meta_write_in_tag_window();
+      "meta_chain_fetch_error_waiters": meta_chain_fetch_error_waiters();
+      "meta_tree_init_during_chains": meta_tree_init_during_chains();
+      "meta_tree_zeroize_during_chains": meta_tree_zeroize_during_chains();
+      "tree_key_load_refused": tree_key_load_refused();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2557,5 +2563,6 @@ class cie_tests;
   `include "cie_tests_ctr.svh"
   `include "cie_tests_ovf.svh"
   `include "cie_tests_meta.svh"
+  `include "cie_tests_concurrency.svh"
 
 endclass

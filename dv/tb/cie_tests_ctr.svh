@@ -361,9 +361,24 @@ endtask
 
 task ctr_expect_log_empty(string step);
   bit [31:0] count;
+  bit [31:0] data0;
+  bit [31:0] data1;
   env.reg_read(REG_FAULT_COUNT, count);
   cie_report::check(count[4:0] == 0, $sformatf(
                     "fault log holds %0d entries %s, expected none", count[4:0], step));
+
+  // show the oldest unexpected entry
+  if (count[4:0] == 0) return;
+  env.reg_read(REG_FAULT_DATA0, data0);
+  env.reg_read(REG_FAULT_DATA1, data1);
+  cie_report::info($sformatf(
+                   "oldest entry: FAULT_DATA0 %08h FAULT_DATA1 %08h (type %0d, slot %0d, ID %02h)",
+                   data0,
+                   data1,
+                   data1[27:24],
+                   data1[22:16],
+                   data1[15:8]
+                   ));
 endtask
 
 // Traffic helpers

@@ -20,6 +20,9 @@ longint unsigned meta_pool[$];
 int unsigned meta_round;
 bit meta_busy;
 
+// Writes of one pressure round kept in flight at once, zero for no bound
+int unsigned meta_in_flight = 0;
+
 // Geometry
 
 function addr_t meta_page_address(longint unsigned page, int unsigned line = 0);
@@ -176,7 +179,9 @@ task meta_pressure(string step);
   foreach (meta_pool[index]) begin
     int unsigned line = (meta_round * 7 + index) % 64;
     void'(meta_write(meta_pool[index], line, meta_round, META_PRESSURE_ID + AXI_ID_W'(index % 16)));
-    while (llc.aw_queue.size() > 64) env.wait_cycles(1);
+    while (llc.aw_queue.size() > 64 || (meta_in_flight > 0 && llc.pending() > meta_in_flight)) begin
+      env.wait_cycles(1);
+    end
   end
   env.wait_idle();
   env.wait_cycles(2);
@@ -247,7 +252,9 @@ task meta_read_pool();
   foreach (meta_pool[index]) begin
     int unsigned line = ((meta_round - 1) * 7 + index) % 64;
     void'(meta_read(meta_pool[index], line, AXI_ID_W'(index % 32)));
-    while (llc.ar_queue.size() > 64) env.wait_cycles(1);
+    while (llc.ar_queue.size() > 64 || (meta_in_flight > 0 && llc.pending() > meta_in_flight)) begin
+      env.wait_cycles(1);
+    end
   end
   env.wait_idle();
 endtask
@@ -1155,8 +1162,16 @@ task murphi_pipe_early_increment();
   void'(meta_write(page, 0, 1, id));
   env.wait_idle();
   env.wait_cycles(2);
+
+  // The page-key cache may replace any unpinned entry, so the page key can still be cached here
+  // and the write then completes. The case is not reached, which is a failure of the test.
   cie_report::check(ctr_bresp_seen.exists(int'(id)) && ctr_bresp_seen[int'(id)] == AXI_RESP_SLVERR,
-                    "write to a page without its key completed during the alarm");
+                    $sformatf(
+                    "write completed during the alarm, so the page key of page %0h was still cached after %0d other page keys and the key-wait case was not reached",
+                    page,
+                    PKC_ENTRIES + 16
+                    ));
+  if (!ctr_bresp_seen.exists(int'(id)) || ctr_bresp_seen[int'(id)] != AXI_RESP_SLVERR) return;
   ctr_line_open.delete(target);
   ctr_plain[target] = ctr_pattern(target, 0);
   ctr_unknown.delete(target);

@@ -1,0 +1,376 @@
+// Metadata concurrency tests
+
+localparam int unsigned CONC_ROUNDS = 3;
+localparam int unsigned CONC_HOLD_CYCLES = 2_000;
+localparam int unsigned CONC_ACTIVATION_CYCLES = 4_000;
+localparam bit [31:0] CONC_IRQ_KEY_DONE = 32'h08;
+localparam int unsigned CONC_POOL_PAGES = MDC_LINES;
+localparam int unsigned CONC_IN_FLIGHT = 4;
+
+// Pressure over as many scattered pages as the metadata cache has lines, with few writes in
+// flight. Every block and node that a chain seals needs its own tag-key derivation, and a larger
+// pool or a deep queue of writes leaves requests waiting behind hundreds of them.
+task conc_bring_up(output bit ready);
+  meta_bring_up(ready);
+  meta_in_flight = CONC_IN_FLIGHT;
+endtask
+
+// Pages of a subtree that no earlier round touched, one per round
+function longint unsigned conc_fresh_page(int unsigned round, int unsigned level);
+  longint unsigned page = splitmix64(64'hC0C0_0000 + 64'(round)) % META_WINDOW_PAGES;
+  return (page >> (3 * level)) << (3 * level);
+endfunction
+
+// Read back every line that the test wrote on a page
+task conc_read_page(longint unsigned page, int unsigned lines, bit [AXI_ID_W-1:0] id);
+  for (int line = 0; line < int'(lines); line++) void'(meta_read(page, line, id));
+  env.wait_idle();
+endtask
+
+// Walk and chain on one pristine node
+
+// The block of page A is dirty under an L1 node N that holds no other written page, and its
+// L2 parent is pristine as well. Pressure pushes A's block out, and N may have left the cache
+// clean by then, so its chain creates N on chip. The untouched sibling pages are walked through
+// N one at a time while the pressure runs, the last ones right after the block reaches memory,
+// so that some walk creates N close to the chain.
+task meta_walk_chain_pristine_node();
+  bit ready;
+  int unsigned early = 0;
+  env.cycle_budget = 8_000_000;
+  env.stall_limit  = 20_000;
+  conc_bring_up(ready);
+  if (!ready) return;
+  for (int round = 0; round < int'(CONC_ROUNDS); round++) begin
+    longint unsigned page = conc_fresh_page(round, 2);
+    line_addr_t block = meta_line(0, page);
+    int unsigned writes_before;
+    int unsigned sibling = 1;
+    meta_make_pool(CONC_POOL_PAGES, 2, page);
+
+    cie_report::info($sformatf("round %0d: page %0h dirty under a pristine node", round, page));
+    void'(meta_write(page, 0, round));
+    env.wait_idle();
+    writes_before = meta_writes(block);
+    meta_pressure_background("pressure on the block of page A", 3);
+
+    // one sibling walk every few hundred cycles per pool page, until the block reaches memory
+    while (meta_busy && sibling < 8) begin
+      if (meta_writes(block) == writes_before) early++;
+      void'(meta_read(page + 64'(sibling), 2, 8'h61));
+      void'(meta_write(page + 64'(sibling), 3, round, 8'h62));
+      sibling++;
+      for (
+          int wait_cycles = 0;
+          wait_cycles < int'(CONC_POOL_PAGES) * 300 && meta_busy && meta_writes(
+              block
+          ) == writes_before;
+          wait_cycles += 16
+      ) begin
+        env.wait_cycles(16);
+      end
+    end
+    meta_pressure_wait();
+    env.wait_idle();
+    cie_report::check(meta_writes(block) > writes_before, $sformatf(
+                      "round %0d: block %09h never written back under pressure", round, block));
+
+    cie_report::info("read the pages back through their written-back metadata");
+    meta_pressure("pressure before the read-back");
+    conc_read_page(page, 1, 8'h63);
+    for (int index = 1; index < int'(sibling); index++) begin
+      void'(meta_read(page + 64'(index), 2, 8'h64));
+      void'(meta_read(page + 64'(index), 3, 8'h65));
+    end
+    env.wait_idle();
+    if (cie_report::errors > 0) return;
+  end
+  cie_report::info($sformatf("%0d sibling walks started before the block of A reached memory", early
+                   ));
+  ctr_expect_log_empty("after the pristine node rounds");
+  ctr_finish();
+endtask
+
+// Counter-mode write in a block's tag window
+
+// Write a page's L1 node N back once, so that a later chain of the page's block must fetch N
+task conc_node_written(longint unsigned page, output bit written);
+  line_addr_t  node = meta_line(1, page);
+  int unsigned writes_before;
+  void'(meta_write(page, 0, 0));
+  void'(meta_write(page + 1, 0, 0));
+  env.wait_idle();
+  writes_before = meta_writes(node);
+  for (
+      int round = 0; round < META_SETTLE_ROUNDS && meta_writes(node) == writes_before; round++
+  ) begin
+    meta_pressure("write-back of N");
+  end
+  written = meta_writes(node) > writes_before;
+  cie_report::check(
+      written, $sformatf(
+      "N (line %09h) never written back after %0d rounds of pressure", node, META_SETTLE_ROUNDS));
+endtask
+
+// The block of page P0 is sealed and tagged while its chain waits for its parent N, whose fetch
+// is held in the DRAM model. Writes to P0 arrive inside that window, and the block must carry
+// their minors when it is fetched again, or the lines read back fail their tags.
+task meta_write_in_tag_window();
+  bit ready;
+  bit written;
+  int unsigned reached = 0;
+  env.cycle_budget = 8_000_000;
+  env.stall_limit  = 20_000;
+  conc_bring_up(ready);
+  if (!ready) return;
+  for (int round = 0; round < int'(CONC_ROUNDS); round++) begin
+    longint unsigned page = conc_fresh_page(round + 8, 1);
+    line_addr_t node = meta_line(1, page);
+    int unsigned reads_before;
+    meta_make_pool(CONC_POOL_PAGES, 1, page);
+    cie_report::info($sformatf("round %0d: N of page %0h written back once", round, page));
+    conc_node_written(page, written);
+    if (!written) return;
+
+    cie_report::info("P0 dirty, then pushed out while the fetch of N is held");
+    for (int line = 0; line < 8; line++) void'(meta_write(page, line, round * 64 + 1));
+    env.wait_idle();
+    dram.hold_read[node] = 1'b1;
+    reads_before = meta_reads(node);
+    meta_pressure_background("pressure on the block of P0", 2);
+    while (meta_busy && meta_reads(node) == reads_before) env.wait_cycles(4);
+    if (meta_reads(node) > reads_before) begin
+      reached++;
+      cie_report::info("the chain fetches N, writes to P0 inside its window");
+      for (int count = 0; count < 16; count++) begin
+        void'(meta_write(page, count % 8, round * 64 + 2 + count, 8'h71));
+        env.wait_cycles($urandom_range(60, 4));
+      end
+      env.wait_cycles(CONC_HOLD_CYCLES);
+    end
+    dram.hold_read.delete(node);
+    meta_pressure_wait();
+    env.wait_idle();
+
+    cie_report::info("fetch the block again and read the page");
+    meta_pressure("pressure before the read-back");
+    conc_read_page(page, 8, 8'h73);
+    if (cie_report::errors > 0) return;
+  end
+  cie_report::check(reached > 0, "no chain of a written block fetched its parent while writes ran");
+  ctr_expect_log_empty("after the tag window rounds");
+  ctr_finish();
+endtask
+
+// Chain whose parent fetch fails, with waiters
+
+// P0's chain fetches its parent N, which returns SLVERR once and is held meanwhile. Requests on
+// the untouched sibling pages need N and wait. Once the fetch returns, the tree fails with one
+// type 7 entry, every waiter gets SLVERR, and later walks bring no older image back: every
+// counter-mode request is refused until the tree is initialized again.
+task meta_chain_fetch_error_waiters();
+  bit ready;
+  bit [31:0] status;
+  longint unsigned page = conc_fresh_page(20, 1);
+  line_addr_t node = meta_line(1, page);
+  int unsigned reads_before;
+  int unsigned accesses_before;
+  bit written;
+  bit fetched = 1'b0;
+  env.cycle_budget = 8_000_000;
+  env.stall_limit  = 20_000;
+  conc_bring_up(ready);
+  if (!ready) return;
+  meta_make_pool(CONC_POOL_PAGES, 1, page);
+
+  cie_report::info("P0 and P1 written back through N");
+  conc_node_written(page, written);
+  if (!written) return;
+
+  // P0's block must leave the cache after N, so that its chain fetches N. The ports cannot
+  // choose the order, so each attempt dirties P0 again under a new round of pressure.
+  for (int attempt = 0; attempt < 4 && !fetched; attempt++) begin
+    cie_report::info(
+        $sformatf("attempt %0d: P0 dirty, then pushed out with N held and failing once", attempt));
+    void'(meta_write(page, 0, 1 + attempt));
+    env.wait_idle();
+    dram.read_error_once[node] = AXI_RESP_SLVERR;
+    dram.hold_read[node] = 1'b1;
+    reads_before = meta_reads(node);
+    ctr_key_open[0] = 1'b1;
+    meta_pressure_background("eviction of P0", 2);
+    while (meta_busy && meta_reads(node) == reads_before) env.wait_cycles(4);
+    fetched = meta_reads(node) > reads_before;
+    if (!fetched) begin
+      dram.read_error_once.delete(node);
+      dram.hold_read.delete(node);
+      ctr_key_open.delete(0);
+    end
+  end
+  cie_report::check(fetched, "N was never fetched by a chain, the chain discard was not exercised");
+  if (!fetched) return;
+
+  cie_report::info("requests on the sibling pages wait for N");
+  for (int index = 2; index < 8; index++) begin
+    ctr_line_fails[meta_data_line(page+64'(index), 0)] = 1'b1;
+    void'(meta_read(page + 64'(index), 0, 8'h80 + AXI_ID_W'(index)));
+    void'(meta_write(page + 64'(index), 0, 1, 8'h88 + AXI_ID_W'(index)));
+  end
+  env.wait_cycles(CONC_HOLD_CYCLES);
+  dram.hold_read.delete(node);
+  env.poll(REG_STATUS, STATUS_TREE_FAILED, STATUS_TREE_FAILED, "STATUS.tree_failed", 20_000,
+           status);
+  meta_pressure_wait();
+  env.wait_idle();
+  for (int index = 2; index < 8; index++) begin
+    cie_report::check(ctr_rresp_seen.exists(int'(8'h80) + index
+                      ) && ctr_rresp_seen[int'(8'h80)+index] == AXI_RESP_SLVERR, $sformatf(
+                      "read of page %0h waiting on N not answered SLVERR", page + 64'(index)));
+    cie_report::check(ctr_bresp_seen.exists(int'(8'h88) + index
+                      ) && ctr_bresp_seen[int'(8'h88)+index] == AXI_RESP_SLVERR, $sformatf(
+                      "write of page %0h waiting on N not answered SLVERR", page + 64'(index)));
+  end
+  meta_expect_fault(node, FAULT_CHAIN_DISCARD, "chain discard");
+  ctr_expect_log_empty("after the chain discard");
+
+  cie_report::info("walks after the failure are refused without memory access");
+  ctr_key_open.delete(0);
+  ctr_key_refused[0] = 1'b1;
+  accesses_before = dram.accesses(meta_data_line(page, 0));
+  void'(meta_read(page, 0, 8'h91));
+  void'(meta_write(page, 0, 2, 8'h92));
+  void'(meta_read(page + 1, 0, 8'h93));
+  foreach (meta_pool[index]) begin
+    if (index >= 16) break;
+    void'(meta_read(meta_pool[index], 0, 8'hA0 + AXI_ID_W'(index)));
+  end
+  env.wait_idle();
+  cie_report::check(dram.accesses(meta_data_line(page, 0)) == accesses_before,
+                    "line of P0 reached memory with the tree failed");
+  env.reg_expect(REG_STATUS, STATUS_TREE_FAILED, STATUS_TREE_FAILED);
+  ctr_expect_log_empty("with the tree failed");
+
+  cie_report::info("a new tree reads the pages as zero");
+  meta_reinit(ready);
+  if (!ready) return;
+  ctr_key_refused.delete(0);
+  env.reg_expect(REG_STATUS, 32'd0, STATUS_TREE_FAILED);
+  ctr_line_fails.delete();
+  for (int index = 0; index < 8; index++) void'(meta_read(page + 64'(index), 0, 8'hB0));
+  env.wait_idle();
+  void'(meta_write(page, 0, 3, 8'hB1));
+  void'(meta_read(page, 0, 8'hB2));
+  env.wait_idle();
+  ctr_finish();
+endtask
+
+// Tree initialization or tree-slot zeroize with walks and chains in flight
+
+// A round of scattered writes keeps walks and chains busy when the tree is initialized, by
+// TREE_CMD or by a zeroize of the tree key slot. Requests in flight may complete or fail and new
+// ones are refused. After the reload the window reads as zero and a new round of pressure runs
+// under the new epoch, while the nonce set keeps every earlier pair.
+task meta_init_during_chains(bit zeroize);
+  bit ready;
+  env.cycle_budget = 8_000_000;
+  env.stall_limit  = 20_000;
+  conc_bring_up(ready);
+  if (!ready) return;
+  meta_make_pool(CONC_POOL_PAGES);
+  meta_pressure("dirty metadata before the first initialization");
+  for (int round = 0; round < 2; round++) begin
+    int unsigned delay = $urandom_range(2_000, 200);
+    cie_report::info($sformatf(
+                     "round %0d: %s %0d cycles into a round of pressure",
+                     round,
+                     zeroize ? "tree slot zeroize" : "TREE_CMD",
+                     delay
+                     ));
+    ctr_key_open[0] = 1'b1;
+    meta_pressure_background("pressure across the initialization");
+    env.wait_cycles(delay);
+    meta_drop_in_flight();
+    if (zeroize) env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS));
+    else env.reg_write(REG_TREE_CMD, 32'h1);
+    meta_drop_in_flight();
+    env.wait_cycles(1);
+    ctr_key_refused[0] = 1'b1;
+    meta_pressure_wait();
+    env.wait_idle();
+
+    meta_reload(ready);
+    if (!ready) return;
+    ctr_key_refused.delete(0);
+    ctr_key_open.delete(0);
+    cie_report::info("the pool reads as zero, then a round of pressure under the new epoch");
+    meta_read_pool();
+    meta_pressure("pressure after the reload");
+    meta_read_pool();
+    if (cie_report::errors > 0) return;
+  end
+  ctr_expect_log_empty("after the initializations");
+  ctr_finish();
+endtask
+
+task meta_tree_init_during_chains();
+  meta_init_during_chains(1'b0);
+endtask
+
+task meta_tree_zeroize_during_chains();
+  meta_init_during_chains(1'b1);
+endtask
+
+// LOAD into the tree key slot while it holds a key
+
+// The LOAD is refused with PSLVERR and starts nothing: no activation, no zeroize and no tree
+// initialization. Metadata written back before the refusal is fetched and verified under the old
+// tree key afterwards, and new write-backs are tagged under it.
+// Refuse a LOAD into the tree key slot and check that nothing started
+task conc_refused_tree_load(string step);
+  bit [31:0] key_status;
+  bit [31:0] ctr_valid;
+  bit [31:0] status;
+  cie_report::info($sformatf("LOAD into the tree key slot %s", step));
+  env.reg_write(REG_IRQ_STATUS, CONC_IRQ_KEY_DONE);
+  env.reg_read(REG_KEY_STATUS, key_status);
+  env.reg_read(REG_KEY_CTR_VALID_LO, ctr_valid);
+  cie_report::check(key_status[0], $sformatf(
+                    "KEY_STATUS %08h: tree key not valid before the LOAD", key_status));
+  env.load_key(KEY_IDS, cie_env::random_key(), 1'b0, 1'b1);
+  env.reg_read(REG_STATUS, status);
+  cie_report::check(
+      (status & (STATUS_KEY_BUSY | STATUS_TREE_INIT_BUSY | STATUS_TREE_READY)) == STATUS_TREE_READY,
+      $sformatf("STATUS %08h right after the refused LOAD, expected tree_ready alone", status));
+  env.wait_cycles(CONC_ACTIVATION_CYCLES);
+  env.reg_expect(REG_STATUS, STATUS_TREE_READY,
+                 STATUS_KEY_BUSY | STATUS_TREE_INIT_BUSY | STATUS_TREE_READY | STATUS_TREE_FAILED);
+  env.reg_expect(REG_KEY_STATUS, key_status);
+  env.reg_expect(REG_KEY_CTR_VALID_LO, ctr_valid);
+  env.reg_expect(REG_IRQ_STATUS, 32'd0, CONC_IRQ_KEY_DONE);
+endtask
+
+// A first LOAD is tried on the fresh tree. Metadata is then written back under the tree key, a
+// second LOAD is tried, and the metadata is fetched and verified again and written back once
+// more under the same key.
+task tree_key_load_refused();
+  bit ready;
+  env.cycle_budget = 8_000_000;
+  env.stall_limit  = 20_000;
+  conc_bring_up(ready);
+  if (!ready) return;
+  meta_make_pool(CONC_POOL_PAGES);
+  ctr_fill(ctr_region_base(0), 64);
+  conc_refused_tree_load("on a fresh tree");
+  if (cie_report::errors > 0) return;
+  meta_pressure("metadata written back under the tree key");
+  conc_refused_tree_load("with metadata in DRAM");
+  if (cie_report::errors > 0) return;
+
+  cie_report::info("the written-back metadata still verifies under the old tree key");
+  ctr_read_back(ctr_region_base(0), 64);
+  meta_read_pool();
+  meta_pressure("write-back after the refused LOAD");
+  meta_read_pool();
+  ctr_expect_log_empty("after the refused LOAD");
+  ctr_finish();
+endtask
