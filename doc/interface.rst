@@ -1182,6 +1182,12 @@ every counter-mode request with SLVERR, without memory access, until the
 tree is initialized. Requests that already hold a counter value complete.
 XTS and bypass traffic is not affected.
 
+A counter block or node write-back that memory answers with an error leaves
+DRAM holding a line that its parent no longer matches, so it also sets the
+tree-failed state, with a fault of type 5. A chain that cannot have its tree
+key (the tree key slot is not loaded, or the key-wait limit has passed during
+a health alarm) is not discarded. It waits and asks for the key again.
+
 
 Keys
 ====
@@ -1546,7 +1552,10 @@ one response.
    * - Memory error on a counter block, tree node or tag line fetch
      - As for a counter block
      - 4
-   * - Memory error on a metadata or tag line write-back
+   * - Memory error on a counter block or tree node write-back
+     - The write-back retires and the tree enters the failed state
+     - 5
+   * - Memory error on a tag line write-back
      - The write-back retires, nothing else changes
      - 5
    * - Parent fetch of a write-back chain fails (error or verification)
@@ -2029,8 +2038,8 @@ Register fields
      - tree_ready: the tree has been initialized since reset
    * -
      - 1
-     - tree_failed: a write-back chain was discarded, set until the next
-       tree initialization
+     - tree_failed: a write-back chain was discarded or a counter block or
+       node write-back failed, set until the next tree initialization
    * -
      - 2
      - health_alarm: a health test failed, set until cleared through

@@ -149,16 +149,21 @@ Walks
 
 One walk runs at a time, and the lookups of every page wait for it. A walk starts only while no write-back chain runs. It probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
 
-Verified and pristine lines are installed clean. A node fill that would evict a dirty line is refused and the node is dropped clean. A counter block fill waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer.
+Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. A clean or free way is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
 
 Eviction buffer
 ---------------
 
 The eviction buffer holds dirty counter blocks and nodes on their way to DRAM, in ``EVB_ENTRIES`` entries (16 in the large build, 12 in the small build) whose keys are compared in flops. An entry is free, open or sealed. A dirty victim is taken only into a reserved chain of ``TREE_LEVELS + 1`` entries (8 or 6), so at most one chain runs at a time and the buffer never fills with chains that wait for each other.
 
-The chain of a victim probes its parent, then each level above, in the cache and in the buffer, until it finds one in the cache or reaches the root. A level found sealed in the buffer makes the chain wait until that entry retires and probe again. The levels between the victim and the first cached ancestor are then brought into open entries from the top down, each fetched (ID class ``MEM_CLASS_META``, index 32 + entry) and checked against the slot above it, or created as zeros under a zero slot. From the victim upward each line then gets its tag from the tagger (a node first raises its version by one), is sealed, and has the tag placed in its parent: an open entry of the chain, the cached ancestor through a slot update that marks it dirty, or the root. A sealed entry is written to DRAM with every strobe (index 48 + entry) and retires when memory has acknowledged the write and its parent holds its tag. Until then lookups and walks find it and read it, and nothing writes it.
+The chain of a victim probes its parent, then each level above, in the cache and in the buffer, until it finds one in the cache or reaches the root. A level found sealed in the buffer makes the chain wait until that entry retires and probe again. The levels between the victim and the first cached ancestor are then brought into open entries from the top down, each fetched (ID class ``MEM_CLASS_META``, index 32 + entry) and checked against the slot above it, or created as zeros under a zero slot. From the victim upward each line then gets its tag from the tagger (a node first raises its version by one), is sealed in the cycle the tag op takes its content, and has the tag placed in its parent: an open entry of the chain, the cached ancestor through a slot update that marks it dirty, or the root. A sealed entry is written to DRAM with every strobe (index 48 + entry) and retires when memory has acknowledged the write and its parent holds its tag. Until then lookups and walks find it and read it, and nothing writes it.
 
 Parent fetches and tag requests of the chain go ahead of those of the walk. Slot updates of the chain go ahead of increments on the update port.
+
+Key requests
+------------
+
+Every counter block and node has its own tree-derived tag key, so the engine tells the page-key cache which keys it will need before it sends the tag ops. A request on ``mde_key_req_o`` carries the chain bit, the kind, the object and the epoch (major, or version bits 63 to 7), and it has no answer. The chain asks for the key of its victim's tag as the victim enters the buffer, so that the derivation runs beside the parent fetches. The walk asks for the key of each fetched level as the first beat of its line, which holds the major or version, arrives, and drops the request once the level's tag op has gone. A request of the chain goes ahead of one of the walk.
 
 .. list-table::
    :header-rows: 1
@@ -166,11 +171,13 @@ Parent fetches and tag requests of the chain go ahead of those of the walk. Slot
    * - Event
      - Outcome
    * - Write-back answered with an error
-     - Fault type 5 for the line, and the entry retires.
-   * - Parent fetch error, parent mismatch, tagger ``no_key`` or a cached ancestor that left
+     - Fault type 5 for the line, the entry retires, and the tree enters the failed state.
+   * - Parent fetch error, parent mismatch or a cached ancestor that left
      - The open entries of the chain are freed, fault type 7 is logged for the line, and the tree enters the failed state.
+   * - Tagger answers ``no_key`` to a verify or seal op
+     - The chain sends the same op again and waits, without a fault.
    * - Tree initialization
-     - The chain stops at its next step, no entry is written, and the buffer is cleared with the cache.
+     - The chain stops at its next step or its next ``no_key`` answer, no entry is written, and the buffer is cleared with the cache.
 
 In the failed state ``mde_tree_failed_o`` is high and every counter lookup is answered ``CTR_UNAVAILABLE`` until the next tree initialization.
 
@@ -209,11 +216,11 @@ Faults are raised with the internal bit, the tree key slot and the address of th
    * - 4
      - a counter block, node or tag line fetch returns an error
    * - 5
-     - a tag line, counter block or node write-back returns an error, and its hold or buffer entry is released
+     - a tag line, counter block or node write-back returns an error, and its hold or buffer entry is released (for a counter block or node the tree also enters the failed state)
    * - 7
      - a write-back chain is discarded
    * - 8
-     - the tagger answers ``no_key`` for a fetched line
+     - the tagger answers ``no_key`` for a line fetched by a walk
 
 The lookups that wait on a failed walk or tag line fetch are answered ``CTR_FAULT``. The miss counters count a hit for every OK answer of a lookup that never missed its block, a miss once per lookup that started or joined a walk, every metadata and tag line fetch at its address handshake, and every tag line write-back at its address handshake.
 

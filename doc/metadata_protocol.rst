@@ -258,7 +258,9 @@ the model produces a counterexample, which is kept as a directed test case.
      - A second overflow could otherwise start while the trigger still waits.
      - none (model fix)
    * - A walk installs the counter block and keeps the verified node only if
-       a cache line is free, otherwise it drops the node clean.
+       a cache line is free, otherwise it drops the node clean. The RTL
+       instead evicts a dirty victim of a node fill through the eviction
+       buffer, as for a block fill, and does not pin the node.
      - Pinning the node for the walk deadlocks a two-line cache while the
        job pins a block.
      - none

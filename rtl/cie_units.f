@@ -56,5 +56,7 @@ rtl/mde/cie_mde_pkg.sv
 rtl/mde/cie_mde_mem.sv
 rtl/mde/cie_mde_walk.sv
 rtl/mde/cie_mde_evb.sv
+rtl/mde/cie_mde_job.sv
+rtl/mde/cie_mde_tree.sv
 rtl/mde/cie_mde.sv
 rtl/top/cie_top.sv

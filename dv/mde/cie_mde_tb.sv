@@ -51,6 +51,9 @@ module cie_mde_tb;
   logic mem_bresp_valid;
   mem_bresp_t mem_bresp;
   logic meta_tag_req_valid;
+  logic key_req_valid;
+  logic key_req_ready;
+  meta_key_req_t key_req;
   meta_tag_req_t meta_tag_req;
   logic meta_tag_ready;
   logic meta_tag_answer_valid;
@@ -114,9 +117,9 @@ module cie_mde_tb;
       .mde_tag_req_o                  (meta_tag_req),
       .tag_mde_answer_valid_i         (meta_tag_answer_valid),
       .tag_mde_answer_i               (meta_tag_answer),
-      .mde_key_req_valid_o            (),
-      .key_mde_req_ready_i            (1'b1),
-      .mde_key_req_o                  (),
+      .mde_key_req_valid_o            (key_req_valid),
+      .key_mde_req_ready_i            (key_req_ready),
+      .mde_key_req_o                  (key_req),
       .regs_mde_cfg_i                 (cfg),
       .regs_mde_tree_cmd_i            (tree_cmd),
       .ks_zeroize_valid_i             (zeroize_valid),
@@ -247,6 +250,7 @@ module cie_mde_tb;
   int unsigned mem_writes;
   int unsigned read_error_once[line_addr_t];
   int unsigned bresp_error_once[line_addr_t];
+  int unsigned meta_reads_of[line_addr_t];
   int unsigned mem_ready_percent;
   int unsigned read_delay;
 
@@ -310,7 +314,25 @@ module cie_mde_tb;
     return h[NODE_TAG_W-1:0] == '0 ? NODE_TAG_W'(1) : h[NODE_TAG_W-1:0];
   endfunction
 
+  // Key requests are hints: each is kept until a tag op under the same key
+  // arrives, and a test without faults expects none left over.
+  int unsigned key_requests;
+  int unsigned key_chain_requests;
+  int unsigned keys_waiting[string];
+
+  function automatic string key_name(meta_kind_e kind, logic [47:0] object,
+                                     logic [63:0] epoch_value);
+    return $sformatf("%0d/%h/%h", kind, object, epoch_value);
+  endfunction
+
+  function automatic int unsigned keys_unused();
+    int unsigned count = 0;
+    foreach (keys_waiting[name]) count += keys_waiting[name];
+    return count;
+  endfunction
+
   task automatic tagger_step();
+    key_req_ready = $urandom_range(99) < 70;
     meta_tag_answer_valid = 1'b0;
     if (tag_pending.size() > 0 && tag_pending[0].due <= cycle) begin
       meta_tag_answer_valid = 1'b1;
@@ -321,8 +343,16 @@ module cie_mde_tb;
   endtask
 
   task automatic tagger_accept();
+    if (key_req_valid && key_req_ready) begin
+      string name = key_name(key_req.kind, key_req.object, key_req.epoch);
+      keys_waiting[name] = (keys_waiting.exists(name) ? keys_waiting[name] : 0) + 1;
+      key_requests++;
+      key_chain_requests += 32'(key_req.chain);
+    end
     if (meta_tag_req_valid && meta_tag_ready) begin
       tag_pending_t pending;
+      string name = key_name(meta_tag_req.kind, meta_tag_req.object, meta_tag_req.epoch);
+      if (keys_waiting.exists(name)) keys_waiting.delete(name);
       pending.answer = '{
           op: meta_tag_req.op,
           no_key: tagger_no_key,
@@ -713,6 +743,7 @@ module cie_mde_tb;
         mem_writes++;
       end else begin
         reads_out[addr] = (reads_out.exists(addr) ? reads_out[addr] : 0) + 1;
+        meta_reads_of[addr] = (meta_reads_of.exists(addr) ? meta_reads_of[addr] : 0) + 1;
         mem_read_q.push_back('{id: mem_req.id, line_addr: addr,
                              due: cycle + longint'($urandom_range(4, 30)) + longint'(read_delay),
                              beat: 0,
@@ -838,7 +869,7 @@ module cie_mde_tb;
         fail($sformatf("%s: requests still in flight after 20000 cycles", what));
         $display("[mde] walk %0d, chain %0d, %0d entries free, commit %0d, tag read %0d",
                  u_dut.u_walk.state_q, u_dut.u_evb.chain_state_q, u_dut.u_evb.free_count,
-                 u_dut.commit_state_q, u_dut.read_state_q);
+                 u_dut.u_job.commit_state_q, u_dut.u_job.read_state_q);
         for (int e = 0; e < ENTRIES; e++) begin
           $display("[mde] entry %0d state %0d page %0d wait %0d", e, entry[e].state, entry[e].page,
                    u_dut.wait_state_q[e]);
@@ -911,6 +942,7 @@ module cie_mde_tb;
   // tests
   task automatic test_begin(string name);
     test_errors = 0;
+    keys_waiting.delete();
     $display("[mde] running %s", name);
   endtask
 
@@ -1106,7 +1138,7 @@ module cie_mde_tb;
     meta_image.delete();
     build_image(image_pages, root);
     for (int s = 0; s < TREE_ARITY; s++) begin
-      u_dut.root_q[s] = root[s];
+      u_dut.u_tree.root_q[s] = root[s];
     end
   endtask
 
@@ -1114,6 +1146,7 @@ module cie_mde_tb;
     int unsigned checks_before = checks;
     int unsigned fetches = meta_reads;
     page_idx_t image_pages[$] = '{3, 4, 11, 200};
+    int unsigned keys_before = key_requests;
     test_begin("fetch_verified");
     image_tree(image_pages);
     foreach (image_pages[i]) begin
@@ -1130,6 +1163,9 @@ module cie_mde_tb;
       check(status == CTR_OK, "read of a pristine page beside the image failed");
     end
     check(meta_reads > fetches, "no metadata fetch for a page in the image");
+    check(key_requests > keys_before, "no key asked for ahead of the fetched levels' tags");
+    check(keys_unused() == 0, $sformatf(
+          "%0d keys asked for without a tag op under them", keys_unused()));
     $display("[mde] fetch_verified: %0d metadata fetches, %0d tag requests", meta_reads - fetches,
              tag_requests);
     test_end("fetch_verified", checks_before);
@@ -1422,28 +1458,101 @@ module cie_mde_tb;
     test_end("memory_flips", checks_before);
   endtask
 
-  // A chain that cannot tag its victim is discarded and fails the tree.
+  // fill one cache set with dirty counter blocks, the first at the given page
+  task automatic dirty_set(int unsigned first);
+    ctr_status_e status;
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      one_op(page_idx_t'(first + w * MDC_SETS), 2, 1'b1, status);
+      check(status == CTR_OK, $sformatf("write to page %0d failed", first + w * MDC_SETS));
+    end
+  endtask
+
+  // A tagger without a key during a chain makes the chain ask again, not discard.
+  task automatic test_chain_no_key();
+    int unsigned checks_before = checks;
+    int unsigned faults;
+    int unsigned no_key_ops = 0;
+    int unsigned chain_keys = key_chain_requests;
+    ctr_status_e status;
+    test_begin("chain_no_key");
+    tree_initialize(1'b0);
+    dirty_set(5);
+    faults = faults_seen;
+    fork
+      one_op(page_idx_t'(5 + MDC_WAYS * MDC_SETS), 2, 1'b0, status);
+      begin
+        // hold the key back from the first chain tag op for 400 cycles
+        while (!(meta_tag_req_valid && meta_tag_req.chain)) tick();
+        tagger_no_key = 1'b1;
+        repeat (400) begin
+          tick();
+          if (meta_tag_req_valid && meta_tag_ready && meta_tag_req.chain) no_key_ops++;
+        end
+        tagger_no_key = 1'b0;
+      end
+    join
+    tick(200);
+    check(no_key_ops > 1, $sformatf("chain asked %0d times without a key", no_key_ops));
+    check(key_chain_requests > chain_keys, "the chain did not ask for its victim's key");
+    check(keys_unused() == 0, $sformatf(
+          "%0d keys asked for without a tag op under them", keys_unused()));
+    check(status == CTR_OK, "lookup behind a chain without a key not answered CTR_OK");
+    check(!tree_failed && ctr_open, "tree failed after no_key answers to a chain");
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for no_key answers to a chain", faults_seen - faults));
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      one_op(page_idx_t'(5 + w * MDC_SETS), 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of page %0d failed", 5 + w * MDC_SETS));
+    end
+    test_end("chain_no_key", checks_before);
+  endtask
+
+  // A parent fetch that fails discards the chain and fails the tree.
   task automatic test_chain_discard();
     int unsigned checks_before = checks;
     int unsigned faults;
+    int unsigned parent_reads;
+    page_idx_t image_pages[$] = '{24};
+    int unsigned page = 24;
+    line_addr_t parent = node_addr(1, page_idx_t'(page));
     ctr_status_e status;
     test_begin("chain_discard");
-    tree_initialize(1'b0);
-    for (int w = 0; w < MDC_WAYS; w++) begin
-      one_op(page_idx_t'(5 + w * MDC_SETS), 2, 1'b1, status);
+    image_tree(image_pages);
+    one_op(page_idx_t'(page), 3, 1'b1, status);
+    check(status == CTR_OK, "write to the image page failed");
+
+    // push the L1 node out with pages whose L1 nodes share its set
+    for (int k = 1; k <= 2 * MDC_WAYS; k++) begin
+      one_op(page_idx_t'(page + 1 + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
     end
+    parent_reads = meta_reads_of.exists(parent) ? meta_reads_of[parent] : 0;
+    meta_written.delete();
+    read_error_once[parent] = 1;
     faults = faults_seen;
-    tagger_no_key = 1'b1;
+
+    // then push out the dirty block with dirty blocks, so that its chain fetches the L1 node
     allow_unavailable = 1'b1;
-    one_op(page_idx_t'(5 + MDC_WAYS * MDC_SETS), 2, 1'b0, status);
+    for (int j = 1; j <= 8 * MDC_WAYS && !tree_failed; j++) begin
+      one_op(page_idx_t'(page + MDC_SETS * j), 0, 1'b1, status);
+    end
     tick(200);
-    tagger_no_key = 1'b0;
+    if (trace) begin
+      $display("[mde] chain_discard: block written %0d, L1 fetched %0d", meta_written.exists(
+               block_addr(page_idx_t'(page))), meta_reads_of.exists(parent
+               ) ? meta_reads_of[parent] - parent_reads : 0);
+    end
+    read_error_once.delete(parent);
+    check(meta_reads_of.exists(parent) && meta_reads_of[parent] > parent_reads,
+          "the chain did not fetch the evicted L1 node");
     check(tree_failed && !ctr_open, "tree not failed after a discarded chain");
     check(faults_seen == faults + 1, $sformatf(
           "%0d faults for a discarded chain", faults_seen - faults));
     if (fault_log.size() > 0) begin
-      check(fault_log[$].kind == FAULT_CHAIN_DISCARD && fault_log[$].internal, $sformatf(
-            "discard fault type %0d", fault_log[$].kind));
+      check(
+          fault_log[$].kind == FAULT_CHAIN_DISCARD && fault_log[$].internal
+            && fault_log[$].line_addr == parent,
+          $sformatf("discard fault type %0d at %h", fault_log[$].kind, fault_log[$].line_addr));
     end
     one_op(5, 2, 1'b0, status);
     check(status == CTR_UNAVAILABLE, "lookup in the failed state not answered CTR_UNAVAILABLE");
@@ -1453,6 +1562,74 @@ module cie_mde_tb;
     one_op(5, 2, 1'b0, status);
     check(status == CTR_OK, "lookup after the initialization failed");
     test_end("chain_discard", checks_before);
+  endtask
+
+  // A verified node whose set holds only dirty lines evicts one and is installed.
+  task automatic test_walk_dirty_victim();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{24};
+    int unsigned page = 24;
+    line_addr_t node = node_addr(1, page_idx_t'(page));
+    int unsigned node_set = (page >> 3) % MDC_SETS;
+    int unsigned writes;
+    ctr_status_e status;
+    test_begin("walk_dirty_victim");
+    image_tree(image_pages);
+    dirty_set(node_set);
+    meta_reads_of.delete();
+    meta_written.delete();
+    writes = meta_writes;
+    one_op(page_idx_t'(page), 5, 1'b0, status);
+    check(status == CTR_OK, "read of the image page failed");
+    check(meta_writes > writes, "no dirty line left the node's set");
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      if (meta_written.exists(block_addr(page_idx_t'(node_set + w * MDC_SETS)))) begin
+        $display("[mde] walk_dirty_victim: page %0d written back", node_set + w * MDC_SETS);
+      end
+    end
+
+    // a page beside it under the same node walks from the installed node
+    one_op(page_idx_t'(page + 1), 5, 1'b0, status);
+    check(status == CTR_OK, "read of the page beside the image page failed");
+    check(meta_reads_of.exists(node) && meta_reads_of[node] == 1, $sformatf(
+          "L1 node fetched %0d times, expected once",
+          meta_reads_of.exists(
+              node
+          ) ? meta_reads_of[node] : 0
+          ));
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      one_op(page_idx_t'(node_set + w * MDC_SETS), 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of page %0d failed", node_set + w * MDC_SETS));
+    end
+    test_end("walk_dirty_victim", checks_before);
+  endtask
+
+  // A write-back answered with an error fails the tree.
+  task automatic test_writeback_error();
+    int unsigned checks_before = checks;
+    int unsigned faults;
+    ctr_status_e status;
+    test_begin("writeback_error");
+    tree_initialize(1'b0);
+    dirty_set(6);
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      bresp_error_once[block_addr(page_idx_t'(6+w*MDC_SETS))] = 1;
+    end
+    faults = faults_seen;
+    allow_unavailable = 1'b1;
+    one_op(page_idx_t'(6 + MDC_WAYS * MDC_SETS), 2, 1'b0, status);
+    tick(300);
+    bresp_error_once.delete();
+    check(tree_failed && !ctr_open, "tree not failed after a failed write-back");
+    check(faults_seen > faults, "no fault for a failed write-back");
+    if (fault_log.size() > faults) begin
+      check(fault_log[faults].kind == FAULT_META_WRITE, $sformatf(
+            "write-back fault type %0d", fault_log[faults].kind));
+    end
+    allow_unavailable = 1'b0;
+    tree_initialize(1'b0);
+    check(!tree_failed, "tree still failed after an initialization");
+    test_end("writeback_error", checks_before);
   endtask
 
   // start an initialization while many reads wait for slow tag line fetches
@@ -1509,6 +1686,7 @@ module cie_mde_tb;
     cfg.ctr_base = CTR_BASE;
     cfg.tree_base = TREE_BASE;
     meta_tag_ready = 1'b0;
+    key_req_ready = 1'b0;
     meta_tag_answer_valid = 1'b0;
     meta_tag_answer = '0;
     tagger_no_key = 1'b0;
@@ -1559,7 +1737,10 @@ module cie_mde_tb;
     test_commit();
     test_tag_read();
     test_memory_flips();
+    test_chain_no_key();
     test_chain_discard();
+    test_writeback_error();
+    test_walk_dirty_victim();
     test_no_space();
     test_tag_errors();
     test_init_under_traffic(4);

@@ -56,9 +56,7 @@ module cie_mde
 
     // tree-derived keys asked for ahead of their tag ops
     output logic          mde_key_req_valid_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          key_mde_req_ready_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output meta_key_req_t mde_key_req_o,
 
     // Configuration and tree control. The protected window and the default
@@ -131,214 +129,209 @@ module cie_mde
   endfunction
 
   // tree state
-  init_state_e                                 init_state_q;
-  logic                                        ready_q;
-  logic                                        failed_q;
-  logic                                        open;
-  logic                                        init_start;
-  logic                                        init_quiet;
-  logic                                        waits_empty;
-  logic                 [                95:0] epoch_q;
-  node_tag_t                                   root_q                  [      TREE_ARITY];
+  logic                                      open;
+  logic                                      busy;
+  logic                                      drop;
+  logic                                      init_quiet;
+  logic                                      waits_empty;
+  node_tag_t                                 root                    [      TREE_ARITY];
 
   // Answer valids follow fixed latencies.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                        mdc_lookup_answer_valid;
-  logic                                        mdc_update_answer_valid;
-  logic                                        mdc_read_answer_valid;
-  logic                                        tag_answer_valid;
+  logic                                      mdc_lookup_answer_valid;
+  logic                                      mdc_update_answer_valid;
+  logic                                      mdc_read_answer_valid;
+  logic                                      tag_answer_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        mdc_evict_valid;
-  logic                                        mdc_evict_ready;
-  mdc_evict_t                                  mdc_evict;
+  logic                                      mdc_evict_valid;
+  logic                                      mdc_evict_ready;
+  mdc_evict_t                                mdc_evict;
 
   // metadata cache ports
-  logic                                        mdc_lookup_valid;
-  mdc_lookup_t                                 mdc_lookup;
+  logic                                      mdc_lookup_valid;
+  mdc_lookup_t                               mdc_lookup;
   // The held flag of a lookup answer is not used, because no line is held.
   /* verilator lint_off UNUSEDSIGNAL */
-  mdc_lookup_answer_t                          mdc_lookup_answer;
+  mdc_lookup_answer_t                        mdc_lookup_answer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        mdc_update_valid;
-  logic                                        mdc_update_ready;
-  mdc_update_t                                 mdc_update;
-  mdc_update_answer_t                          mdc_update_answer;
-  logic                                        mdc_read_valid;
-  logic                                        mdc_read_ready;
-  mdc_read_t                                   mdc_read;
-  mdc_read_answer_t                            mdc_read_answer;
-  logic                                        mdc_fill_valid;
-  logic                                        mdc_fill_ready;
-  mdc_fill_t                                   mdc_fill;
-  logic                                        mdc_fill_refused;
-  logic                                        mdc_invalidate;
-  logic                                        tag_fill_valid;
-  logic                                        tag_fill_ready;
-  tag_fill_t                                   tag_fill;
-  logic                                        tag_fill_take;
-  logic                                        tag_lookup_valid;
-  logic                                        tag_lookup_ready;
-  tag_lookup_t                                 tag_lookup;
-  tag_answer_t                                 tag_answer;
-  logic                                        tag_writeback_valid;
-  logic                                        tag_writeback_ready;
-  tag_writeback_t                              tag_writeback;
-  logic                                        tag_ack_valid;
-  tag_hold_idx_t                               tag_ack_entry;
+  logic                                      mdc_update_valid;
+  logic                                      mdc_update_ready;
+  mdc_update_t                               mdc_update;
+  mdc_update_answer_t                        mdc_update_answer;
+  logic                                      mdc_read_valid;
+  logic                                      mdc_read_ready;
+  mdc_read_t                                 mdc_read;
+  mdc_read_answer_t                          mdc_read_answer;
+  logic                                      mdc_fill_valid;
+  logic                                      mdc_fill_ready;
+  // Fills never keep a dirty victim, so none is refused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                      mdc_fill_refused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mdc_fill_t                                 mdc_fill;
+  logic                                      mdc_invalidate;
+  logic                                      tag_fill_valid;
+  logic                                      tag_fill_ready;
+  tag_fill_t                                 tag_fill;
+  logic                                      tag_fill_take;
+  logic                                      tag_lookup_valid;
+  logic                                      tag_lookup_ready;
+  tag_lookup_t                               tag_lookup;
+  tag_answer_t                               tag_answer;
+  logic                                      tag_writeback_valid;
+  logic                                      tag_writeback_ready;
+  tag_writeback_t                            tag_writeback;
+  logic                                      tag_ack_valid;
+  tag_hold_idx_t                             tag_ack_entry;
 
   // lookups waiting off the pipeline
-  wait_state_e                                 wait_state_q            [        TRACKERS];
-  wait_entry_t                                 wait_entry_q            [        TRACKERS];
-  trk_vec_t                                    replay_ready;
-  trk_idx_t                                    replay_idx;
-  logic                                        replay_take;
-  logic                                        new_turn_q;
-  trk_vec_t                                    first_q;
-  trk_idx_t                                    replay_turn_q;
-  trk_vec_t                                    walk_waiting;
+  wait_state_e                               wait_state_q            [        TRACKERS];
+  wait_entry_t                               wait_entry_q            [        TRACKERS];
+  trk_vec_t                                  replay_ready;
+  trk_idx_t                                  replay_idx;
+  logic                                      replay_take;
+  logic                                      new_turn_q;
+  trk_vec_t                                  first_q;
+  trk_idx_t                                  replay_turn_q;
+  trk_vec_t                                  walk_waiting;
 
   // lookup pipeline
-  logic                                        walk_lookup;
-  logic                                        walk_read;
-  logic                                        lookup_take;
-  logic                                        p0_valid;
-  pipe_req_t                                   p0_req;
-  logic                                        p1_valid_q;
-  pipe_req_t                                   p1_req_q;
-  logic                                        p1_skip;
-  logic                                        p1_read;
-  logic                                        p1_miss;
-  logic                                        p1_walk_start;
-  logic                                        p1_wait;
-  wait_state_e                                 p1_wait_state;
-  logic                                        p2_valid_q;
-  pipe_req_t                                   p2_req_q;
-  logic                                        p2_skip_q;
-  mdc_line_t                                   p2_line_q;
-  logic                                        p2_retry;
-  major_t                                      p2_major;
-  minor_t                                      p2_minor;
-  logic                                        p3_valid_q;
-  pipe_req_t                                   p3_req_q;
-  logic                                        p3_skip_q;
-  mdc_line_t                                   p3_line_q;
-  major_t                                      p3_major_q;
-  minor_t                                      p3_minor_q;
-  logic                                        p3_need_tag;
-  logic                                        p3_retry;
-  logic                                        p4_valid_q;
-  pipe_req_t                                   p4_req_q;
-  logic                                        p4_skip_q;
-  logic                                        p4_tag_q;
-  mdc_line_t                                   p4_line_q;
-  major_t                                      p4_major_q;
-  minor_t                                      p4_minor_q;
-  logic                                        p4_answer;
-  logic                                        p4_wait;
-  wait_state_e                                 p4_wait_state;
-  logic                                        p4_fetch;
-  ctr_answer_t                                 answer;
-  logic                                        answer_valid_q;
-  ctr_answer_t                                 answer_q;
-  mdc_line_t                                   handle_q                [        TRACKERS];
+  logic                                      walk_lookup;
+  logic                                      walk_read;
+  logic                                      lookup_take;
+  logic                                      p0_valid;
+  pipe_req_t                                 p0_req;
+  logic                                      p1_valid_q;
+  pipe_req_t                                 p1_req_q;
+  logic                                      p1_skip;
+  logic                                      p1_read;
+  logic                                      p1_miss;
+  logic                                      p1_walk_start;
+  logic                                      p1_wait;
+  wait_state_e                               p1_wait_state;
+  logic                                      p2_valid_q;
+  pipe_req_t                                 p2_req_q;
+  logic                                      p2_skip_q;
+  mdc_line_t                                 p2_line_q;
+  logic                                      p2_retry;
+  major_t                                    p2_major;
+  minor_t                                    p2_minor;
+  logic                                      p3_valid_q;
+  pipe_req_t                                 p3_req_q;
+  logic                                      p3_skip_q;
+  mdc_line_t                                 p3_line_q;
+  major_t                                    p3_major_q;
+  minor_t                                    p3_minor_q;
+  logic                                      p3_need_tag;
+  logic                                      p3_retry;
+  logic                                      p4_valid_q;
+  pipe_req_t                                 p4_req_q;
+  logic                                      p4_skip_q;
+  logic                                      p4_tag_q;
+  mdc_line_t                                 p4_line_q;
+  major_t                                    p4_major_q;
+  minor_t                                    p4_minor_q;
+  logic                                      p4_answer;
+  logic                                      p4_wait;
+  wait_state_e                               p4_wait_state;
+  logic                                      p4_fetch;
+  ctr_answer_t                               answer;
+  logic                                      answer_valid_q;
+  ctr_answer_t                               answer_q;
+  mdc_line_t                                 handle_q                [        TRACKERS];
 
   // eviction buffer and write-back chains
-  logic                                        chain_idle;
-  logic                                        chain_done;
-  logic                                        chain_lookup;
-  meta_key_t                                   chain_lookup_key;
-  logic                                        chain_read;
-  mdc_read_t                                   chain_read_req;
-  logic                                        chain_update;
-  mdc_update_t                                 chain_update_req;
-  logic                                        engine_lookup;
-  logic                                        engine_read;
-  logic                                        evb_room;
-  logic                                        evb_reserve;
-  logic                                        block_fill_done;
-  logic                                        evb_probe;
-  meta_key_t                                   evb_probe_key;
-  slot_idx_t                                   evb_probe_slot;
-  logic                                        evb_hit;
-  evb_idx_t                                    evb_entry;
-  node_tag_t                                   evb_slot_tag;
-  logic                 [     EVB_ENTRIES-1:0] evb_valid;
-  logic                                        root_write;
-  slot_idx_t                                   root_slot;
-  node_tag_t                                   root_tag;
-  logic                                        chain_fetch_valid;
-  mem_req_t                                    chain_fetch;
-  logic                                        walk_fetch_valid;
-  mem_req_t                                    walk_fetch;
-  logic                                        meta_write_valid;
-  meta_write_t                                 meta_write;
-  logic                                        meta_write_ready;
-  logic                                        walk_tag_valid;
-  meta_tag_req_t                               walk_tag_req;
-  logic                                        chain_tag_valid;
-  meta_tag_req_t                               chain_tag_req;
-  logic                                        tree_fail;
-  logic                                        evb_fault_valid;
-  fault_event_t                                evb_fault;
-  logic                                        evb_quiet;
+  logic                                      chain_idle;
+  logic                                      chain_done;
+  logic                                      chain_lookup;
+  meta_key_t                                 chain_lookup_key;
+  logic                                      chain_read;
+  mdc_read_t                                 chain_read_req;
+  logic                                      chain_update;
+  mdc_update_t                               chain_update_req;
+  logic                                      engine_lookup;
+  logic                                      engine_read;
+  logic                                      evb_room;
+  logic                                      evb_reserve;
+  logic                                      fill_done;
+  logic                                      evb_probe;
+  meta_key_t                                 evb_probe_key;
+  slot_idx_t                                 evb_probe_slot;
+  logic                                      evb_hit;
+  evb_idx_t                                  evb_entry;
+  node_tag_t                                 evb_slot_tag;
+  logic               [     EVB_ENTRIES-1:0] evb_valid;
+  logic                                      root_write;
+  slot_idx_t                                 root_slot;
+  node_tag_t                                 root_tag;
+  logic                                      chain_fetch_valid;
+  mem_req_t                                  chain_fetch;
+  logic                                      walk_fetch_valid;
+  mem_req_t                                  walk_fetch;
+  logic                                      meta_write_valid;
+  meta_write_t                               meta_write;
+  logic                                      meta_write_ready;
+  logic                                      walk_tag_valid;
+  meta_tag_req_t                             walk_tag_req;
+  logic                                      chain_tag_valid;
+  meta_tag_req_t                             chain_tag_req;
+  logic                                      tree_fail;
+  logic                                      walk_key_valid;
+  meta_key_req_t                             walk_key_req;
+  logic                                      chain_key_valid;
+  meta_key_req_t                             chain_key_req;
+  logic                                      evb_fault_valid;
+  fault_event_t                              evb_fault;
+  logic                                      evb_quiet;
 
-  // counter block commit
-  commit_state_e                               commit_state_q;
-  ctr_commit_t                                 commit_q;
-  mdc_line_t                                   commit_line_q;
-  logic                 [     SLICE_IDX_W-1:0] commit_slice_q;
-  ctr_commit_answer_t                          commit_answer_q;
-  logic                                        commit_take;
-  logic                                        commit_lookup;
-  logic                                        commit_walk_start;
-  logic                                        commit_read;
-  logic                                        commit_update;
-  logic                                        commit_release;
-  logic                                        commit_owns_slices;
-  logic                                        port_lookup;
-  mdc_update_t                                 commit_update_req;
-  mdc_update_t                                 incr_update_req;
-
-  // tag line read
-  tag_read_state_e                             read_state_q;
-  ctr_tag_read_t                               read_q;
-  logic                 [     SLICE_IDX_W-1:0] read_index_q;
-  tag_fetch_idx_t                              read_slot_q;
-  ctr_tag_read_answer_t                        read_answer_q;
-  logic                                        read_take;
-  logic                                        read_lookup;
-  logic                                        read_fetch;
-  logic                                        read_filled;
+  // re-encryption job support
+  logic                                      job_idle;
+  logic                                      commit_lookup;
+  mdc_lookup_t                               commit_lookup_req;
+  logic                                      commit_walk_start;
+  page_idx_t                                 commit_page;
+  logic                                      commit_read;
+  mdc_read_t                                 commit_read_req;
+  logic                                      commit_update;
+  mdc_update_t                               commit_update_req;
+  logic                                      commit_release;
+  mdc_line_t                                 commit_line;
+  logic                                      commit_owns_slices;
+  logic                                      port_lookup;
+  mdc_update_t                               incr_update_req;
+  logic                                      read_lookup;
+  tag_lookup_t                               read_lookup_req;
+  logic                                      read_fetch;
+  tag_key_t                                  read_fetch_key;
 
   // walk
-  logic                                        walk_idle;
-  logic                                        walk_end;
-  logic                                        walk_fail;
-  page_idx_t                                   walk_page;
-  meta_key_t                                   walk_lookup_key;
-  mdc_read_t                                   walk_read_req;
-  logic                                        meta_fetch_valid;
-  mem_req_t                                    meta_fetch;
-  logic                                        meta_fetch_ready;
-  logic                                        walk_fault_valid;
-  fault_event_t                                walk_fault;
-  logic                                        mem_fault_valid;
-  fault_event_t                                mem_fault;
+  logic                                      walk_idle;
+  logic                                      walk_end;
+  logic                                      walk_fail;
+  page_idx_t                                 walk_page;
+  meta_key_t                                 walk_lookup_key;
+  mdc_read_t                                 walk_read_req;
+  logic                                      meta_fetch_valid;
+  mem_req_t                                  meta_fetch;
+  logic                                      meta_fetch_ready;
+  logic                                      walk_fault_valid;
+  fault_event_t                              walk_fault;
+  logic                                      mem_fault_valid;
+  fault_event_t                              mem_fault;
 
   // increments
-  logic                                        incr_take;
-  logic                                        incr_update;
-  logic                 [CTR_INCR_LATENCY-1:0] incr_valid_q;
-  logic                 [CTR_INCR_LATENCY-1:0] incr_issued_q;
-  trk_idx_t                                    incr_idx_q              [CTR_INCR_LATENCY];
+  logic                                      incr_take;
+  logic                                      incr_update;
+  logic               [CTR_INCR_LATENCY-1:0] incr_valid_q;
+  logic               [CTR_INCR_LATENCY-1:0] incr_issued_q;
+  trk_idx_t                                  incr_idx_q              [CTR_INCR_LATENCY];
 
   // memory side
-  logic                                        mem_quiet;
-  logic                                        count_tag_fetch;
-  logic                                        count_meta_fetch;
-  logic                                        count_meta_write;
+  logic                                      mem_quiet;
+  logic                                      count_tag_fetch;
+  logic                                      count_meta_fetch;
+  logic                                      count_meta_write;
 
-  assign open = ready_q && init_state_q == INIT_IDLE && !failed_q;
 
   // replay waiting lookups ahead of new ones
   always_comb begin
@@ -413,7 +406,7 @@ module cie_mde
     end else if (walk_lookup) begin
       mdc_lookup.key = walk_lookup_key;
     end else if (commit_lookup) begin
-      mdc_lookup = '{key: level_key('0, commit_q.page), hold: 1'b1};
+      mdc_lookup = commit_lookup_req;
     end
   end
 
@@ -463,7 +456,7 @@ module cie_mde
     if (chain_read) begin
       mdc_read = chain_read_req;
     end else if (commit_read) begin
-      mdc_read = '{line: commit_line_q, key: level_key('0, commit_q.page), slices: '1};
+      mdc_read = commit_read_req;
     end else if (walk_read) begin
       mdc_read = walk_read_req;
     end else begin
@@ -505,9 +498,7 @@ module cie_mde
   assign p3_need_tag = p3_valid_q && !p3_skip_q && open && !p3_req_q.write
       && (p3_major_q != '0 || p3_minor_q != '0);
   assign tag_lookup_valid = p3_need_tag || read_lookup;
-  assign tag_lookup = p3_need_tag ?
-      '{page: p3_req_q.page, line: p3_req_q.line}
-      : '{page: read_q.page, line: {read_q.part, read_index_q}};
+  assign tag_lookup = p3_need_tag ? '{page: p3_req_q.page, line: p3_req_q.line} : read_lookup_req;
   assign p3_retry = p3_need_tag && !tag_lookup_ready;
 
   always_ff @(posedge clk_i) begin
@@ -678,15 +669,6 @@ module cie_mde
   assign mdc_update_valid = incr_update || ((chain_update || commit_update) && mdc_update_ready);
   assign mdc_update = chain_update ? chain_update_req
       : commit_update ? commit_update_req : incr_update_req;
-  assign commit_update_req = '{
-          line: commit_line_q,
-          key: level_key('0, commit_q.page),
-          op: FIELD_WRITE,
-          offset: LINE_BIT_W'(commit_slice_q) << 6,
-          width_m1: FIELD_WIDTH_W'(SLICE_W - 1),
-          value: commit_slice_q == '0 ? commit_q.major + 1'b1 : '0,
-          check_major: 1'b0
-      };
   assign incr_update_req = '{
           line: handle_q[trk_mde_incr_i.idx],
           key: level_key('0, trk_mde_incr_i.page),
@@ -738,8 +720,6 @@ module cie_mde
   end
 
   // tree initialization
-  assign init_start = init_state_q == INIT_IDLE
-      && (regs_mde_tree_cmd_i || (ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(KEY_IDS)));
   // Lookups that entered the pipeline after the start answer CTR_UNAVAILABLE
   // without waiting or touching a tag line. The older ones must leave the
   // pipeline and the wait table first, because a wait for a tag line fill
@@ -752,63 +732,36 @@ module cie_mde
   end
 
   assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_idle && evb_quiet
-      && commit_state_q == COMMIT_IDLE && read_state_q == READ_IDLE
-      && incr_valid_q == '0 && mem_quiet && waits_empty && !(p2_valid_q && !p2_skip_q)
+      && job_idle && incr_valid_q == '0 && mem_quiet && waits_empty && !(p2_valid_q && !p2_skip_q)
       && !(p3_valid_q && !p3_skip_q) && !(p4_valid_q && !p4_skip_q);
-  assign mdc_invalidate = init_state_q == INIT_DROP;
+  assign mdc_invalidate = drop;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      init_state_q <= INIT_IDLE;
-      ready_q <= 1'b0;
-      failed_q <= 1'b0;
-      epoch_q <= '0;
-      for (int unsigned s = 0; s < TREE_ARITY; s++) begin
-        root_q[s] <= '0;
-      end
-    end else begin
-      unique case (init_state_q)
-        INIT_IDLE: begin
-          if (init_start) begin
-            init_state_q <= INIT_DRAIN;
-            ready_q <= 1'b0;
-          end
-        end
-        INIT_DRAIN: begin
-          if (init_quiet) begin
-            init_state_q <= INIT_DROP;
-          end
-        end
-        INIT_DROP: init_state_q <= INIT_EPOCH;
-        INIT_EPOCH: begin
-          if (rng_mde_epoch_valid_i) begin
-            init_state_q <= INIT_IDLE;
-            epoch_q <= rng_mde_epoch_i;
-            ready_q <= 1'b1;
-            failed_q <= 1'b0;
-            for (int unsigned s = 0; s < TREE_ARITY; s++) begin
-              root_q[s] <= '0;
-            end
-          end
-        end
-        default:   init_state_q <= INIT_IDLE;
-      endcase
-      if (init_state_q == INIT_IDLE && tree_fail) begin
-        failed_q <= 1'b1;
-      end
-      if (init_state_q == INIT_IDLE && root_write) begin
-        root_q[root_slot] <= root_tag;
-      end
-    end
-  end
+  cie_mde_tree u_tree (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .regs_mde_tree_cmd_i(regs_mde_tree_cmd_i),
+      .ks_zeroize_valid_i (ks_zeroize_valid_i),
+      .ks_zeroize_slot_i  (ks_zeroize_slot_i),
+      .quiet_i            (init_quiet),
+      .rng_epoch_req_o    (mde_rng_epoch_req_o),
+      .rng_epoch_valid_i  (rng_mde_epoch_valid_i),
+      .rng_epoch_i        (rng_mde_epoch_i),
+      .tree_fail_i        (tree_fail),
+      .root_write_i       (root_write),
+      .root_slot_i        (root_slot),
+      .root_tag_i         (root_tag),
+      .ready_o            (mde_tree_ready_o),
+      .failed_o           (mde_tree_failed_o),
+      .open_o             (open),
+      .busy_o             (busy),
+      .drop_o             (drop),
+      .epoch_o            (mde_ks_epoch_o),
+      .root_o             (root)
+  );
 
-  assign mde_tree_ready_o = ready_q;
-  assign mde_tree_init_busy_o = init_state_q != INIT_IDLE;
-  assign mde_tree_failed_o = failed_q;
+  assign mde_tree_init_busy_o = busy;
   assign mde_ctr_open_o = open;
-  assign mde_tree_init_o = init_state_q == INIT_DROP;
-  assign mde_ks_epoch_o = epoch_q;
-  assign mde_rng_epoch_req_o = init_state_q == INIT_EPOCH;
+  assign mde_tree_init_o = drop;
 
   // counter walk
   cie_mde_walk u_walk (
@@ -816,10 +769,10 @@ module cie_mde
       .rst_ni                (rst_ni),
       .ctr_base_i            (regs_mde_cfg_i.ctr_base),
       .tree_base_i           (regs_mde_cfg_i.tree_base),
-      .root_i                (root_q),
-      .abort_i               (init_state_q != INIT_IDLE),
+      .root_i                (root),
+      .abort_i               (busy),
       .start_i               (p1_walk_start || commit_walk_start),
-      .start_page_i          (p1_walk_start ? p1_req_q.page : commit_q.page),
+      .start_page_i          (p1_walk_start ? p1_req_q.page : commit_page),
       .idle_o                (walk_idle),
       .end_o                 (walk_end),
       .fail_o                (walk_fail),
@@ -834,7 +787,6 @@ module cie_mde
       .fill_valid_o          (mdc_fill_valid),
       .fill_o                (mdc_fill),
       .fill_ready_i          (mdc_fill_ready),
-      .fill_refused_i        (mdc_fill_refused),
       .evb_probe_o           (evb_probe),
       .evb_probe_slot_o      (evb_probe_slot),
       .evb_hit_i             (evb_hit),
@@ -843,7 +795,8 @@ module cie_mde
       .evb_valid_i           (evb_valid),
       .evb_room_i            (evb_room),
       .evb_reserve_o         (evb_reserve),
-      .block_fill_done_o     (block_fill_done),
+      .fill_done_o           (fill_done),
+      .evict_take_i          (mdc_evict_valid && mdc_evict_ready),
       .fetch_valid_o         (walk_fetch_valid),
       .fetch_o               (walk_fetch),
       .fetch_ready_i         (meta_fetch_ready && !chain_fetch_valid),
@@ -854,6 +807,9 @@ module cie_mde
       .mde_tag_req_o         (walk_tag_req),
       .tag_mde_answer_valid_i(tag_mde_answer_valid_i),
       .tag_mde_answer_i      (tag_mde_answer_i),
+      .key_req_valid_o       (walk_key_valid),
+      .key_req_ready_i       (key_mde_req_ready_i && !chain_key_valid),
+      .key_req_o             (walk_key_req),
       .fault_valid_o         (walk_fault_valid),
       .fault_o               (walk_fault),
       .fault_take_i          (!mem_fault_valid)
@@ -867,12 +823,12 @@ module cie_mde
       .rst_ni            (rst_ni),
       .ctr_base_i        (regs_mde_cfg_i.ctr_base),
       .tree_base_i       (regs_mde_cfg_i.tree_base),
-      .root_i            (root_q),
-      .abort_i           (init_state_q != INIT_IDLE),
+      .root_i            (root),
+      .abort_i           (busy),
       .drop_i            (mdc_invalidate),
       .room_o            (evb_room),
       .reserve_i         (evb_reserve),
-      .fill_done_i       (block_fill_done),
+      .fill_done_i       (fill_done),
       .evict_valid_i     (mdc_evict_valid),
       .evict_ready_o     (mdc_evict_ready),
       .evict_i           (mdc_evict),
@@ -914,6 +870,9 @@ module cie_mde
       .tag_req_o         (chain_tag_req),
       .tag_answer_valid_i(tag_mde_answer_valid_i),
       .tag_answer_i      (tag_mde_answer_i),
+      .key_req_valid_o   (chain_key_valid),
+      .key_req_ready_i   (key_mde_req_ready_i),
+      .key_req_o         (chain_key_req),
       .tree_fail_o       (tree_fail),
       .fault_valid_o     (evb_fault_valid),
       .fault_o           (evb_fault),
@@ -927,9 +886,9 @@ module cie_mde
   assign mde_tag_req_valid_o = chain_tag_valid || walk_tag_valid;
   assign mde_tag_req_o = chain_tag_valid ? chain_tag_req : walk_tag_req;
 
-  // key prefetch not used yet
-  assign mde_key_req_valid_o = 1'b0;
-  assign mde_key_req_o = '0;
+  // key requests, the chain's first
+  assign mde_key_req_valid_o = chain_key_valid || walk_key_valid;
+  assign mde_key_req_o = chain_key_valid ? chain_key_req : walk_key_req;
 
   // memory faults first, the walk's waits, then the eviction buffer's
   assign mde_fault_valid_o = mem_fault_valid || walk_fault_valid || evb_fault_valid;
@@ -944,7 +903,7 @@ module cie_mde
       .mdc_eng_lookup_valid_o       (mdc_lookup_answer_valid),
       .mdc_eng_lookup_o             (mdc_lookup_answer),
       .eng_mdc_release_valid_i      (commit_release),
-      .eng_mdc_release_line_i       (commit_line_q),
+      .eng_mdc_release_line_i       (commit_line),
       .eng_mdc_update_valid_i       (mdc_update_valid),
       .mdc_eng_update_ready_o       (mdc_update_ready),
       .eng_mdc_update_i             (mdc_update),
@@ -992,8 +951,8 @@ module cie_mde
       .drop_i(mdc_invalidate),
       .fetch_valid_i(p4_fetch || read_fetch),
       .fetch_slot_i(tag_answer.slot),
-      .fetch_key_i                  (p4_fetch ? {p4_req_q.page, p4_req_q.line[LINE_INDEX_W-1:SLICE_IDX_W]}
-          : {read_q.page, read_q.part}),
+      .fetch_key_i(p4_fetch ? {p4_req_q.page, p4_req_q.line[LINE_INDEX_W-1:SLICE_IDX_W]} :
+                                read_fetch_key),
       .mde_mdc_tag_fill_valid_o(tag_fill_valid),
       .mdc_mde_tag_fill_ready_i(tag_fill_ready),
       .mde_mdc_tag_fill_o(tag_fill),
@@ -1035,180 +994,55 @@ module cie_mde
           meta_write: count_meta_write
       };
 
-  // Commit: hold the block in the cache, walking it in first if needed, read
-  // its minors, then write major + 1 and zero minors one slice at a time.
-  // Increments wait from the read to the last write, so the minors answered
-  // are the last ones, and one at the old major answers RETRY after.
-  assign mde_trk_commit_ready_o = rst_ni && commit_state_q == COMMIT_IDLE;
-  assign commit_take = trk_mde_commit_valid_i && mde_trk_commit_ready_o;
-  assign commit_lookup = commit_state_q == COMMIT_LOOKUP && open && !engine_lookup;
-  assign commit_walk_start = commit_state_q == COMMIT_MATCH
-      && mdc_lookup_answer.status == LOOKUP_MISS && walk_idle && chain_idle && !p1_walk_start;
-  assign commit_read = commit_state_q == COMMIT_READ && !engine_read;
-  assign commit_update = commit_state_q == COMMIT_WRITE && !chain_update;
-  assign commit_release = commit_state_q == COMMIT_RELEASE;
-  assign commit_owns_slices = commit_state_q inside {COMMIT_READ, COMMIT_CHECK, COMMIT_WRITE};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_state_q <= COMMIT_IDLE;
-      commit_slice_q <= '0;
-    end else begin
-      unique case (commit_state_q)
-        COMMIT_IDLE: begin
-          if (commit_take) begin
-            commit_state_q <= COMMIT_LOOKUP;
-          end
-        end
-        COMMIT_LOOKUP: begin
-          if (!open) begin
-            commit_state_q <= COMMIT_ANSWER;
-          end else if (commit_lookup) begin
-            commit_state_q <= COMMIT_MATCH;
-          end
-        end
-        COMMIT_MATCH: begin
-          unique case (mdc_lookup_answer.status)
-            LOOKUP_HIT: commit_state_q <= COMMIT_READ;
-            LOOKUP_MISS: commit_state_q <= commit_walk_start ? COMMIT_WALK : COMMIT_WAIT;
-            default: commit_state_q <= COMMIT_LOOKUP;
-          endcase
-        end
-        COMMIT_WALK: begin
-          if (walk_end) begin
-            commit_state_q <= walk_fail ? COMMIT_ANSWER : COMMIT_LOOKUP;
-          end
-        end
-        COMMIT_WAIT: begin
-          if (!open || walk_end || chain_done || (walk_idle && chain_idle)) begin
-            commit_state_q <= COMMIT_LOOKUP;
-          end
-        end
-        COMMIT_READ: begin
-          if (commit_read && mdc_read_ready) begin
-            commit_state_q <= COMMIT_CHECK;
-          end
-        end
-        COMMIT_CHECK: begin
-          if (!mdc_read_answer.hit) begin
-            commit_state_q <= COMMIT_LOOKUP;
-          end else if (mdc_read_answer.data[0] != commit_q.major) begin
-            commit_state_q <= COMMIT_RELEASE;
-          end else begin
-            commit_state_q <= COMMIT_WRITE;
-            commit_slice_q <= '0;
-          end
-        end
-        COMMIT_WRITE: begin
-          if (commit_update && mdc_update_ready) begin
-            commit_slice_q <= commit_slice_q + 1'b1;
-            if (commit_slice_q == SLICE_IDX_W'(SLICES - 1)) begin
-              commit_state_q <= COMMIT_RELEASE;
-            end
-          end
-        end
-        COMMIT_RELEASE: commit_state_q <= COMMIT_ANSWER;
-        COMMIT_ANSWER: commit_state_q <= COMMIT_IDLE;
-        default: commit_state_q <= COMMIT_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (commit_take) begin
-      commit_q <= trk_mde_commit_i;
-      commit_answer_q <= '{status: CTR_UNAVAILABLE, minors: '0};
-    end
-    if (commit_state_q == COMMIT_MATCH && mdc_lookup_answer.status == LOOKUP_HIT) begin
-      commit_line_q <= mdc_lookup_answer.line;
-    end
-    if (commit_state_q == COMMIT_WALK && walk_end && walk_fail) begin
-      commit_answer_q.status <= CTR_FAULT;
-    end
-    if (commit_state_q == COMMIT_CHECK && mdc_read_answer.hit) begin
-      if (mdc_read_answer.data[0] != commit_q.major) begin
-        commit_answer_q.status <= CTR_FAULT;
-      end else begin
-        commit_answer_q.status <= CTR_OK;
-        commit_answer_q.minors <= mdc_read_answer.data[SLICES-1:1];
-      end
-    end
-  end
-
-  assign mde_trk_commit_answer_valid_o = commit_state_q == COMMIT_ANSWER;
-  assign mde_trk_commit_answer_o = commit_answer_q;
-  // Tag read: look up the eight tags of the line in turn on the tag port when
-  // the pipeline leaves it free. A miss starts the fetch of the line, and the
-  // read waits for the fill of its fetch slot before it looks up again.
-  assign mde_trk_tag_read_ready_o = rst_ni && read_state_q == READ_IDLE;
-  assign read_take = trk_mde_tag_read_valid_i && mde_trk_tag_read_ready_o;
-  assign read_lookup = read_state_q == READ_LOOKUP && open && !p3_need_tag;
-  assign read_fetch = read_state_q == READ_MATCH && tag_answer.status == TAG_MISS;
-  assign read_filled = tag_fill_take && tag_fill.slot == read_slot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_state_q <= READ_IDLE;
-      read_index_q <= '0;
-      read_slot_q  <= '0;
-    end else begin
-      unique case (read_state_q)
-        READ_IDLE: begin
-          if (read_take) begin
-            read_state_q <= READ_LOOKUP;
-            read_index_q <= '0;
-          end
-        end
-        READ_LOOKUP: begin
-          if (!open) begin
-            read_state_q <= READ_ANSWER;
-          end else if (read_lookup && tag_lookup_ready) begin
-            read_state_q <= READ_MATCH;
-          end
-        end
-        READ_MATCH: begin
-          read_slot_q <= tag_answer.slot;
-          unique case (tag_answer.status)
-            TAG_HIT: begin
-              read_index_q <= read_index_q + 1'b1;
-              read_state_q <= read_index_q == SLICE_IDX_W'(SLICES - 1) ? READ_ANSWER : READ_LOOKUP;
-            end
-            TAG_MISS, TAG_PENDING: begin
-              // a fill of the slot taken now has already passed
-              read_state_q <= tag_fill_take && tag_fill.slot == tag_answer.slot ?
-                  READ_LOOKUP : READ_WAIT;
-            end
-            default: read_state_q <= READ_LOOKUP;
-          endcase
-        end
-        READ_WAIT: begin
-          if (read_filled) begin
-            read_state_q <= tag_fill.error ? READ_ANSWER : READ_LOOKUP;
-          end
-        end
-        READ_ANSWER: read_state_q <= READ_IDLE;
-        default: read_state_q <= READ_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (read_take) begin
-      read_q <= trk_mde_tag_read_i;
-      read_answer_q <= '{status: CTR_OK, tags: '0};
-    end
-    if (read_state_q == READ_LOOKUP && !open) begin
-      read_answer_q.status <= CTR_UNAVAILABLE;
-    end
-    if (read_state_q == READ_MATCH && tag_answer.status == TAG_HIT) begin
-      read_answer_q.tags[read_index_q] <= tag_answer.tag;
-    end
-    if (read_state_q == READ_WAIT && read_filled && tag_fill.error) begin
-      read_answer_q.status <= CTR_FAULT;
-    end
-  end
-
-  assign mde_trk_tag_read_answer_valid_o = read_state_q == READ_ANSWER;
-  assign mde_trk_tag_read_answer_o = read_answer_q;
+  // commit and tag line read of the re-encryption job
+  cie_mde_job u_job (
+      .clk_i                          (clk_i),
+      .rst_ni                         (rst_ni),
+      .open_i                         (open),
+      .trk_mde_commit_valid_i         (trk_mde_commit_valid_i),
+      .mde_trk_commit_ready_o         (mde_trk_commit_ready_o),
+      .trk_mde_commit_i               (trk_mde_commit_i),
+      .mde_trk_commit_answer_valid_o  (mde_trk_commit_answer_valid_o),
+      .mde_trk_commit_answer_o        (mde_trk_commit_answer_o),
+      .trk_mde_tag_read_valid_i       (trk_mde_tag_read_valid_i),
+      .mde_trk_tag_read_ready_o       (mde_trk_tag_read_ready_o),
+      .trk_mde_tag_read_i             (trk_mde_tag_read_i),
+      .mde_trk_tag_read_answer_valid_o(mde_trk_tag_read_answer_valid_o),
+      .mde_trk_tag_read_answer_o      (mde_trk_tag_read_answer_o),
+      .engine_lookup_i                (engine_lookup),
+      .commit_lookup_o                (commit_lookup),
+      .commit_lookup_req_o            (commit_lookup_req),
+      .lookup_answer_i                (mdc_lookup_answer),
+      .engine_read_i                  (engine_read),
+      .commit_read_o                  (commit_read),
+      .commit_read_req_o              (commit_read_req),
+      .read_ready_i                   (mdc_read_ready),
+      .read_answer_i                  (mdc_read_answer),
+      .chain_update_i                 (chain_update),
+      .commit_update_o                (commit_update),
+      .commit_update_req_o            (commit_update_req),
+      .update_ready_i                 (mdc_update_ready),
+      .commit_release_o               (commit_release),
+      .commit_line_o                  (commit_line),
+      .commit_owns_slices_o           (commit_owns_slices),
+      .walk_idle_i                    (walk_idle),
+      .walk_end_i                     (walk_end),
+      .walk_fail_i                    (walk_fail),
+      .walk_start_i                   (p1_walk_start),
+      .chain_idle_i                   (chain_idle),
+      .chain_done_i                   (chain_done),
+      .commit_walk_start_o            (commit_walk_start),
+      .commit_page_o                  (commit_page),
+      .tag_port_busy_i                (p3_need_tag),
+      .read_lookup_o                  (read_lookup),
+      .read_lookup_req_o              (read_lookup_req),
+      .tag_lookup_ready_i             (tag_lookup_ready),
+      .tag_answer_i                   (tag_answer),
+      .tag_fill_take_i                (tag_fill_take),
+      .tag_fill_i                     (tag_fill),
+      .read_fetch_o                   (read_fetch),
+      .read_fetch_key_o               (read_fetch_key),
+      .idle_o                         (job_idle)
+  );
 
 endmodule

@@ -14,7 +14,7 @@ module cie_mde_evb
     input logic abort_i,
     input logic drop_i,
 
-    // reservation for the walk's block fill, and the dirty victim it evicts
+    // reservation for a walk fill, and the dirty victim it evicts
     output logic       room_o,
     input  logic       reserve_i,
     input  logic       fill_done_i,
@@ -75,6 +75,11 @@ module cie_mde_evb
     output meta_tag_req_t    tag_req_o,
     input  logic             tag_answer_valid_i,
     input  meta_tag_answer_t tag_answer_i,
+
+    // key of the victim's tag, asked for as it enters
+    output logic          key_req_valid_o,
+    input  logic          key_req_ready_i,
+    output meta_key_req_t key_req_o,
 
     // faults and the tree-failed state
     output logic         tree_fail_o,
@@ -144,65 +149,70 @@ module cie_mde_evb
   endfunction
 
   // entries
-  evb_state_e                     state_q          [EVB_ENTRIES];
-  meta_key_t                      key_q            [EVB_ENTRIES];
-  line_data_t   [EVB_ENTRIES-1:0] data_q;
-  entry_vec_t                     issued_q;
-  entry_vec_t                     acked_q;
-  entry_vec_t                     linked_q;
-  entry_vec_t                     write_fault_q;
-  entry_vec_t                     free_vec;
-  entry_vec_t                     open_vec;
-  entry_vec_t                     retire_vec;
-  entry_vec_t                     write_candidates;
-  logic         [    COUNT_W-1:0] free_count;
-  evb_idx_t                       free_entry;
-  evb_idx_t                       write_entry;
-  logic                           write_take;
-  evb_idx_t                       bresp_entry;
-  logic                           bresp_meta;
+  evb_state_e                      state_q          [EVB_ENTRIES];
+  meta_key_t                       key_q            [EVB_ENTRIES];
+  line_data_t    [EVB_ENTRIES-1:0] data_q;
+  entry_vec_t                      issued_q;
+  entry_vec_t                      acked_q;
+  entry_vec_t                      linked_q;
+  entry_vec_t                      write_fault_q;
+  entry_vec_t                      free_vec;
+  entry_vec_t                      open_vec;
+  entry_vec_t                      retire_vec;
+  entry_vec_t                      write_candidates;
+  logic          [    COUNT_W-1:0] free_count;
+  evb_idx_t                        free_entry;
+  evb_idx_t                        write_entry;
+  logic                            write_take;
+  evb_idx_t                        bresp_entry;
+  logic                            bresp_meta;
 
   // probe
-  meta_key_t                      probe_key;
-  slot_idx_t                      probe_slot;
-  entry_vec_t                     probe_match;
-  logic                           probe_hit_q;
-  evb_idx_t                       probe_entry_q;
-  node_tag_t                      probe_slot_tag_q;
+  meta_key_t                       probe_key;
+  slot_idx_t                       probe_slot;
+  entry_vec_t                      probe_match;
+  logic                            probe_hit_q;
+  evb_idx_t                        probe_entry_q;
+  node_tag_t                       probe_slot_tag_q;
 
   // chain
-  chain_state_e                   chain_state_q;
-  level_t                         victim_level_q;
-  page_idx_t                      page_q;
-  level_t                         level_q;
-  chain_top_t                     top_q;
-  mdc_line_t                      top_line_q;
-  evb_idx_t                       chain_entry_q    [     LEVELS];
-  evb_idx_t                       held_entry_q;
-  node_tag_t                      parent_tag_q;
-  node_tag_t                      tag_value_q;
-  logic         [     LINE_W-1:0] work_q;
-  logic                           fetch_sent_q;
-  beat_count_t                    beats_q;
-  logic                           fetch_error_q;
-  logic                           tag_sent_q;
-  logic         [            1:0] wait_q;
-  logic                           discard_fault_q;
-  line_addr_t                     discard_addr_q;
-  logic                           rbeat_chain;
-  logic                           answer_chain;
-  logic                           verify_ok;
-  level_t                         level_below;
-  evb_idx_t                       level_entry;
-  logic                           allocate;
-  logic                           seal;
-  logic                           parent_in_chain;
-  logic                           parent_is_root;
-  logic                           abort_point;
+  chain_state_e                    chain_state_q;
+  level_t                          victim_level_q;
+  page_idx_t                       page_q;
+  level_t                          level_q;
+  chain_top_t                      top_q;
+  mdc_line_t                       top_line_q;
+  evb_idx_t                        chain_entry_q    [     LEVELS];
+  evb_idx_t                        held_entry_q;
+  node_tag_t                       parent_tag_q;
+  node_tag_t                       tag_value_q;
+  logic          [     LINE_W-1:0] work_q;
+  logic                            fetch_sent_q;
+  beat_count_t                     beats_q;
+  logic                            fetch_error_q;
+  logic                            tag_sent_q;
+  logic          [            1:0] wait_q;
+  logic                            discard_fault_q;
+  line_addr_t                      discard_addr_q;
+  logic                            rbeat_chain;
+  logic                            answer_chain;
+  logic                            verify_ok;
+  logic                            no_key;
+  level_t                          level_below;
+  evb_idx_t                        level_entry;
+  logic                            allocate;
+  logic                            seal;
+  logic                            parent_in_chain;
+  logic                            parent_is_root;
+  logic                            abort_point;
+  logic                            key_req_valid_q;
+  meta_key_req_t                   key_req_q;
+  level_t                          evict_level;
+  logic          [           63:7] evict_version;
 
   // sum of the minors of the loaded block, two stages
-  logic         [GROUP_SUM_W-1:0] group_sum_q      [ SUM_GROUPS];
-  logic         [MINOR_SUM_W-1:0] minor_sum_q;
+  logic          [GROUP_SUM_W-1:0] group_sum_q      [ SUM_GROUPS];
+  logic          [MINOR_SUM_W-1:0] minor_sum_q;
 
   // entry vectors
   always_comb begin
@@ -321,7 +331,44 @@ module cie_mde_evb
     end
   end
 
-  assign verify_ok = !tag_answer_i.no_key && tag_answer_i.value == parent_tag_q;
+  assign verify_ok = tag_answer_i.value == parent_tag_q;
+  assign no_key = answer_chain && tag_answer_i.no_key;
+
+  // The victim's tag is the chain's last derivation, so it is asked for as
+  // the victim enters and runs beside the parent fetches.
+  assign evict_level = key_level(evict_i.key);
+  assign evict_version = 57'((evict_i.data[0] + 64'd1) >> 7);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_req_valid_q <= 1'b0;
+      key_req_q <= '0;
+    end else begin
+      if (key_req_ready_i || drop_i) begin
+        key_req_valid_q <= 1'b0;
+      end
+      if (evict_valid_i && evict_ready_o && !drop_i) begin
+        key_req_valid_q <= 1'b1;
+        key_req_q <= '{
+            chain: 1'b1,
+            kind: evict_level == '0 ? META_BLOCK : META_NODE,
+            object:
+            evict_level
+            == '0 ?
+            48'(key_page(evict_i.key.index, evict_level))
+            : (
+            48'(evict_level) << 40
+            ) | 48'(
+            key_page(evict_i.key.index, evict_level) >> (3 * 32'(evict_level))
+            ),
+            epoch: evict_level == '0 ? evict_i.data[0][MAJOR_W-1:0] : 64'(evict_version)
+        };
+      end
+    end
+  end
+
+  assign key_req_valid_o = key_req_valid_q;
+  assign key_req_o = key_req_q;
 
   // The block tag needs the sum of its 64 minors, added in groups of eight
   // and then across the groups, so its request waits two cycles after the load.
@@ -340,11 +387,15 @@ module cie_mde_evb
         + MINOR_SUM_W'(group_sum_q[6]) + MINOR_SUM_W'(group_sum_q[7]);
   end
 
-  // The chain stops for a tree initialization only where nothing is in flight.
-  assign abort_point = abort_i && chain_state_q inside {CHAIN_PROBE, CHAIN_HELD, CHAIN_DOWN,
-                                                         CHAIN_LOAD};
+  // The chain stops for a tree initialization only where nothing is in flight,
+  // or at a no_key answer, because the tree key may never come back.
+  assign abort_point = abort_i && (chain_state_q inside {CHAIN_PROBE, CHAIN_HELD, CHAIN_DOWN,
+                                                          CHAIN_LOAD}
+      || (chain_state_q inside {CHAIN_VERIFY, CHAIN_TAG} && no_key));
   assign allocate = chain_state_q == CHAIN_DOWN && !abort_i;
-  assign seal = chain_state_q == CHAIN_TAG && answer_chain && !tag_answer_i.no_key;
+
+  // Seal in the cycle the tag op takes the content, so nothing changes under it.
+  assign seal = chain_state_q == CHAIN_TAG && tag_req_valid_o && tag_req_ready_i;
 
   // Chain: probe upward to the first cached ancestor, waiting out any sealed
   // entry on the way, then bring the levels between in from the top down,
@@ -482,7 +533,10 @@ module cie_mde_evb
             end
           end
           CHAIN_VERIFY: begin
-            if (answer_chain) begin
+            // A missing key is not a failed parent, so ask again.
+            if (no_key) begin
+              tag_sent_q <= 1'b0;
+            end else if (answer_chain) begin
               if (verify_ok) begin
                 parent_tag_q <= slot_tag(work_q, parent_slot(level_below, page_q));
                 level_q <= level_below;
@@ -506,17 +560,11 @@ module cie_mde_evb
             end
           end
           CHAIN_TAG: begin
-            if (answer_chain) begin
-              if (tag_answer_i.no_key) begin
-                chain_state_q <= CHAIN_DISCARD;
-                discard_fault_q <= 1'b1;
-                discard_addr_q <= meta_line_addr(
-                    ctr_base_i, tree_base_i, level_key(level_q, page_q)
-                );
-              end else begin
-                tag_value_q   <= tag_answer_i.value;
-                chain_state_q <= CHAIN_LINK;
-              end
+            if (no_key) begin
+              tag_sent_q <= 1'b0;
+            end else if (answer_chain) begin
+              tag_value_q   <= tag_answer_i.value;
+              chain_state_q <= CHAIN_LINK;
             end
           end
           CHAIN_LINK: begin
@@ -555,7 +603,8 @@ module cie_mde_evb
       && (abort_point || drop_i || chain_state_q == CHAIN_DISCARD
       || (chain_state_q == CHAIN_LINK && parent_is_root)
       || (chain_state_q == CHAIN_LINK_WAIT && wait_q == 2'd1));
-  assign tree_fail_o = chain_state_q == CHAIN_DISCARD && !abort_i;
+  // a discarded chain or a failed write-back
+  assign tree_fail_o = (chain_state_q == CHAIN_DISCARD && !abort_i) || (bresp_meta && bresp_i.error);
 
   // working line: fetched beats, or the entry to seal with a node's version raised
   always_ff @(posedge clk_i) begin
@@ -635,7 +684,7 @@ module cie_mde_evb
         state_q[free_entry] <= EVB_OPEN;
       end
 
-      // seal once the tag is computed, linked once the parent holds it
+      // seal as the tag op takes the content, linked once the parent holds it
       if (seal) begin
         state_q[level_entry] <= EVB_SEALED;
       end

@@ -35,9 +35,8 @@ module cie_mde_walk
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
-    input  logic               fill_refused_i,
 
-    // eviction buffer: its probe answer, and room for the victim of a block fill
+    // eviction buffer: its probe answer, and room for the victim of a fill
     output logic                        evb_probe_o,
     output slot_idx_t                   evb_probe_slot_o,
     input  logic                        evb_hit_i,
@@ -46,7 +45,8 @@ module cie_mde_walk
     input  logic      [EVB_ENTRIES-1:0] evb_valid_i,
     input  logic                        evb_room_i,
     output logic                        evb_reserve_o,
-    output logic                        block_fill_done_o,
+    output logic                        fill_done_o,
+    input  logic                        evict_take_i,
 
     // metadata line fetches
     output logic       fetch_valid_o,
@@ -61,6 +61,11 @@ module cie_mde_walk
     output meta_tag_req_t    mde_tag_req_o,
     input  logic             tag_mde_answer_valid_i,
     input  meta_tag_answer_t tag_mde_answer_i,
+
+    // tree-derived keys asked for as each fetched line's version arrives
+    output logic          key_req_valid_o,
+    input  logic          key_req_ready_i,
+    output meta_key_req_t key_req_o,
 
     // one fault per walk, held until taken
     output logic         fault_valid_o,
@@ -102,8 +107,8 @@ module cie_mde_walk
   node_tag_t                      parent_tag_q;
   logic                           pristine_q;
   logic                           fail_q;
-  logic                           refused_q;
   logic                           fetching_q;
+  logic                           evicted_q;
   level_t                         fetch_level_q;
   evb_idx_t                       held_entry_q;
 
@@ -114,6 +119,9 @@ module cie_mde_walk
   level_vec_t                     tag_sent_q;
   level_vec_t                     tag_done_q;
   level_vec_t                     no_key_q;
+  level_vec_t                     key_want_q;
+  level_t                         key_level;
+  logic                           key_take;
   beat_count_t                    beats_q        [    LEVELS];
   line_data_t                     data_q         [    LEVELS];
   node_tag_t                      tag_q          [    LEVELS];
@@ -156,16 +164,15 @@ module cie_mde_walk
   assign read_o = state_q == WALK_READ;
   assign read_req_o = '{line: line_q, key: level_key(level_q, page_q), slices: '1};
 
-  // Fill a verified line, or a pristine one as zeros. A block fill waits for
-  // room in the eviction buffer and may then evict a dirty line. A node fill
-  // is refused instead, and the node is dropped clean.
-  assign fill_valid_o = state_q == WALK_FILL && (level_q != '0 || evb_room_i);
-  assign evb_reserve_o = fill_valid_o && fill_ready_i && level_q == '0;
-  assign block_fill_done_o = state_q == WALK_FILL_WAIT && fill_ready_i && level_q == '0;
+  // Fill a verified line, or a pristine one as zeros. Every fill waits for
+  // room in the eviction buffer, reserves it, and may then evict a dirty line.
+  assign fill_valid_o = state_q == WALK_FILL && evb_room_i;
+  assign evb_reserve_o = fill_valid_o && fill_ready_i;
+  assign fill_done_o = state_q == WALK_FILL_WAIT && fill_ready_i;
   assign fill_o = '{
           key: level_key(level_q, page_q),
           dirty: 1'b0,
-          keep_dirty: level_q != '0,
+          keep_dirty: 1'b0,
           data: pristine_q ? '0 : data_q[level_q]
       };
 
@@ -246,6 +253,47 @@ module cie_mde_walk
       sum_age_q <= '0;
     end else if (sum_age_q != 2'd2) begin
       sum_age_q <= sum_age_q + 1'b1;
+    end
+  end
+
+  // Ask for the key of a level once its first beat, holding the major or
+  // version, has landed, so that the derivations of every missing level queue
+  // together while the rest of the lines arrive.
+  assign key_level = level_first(key_want_q);
+  assign key_req_valid_o = |key_want_q;
+  assign key_take = key_req_valid_o && key_req_ready_i;
+
+  always_comb begin
+    logic [SLICE_W-1:0] first_slice;
+    first_slice = data_q[key_level][0];
+    key_req_o = '{
+        chain: 1'b0,
+        kind: key_level == '0 ? META_BLOCK : META_NODE,
+        object: (48'(key_level) << 40) | 48'(page_q >> (3 * 32'(key_level))),
+        epoch: 64'(first_slice[63:7])
+    };
+    if (key_level == '0) begin
+      key_req_o.object = 48'(page_q);
+      key_req_o.epoch  = first_slice;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_want_q <= '0;
+    end else begin
+      if (key_take) begin
+        key_want_q[key_level] <= 1'b0;
+      end
+      if (rbeat_meta && rbeat_i.beat == '0 && !rbeat_i.error && !fail_q) begin
+        key_want_q[rbeat_level] <= 1'b1;
+      end
+      if (tag_take) begin
+        key_want_q[tag_level] <= 1'b0;
+      end
+      if (fail_q || state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE}) begin
+        key_want_q <= '0;
+      end
     end
   end
 
@@ -330,7 +378,7 @@ module cie_mde_walk
   // Walk: probe upward to the first cached level or the root. A zero slot
   // makes every level below pristine, created as zero lines without a fetch.
   // Otherwise every missing level is fetched at once and verified from the
-  // top down. A fill is refused rather than evict a dirty line.
+  // top down.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= WALK_IDLE;
@@ -341,12 +389,12 @@ module cie_mde_walk
       parent_tag_q  <= '0;
       pristine_q    <= 1'b0;
       fail_q        <= 1'b0;
-      refused_q     <= 1'b0;
       fetching_q    <= 1'b0;
       fetch_level_q <= '0;
       fault_valid_q <= 1'b0;
       fault_q       <= '0;
       held_entry_q  <= '0;
+      evicted_q     <= 1'b0;
     end else begin
       if (fault_valid_q && fault_take_i) begin
         fault_valid_q <= 1'b0;
@@ -484,22 +532,24 @@ module cie_mde_walk
           end
         end
         WALK_FILL: begin
-          if (abort_i && level_q == '0 && !evb_room_i) begin
+          if (abort_i && !evb_room_i) begin
             state_q <= WALK_DRAIN;
             fail_q  <= 1'b1;
           end else if (fill_valid_o && fill_ready_i) begin
             state_q   <= WALK_FILL_WAIT;
-            refused_q <= 1'b0;
+            evicted_q <= 1'b0;
           end
         end
         WALK_FILL_WAIT: begin
-          if (fill_refused_i) begin
-            refused_q <= 1'b1;
+          if (evict_take_i) begin
+            evicted_q <= 1'b1;
           end
+          // After a dirty victim has left, the walk installs nothing more,
+          // because its chain may have brought a level below into the
+          // eviction buffer. The lookups look up again and walk from there.
           if (fill_ready_i) begin
-            if (level_q == '0) begin
+            if (level_q == '0 || evicted_q) begin
               state_q <= WALK_DRAIN;
-              fail_q  <= refused_q;
             end else begin
               level_q <= level_q - 1'b1;
               if (pristine_q) begin
