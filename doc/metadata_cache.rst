@@ -46,7 +46,7 @@ Ports
      - Notes
    * - Lookup
      - answer 1 cycle after the request, always accepted
-     - ``HIT`` with the handle, ``MISS``, or ``BUSY`` while a fill of the key or an eviction of its line runs; a lookup with ``hold`` set pins a hit line
+     - ``HIT`` with the handle, ``MISS``, or ``BUSY`` while a fill of the key or an eviction of its line runs; a lookup with ``hold`` set pins a hit line, and one with ``keep`` set marks it kept until its next update
    * - Release
      - takes effect at the next edge
      - unpins a held line
@@ -72,7 +72,7 @@ Ports
 Ordering rules
 --------------
 
-An update reads its slices in its first cycle and writes them in the second. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
+An update reads its slices in its first cycle and writes them in the second. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
 
 Tag-line array
 ==============
@@ -118,7 +118,7 @@ An evicted dirty tag line moves to the hold and serves lookups until memory ackn
 Metadata engine
 ===============
 
-The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``), the eviction buffer with its write-back chain (``cie_mde_evb``) and the memory side (``cie_mde_mem``).
+The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``), the eviction buffer with its write-back chain (``cie_mde_evb``), the memory side (``cie_mde_mem``), the re-encryption job's commit and tag read (``cie_mde_job``) and the tree state (``cie_mde_tree``). The tree outputs (``mde_ctr_open_o``, ``mde_tree_init_o``, ``mde_tree_init_busy_o``) and the cache's invalidate are each driven by a flop, because they fan out to the tracker, the page-key cache and the cache arrays.
 
 Lookups
 -------
@@ -149,7 +149,7 @@ Walks
 
 One walk runs at a time, and the lookups of every page wait for it. A walk starts only while no write-back chain runs. It probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
 
-Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. A clean or free way is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
+Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. A free way or a clean line that no write lookup has kept is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
 
 Eviction buffer
 ---------------

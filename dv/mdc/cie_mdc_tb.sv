@@ -1204,9 +1204,9 @@ module cie_mdc_tb;
     while (fill_pending || fill_busy) tick();
   endtask
 
-  task automatic lookup_line(meta_key_t key, bit hold);
+  task automatic lookup_line(meta_key_t key, bit hold, bit keep = 1'b0);
     next_lookup = 1'b1;
-    next_lookup_req = '{key: key, hold: hold};
+    next_lookup_req = '{key: key, hold: hold, keep: keep};
     tick();
     tick();
   endtask
@@ -1324,6 +1324,54 @@ module cie_mdc_tb;
     end_test();
   endtask
 
+  // The block of a write lookup goes after every other line of its set.
+  task automatic test_keep_victim();
+    meta_key_t keys[4];
+    meta_key_t kept = make_key(MDC_COUNTER, 2, 3);
+    meta_key_t first = make_key(MDC_NODE, 2, 20);
+    meta_key_t fill_key = make_key(MDC_NODE, 4, 20);
+    int unsigned evictions;
+    begin_test("keep_victim");
+    evict_ready_percent = 100;
+    for (int w = 0; w < 3; w++) begin
+      keys[w] = make_key(MDC_COUNTER, 2, w);
+      fill_line(keys[w], 1'b1, 1'b1);
+    end
+    fill_line(kept, 1'b0);
+    lookup_line(kept, 1'b0, 1'b1);
+
+    // a clean kept block outlasts the dirty lines
+    evictions = evicted.size();
+    fill_line(first, 1'b0);
+    settle();
+    check(evicted.size() == evictions + 1, "no dirty line left the set for the fill");
+    lookup_line(kept, 1'b0);
+    check(last_lookup_status == LOOKUP_HIT, "kept clean block evicted ahead of dirty lines");
+
+    // its increment ends the keep, and then the clean line goes first
+    update_line(kept, FIELD_INCREMENT, MINOR_BASE, MINOR_W, '0);
+    tick();
+    settle();
+    evictions = evicted.size();
+    fill_line(make_key(MDC_NODE, 2, 21), 1'b0);
+    settle();
+    check(evicted.size() == evictions, "a dirty line left while a clean one was free to go");
+    lookup_line(first, 1'b0);
+    check(last_lookup_status == LOOKUP_MISS, "clean line stayed after the keep ended");
+
+    // a set of kept blocks still takes a fill
+    for (int w = 0; w < 4; w++) begin
+      keys[w] = make_key(MDC_COUNTER, 4, w);
+      fill_line(keys[w], 1'b0);
+      lookup_line(keys[w], 1'b0, 1'b1);
+    end
+    fill_line(fill_key, 1'b0);
+    settle();
+    lookup_line(fill_key, 1'b0);
+    check(last_lookup_status == LOOKUP_HIT, "fill into a set of kept blocks not installed");
+    end_test();
+  endtask
+
   // RULE_SEALED_CHECK: an update with a handle whose line has left does nothing
   task automatic test_sealed_check();
     meta_key_t keys[4];
@@ -1392,12 +1440,12 @@ module cie_mdc_tb;
       misses = count_miss;
       do begin
         next_lookup = 1'b1;
-        next_lookup_req = '{key: key, hold: 1'b0};
+        next_lookup_req = '{key: key, hold: 1'b0, keep: 1'b0};
         tick();
       end while (fill_pending || fill_busy);
       for (int i = 0; i < 4; i++) begin
         next_lookup = 1'b1;
-        next_lookup_req = '{key: key, hold: 1'b0};
+        next_lookup_req = '{key: key, hold: 1'b0, keep: 1'b0};
         tick();
       end
       run(2);
@@ -1456,7 +1504,7 @@ module cie_mdc_tb;
       next_read = 1'b1;
       next_read_req = '{line: model[keys[i%4]].handle, key: keys[i%4], slices: 8'h01};
       next_lookup = 1'b1;
-      next_lookup_req = '{key: keys[(i+1)%4], hold: 1'b0};
+      next_lookup_req = '{key: keys[(i+1)%4], hold: 1'b0, keep: 1'b0};
       tick();
       refused += int'(!update_ready) + int'(!read_ready);
     end
@@ -1752,6 +1800,7 @@ module cie_mdc_tb;
 
     test_slice_forward();
     test_evict_stall();
+    test_keep_victim();
     test_sealed_check();
     test_fill_bypass();
     test_invalidate();

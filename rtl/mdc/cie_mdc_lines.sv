@@ -78,6 +78,7 @@ module cie_mdc_lines
   logic               [MDC_LINES-1:0] line_valid_q;
   logic               [MDC_LINES-1:0] line_dirty_q;
   logic               [MDC_LINES-1:0] line_held_q;
+  logic               [MDC_LINES-1:0] line_keep_q;
   meta_tag_t          [MDC_LINES-1:0] line_tag_q;
   logic                               ready_q;
 
@@ -101,6 +102,7 @@ module cie_mdc_lines
   way_vec_t                           way_free;
   way_vec_t                           way_clean;
   way_vec_t                           way_dirty;
+  way_vec_t                           way_kept;
   way_vec_t                           way_candidates;
   mdc_way_t                           victim_way;
   logic                               victim_found;
@@ -118,6 +120,7 @@ module cie_mdc_lines
   logic                               lookup_busy;
   mdc_lookup_answer_t                 lookup_answer;
   logic                               lookup_hold;
+  logic                               lookup_keep;
   logic                               lookup_valid_q;
   mdc_lookup_answer_t                 lookup_answer_q;
 
@@ -237,6 +240,8 @@ module cie_mdc_lines
   end
 
   assign lookup_hold = eng_mdc_lookup_valid_i && eng_mdc_lookup_i.hold
+      && lookup_answer.status == LOOKUP_HIT;
+  assign lookup_keep = eng_mdc_lookup_valid_i && eng_mdc_lookup_i.keep
       && lookup_answer.status == LOOKUP_HIT;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -481,9 +486,16 @@ module cie_mdc_lines
           && !line_dirty_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
       way_dirty[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && line_dirty_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
+      way_kept[w] = line_keep_q[{fill_set, mdc_way_t'(w)}];
     end
+
+    // free, clean, dirty, then the kept blocks of write lookups
     if (|way_free) begin
       way_candidates = way_free;
+    end else if (|(way_clean & ~way_kept)) begin
+      way_candidates = way_clean & ~way_kept;
+    end else if (|(way_dirty & ~way_kept)) begin
+      way_candidates = way_dirty & ~way_kept;
     end else if (|way_clean) begin
       way_candidates = way_clean;
     end else begin
@@ -491,7 +503,7 @@ module cie_mdc_lines
     end
     victim_found = |way_candidates;
     victim_way   = way_pick(way_candidates, victim_rr_q);
-    victim_dirty = way_dirty[victim_way] && !(|way_free) && !(|way_clean);
+    victim_dirty = way_dirty[victim_way] && !(|way_free);
   end
 
   always_comb begin
@@ -563,10 +575,12 @@ module cie_mdc_lines
       line_valid_q <= '0;
       line_dirty_q <= '0;
       line_held_q  <= '0;
+      line_keep_q  <= '0;
     end else if (eng_mdc_invalidate_i) begin
       line_valid_q <= '0;
       line_dirty_q <= '0;
       line_held_q  <= '0;
+      line_keep_q  <= '0;
     end else begin
       if (eng_mdc_release_valid_i) begin
         line_held_q[eng_mdc_release_line_i] <= 1'b0;
@@ -574,8 +588,12 @@ module cie_mdc_lines
       if (lookup_hold) begin
         line_held_q[lookup_line] <= 1'b1;
       end
+      if (lookup_keep) begin
+        line_keep_q[lookup_line] <= 1'b1;
+      end
       if (update_write) begin
         line_dirty_q[write_line_q] <= 1'b1;
+        line_keep_q[write_line_q]  <= 1'b0;
       end
       if (evict_take) begin
         line_valid_q[victim_line] <= 1'b0;
@@ -584,6 +602,7 @@ module cie_mdc_lines
         line_valid_q[victim_line] <= 1'b1;
         line_dirty_q[victim_line] <= fill_q.dirty;
         line_held_q[victim_line]  <= lookup_hold && lookup_bypass;
+        line_keep_q[victim_line]  <= lookup_keep && lookup_bypass;
       end
     end
   end

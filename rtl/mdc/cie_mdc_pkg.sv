@@ -59,9 +59,12 @@ package cie_mdc_pkg;
   typedef logic [MDC_WAY_W-1:0] mdc_way_t;
   typedef logic [META_TAG_W-1:0] meta_tag_t;
 
+  // Keep marks the block of a write lookup, which is then chosen as a
+  // victim only after every other line of its set, until it is updated.
   typedef struct packed {
     meta_key_t key;
     logic hold;
+    logic keep;
   } mdc_lookup_t;
 
   typedef enum logic [1:0] {

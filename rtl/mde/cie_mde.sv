@@ -400,11 +400,11 @@ module cie_mde
   assign mdc_lookup_valid = port_lookup || p0_valid;
 
   always_comb begin
-    mdc_lookup = '{key: level_key('0, p0_req.page), hold: 1'b0};
+    mdc_lookup = '{key: level_key('0, p0_req.page), hold: 1'b0, keep: p0_req.write};
     if (chain_lookup) begin
-      mdc_lookup.key = chain_lookup_key;
+      mdc_lookup = '{key: chain_lookup_key, hold: 1'b0, keep: 1'b0};
     end else if (walk_lookup) begin
-      mdc_lookup.key = walk_lookup_key;
+      mdc_lookup = '{key: walk_lookup_key, hold: 1'b0, keep: 1'b0};
     end else if (commit_lookup) begin
       mdc_lookup = commit_lookup_req;
     end

@@ -97,7 +97,7 @@ module cie_mde_job
   assign mde_trk_commit_ready_o = rst_ni && commit_state_q == COMMIT_IDLE;
   assign commit_take = trk_mde_commit_valid_i && mde_trk_commit_ready_o;
   assign commit_lookup_o = commit_state_q == COMMIT_LOOKUP && open_i && !engine_lookup_i;
-  assign commit_lookup_req_o = '{key: level_key('0, commit_q.page), hold: 1'b1};
+  assign commit_lookup_req_o = '{key: level_key('0, commit_q.page), hold: 1'b1, keep: 1'b0};
   assign commit_walk_start_o = commit_state_q == COMMIT_MATCH
       && lookup_answer_i.status == LOOKUP_MISS && walk_idle_i && chain_idle_i && !walk_start_i;
   assign commit_read_o = commit_state_q == COMMIT_READ && !engine_read_i;
