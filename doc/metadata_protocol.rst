@@ -206,6 +206,12 @@ the model produces a counterexample, which is kept as a directed test case.
      - Without it a transient parent fetch error rolls a counter block back,
        and its line reads as stale zeros with OKAY.
      - ``RULE_TREE_FAILED``
+   * - A chain whose tag op is answered ``no_key`` sends it again, and only
+       a failed parent fetch, a failed verification or a failed write-back
+       fails the tree. This rule is in the RTL only.
+     - A chain discarded for a key that a health alarm holds back fails the
+       whole tree for a transient condition.
+     - none
    * - An eviction buffer entry retires only after its write is
        acknowledged and its parent updated.
      - A fetch in between reads the old image from a reordering DRAM.
