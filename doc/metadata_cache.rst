@@ -46,7 +46,7 @@ Ports
      - Notes
    * - Lookup
      - answer 1 cycle after the request, always accepted
-     - ``HIT`` with the handle, ``MISS``, or ``BUSY`` while a fill of the key or an eviction of its line runs; a lookup with ``hold`` set pins a hit line
+     - ``HIT`` with the handle, ``MISS``, or ``BUSY`` while a fill of the key or an eviction of its line runs; a lookup with ``hold`` set pins a hit line, and one with ``keep`` set marks it kept until its next update
    * - Release
      - takes effect at the next edge
      - unpins a held line
@@ -72,7 +72,7 @@ Ports
 Ordering rules
 --------------
 
-An update reads its slices in its first cycle and writes them in the second. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
+An update reads its slices in its first cycle and writes them in the second. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
 
 Tag-line array
 ==============
@@ -118,7 +118,7 @@ An evicted dirty tag line moves to the hold and serves lookups until memory ackn
 Metadata engine
 ===============
 
-The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``), the eviction buffer with its write-back chain (``cie_mde_evb``) and the memory side (``cie_mde_mem``).
+The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``), the eviction buffer with its write-back chain (``cie_mde_evb``), the memory side (``cie_mde_mem``), the re-encryption job's commit and tag read (``cie_mde_job``) and the tree state (``cie_mde_tree``). The tree outputs (``mde_ctr_open_o``, ``mde_tree_init_o``, ``mde_tree_init_busy_o``) and the cache's invalidate are each driven by a flop, because they fan out to the tracker, the page-key cache and the cache arrays.
 
 Lookups
 -------
@@ -149,16 +149,21 @@ Walks
 
 One walk runs at a time, and the lookups of every page wait for it. A walk starts only while no write-back chain runs. It probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
 
-Verified and pristine lines are installed clean. A node fill that would evict a dirty line is refused and the node is dropped clean. A counter block fill waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer.
+Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. A free way or a clean line that no write lookup has kept is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
 
 Eviction buffer
 ---------------
 
 The eviction buffer holds dirty counter blocks and nodes on their way to DRAM, in ``EVB_ENTRIES`` entries (16 in the large build, 12 in the small build) whose keys are compared in flops. An entry is free, open or sealed. A dirty victim is taken only into a reserved chain of ``TREE_LEVELS + 1`` entries (8 or 6), so at most one chain runs at a time and the buffer never fills with chains that wait for each other.
 
-The chain of a victim probes its parent, then each level above, in the cache and in the buffer, until it finds one in the cache or reaches the root. A level found sealed in the buffer makes the chain wait until that entry retires and probe again. The levels between the victim and the first cached ancestor are then brought into open entries from the top down, each fetched (ID class ``MEM_CLASS_META``, index 32 + entry) and checked against the slot above it, or created as zeros under a zero slot. From the victim upward each line then gets its tag from the tagger (a node first raises its version by one), is sealed, and has the tag placed in its parent: an open entry of the chain, the cached ancestor through a slot update that marks it dirty, or the root. A sealed entry is written to DRAM with every strobe (index 48 + entry) and retires when memory has acknowledged the write and its parent holds its tag. Until then lookups and walks find it and read it, and nothing writes it.
+The chain of a victim probes its parent, then each level above, in the cache and in the buffer, until it finds one in the cache or reaches the root. A level found sealed in the buffer makes the chain wait until that entry retires and probe again. The levels between the victim and the first cached ancestor are then brought into open entries from the top down, each fetched (ID class ``MEM_CLASS_META``, index 32 + entry) and checked against the slot above it, or created as zeros under a zero slot. From the victim upward each line then gets its tag from the tagger (a node first raises its version by one), is sealed in the cycle the tag op takes its content, and has the tag placed in its parent: an open entry of the chain, the cached ancestor through a slot update that marks it dirty, or the root. A sealed entry is written to DRAM with every strobe (index 48 + entry) and retires when memory has acknowledged the write and its parent holds its tag. Until then lookups and walks find it and read it, and nothing writes it.
 
 Parent fetches and tag requests of the chain go ahead of those of the walk. Slot updates of the chain go ahead of increments on the update port.
+
+Key requests
+------------
+
+Every counter block and node has its own tree-derived tag key, so the engine tells the page-key cache which keys it will need before it sends the tag ops. A request on ``mde_key_req_o`` carries the chain bit, the kind, the object and the epoch (major, or version bits 63 to 7), and it has no answer. The chain asks for the key of its victim's tag as the victim enters the buffer, so that the derivation runs beside the parent fetches. The walk asks for the key of each fetched level as the first beat of its line, which holds the major or version, arrives, and drops the request once the level's tag op has gone. A request of the chain goes ahead of one of the walk.
 
 .. list-table::
    :header-rows: 1
@@ -166,11 +171,13 @@ Parent fetches and tag requests of the chain go ahead of those of the walk. Slot
    * - Event
      - Outcome
    * - Write-back answered with an error
-     - Fault type 5 for the line, and the entry retires.
-   * - Parent fetch error, parent mismatch, tagger ``no_key`` or a cached ancestor that left
+     - Fault type 5 for the line, the entry retires, and the tree enters the failed state.
+   * - Parent fetch error, parent mismatch or a cached ancestor that left
      - The open entries of the chain are freed, fault type 7 is logged for the line, and the tree enters the failed state.
+   * - Tagger answers ``no_key`` to a verify or seal op
+     - The chain sends the same op again and waits, without a fault.
    * - Tree initialization
-     - The chain stops at its next step, no entry is written, and the buffer is cleared with the cache.
+     - The chain stops at its next step or its next ``no_key`` answer, no entry is written, and the buffer is cleared with the cache.
 
 In the failed state ``mde_tree_failed_o`` is high and every counter lookup is answered ``CTR_UNAVAILABLE`` until the next tree initialization.
 
@@ -209,11 +216,11 @@ Faults are raised with the internal bit, the tree key slot and the address of th
    * - 4
      - a counter block, node or tag line fetch returns an error
    * - 5
-     - a tag line, counter block or node write-back returns an error, and its hold or buffer entry is released
+     - a tag line, counter block or node write-back returns an error, and its hold or buffer entry is released (for a counter block or node the tree also enters the failed state)
    * - 7
      - a write-back chain is discarded
    * - 8
-     - the tagger answers ``no_key`` for a fetched line
+     - the tagger answers ``no_key`` for a line fetched by a walk
 
 The lookups that wait on a failed walk or tag line fetch are answered ``CTR_FAULT``. The miss counters count a hit for every OK answer of a lookup that never missed its block, a miss once per lookup that started or joined a walk, every metadata and tag line fetch at its address handshake, and every tag line write-back at its address handshake.
 
@@ -227,8 +234,8 @@ Testbench
 Limits
 ======
 
-- Only the small build has been through synthesis, inside the engine. With the scripts of ``make synth`` run on ``cie_mde`` as the top, with the same third-of-a-cycle budget on every port, it met 2222 ps with 207 ps of slack and 62,454 µm² of standard cells. Its sixteen 4,096-bit slices stay in flops under the flow's macro rule and make up most of that area. The large build has not been synthesized.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It takes 25,923 µm² of standard cells and 16 macros, of which the cache is 8,198 µm², and misses 2222 ps by 351.8 ps after repair, on 12 endpoints. The worst paths run from the tree's open flag through the acceptance of an increment into the cache's victim choice (``victim_way_q``, ``victim_rr_q`` and the fill state), because a line with an update in the same cycle is not a victim. The others run from the memory port's ready to the fetch and write counters and from the tag array's state to ``mde_trk_tag_ready_o``. The update merge is not among the failing endpoints. The large build has not been synthesized.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
-- One walk or one chain runs at a time, so misses and evictions are served one after another. There are no walk slots and no pending-fetch table, which a single walk that never overlaps a chain does not need.
+- One walk or one chain runs at a time, so misses and evictions are served one after another. There are no walk slots and no pending-fetch table, which a single walk that never overlaps a chain does not need. A walk whose fill evicts a dirty line ends there, and its lookups walk again from the levels it has installed, because the victim's chain may have brought a lower level into the eviction buffer.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
 - A counter block in the eviction buffer is not answered from there. Its lookups wait until the entry retires and the block is fetched again.
