@@ -694,6 +694,89 @@ the four files. M66 survived the metadata engine testbench until it was
 made to compare the engine's fetch and write counts with the requests its
 memory model takes.
 
+Formal proofs
+=============
+
+``make formal`` runs four SymbiYosys proofs over the AXI front end and the
+transaction tracker (``dv/formal``). Every other unit is cut away. The
+region lookup, the memory port, the page-key cache, the metadata engine, the
+AES pipeline and the GHASH unit are replaced by stand-ins in the harness
+``cie_formal_top``, which answer from free inputs under the assumptions
+listed below. The real AES side-lane arbiter is kept, with the page-key
+cache side idle. The proofs use their own build package
+(``dv/formal/cie_build_pkg.sv``): the small build's 128-bit data path, two
+AXI IDs (``AXI_ID_W`` = 1), eight tracker entries and two re-encryption
+slots. Eight entries is the least the tracker accepts with two job slots,
+because its lane tags must name a job slot and an op.
+
+Each property is written twice over the same helper state: as a
+one-expression immediate assertion for Yosys, and as concurrent SVA for
+Verilator. The checkers ``cie_formal_line_props`` (bound into
+``cie_tracker``) and ``cie_formal_llc_props`` (bound into
+``cie_axi_front``) are built into the top-level testbench, so every
+top-level test also checks them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Property
+     - Statement
+     - Checked at
+   * - release
+     - An OKAY read beat of a counter-mode line leaves the tracker only after
+       the metadata engine answered its counter lookup with CTR_OK and,
+       unless the counter is (0, 0), only if its stored tag equals the
+       computed tag. Under the stand-ins every cipher and hash result is
+       zero, so the computed tag is zero for every line.
+     - tracker to front end, read beats
+   * - order
+     - Read lines and write completions of one ID leave the tracker in the
+       order their requests entered it (run descriptor and burst end
+       compared with the oldest open line of the ID). At the LLC port every
+       R beat of a bypass line carries the line and chunk of its own beat
+       address, and every beat and B of an error burst is SLVERR.
+     - both
+   * - once
+     - No R beat, B, read line or write completion without an open request
+       of its ID, RLAST exactly on the burst's last beat, B only after the
+       burst's last W beat, and no tracker entry inserted while open.
+     - both
+   * - progress
+     - Every tracker line is answered within ``PROGRESS_BOUND`` cycles of
+       its insertion, and every burst within ``PROGRESS_BOUND`` cycles of
+       its acceptance.
+     - both
+
+The assumptions about the neighbours are stated beside them in
+``cie_formal_top.sv`` and ``cie_formal_mem.sv``:
+
+* The memory answers only accesses that are open, counts read beats per ID
+  in beat order, returns every open read beat and B within ``LIMIT``
+  cycles of waiting, and takes W beats only behind their AW. It can
+  interleave IDs, reorder accesses and answer with an error.
+* The page-key cache and the metadata engine answer only open lookups,
+  within ``LIMIT`` cycles, with any status except the reserved one. A
+  minor increment is answered OK or RETRY exactly two cycles after it is
+  taken, never OVERFLOW, so no re-encryption job starts. Commits and tag
+  reads are never taken.
+* The AES lanes answer exactly eight cycles after issue, with the post
+  whitening read one cycle earlier, and the GHASH data port two cycles
+  after issue. Both return zero.
+* The region lookup answers two cycles after the front end with a policy
+  fixed per line for the whole run (bypass, XTS or counter mode) and a free
+  access fault per request. No zeroize arrives.
+* The LLC holds every valid and payload until it is taken, sends W beats
+  only after their AW with WLAST on the last, sends owed W beats and takes
+  R and B within ``LIMIT`` cycles, and keeps to the limits below.
+
+``LIMIT`` is 1 cycle. The LLC uses four lines (addresses below 0x100),
+full-width beats aligned to 16 bytes, lengths up to 4 beats, at most two
+open bursts per ID and direction and at most two open bursts in all. The
+progress proof takes one single-beat burst at a time. Write data is zero,
+strobes are free. Every register starts at zero before the reset cycle
+(``zinit -all``), so power-on contents of the data path are not explored.
+
 Cover points
 ============
 
