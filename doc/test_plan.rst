@@ -743,10 +743,11 @@ top-level test also checks them.
        burst's last W beat, and no tracker entry inserted while open.
      - both
    * - progress
-     - Every tracker line is answered within ``PROGRESS_BOUND`` cycles of
-       its insertion, and every burst within ``PROGRESS_BOUND`` cycles of
-       its acceptance.
-     - both
+     - While any tracker line is open, the tracker takes a step on its own
+       ports at least once every ``QUIET_BOUND`` cycles: a memory request
+       or W beat, a key or counter lookup, an increment, a tag write, an
+       AES, side-lane or GHASH op, a read beat or a write completion.
+     - tracker ports
 
 The assumptions about the neighbours are stated beside them in
 ``cie_formal_top.sv`` and ``cie_formal_mem.sv``:
@@ -770,12 +771,57 @@ The assumptions about the neighbours are stated beside them in
   only after their AW with WLAST on the last, sends owed W beats and takes
   R and B within ``LIMIT`` cycles, and keeps to the limits below.
 
-``LIMIT`` is 1 cycle. The LLC uses four lines (addresses below 0x100),
+``LIMIT`` is 1 cycle, except in the one-burst order proof and the progress
+proof, which must reach deeper and take 0 (an answer in the cycle after the
+request) and one burst at a time. The LLC uses four lines (addresses below 0x100),
 full-width beats aligned to 16 bytes, lengths up to 4 beats, at most two
-open bursts per ID and direction and at most two open bursts in all. The
-progress proof takes one single-beat burst at a time. Write data is zero,
-strobes are free. Every register starts at zero before the reset cycle
-(``zinit -all``), so power-on contents of the data path are not explored.
+open bursts per ID and direction and at most two open bursts in all. Write
+data is zero, strobes are free. Every register starts at zero before the
+reset cycle (``zinit -all``), so power-on contents of the data path are
+not explored.
+
+The progress proof narrows this further to reach a useful depth: one
+single-beat burst at a time and increments answered OK only. A metadata
+engine that kept answering RETRY would send a write back to its lookup
+forever, so no bound holds without that assumption. ``QUIET_BOUND`` is 12
+cycles, above the eight-cycle AES latency that is the longest legal wait
+with prompt neighbours. A bound on the whole life of a line was tried
+first and dropped: a single counter-mode read with prompt neighbours takes
+about 30 cycles from acceptance to its R beat and a partial counter-mode
+write more than 40, beyond the depth a run can reach in a few minutes. In
+simulation the step bound is 4,096 cycles, and two watchdogs also bound
+the life of every line and every burst to 16,384 cycles.
+
+Results
+-------
+
+Every proof is bounded (``abc bmc3``). None is unbounded: ``abc pdr`` on the
+same harness had not converged after six minutes, and the bounded runs
+slow down about twofold per step past step 13 with two bursts in flight.
+A bounded proof covers only the traces up to its depth, so the progress
+proof at depth 40 checks the bound only for bursts accepted in the first
+five cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Property
+     - Result
+     - Deliberate fault that makes it fail (scratch copy, not committed)
+   * - release
+     - bounded to depth 16
+     - M63, the counter answer check inverted in the tracker entries:
+       fails at step 12
+   * - order
+     - bounded to depth 16
+     - M12, the front end's read data fill slot compare inverted
+   * - once
+     - bounded to depth 16
+     - M45
+   * - progress
+     - bounded to depth 40
+     - M64
 
 Cover points
 ============

@@ -3,7 +3,8 @@
 module cie_formal_line_props
   import cie_pkg::*;
 #(
-    parameter int unsigned PROGRESS_BOUND = 64
+    parameter int unsigned PROGRESS_BOUND = 64,
+    parameter int unsigned QUIET_BOUND = 12
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -24,12 +25,30 @@ module cie_formal_line_props
     input logic        mde_trk_answer_valid_i,
     input ctr_answer_t mde_trk_answer_i,
 
+    // requests the tracker makes of its neighbours
+    input logic trk_mem_req_valid_o,
+    input logic mem_trk_req_ready_i,
+    input logic trk_mem_wbeat_valid_o,
+    input logic mem_trk_wbeat_ready_i,
+    input logic trk_pkc_lookup_valid_o,
+    input logic pkc_trk_lookup_ready_i,
+    input logic trk_mde_lookup_valid_o,
+    input logic mde_trk_lookup_ready_i,
+    input logic trk_mde_incr_valid_o,
+    input logic mde_trk_incr_ready_i,
+    input logic trk_mde_tag_valid_o,
+    input logic mde_trk_tag_ready_i,
+    input logic trk_aes_valid_o,
+    input logic trk_side_valid_o,
+    input logic trk_ghash_valid_o,
+
     // tag every verified line must carry, where the harness knows it
     input logic      tag_check_i,
     input data_tag_t tag_expect_i
 );
 
   localparam int unsigned AGE_W = $clog2(PROGRESS_BOUND + 2);
+  localparam int unsigned QUIET_W = $clog2(QUIET_BOUND + 2);
 
   typedef logic [TRACKERS-1:0] entry_vec_t;
 
@@ -55,6 +74,9 @@ module cie_formal_line_props
   logic rhead_ctr_read;
   logic rhead_verified;
   logic bhead_burst_last;
+
+  logic tracker_step;
+  logic [QUIET_W-1:0] quiet_q;
 
   assign rbeat_take = trk_fe_rbeat_valid_o && fe_trk_rbeat_ready_i;
   assign rline_done = rbeat_take && (trk_fe_rbeat_o.beat == beat_idx_t'(BEATS - 1));
@@ -115,6 +137,26 @@ module cie_formal_line_props
       if (bhead[entry]) begin
         bhead_burst_last = desc_q[entry].burst_last;
       end
+    end
+  end
+
+  // any step the tracker takes on its own ports
+  assign tracker_step = (trk_mem_req_valid_o && mem_trk_req_ready_i)
+      || (trk_mem_wbeat_valid_o && mem_trk_wbeat_ready_i)
+      || (trk_pkc_lookup_valid_o && pkc_trk_lookup_ready_i)
+      || (trk_mde_lookup_valid_o && mde_trk_lookup_ready_i)
+      || (trk_mde_incr_valid_o && mde_trk_incr_ready_i)
+      || (trk_mde_tag_valid_o && mde_trk_tag_ready_i) || trk_aes_valid_o || trk_side_valid_o
+      || trk_ghash_valid_o || rbeat_take || bline_take;
+
+  // count cycles with open lines and no step
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_q <= '0;
+    end else if (!(|open_q) || tracker_step) begin
+      quiet_q <= '0;
+    end else if (quiet_q != QUIET_W'(QUIET_BOUND + 1)) begin
+      quiet_q <= quiet_q + QUIET_W'(1);
     end
   end
 
@@ -179,12 +221,15 @@ module cie_formal_line_props
   logic order_ok;
   logic once_ok;
   logic progress_ok;
+  logic step_ok;
 
   assign release_ok = !rbeat_take || trk_fe_rbeat_o.error || !rhead_ctr_read || rhead_verified;
   assign order_ok = (!rbeat_take || (trk_fe_rbeat_o.desc == rhead_desc))
       && (!bline_take || (trk_fe_bline_o.burst_last == bhead_burst_last));
   assign once_ok = (!rbeat_take || rhead_found) && (!bline_take || bhead_found)
       && (!lkp_trk_req_valid_i || !open_q[lkp_trk_req_i.req.idx]);
+
+  assign step_ok = (quiet_q <= QUIET_W'(QUIET_BOUND));
 
   always_comb begin
     progress_ok = 1'b1;
@@ -208,7 +253,7 @@ module cie_formal_line_props
       assert (once_ok);
 `endif
 `ifdef FV_PROGRESS
-      assert (progress_ok);
+      assert (step_ok);
 `endif
     end
   end
@@ -235,6 +280,10 @@ module cie_formal_line_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     lkp_trk_req_valid_i |-> !open_q[lkp_trk_req_i.req.idx]);
 
+  // a step at least every QUIET_BOUND cycles while a line is open
+  p_line_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_ok);
+
   // every open line answered within the bound
   p_line_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni) progress_ok);
@@ -244,7 +293,8 @@ endmodule
 
 `ifndef FORMAL
 bind cie_tracker cie_formal_line_props #(
-    .PROGRESS_BOUND(16384)
+    .PROGRESS_BOUND(16384),
+    .QUIET_BOUND   (4096)
 ) u_formal_line_props (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -258,6 +308,21 @@ bind cie_tracker cie_formal_line_props #(
     .fe_trk_bline_ready_i  (fe_trk_bline_ready_i),
     .mde_trk_answer_valid_i(mde_trk_answer_valid_i),
     .mde_trk_answer_i      (mde_trk_answer_i),
+    .trk_mem_req_valid_o   (trk_mem_req_valid_o),
+    .mem_trk_req_ready_i   (mem_trk_req_ready_i),
+    .trk_mem_wbeat_valid_o (trk_mem_wbeat_valid_o),
+    .mem_trk_wbeat_ready_i (mem_trk_wbeat_ready_i),
+    .trk_pkc_lookup_valid_o(trk_pkc_lookup_valid_o),
+    .pkc_trk_lookup_ready_i(pkc_trk_lookup_ready_i),
+    .trk_mde_lookup_valid_o(trk_mde_lookup_valid_o),
+    .mde_trk_lookup_ready_i(mde_trk_lookup_ready_i),
+    .trk_mde_incr_valid_o  (trk_mde_incr_valid_o),
+    .mde_trk_incr_ready_i  (mde_trk_incr_ready_i),
+    .trk_mde_tag_valid_o   (trk_mde_tag_valid_o),
+    .mde_trk_tag_ready_i   (mde_trk_tag_ready_i),
+    .trk_aes_valid_o       (trk_aes_valid_o),
+    .trk_side_valid_o      (trk_side_valid_o),
+    .trk_ghash_valid_o     (trk_ghash_valid_o),
     .tag_check_i           (1'b0),
     .tag_expect_i          ('0)
 );

@@ -311,9 +311,6 @@ module cie_formal_llc_props
 `ifdef FV_ONCE
       assert (once_ok && room_ok);
 `endif
-`ifdef FV_PROGRESS
-      assert (progress_ok);
-`endif
     end
   end
 `else

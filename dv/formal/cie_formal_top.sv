@@ -3,7 +3,8 @@
 module cie_formal_top
   import cie_pkg::*;
 #(
-    parameter int unsigned PROGRESS_BOUND = 28
+    parameter int unsigned PROGRESS_BOUND = 34,
+    parameter int unsigned QUIET_BOUND = 12
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -63,17 +64,26 @@ module cie_formal_top
     input logic                   mde_tag_ready_i
 );
 
-  // Neighbours answer within LIMIT cycles of waiting. The progress proof
-  // takes one single-beat burst at a time and prompt neighbours to reach a
-  // useful depth.
+  // Neighbours answer within LIMIT cycles of waiting. The progress proof and
+  // the one-burst order proof take one burst at a time and prompt neighbours
+  // to reach a useful depth. The progress proof also takes no increment
+  // retry, because a metadata engine that kept answering RETRY would hold a
+  // write forever.
 `ifdef FV_PROGRESS
   localparam int unsigned LIMIT = 0;
   localparam int unsigned MAX_OPEN = 1;
   localparam int unsigned MAX_LEN = 0;
+  localparam bit INCR_RETRY = 1'b0;
+`elsif FV_ONE_BURST
+  localparam int unsigned LIMIT = 0;
+  localparam int unsigned MAX_OPEN = 1;
+  localparam int unsigned MAX_LEN = 3;
+  localparam bit INCR_RETRY = 1'b1;
 `else
   localparam int unsigned LIMIT = 1;
   localparam int unsigned MAX_OPEN = 2;
   localparam int unsigned MAX_LEN = 3;
+  localparam bit INCR_RETRY = 1'b1;
 `endif
 
   // ---------------------------------------------------------------------------
@@ -133,6 +143,7 @@ module cie_formal_top
   logic                                  mde_trk_incr_answer_valid;
   ctr_incr_answer_t                      mde_trk_incr_answer;
 
+  logic                                  trk_mde_tag_valid;
   logic                                  trk_ghash_valid;
   ghash_req_t                            trk_ghash_req;
   logic                                  ghash_trk_valid;
@@ -260,7 +271,7 @@ module cie_formal_top
       .trk_mde_incr_o                 (trk_mde_incr),
       .mde_trk_incr_answer_valid_i    (mde_trk_incr_answer_valid),
       .mde_trk_incr_answer_i          (mde_trk_incr_answer),
-      .trk_mde_tag_valid_o            (),
+      .trk_mde_tag_valid_o            (trk_mde_tag_valid),
       .mde_trk_tag_ready_i            (mde_tag_ready_i),
       .trk_mde_tag_o                  (),
       .trk_mde_ctr_held_o             (),
@@ -647,7 +658,8 @@ module cie_formal_top
   );
 
   cie_formal_line_props #(
-      .PROGRESS_BOUND(PROGRESS_BOUND)
+      .PROGRESS_BOUND(PROGRESS_BOUND),
+      .QUIET_BOUND   (QUIET_BOUND)
   ) u_line_props (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
@@ -661,6 +673,21 @@ module cie_formal_top
       .fe_trk_bline_ready_i  (fe_trk_bline_ready),
       .mde_trk_answer_valid_i(mde_trk_answer_valid),
       .mde_trk_answer_i      (mde_trk_answer),
+      .trk_mem_req_valid_o   (trk_mem_req_valid),
+      .mem_trk_req_ready_i   (mem_trk_req_ready),
+      .trk_mem_wbeat_valid_o (trk_mem_wbeat_valid),
+      .mem_trk_wbeat_ready_i (mem_trk_wbeat_ready),
+      .trk_pkc_lookup_valid_o(trk_pkc_lookup_valid),
+      .pkc_trk_lookup_ready_i(pkc_lookup_ready_i),
+      .trk_mde_lookup_valid_o(trk_mde_lookup_valid),
+      .mde_trk_lookup_ready_i(mde_lookup_ready_i),
+      .trk_mde_incr_valid_o  (trk_mde_incr_valid),
+      .mde_trk_incr_ready_i  (mde_incr_ready_i),
+      .trk_mde_tag_valid_o   (trk_mde_tag_valid),
+      .mde_trk_tag_ready_i   (mde_tag_ready_i),
+      .trk_aes_valid_o       (trk_aes_valid),
+      .trk_side_valid_o      (trk_side_valid),
+      .trk_ghash_valid_o     (trk_ghash_valid),
       .tag_check_i           (1'b1),
       .tag_expect_i          ('0)
   );
@@ -693,7 +720,8 @@ module cie_formal_top
     assume (!mde_answer_valid_i || (mde_pending_q[mde_answer_idx_i]
         && (mde_answer_status_i != CTR_RESERVED)));
     assume (!(|mde_due) || (mde_answer_valid_i && mde_due[mde_answer_idx_i]));
-    assume ((mde_incr_status_i == CTR_INCR_OK) || (mde_incr_status_i == CTR_INCR_RETRY));
+    assume ((mde_incr_status_i == CTR_INCR_OK)
+        || (INCR_RETRY && (mde_incr_status_i == CTR_INCR_RETRY)));
     assume (!pkc_ready_due || pkc_lookup_ready_i);
     assume (!mde_ready_due || mde_lookup_ready_i);
     assume (!incr_ready_due || mde_incr_ready_i);

@@ -2,7 +2,7 @@
 
 SBY ?= sby
 FORMAL_OUT := build/formal
-FORMAL_PROPS := release order once progress
+FORMAL_PROPS := release order order_burst once progress
 FORMAL_JOBS ?= 4
 FORMAL_SOURCES := dv/formal/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_ram_1r1w.sv \
   rtl/lib/cie_ram_1p.sv rtl/lib/cie_fifo.sv rtl/aes/cie_aes_pkg.sv rtl/aes/cie_aes_side_arb.sv \
