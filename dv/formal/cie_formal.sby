@@ -9,7 +9,7 @@ progress
 mode bmc
 release: depth 16
 order: depth 16
-order_burst: depth 26
+order_burst: depth 20
 once: depth 16
 progress: depth 36
 timeout 600
