@@ -795,33 +795,45 @@ the life of every line and every burst to 16,384 cycles.
 Results
 -------
 
-Every proof is bounded (``abc bmc3``). None is unbounded: ``abc pdr`` on the
-same harness had not converged after six minutes, and the bounded runs
-slow down about twofold per step past step 13 with two bursts in flight.
-A bounded proof covers only the traces up to its depth, so the progress
-proof at depth 40 checks the bound only for bursts accepted in the first
-five cycles.
+Every proof is bounded (``abc bmc3``), and none is unbounded. ``abc pdr``
+on the first version of the harness had not converged after six minutes,
+and the bounded runs slow down about twofold per step past step 13 while
+two bursts can be open. A bounded proof covers only the traces up to its
+depth. With two bursts open, no OKAY R beat of a bypass line reaches the LLC
+port within 16 steps, so the two-burst order proof checks the tracker-side
+line order and the error responses only, and the one-burst order proof
+checks the beat addresses at the LLC port. The progress proof at depth 36
+checks every quiet stretch that starts before step 24.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 16 68
+   :widths: 16 18 66
 
-   * - Property
+   * - Proof
      - Result
-     - Deliberate fault that makes it fail (scratch copy, not committed)
+     - Deliberate fault applied to a scratch copy, never committed
    * - release
      - bounded to depth 16
-     - M63, the counter answer check inverted in the tracker entries:
-       fails at step 12
+     - M63 (the tracker entries take a failed counter answer as good and a
+       good one as failed) fails at step 12.
    * - order
      - bounded to depth 16
-     - M12, the front end's read data fill slot compare inverted
+     - M12 and M06 pass at this depth (see above).
+   * - order_burst
+     - bounded to depth 20
+     - M12 (the front end's read data fill compare inverted) fails at step
+       18. The tracker's read beat index flipped on its way to the front end
+       fails at step 16.
    * - once
      - bounded to depth 16
-     - M45
+     - M45 (the tracker stream's read valid reset to one) fails at step 2.
    * - progress
-     - bounded to depth 40
-     - M64
+     - bounded to depth 36
+     - M64 (a counter answer never marked as answered) fails at step 21.
+
+The M rows are those of ``dv/mutants/mutants.tsv``, applied by their old
+and new text. ``make formal`` runs the five proofs on ``FORMAL_JOBS`` job
+slots (4 unless given).
 
 Cover points
 ============

@@ -15,7 +15,7 @@ FORMAL_SOURCES := dv/formal/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_ram_
   dv/formal/cie_formal_llc_rules.sv dv/formal/cie_formal_llc_props.sv \
   dv/formal/cie_formal_line_props.sv dv/formal/cie_formal_top.sv
 
-.PHONY: formal
+.PHONY: formal formal-summary
 
 # Run every property as its own sby task side by side, then print one line
 # per property and the totals. A task that does not end in PASS, a timeout
@@ -28,16 +28,21 @@ formal:
 	@echo "formal: $(words $(FORMAL_PROPS)) properties on $(FORMAL_JOBS) job slots"
 	-@$(MAKE) --no-print-directory -k $(call jobs_flag,$(FORMAL_JOBS)) \
 	  $(addprefix formal-prop-,$(FORMAL_PROPS))
+	@$(MAKE) --no-print-directory formal-summary
+
+# one line per property from the task status files, then the totals
+formal-summary:
 	@passed=0; failed=0; \
 	for prop in $(FORMAL_PROPS); do \
 	  status=$$(cat $(FORMAL_OUT)/$$prop/status 2>/dev/null | awk '{print $$1; exit}'); \
-	  mode=$$(awk -v task=$$prop '$$1 == task ":" && $$2 == "mode" {print $$3}' dv/formal/cie_formal.sby); \
+	  mode=$$(awk -v task=$$prop '$$1 == "mode" {mode = $$2} $$1 == task ":" && $$2 == "mode" {print $$3; exit} \
+	    END {if (mode != "") print mode}' dv/formal/cie_formal.sby | head -n 1); \
 	  depth=$$(awk -v task=$$prop '$$1 == task ":" && $$2 == "depth" {print $$3}' dv/formal/cie_formal.sby); \
 	  if [ "$$status" = PASS ] && [ "$$mode" = prove ]; then verdict=proved; passed=$$((passed + 1)); \
 	  elif [ "$$status" = PASS ] && [ "$$mode" = bmc ] && [ -n "$$depth" ]; then \
 	    verdict="bounded to depth $$depth"; passed=$$((passed + 1)); \
 	  else verdict="FAILED ($${status:-no status}, see $(FORMAL_OUT)/$$prop)"; failed=$$((failed + 1)); fi; \
-	  printf 'formal: %-9s %s\n' $$prop "$$verdict"; \
+	  printf 'formal: %-11s %s\n' $$prop "$$verdict"; \
 	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
