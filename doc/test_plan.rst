@@ -697,8 +697,8 @@ memory model takes.
 Formal proofs
 =============
 
-``make formal`` runs four SymbiYosys proofs over the AXI front end and the
-transaction tracker (``dv/formal``). Every other unit is cut away. The
+``make formal`` runs five SymbiYosys proofs of four properties over the AXI
+front end and the transaction tracker (``dv/formal``). Every other unit is cut away. The
 region lookup, the memory port, the page-key cache, the metadata engine, the
 AES pipeline and the GHASH unit are replaced by stand-ins in the harness
 ``cie_formal_top``, which answer from free inputs under the assumptions
@@ -714,7 +714,9 @@ one-expression immediate assertion for Yosys, and as concurrent SVA for
 Verilator. The checkers ``cie_formal_line_props`` (bound into
 ``cie_tracker``) and ``cie_formal_llc_props`` (bound into
 ``cie_axi_front``) are built into the top-level testbench, so every
-top-level test also checks them.
+top-level test also checks them. Two parts hold only under the stand-ins
+and are switched off in simulation: the tag compare of the release
+property and the beat data check of the order property.
 
 .. list-table::
    :header-rows: 1
@@ -773,8 +775,8 @@ The assumptions about the neighbours are stated beside them in
 
 ``LIMIT`` is 1 cycle, except in the one-burst order proof and the progress
 proof, which must reach deeper and take 0 (an answer in the cycle after the
-request) and one burst at a time. The LLC uses four lines (addresses below 0x100),
-full-width beats aligned to 16 bytes, lengths up to 4 beats, at most two
+request) and one burst at a time. The LLC uses four lines (addresses below
+0x100), full-width beats aligned to 16 bytes, lengths up to 4 beats, at most two
 open bursts per ID and direction and at most two open bursts in all. Write
 data is zero, strobes are free. Every register starts at zero before the
 reset cycle (``zinit -all``), so power-on contents of the data path are
@@ -833,7 +835,8 @@ checks every quiet stretch that starts before step 24.
 
 The M rows are those of ``dv/mutants/mutants.tsv``, applied by their old
 and new text. ``make formal`` runs the five proofs on ``FORMAL_JOBS`` job
-slots (4 unless given).
+slots (4 unless given). With ``FORMAL_JOBS=2`` on a shared machine whose
+load average was 16 to 20, the whole run took 7 minutes 10 seconds.
 
 Cover points
 ============

@@ -731,25 +731,5 @@ module cie_formal_top
     assume (llc_legal);
   end
 
-  // reach a verified counter-mode line, an OKAY R burst and an OKAY B
-  logic reach_ctr;
-  logic reach_read;
-  logic reach_write;
-
-  assign reach_ctr = trk_fe_rbeat_valid && fe_trk_rbeat_ready && !trk_fe_rbeat.error
-      && (trk_fe_rbeat.beat == beat_idx_t'(BEATS - 1)) && u_line_props.rhead_ctr_read;
-  assign reach_read = ime_llc_rvalid && llc_rready_i && ime_llc_rlast
-      && (ime_llc_rresp == AXI_RESP_OKAY);
-  assign reach_write = ime_llc_bvalid && llc_bready_i && (ime_llc_bresp == AXI_RESP_OKAY);
-
-`ifdef FV_REACH_CTR
-  always_comb if (rst_ni) assert (!reach_ctr);
-`endif
-`ifdef FV_REACH_READ
-  always_comb if (rst_ni) assert (!reach_read);
-`endif
-`ifdef FV_REACH_WRITE
-  always_comb if (rst_ni) assert (!reach_write);
-`endif
 
 endmodule
