@@ -731,5 +731,4 @@ module cie_formal_top
     assume (llc_legal);
   end
 
-
 endmodule
