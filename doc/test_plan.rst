@@ -836,7 +836,7 @@ checks every quiet stretch that starts before step 24.
 The M rows are those of ``dv/mutants/mutants.tsv``, applied by their old
 and new text. ``make formal`` runs the five proofs on ``FORMAL_JOBS`` job
 slots (4 unless given). With ``FORMAL_JOBS=2`` on a shared machine whose
-load average was 16 to 20, the whole run took 7 minutes 10 seconds.
+load average was 16 to 20, the whole run took 5 minutes 48 seconds.
 
 Cover points
 ============
