@@ -694,6 +694,150 @@ the four files. M66 survived the metadata engine testbench until it was
 made to compare the engine's fetch and write counts with the requests its
 memory model takes.
 
+Formal proofs
+=============
+
+``make formal`` runs five SymbiYosys proofs of four properties over the AXI
+front end and the transaction tracker (``dv/formal``). Every other unit is cut away. The
+region lookup, the memory port, the page-key cache, the metadata engine, the
+AES pipeline and the GHASH unit are replaced by stand-ins in the harness
+``cie_formal_top``, which answer from free inputs under the assumptions
+listed below. The real AES side-lane arbiter is kept, with the page-key
+cache side idle. The proofs use their own build package
+(``dv/formal/cie_build_pkg.sv``): the small build's 128-bit data path, two
+AXI IDs (``AXI_ID_W`` = 1), eight tracker entries and two re-encryption
+slots. Eight entries is the least the tracker accepts with two job slots,
+because its lane tags must name a job slot and an op.
+
+Each property is written twice over the same helper state: as a
+one-expression immediate assertion for Yosys, and as concurrent SVA for
+Verilator. The checkers ``cie_formal_line_props`` (bound into
+``cie_tracker``) and ``cie_formal_llc_props`` (bound into
+``cie_axi_front``) are built into the top-level testbench, so every
+top-level test also checks them. Two parts hold only under the stand-ins
+and are switched off in simulation: the tag compare of the release
+property and the beat data check of the order property.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Property
+     - Statement
+     - Checked at
+   * - release
+     - An OKAY read beat of a counter-mode line leaves the tracker only after
+       the metadata engine answered its counter lookup with CTR_OK and,
+       unless the counter is (0, 0), only if its stored tag equals the
+       computed tag. Under the stand-ins every cipher and hash result is
+       zero, so the computed tag is zero for every line.
+     - tracker to front end, read beats
+   * - order
+     - Read lines and write completions of one ID leave the tracker in the
+       order their requests entered it (run descriptor and burst end
+       compared with the oldest open line of the ID). At the LLC port every
+       R beat of a bypass line carries the line and chunk of its own beat
+       address, and every beat and B of an error burst is SLVERR.
+     - both
+   * - once
+     - No R beat, B, read line or write completion without an open request
+       of its ID, RLAST exactly on the burst's last beat, B only after the
+       burst's last W beat, and no tracker entry inserted while open.
+     - both
+   * - progress
+     - While any tracker line is open, the tracker takes a step on its own
+       ports at least once every ``QUIET_BOUND`` cycles: a memory request
+       or W beat, a key or counter lookup, an increment, a tag write, an
+       AES, side-lane or GHASH op, a read beat or a write completion.
+     - tracker ports
+
+The assumptions about the neighbours are stated beside them in
+``cie_formal_top.sv`` and ``cie_formal_mem.sv``:
+
+* The memory answers only accesses that are open, counts read beats per ID
+  in beat order, returns every open read beat and B within ``LIMIT``
+  cycles of waiting, and takes W beats only behind their AW. It can
+  interleave IDs, reorder accesses and answer with an error.
+* The page-key cache and the metadata engine answer only open lookups,
+  within ``LIMIT`` cycles, with any status except the reserved one. A
+  minor increment is answered OK or RETRY exactly two cycles after it is
+  taken, never OVERFLOW, so no re-encryption job starts. Commits and tag
+  reads are never taken.
+* The AES lanes answer exactly eight cycles after issue, with the post
+  whitening read one cycle earlier, and the GHASH data port two cycles
+  after issue. Both return zero.
+* The region lookup answers two cycles after the front end with a policy
+  fixed per line for the whole run (bypass, XTS or counter mode) and a free
+  access fault per request. No zeroize arrives.
+* The LLC holds every valid and payload until it is taken, sends W beats
+  only after their AW with WLAST on the last, sends owed W beats and takes
+  R and B within ``LIMIT`` cycles, and keeps to the limits below.
+
+``LIMIT`` is 1 cycle, except in the one-burst order proof and the progress
+proof, which must reach deeper and take 0 (an answer in the cycle after the
+request) and one burst at a time. The LLC uses four lines (addresses below
+0x100), full-width beats aligned to 16 bytes, lengths up to 4 beats, at most two
+open bursts per ID and direction and at most two open bursts in all. Write
+data is zero, strobes are free. Every register starts at zero before the
+reset cycle (``zinit -all``), so power-on contents of the data path are
+not explored.
+
+The progress proof narrows this further to reach a useful depth: one
+single-beat burst at a time and increments answered OK only. A metadata
+engine that kept answering RETRY would send a write back to its lookup
+forever, so no bound holds without that assumption. ``QUIET_BOUND`` is 12
+cycles, above the eight-cycle AES latency that is the longest legal wait
+with prompt neighbours. A bound on the whole life of a line was tried
+first and dropped: a single counter-mode read with prompt neighbours takes
+about 30 cycles from acceptance to its R beat and a partial counter-mode
+write more than 40, beyond the depth a run can reach in a few minutes. In
+simulation the step bound is 4,096 cycles, and two watchdogs also bound
+the life of every line and every burst to 16,384 cycles.
+
+Results
+-------
+
+Every proof is bounded (``abc bmc3``), and none is unbounded. ``abc pdr``
+on the first version of the harness had not converged after six minutes,
+and the bounded runs slow down about twofold per step past step 13 while
+two bursts can be open. A bounded proof covers only the traces up to its
+depth. With two bursts open, no OKAY R beat of a bypass line reaches the LLC
+port within 16 steps, so the two-burst order proof checks the tracker-side
+line order and the error responses only, and the one-burst order proof
+checks the beat addresses at the LLC port. The progress proof at depth 36
+checks every quiet stretch that starts before step 24.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Proof
+     - Result
+     - Deliberate fault applied to a scratch copy, never committed
+   * - release
+     - bounded to depth 16
+     - M63 (the tracker entries take a failed counter answer as good and a
+       good one as failed) fails at step 12.
+   * - order
+     - bounded to depth 16
+     - M12 and M06 pass at this depth (see above).
+   * - order_burst
+     - bounded to depth 20
+     - M12 (the front end's read data fill compare inverted) fails at step
+       18. The tracker's read beat index flipped on its way to the front end
+       fails at step 16.
+   * - once
+     - bounded to depth 16
+     - M45 (the tracker stream's read valid reset to one) fails at step 2.
+   * - progress
+     - bounded to depth 36
+     - M64 (a counter answer never marked as answered) fails at step 21.
+
+The M rows are those of ``dv/mutants/mutants.tsv``, applied by their old
+and new text. ``make formal`` runs the five proofs on ``FORMAL_JOBS`` job
+slots (4 unless given). With ``FORMAL_JOBS=2`` on a shared machine whose
+load average was 16 to 20, the whole run took 5 minutes 48 seconds.
+
 Cover points
 ============
 
