@@ -1207,9 +1207,14 @@ registers are cleared when the LOAD is accepted, and the engine discards M
 once the activation ends.
 
 A LOAD is refused (PSLVERR) while another LOAD or a tree initialization is
-running, for a locked key ID, and for the tree key slot while the tree is not
-ready. A LOAD into a slot that holds a key first zeroizes the slot, with the
-outcomes of a zeroize for traffic in flight.
+running, for a locked key ID, for the tree key slot while the tree is not
+ready, and for the tree key slot while it holds a key (KEY_STATUS bit 0
+set). A refused LOAD starts no activation and sets no interrupt, and the
+slot, its key and KEY_STATUS stay as they were. Reloading the tree key in the
+middle of an epoch would change every node key, so to replace it you zeroize
+the tree key slot, which initializes the tree, and load the new key once
+STATUS.tree_ready is set. A LOAD into a data key slot that holds a key first
+zeroizes the slot, with the outcomes of a zeroize for traffic in flight.
 
 While the LOAD runs, STATUS.key_busy is set. When it ends, KEY_STATUS shows
 its slot and whether it was aborted, and IRQ_STATUS bit 3 is set. A LOAD is

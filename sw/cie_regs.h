@@ -136,7 +136,11 @@
 /* TREE_CMD */
 #define CIE_TREE_CMD_INIT            (1u << 0)
 
-/* KEY_CMD, slot CAP0.KEY_IDS selects the tree key */
+/*
+ * KEY_CMD, slot CAP0.KEY_IDS selects the tree key. A LOAD into the tree key
+ * slot while KEY_STATUS.TREE_VALID is set is refused with PSLVERR and starts
+ * no activation. Zeroize the tree key slot first, which initializes the tree.
+ */
 #define CIE_KEY_CMD_SLOT_SHIFT       0u
 #define CIE_KEY_CMD_SLOT_MASK        0x000000FFu
 #define CIE_KEY_CMD_OP_SHIFT         8u

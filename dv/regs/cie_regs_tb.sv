@@ -65,6 +65,7 @@ module cie_regs_tb;
   int unsigned failed;
   longint unsigned cycle;
   int unsigned tree_cmds;
+  int unsigned tree_loads;
   key_id_t locks[$];
 
   // independent model
@@ -131,6 +132,9 @@ module cie_regs_tb;
     cycle <= cycle + 1;
     if (rst_n && lock_valid) locks.push_back(lock_key_id);
     if (rst_n && tree_cmd) tree_cmds++;
+    if (rst_n && ks_cmd_valid && ks_cmd.op == KEY_CMD_LOAD && ks_cmd.slot == slot_t'(KEY_IDS)) begin
+      tree_loads++;
+    end
   end
 
   function automatic void check(bit condition, string message);
@@ -343,7 +347,8 @@ module cie_regs_tb;
     lost_model = 0;
     foreach (counter_model[c]) counter_model[c] = 0;
     locks.delete();
-    tree_cmds = 0;
+    tree_cmds  = 0;
+    tree_loads = 0;
     wait_cycles(4);
     rst_n <= 1'b1;
     wait_cycles(2);
@@ -536,7 +541,18 @@ module cie_regs_tb;
     tree_failed <= 1'b1;
     reg_expect(REG_STATUS, 32'h03, 32'h23);
     tree_failed <= 1'b0;
-    tree_ready  <= 1'b0;
+
+    $display("[regs] LOAD into the tree key slot while it holds a key");
+    reg_write(REG_KEY_CMD, 32'h100 | 32'(KEY_IDS));
+    wait_cycles(1);
+    check(tree_loads == 1, $sformatf("%0d tree key LOADs passed on, expected 1", tree_loads));
+    ks_status.tree_key_valid <= 1'b1;
+    reg_write(REG_KEY_CMD, 32'h100 | 32'(KEY_IDS), 1'b1);
+    wait_cycles(1);
+    check(tree_loads == 1, "LOAD into an occupied tree key slot reached the key store");
+    reg_write(REG_KEY_CMD, 32'h200 | 32'(KEY_IDS));
+    ks_status.tree_key_valid <= 1'b0;
+    tree_ready <= 1'b0;
   endtask
 
   // Run one test on a fresh reset and count its verdict

@@ -125,6 +125,7 @@ module cie_keystore
   logic abort_q;
 
   logic cmd_load;
+  logic tree_load_refused;
   logic cmd_zeroize;
   slot_t cmd_slot;
   logic cmd_wipe;
@@ -162,7 +163,10 @@ module cie_keystore
 
   // decode commands
   assign cmd_slot = regs_ks_cmd_i.slot;
-  assign cmd_load = regs_ks_cmd_valid_i && (regs_ks_cmd_i.op == KEY_CMD_LOAD);
+  // A LOAD into the tree key slot while it holds a key is refused, because it
+  // would change every node key within one tree epoch.
+  assign tree_load_refused = (cmd_slot == TREE_SLOT) && ctr_valid_q[TREE_SLOT];
+  assign cmd_load = regs_ks_cmd_valid_i && (regs_ks_cmd_i.op == KEY_CMD_LOAD) && !tree_load_refused;
   assign cmd_zeroize = regs_ks_cmd_valid_i && (regs_ks_cmd_i.op == KEY_CMD_ZEROIZE);
   assign load_running = (load_state_q != LOAD_IDLE);
 

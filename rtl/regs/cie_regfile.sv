@@ -570,6 +570,7 @@ module cie_regfile
           || !(write_value[KEY_CMD_OP_LSB+:2] inside {KEY_OP_LOAD, KEY_OP_ZEROIZE})
           || (key_load && (status[STATUS_KEY_BUSY] || status[STATUS_TREE_INIT_BUSY]))
           || (key_load && tree_slot && !status[STATUS_TREE_READY])
+          || (key_load && tree_slot && ks_regs_status_i.tree_key_valid)
           || (key_load && !tree_slot
               && (ks_regs_status_i.key_locked[key_id] || key_locking[key_id]));
     end
