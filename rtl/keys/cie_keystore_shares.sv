@@ -213,10 +213,10 @@ module cie_keystore_shares
     end
   end
 
+  // Load the write data in every cycle, without an enable on its wide
+  // register, so that it holds zeros between writes.
   always_ff @(posedge clk_i) begin
-    if (ram_enable && ram_write) begin
-      ram_write_shares_q <= ram_write_shares;
-    end
+    ram_write_shares_q <= ram_write_shares;
   end
 
   // one RAM per share
