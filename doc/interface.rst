@@ -1307,9 +1307,97 @@ in the page-key cache until its slot is zeroized, its page moves to a new
 major, the tree is initialized, or the cache needs its entry. The page-key
 cache holds 128 entries in the large build and 48 in the small build, shared
 by page keys, XTS key pairs and the keys of counter block and node tags, and
-it replaces an unpinned entry when a new key needs room. Which entry it
-replaces is not specified, so any later derivation can evict a page key, and
-the next request on that page then waits for it again.
+it replaces an unpinned entry when a new key needs room.
+
+The keys of tree nodes at level 2 and above have a reserved share of the
+cache, 16 entries in the large build and 8 in the small build. They take a
+reserved entry while one is free or unpinned, and a shared entry otherwise.
+Every other key takes shared entries only, so no amount of page-key traffic
+evicts an upper tree key from the reserved share. Which entry a new key
+replaces within its share is not specified, so a later derivation can evict
+a page key, and the next request on that page then waits for it again.
+
+Derivation order
+----------------
+
+Session keys are derived one at a time. A key that is not cached takes a
+cache entry and waits in one of two queues. The chain queue holds the keys
+that write-back chains ask for, and the order queue holds every other key in
+the order in which each was first asked for. A key waiting in the order
+queue that a chain then asks for also joins the chain queue. The masked unit
+takes the oldest key of the chain queue, except that after three chain keys
+in a row (``CHAIN_RUN``) it takes the oldest key of the order queue if one
+is waiting. A request for a key that is cached, waiting or being derived
+joins it and starts no second derivation.
+
+The metadata engine asks for the keys of a walk's missing levels, and for a
+chain's keys as the chain enters the eviction buffer, ahead of their tag
+ops. Such a prefetch takes an entry without a pin and gets no answer, and the
+tag op that follows joins or hits it. Prefetches are held back while 40
+entries (large build) or 10 (small build) wait for a key without a pin, so
+the pins of the tracker and the tagger always find an entry.
+
+The tagger answers a tag op with no_key only when its key cannot be had: the
+tree key slot is not loaded, or it lost its working key to a zeroize or a
+tree initialization, or the key-wait limit passed during a health alarm.
+
+Longest wait for a key
+----------------------
+
+Outside health alarms, zeroizes and tree initializations, a key that is
+asked for is answered within the bound below, counted from the lookup that
+asks for it to its answer. The tracker checker's progress bound is set from
+it.
+
+``W = Q x (T2 + O) + X x (T4 - T2) + WAITERS``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Term
+     - Meaning
+     - Large build
+     - Small build
+   * - ``N``
+     - Keys that can wait at once, each in an entry of its own:
+       ``min(PKC_ENTRIES, TRACKERS + WALK_SLOTS x (TREE_LEVELS + 1) +
+       EVB_ENTRIES)``
+     - min(128, 144) = 128
+     - min(48, 60) = 48
+   * - ``Q``
+     - Jobs issued before a key of the order queue is answered, the running
+       job included: ``1 + (N - 1) + CHAIN_RUN x N``
+     - 512
+     - 192
+   * - ``X``
+     - Four-block XTS pair jobs among them: ``min(KEY_IDS, TRACKERS)``
+     - 64
+     - 16
+   * - ``T2``, ``T4``
+     - Masked derivation of two and four blocks (``make test-mdu``)
+     - 510, 958
+     - 510, 958
+   * - ``O``
+     - Allowance per job for its issue, the share read and the install
+     - 64
+     - 64
+   * - ``WAITERS``
+     - Answers leave one per cycle: ``TRACKERS`` + tagger slots
+     - 68
+     - 26
+   * - ``W``
+     - Longest wait for a key
+     - 322,628 cycles
+     - 117,402 cycles
+
+A key of the chain queue waits at most
+``Qc x (T2 + O) + (1 + ceil(C / CHAIN_RUN)) x (T4 - T2) + WAITERS`` cycles,
+with ``C = EVB_ENTRIES`` and ``Qc = C + ceil(C / CHAIN_RUN)``: 15,832 cycles
+in the large build (``C`` = 16) and 11,450 in the small build (``C`` = 12).
+The allowance ``O`` covers the gap from one result to the next request, which
+``make test-pkc`` measures with the side lane and the GHASH unit loaded by
+other traffic and checks against 64 cycles.
 
 Generations
 -----------

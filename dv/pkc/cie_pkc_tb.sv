@@ -1,8 +1,11 @@
 // Page-key cache testbench
 
-module cie_pkc_tb;
+module cie_pkc_tb
   import cie_pkg::*;
   import cie_pkc_pkg::*;
+#(
+    parameter int unsigned RESERVE = TREE_RESERVE
+);
 
   localparam int unsigned DATA_KEYS = 4;
   localparam int unsigned PAGES = 4;
@@ -13,6 +16,9 @@ module cie_pkc_tb;
   localparam int unsigned CYCLE_LIMIT = 400000;
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned LANE_LATENCY = cie_aes_pkg::AES_LATENCY;
+  localparam int unsigned UPPER_KEYS = 6;
+  localparam int unsigned CHURN_LOOKUPS = 5 * PKC_ENTRIES / 2;
+  localparam int unsigned CHURN_DERIVE_LATENCY = 4;
 
   typedef logic [LINE_W-1:0] line_t;
   typedef logic [4*128-1:0] four_blocks_t;
@@ -118,6 +124,16 @@ module cie_pkc_tb;
   int unsigned tags_left;
   int unsigned ctr_percent;
   int unsigned answers;
+  int unsigned page_span;
+  int unsigned derive_latency;
+  longint unsigned result_cycle;
+  int unsigned job_gap_max;
+  logic derive_valid_q;
+  bit derive_hold;
+  bit recording;
+  pkc_tag_t issued[$];
+  meta_key_req_t prefetches[$];
+  meta_tag_req_t directed_tags[$];
   int unsigned bank_checks;
   int unsigned tag_answers;
   int unsigned no_key_tags;
@@ -167,6 +183,9 @@ module cie_pkc_tb;
   logic tag_mde_answer_valid;
   meta_tag_answer_t tag_mde_answer;
   logic pkc_cnt_key_miss;
+  logic mde_key_req_valid;
+  logic key_mde_req_ready;
+  meta_key_req_t mde_key_req;
 
   // busy neighbours on the side lane and the GHASH data port
   logic trk_side_valid;
@@ -201,7 +220,9 @@ module cie_pkc_tb;
     cycle <= cycle + 1;
   end
 
-  cie_pkc u_pkc (
+  cie_pkc #(
+      .RESERVE(RESERVE)
+  ) u_pkc (
       .clk_i                    (clk),
       .rst_ni                   (rst_n),
       .trk_pkc_lookup_valid_i   (trk_pkc_lookup_valid),
@@ -248,9 +269,9 @@ module cie_pkc_tb;
       .mde_tag_req_valid_i      (mde_tag_req_valid),
       .tag_mde_req_ready_o      (tag_mde_req_ready),
       .mde_tag_req_i            (mde_tag_req),
-      .mde_key_req_valid_i      (1'b0),
-      .mde_key_req_i            ('0),
-      .key_mde_req_ready_o      (),
+      .mde_key_req_valid_i      (mde_key_req_valid),
+      .mde_key_req_i            (mde_key_req),
+      .key_mde_req_ready_o      (key_mde_req_ready),
       .tag_mde_answer_valid_o   (tag_mde_answer_valid),
       .tag_mde_answer_o         (tag_mde_answer),
       .regs_pkc_key_wait_limit_i(wait_limit),
@@ -361,17 +382,22 @@ module cie_pkc_tb;
 
   // behavioural key store: take derivations, answer with the working key's blocks
   always @(posedge clk) begin
-    ks_pkc_derive_ready <= ($urandom % 4) != 0;
+    ks_pkc_derive_ready <= !derive_hold && ($urandom % 4) != 0;
     mdu_pkc_key_valid   <= 1'b0;
     if (rst_n && pkc_ks_derive_valid && ks_pkc_derive_ready) begin
       ks_derive_req_t request;
       bit fresh;
       request = pkc_ks_derive;
+      if (recording) begin
+        issued.push_back('{slot: request.slot, domain: request.job.block[0][127:120],
+                         object: request.job.block[0][111:64], epoch: request.job.block[0][63:0],
+                         gen: '0});
+      end
       fresh = request.gen == gen[request.slot] && (request.xts
           ? request.slot < KEY_IDS && xts_valid[request.slot] : ctr_valid[request.slot]);
       if (fresh) begin
         job_t job;
-        job.due = cycle + DERIVE_LATENCY + ($urandom % 20);
+        job.due = cycle + derive_latency + ($urandom % 20);
         job.tag = request.job.tag;
         job.key = '0;
         for (int j = 0; j <= int'(request.job.blocks_m1); j++) begin
@@ -393,9 +419,17 @@ module cie_pkc_tb;
     if (stalled_q && !stalled) begin
       jobs.delete();
     end
+    // longest gap from a result to the next request while keys are queued
+    derive_valid_q <= pkc_ks_derive_valid;
+    if (recording && pkc_ks_derive_valid && !derive_valid_q && result_cycle != 0) begin
+      if (int'(cycle - result_cycle) > job_gap_max) begin
+        job_gap_max = int'(cycle - result_cycle);
+      end
+    end
     if (!stalled && jobs.size() != 0 && jobs[0].due <= cycle) begin
       job_t job;
       job = jobs.pop_front();
+      result_cycle = cycle + 1;
       mdu_pkc_key_valid <= 1'b1;
       mdu_pkc_key <= '{tag: job.tag, key: job.key};
     end
@@ -446,7 +480,7 @@ module cie_pkc_tb;
         trk_pkc_lookup.idx <= trk_idx_t'(idx);
         trk_pkc_lookup.key_id <= key_id_t'($urandom % DATA_KEYS);
         trk_pkc_lookup.ctr <= ($urandom % 100) < ctr_percent;
-        trk_pkc_lookup.page <= page_addr_t'(28'h0ABC_000 + $urandom % PAGES);
+        trk_pkc_lookup.page <= page_addr_t'(28'h0ABC_000 + $urandom % page_span);
         trk_pkc_lookup.major <= major_t'(64'h1234_5678_0000_0000 + key_offset + $urandom % MAJORS);
       end
     end
@@ -560,9 +594,14 @@ module cie_pkc_tb;
       expected.value = expected.no_key ? '0 : tag[NODE_TAG_W-1:0];
       tag_expects.push_back(expected);
       mde_tag_req_valid <= 1'b0;
-      tags_left--;
+      if (tags_left != 0) begin
+        tags_left--;
+      end
     end
-    if (rst_n && tags_left != 0 && !(mde_tag_req_valid && !tag_mde_req_ready)
+    if (rst_n && directed_tags.size() != 0 && !(mde_tag_req_valid && !tag_mde_req_ready)) begin
+      mde_tag_req <= directed_tags.pop_front();
+      mde_tag_req_valid <= 1'b1;
+    end else if (rst_n && tags_left != 0 && !(mde_tag_req_valid && !tag_mde_req_ready)
         && ($urandom % 6) == 0) begin
       meta_tag_req_t request;
       line_t content;
@@ -618,6 +657,168 @@ module cie_pkc_tb;
       end
     end
   end
+
+  // prefetches in the order they were queued
+  always @(posedge clk) begin
+    if (rst_n && mde_key_req_valid && key_mde_req_ready) begin
+      mde_key_req_valid <= 1'b0;
+    end
+    if (rst_n && prefetches.size() != 0 && !(mde_key_req_valid && !key_mde_req_ready)) begin
+      mde_key_req <= prefetches.pop_front();
+      mde_key_req_valid <= 1'b1;
+    end
+  end
+
+  // a tree node at level and index, with its version, as a tag request and as a prefetch
+  function automatic meta_tag_req_t node_tag(int unsigned level, int unsigned index,
+                                             logic [63:0] version, bit chain);
+    meta_tag_req_t request;
+    line_t content;
+    content = random_line();
+    content[63:0] = version;
+    request.chain = chain;
+    request.op = META_TAG_OP_W'(index);
+    request.kind = META_NODE;
+    request.object = {8'(level), 40'(index)};
+    request.epoch = version >> 7;
+    request.nonce = 16'(version[6:0]);
+    request.content = content;
+    return request;
+  endfunction
+
+  function automatic meta_key_req_t node_key(int unsigned level, int unsigned index,
+                                             logic [63:0] version, bit chain);
+    return
+    '{chain: chain, kind: META_NODE, object: {8'(level), 40'(index)}, epoch: version >> 7}
+    ;
+  endfunction
+
+  function automatic bit same_node(pkc_tag_t derived, meta_key_req_t key);
+    return derived.slot == TREE_SLOT && derived.domain == DOMAIN_CTR_NODE
+        && derived.object == key.object && derived.epoch == key.epoch;
+  endfunction
+
+  // keys still waiting inside the cache, which the ports do not show
+  function automatic bit deriving();
+    return u_pkc.entry_need_q != '0 || u_pkc.outstanding_q || u_pkc.install_busy_q
+        || u_pkc.candidate_valid_q || u_pkc.push_valid_q;
+  endfunction
+
+  // wait for the cache to go quiet with nothing held back
+  task automatic settle(string name);
+    longint unsigned start;
+    start = cycle;
+    do begin
+      @(posedge clk);
+    end while (!(quiet() && !deriving() && prefetches.size() == 0 && !mde_key_req_valid &&
+                 directed_tags.size() == 0) && cycle - start < DRAIN_LIMIT);
+    report(quiet() && !deriving(), $sformatf("%s did not drain in %0d cycles", name, DRAIN_LIMIT));
+    repeat (LANE_LATENCY + 20) @(posedge clk);
+  endtask
+
+  // Hold the unit, queue normal keys and chain keys, then check the order in
+  // which they are issued: oldest first, chain keys ahead, and an order key
+  // after at most CHAIN_RUN chain keys. A chain prefetch of a queued order
+  // key moves it ahead.
+  task automatic queue_order();
+    meta_key_req_t order_keys[5];
+    meta_key_req_t chain_keys[3];
+    meta_key_req_t expected[$];
+    logic [63:0] version;
+    $display("[pkc] derivation queue order");
+    version = 64'h0000_0C00_0000_0000 + 64'(key_offset) * 128;
+    foreach (order_keys[k]) order_keys[k] = node_key(1, 100 + k, version, 1'b0);
+    foreach (chain_keys[k]) chain_keys[k] = node_key(1, 200 + k, version, 1'b1);
+    issued.delete();
+    recording   = 1'b1;
+    derive_hold = 1'b1;
+    foreach (order_keys[k]) prefetches.push_back(order_keys[k]);
+    foreach (chain_keys[k]) prefetches.push_back(chain_keys[k]);
+    prefetches.push_back(node_key(1, 104, version, 1'b1));
+    repeat (40) @(posedge clk);
+    derive_hold = 1'b0;
+    result_cycle = 0;
+    job_gap_max = 0;
+    expected = '{
+        order_keys[0],
+        chain_keys[0],
+        chain_keys[1],
+        chain_keys[2],
+        order_keys[1],
+        order_keys[4],
+        order_keys[2],
+        order_keys[3]
+    };
+    settle("derivation queue order");
+    recording = 1'b0;
+    report(issued.size() == expected.size(), $sformatf(
+           "%0d derivations issued for %0d queued keys", issued.size(), expected.size()));
+    foreach (expected[k]) begin
+      if (k < issued.size()) begin
+        report(same_node(issued[k], expected[k]), $sformatf(
+               "derivation %0d was node %h, expected %h", k, issued[k].object, expected[k].object));
+      end
+    end
+    $display("[pkc] derivation queue order: %0d derivations checked", issued.size());
+    $display("[pkc] longest gap from a result to the next request: %0d cycles", job_gap_max);
+    report(job_gap_max != 0 && job_gap_max <= 64, $sformatf(
+           "gap of %0d cycles from a result to the next request, allowance 64", job_gap_max));
+  endtask
+
+  // Prefetch a key, prefetch it again while it waits and send its tag op:
+  // one derivation serves all three, and a later prefetch finds it cached.
+  task automatic prefetch_join();
+    logic [63:0] version;
+    int unsigned derived_before;
+    $display("[pkc] prefetch joins");
+    version = 64'h0000_0D00_0000_0000 + 64'(key_offset) * 128 + 5;
+    derived_before = derivations;
+    derive_hold = 1'b1;
+    prefetches.push_back(node_key(1, 300, version, 1'b0));
+    prefetches.push_back(node_key(1, 300, version, 1'b1));
+    directed_tags.push_back(node_tag(1, 300, version, 1'b0));
+    repeat (40) @(posedge clk);
+    derive_hold = 1'b0;
+    settle("prefetch joins");
+    prefetches.push_back(node_key(1, 300, version, 1'b0));
+    directed_tags.push_back(node_tag(1, 300, version + 1, 1'b1));
+    settle("prefetch of a cached key");
+    report(derivations == derived_before + 1, $sformatf(
+           "%0d derivations for one prefetched key, expected 1", derivations - derived_before));
+    $display("[pkc] prefetch joins: %0d derivation for two prefetches and two tag ops",
+             derivations - derived_before);
+  endtask
+
+  // Derive the keys of upper tree levels, churn the cache with more page
+  // keys than it holds, then tag the same nodes again.
+  task automatic upper_reservation();
+    logic [63:0] version;
+    int unsigned derived_before;
+    $display("[pkc] upper tree keys through page-key churn, %0d reserved entries", RESERVE);
+    version = 64'h0000_0E00_0000_0000 + 64'(key_offset) * 128 + 9;
+    for (int k = 0; k < int'(UPPER_KEYS); k++) begin
+      directed_tags.push_back(node_tag(2 + k / 2, 400 + k, version, 1'b0));
+    end
+    settle("upper tree keys");
+    ctr_percent = 100;
+    page_span = 4 * PKC_ENTRIES;
+    derive_latency = CHURN_DERIVE_LATENCY;
+    run_traffic("page-key churn", CHURN_LOOKUPS, 0);
+    derive_latency = DERIVE_LATENCY;
+    page_span = PAGES;
+    derived_before = derivations;
+    for (int k = 0; k < int'(UPPER_KEYS); k++) begin
+      directed_tags.push_back(node_tag(2 + k / 2, 400 + k, version + 1, 1'b0));
+    end
+    settle("upper tree keys after the churn");
+    $display("[pkc] upper tree keys derived again after %0d page-key lookups: %0d of %0d",
+             CHURN_LOOKUPS, derivations - derived_before, UPPER_KEYS);
+    report(derivations == derived_before, $sformatf(
+           "%0d of %0d upper tree keys derived again after the churn",
+           derivations - derived_before,
+           UPPER_KEYS
+           ));
+  endtask
 
   function automatic bit quiet();
     for (int i = 0; i < TRACKERS; i++) begin
@@ -698,6 +899,15 @@ module cie_pkc_tb;
     ks_zeroize_valid = 1'b0;
     ks_zeroize_slot = '0;
     trk_pkc_lookup = '0;
+    page_span = PAGES;
+    derive_latency = DERIVE_LATENCY;
+    derive_valid_q = 1'b0;
+    result_cycle = 0;
+    job_gap_max = 0;
+    derive_hold = 1'b0;
+    recording = 1'b0;
+    mde_key_req_valid = 1'b0;
+    mde_key_req = '0;
     trk_pkc_release_entry = '0;
     trk_pkc_issue_rd_entry = '0;
     trk_pkc_data_rd_entry = '0;
@@ -730,10 +940,10 @@ module cie_pkc_tb;
            "%0d misses counted for %0d derivations", misses, derivations));
 
     // Tree initialization: XTS pairs stay, counter-mode keys go. XTS lookups
-    // alone before and after it keep every pair installed, because the small
+    // alone derived_before and after it keep every pair installed, because the small
     // build can evict them under the mixed traffic.
     ctr_percent = 0;
-    run_traffic("XTS pairs before the tree initialization", 60, 0);
+    run_traffic("XTS pairs derived_before the tree initialization", 60, 0);
     $display("[pkc] tree initialization");
     for (int k = 0; k < int'(KEY_IDS); k++) begin
       xts_before[k] = xts_derivations[k];
@@ -791,6 +1001,12 @@ module cie_pkc_tb;
     wait_limit <= 32'hFFFF_FFFF;
     repeat (4) @(posedge clk);
     run_traffic("the same keys after the stall", 200, 30);
+
+    // derivation queue, prefetches and the reserved share
+    key_offset = 32;
+    queue_order();
+    prefetch_join();
+    upper_reservation();
 
     neighbours_on = 1'b0;
     repeat (LANE_LATENCY + 2) @(posedge clk);

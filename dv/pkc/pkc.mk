@@ -6,12 +6,14 @@ PKC_DV_WORK ?= $(PKC_DV_REPO)/build/pkc/sim
 PKC_TEST_SEED_NAME ?= amber
 PKC_TEST_SEED ?= 6151
 PKC_TEST_BUILDS ?= large small
+# extra Verilator flags, for example -GRESERVE=0 to measure the cache without its reserved share
+PKC_TB_FLAGS ?=
 PKC_TEST_SOURCES = rtl/pkg/cie_pkg.sv -f rtl/cie_aes.f rtl/aes/cie_aes_side_arb.sv -f rtl/cie_ghash.f \
   -f rtl/cie_pkc.f rtl/checkers/cie_aes_checker.sv rtl/checkers/cie_aes_side_arb_checker.sv \
   rtl/checkers/cie_ghash_checker.sv rtl/checkers/cie_pkc_checker.sv dv/pkc/cie_pkc_tb.sv \
   dv/pkc/cie_pkc_ref.c dv/model/cie_crypto.c dv/model/cie_ctr.c
 PKC_VERILATOR_FLAGS = --binary $(VERILATOR_RUNTIME_FLAGS) $(UNIT_OPT_FLAGS) --timing --assert -j 2 -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC --x-assign unique --x-initial unique \
-  --top-module cie_pkc_tb -CFLAGS -I$(PKC_DV_REPO)/dv/model -LDFLAGS -lcrypto
+  --top-module cie_pkc_tb -CFLAGS -I$(PKC_DV_REPO)/dv/model -LDFLAGS -lcrypto $(PKC_TB_FLAGS)
 
 .PHONY: test-pkc
 test-pkc:

@@ -6,7 +6,8 @@
 module cie_pkc_checker
   import cie_pkg::*;
 #(
-    parameter int unsigned ENTRIES = PKC_ENTRIES
+    parameter  int unsigned ENTRIES = PKC_ENTRIES,
+    localparam int unsigned COUNT_W = $clog2(ENTRIES) + 1
 ) (
     input logic                                                        clk_i,
     input logic                                                        rst_ni,
@@ -41,7 +42,13 @@ module cie_pkc_checker
     input logic           [AES_SIDE_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] side_tag_upper,
     input logic                                                        ghash_pkc_valid_i,
     input logic                                                        ghash_side,
-    input logic           [   GHASH_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] ghash_tag_upper
+    input logic           [   GHASH_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] ghash_tag_upper,
+    input logic           [                               ENTRIES-1:0] reserved_vec,
+    input logic                                                        upper_s2,
+    input logic                                                        prefetch_take,
+    input logic                                                        key_mde_req_ready_o,
+    input logic           [                               COUNT_W-1:0] order_count_q,
+    input logic           [                               COUNT_W-1:0] chain_count_q
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -147,10 +154,26 @@ module cie_pkc_checker
       inside {8'h10, 8'h20, 8'h21})
   else $error("counter-mode derivation with a domain other than 0x10, 0x20 or 0x21");
 
-  // a miss starts one derivation
+  // a miss is counted in the first cycle of its derivation request
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pkc_cnt_key_miss_o |=> pkc_ks_derive_valid_o)
-  else $error("key miss counted without a derivation request");
+      pkc_cnt_key_miss_o |-> pkc_ks_derive_valid_o && !$past(
+      pkc_ks_derive_valid_o
+  ))
+  else $error("key miss counted without a new derivation request");
+
+  // page keys and lower tree keys stay out of the reserved share
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_s2 && !upper_s2 |-> !reserved_vec[victim_entry])
+  else $error("allocation outside the upper tree levels took a reserved entry");
+
+  // each entry is listed at most once in either derivation queue
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(order_count_q) <= ENTRIES && int'(chain_count_q) <= ENTRIES)
+  else $error("derivation queue holds more numbers than entries");
+
+  // a prefetch is taken only when offered
+  assert property (@(posedge clk_i) disable iff (!rst_ni) prefetch_take |-> key_mde_req_ready_o)
+  else $error("prefetch taken while the port was not ready");
 
   // XTS pairs stay across a tree initialization
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -213,5 +236,11 @@ bind cie_pkc cie_pkc_checker #(
     .side_tag_upper         (aes_pkc_side_tag_i[AES_SIDE_TAG_W-1:cie_pkc_pkg::TAG_SLOT_W+1]),
     .ghash_pkc_valid_i      (ghash_pkc_valid_i),
     .ghash_side             (ghash_pkc_result_i.side),
-    .ghash_tag_upper        (ghash_pkc_result_i.tag[GHASH_TAG_W-1:cie_pkc_pkg::TAG_SLOT_W+1])
+    .ghash_tag_upper        (ghash_pkc_result_i.tag[GHASH_TAG_W-1:cie_pkc_pkg::TAG_SLOT_W+1]),
+    .reserved_vec           (reserved_vec),
+    .upper_s2               (upper_s2),
+    .prefetch_take          (prefetch_take),
+    .key_mde_req_ready_o    (key_mde_req_ready_o),
+    .order_count_q          (order_count_q),
+    .chain_count_q          (chain_count_q)
 );

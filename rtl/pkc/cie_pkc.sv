@@ -4,7 +4,8 @@ module cie_pkc
   import cie_pkg::*;
   import cie_pkc_pkg::*;
 #(
-    parameter int unsigned ENTRIES = PKC_ENTRIES
+    parameter int unsigned ENTRIES = PKC_ENTRIES,
+    parameter int unsigned RESERVE = TREE_RESERVE
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -68,10 +69,8 @@ module cie_pkc
     output meta_tag_answer_t tag_mde_answer_o,
 
     // tree-derived keys asked for ahead of their tag ops
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic          mde_key_req_valid_i,
     input  meta_key_req_t mde_key_req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic          key_mde_req_ready_o,
 
     // key-wait limit and miss counter
@@ -91,11 +90,24 @@ module cie_pkc
   localparam int unsigned POWER_IDX_W = 2;
   localparam logic CLIENT_INSTALL = 1'b0;
   localparam logic CLIENT_TAGGER = 1'b1;
+  localparam int unsigned PREFETCH_MARGIN = 4;
+  localparam int unsigned PREFETCH_MAX = ENTRIES - RESERVE - WAITERS - PREFETCH_MARGIN;
+  localparam int unsigned COUNT_W = ENTRY_W + 1;
+  localparam int unsigned RUN_W = $clog2(CHAIN_RUN + 1);
 
   typedef logic [ENTRIES-1:0] entry_vec_t;
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [BANK_W-1:0] bank_word_t;
   typedef logic [STEP_W-1:0] step_t;
+  typedef logic [ENTRY_W-1:0] queue_ptr_t;
+  typedef logic [COUNT_W-1:0] queue_count_t;
+
+  // derivation queue a candidate comes from
+  typedef enum logic [1:0] {
+    SOURCE_RETRY = 2'd0,
+    SOURCE_CHAIN = 2'd1,
+    SOURCE_ORDER = 2'd2
+  } queue_source_e;
 
   // check the size against the pins that can be held at once
   if (ENTRIES > PKC_ENTRIES || ENTRIES < 2) begin : gen_entries_check
@@ -110,6 +122,9 @@ module cie_pkc
   end
   if (TAG_SLOTS > 2 * WALK_SLOTS + 4) begin : gen_tag_slots_check
     $error("TAG_SLOTS %0d pins more than the entry rule leaves", TAG_SLOTS);
+  end
+  if (ENTRIES < RESERVE + WAITERS + PREFETCH_MARGIN + 1) begin : gen_reserve_check
+    $error("RESERVE %0d leaves no room for prefetches beside the pins", RESERVE);
   end
   if (SEQ_W < 1) begin : gen_seq_check
     $error("MDU_TAG_W leaves no sequence bits beside the entry index");
@@ -197,13 +212,28 @@ module cie_pkc
   logic                           join_s2;
   logic                           no_key_s2;
   logic                           alloc_s2;
+  logic                           prefetch_s2_q;
+  logic                           chain_s2_q;
   entry_vec_t                     free_vec;
   entry_vec_t                     evict_vec;
   entry_vec_t                     cold_vec;
   entry_vec_t                     entry_used_q;
   pkc_idx_t                       hand_q;
+  pkc_idx_t                       upper_hand_q;
   logic                           hand_move;
   pkc_idx_t                       victim_entry;
+
+  // reserved share for tree keys of level 2 and above
+  entry_vec_t                     reserved_vec;
+  entry_vec_t                     region_vec;
+  logic                           upper_s2;
+  logic                           upper_room;
+  pkc_idx_t                       region_hand;
+
+  // prefetches, held back while many unpinned entries wait for their key
+  logic                           prefetch_take;
+  queue_count_t                   waiting_count;
+  logic                           prefetch_room_q;
 
   // resolved lookup into the waiter table
   logic                           attach_valid;
@@ -233,13 +263,37 @@ module cie_pkc
   pkc_idx_t                       derive_entry_q;
   logic                           derive_live_q;
   logic                           derive_load;
-  pkc_idx_t                       derive_pick;
-  entry_vec_t                     need_tree;
-  entry_vec_t                     need_other;
-  logic                           tree_turn_q;
-  pkc_idx_t                       tree_hand_q;
-  pkc_idx_t                       other_hand_q;
   logic                           derive_ctr;
+  logic                           key_miss_q;
+
+  // derivation queues in arrival order, chain keys apart
+  logic                           promote_valid;
+  logic                           push_valid_q;
+  logic                           push_chain_q;
+  pkc_idx_t                       push_entry_q;
+  logic                           order_push;
+  logic                           chain_push;
+  entry_vec_t                     order_member_q;
+  entry_vec_t                     chain_member_q;
+  queue_ptr_t                     order_head_q;
+  queue_ptr_t                     order_tail_q;
+  queue_count_t                   order_count_q;
+  queue_ptr_t                     chain_head_q;
+  queue_ptr_t                     chain_tail_q;
+  queue_count_t                   chain_count_q;
+  logic           [  ENTRY_W-1:0] order_read_entry;
+  logic           [  ENTRY_W-1:0] chain_read_entry;
+  logic           [    RUN_W-1:0] chain_run_q;
+  logic                           retry_pending_q;
+  pkc_idx_t                       retry_entry_q;
+  logic                           derive_idle;
+  logic                           pop_retry;
+  logic                           pop_chain;
+  logic                           pop_order;
+  logic                           candidate_valid_q;
+  queue_source_e                  candidate_source_q;
+  pkc_idx_t                       candidate_entry;
+  entry_vec_t                     candidate_onehot;
   seq_t                           seq_q;
   logic                           outstanding_q;
   pkc_idx_t                       outstanding_entry_q;
@@ -339,7 +393,7 @@ module cie_pkc
     end
   end
 
-  // accept lookups from the cycle after reset, the tracker first
+  // accept lookups from the cycle after reset, the tracker first, prefetches last
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lookup_ready_q <= 1'b0;
@@ -350,7 +404,11 @@ module cie_pkc
 
   assign pkc_trk_lookup_ready_o = lookup_ready_q;
   assign tag_lookup_ready = lookup_ready_q && !trk_pkc_lookup_valid_i;
-  assign lookup_take = lookup_ready_q && (trk_pkc_lookup_valid_i || tag_lookup_valid);
+  assign key_mde_req_ready_o = lookup_ready_q && !trk_pkc_lookup_valid_i && !tag_lookup_valid
+      && prefetch_room_q;
+  assign prefetch_take = mde_key_req_valid_i && key_mde_req_ready_o;
+  assign lookup_take = lookup_ready_q && (trk_pkc_lookup_valid_i || tag_lookup_valid)
+      || prefetch_take;
 
   always_comb begin
     request_in = '0;
@@ -365,13 +423,41 @@ module cie_pkc
       end else begin
         request_in.tag.domain = DOMAIN_XTS;
       end
-    end else begin
+    end else if (tag_lookup_valid) begin
       request_in.waiter = waiter_idx_t'(TRACKERS) + waiter_idx_t'(tag_lookup.slot);
+      request_in.chain = tag_lookup.chain;
       request_in.ctr = 1'b1;
       request_in.tag.slot = TREE_SLOT;
       request_in.tag.domain = tag_lookup.kind == META_NODE ? DOMAIN_CTR_NODE : DOMAIN_CTR_BLOCK;
       request_in.tag.object = tag_lookup.object;
       request_in.tag.epoch = tag_lookup.epoch;
+    end else begin
+      request_in.prefetch = 1'b1;
+      request_in.chain = mde_key_req_i.chain;
+      request_in.ctr = 1'b1;
+      request_in.tag.slot = TREE_SLOT;
+      request_in.tag.domain = mde_key_req_i.kind == META_NODE ? DOMAIN_CTR_NODE : DOMAIN_CTR_BLOCK;
+      request_in.tag.object = mde_key_req_i.object;
+      request_in.tag.epoch = mde_key_req_i.epoch;
+    end
+  end
+
+  // Count the entries that wait for a key without a pin, which only
+  // prefetches and timed-out lookups leave. Prefetches stop short of the
+  // shared entries that the waiters' pins may need, with a margin for the
+  // lookups in flight and the count taken a cycle late.
+  always_comb begin
+    waiting_count = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      waiting_count += queue_count_t'(entry_valid_q[e] && !entry_ready_q[e] && !entry_pinned[e]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prefetch_room_q <= 1'b0;
+    end else begin
+      prefetch_room_q <= waiting_count < queue_count_t'(PREFETCH_MAX);
     end
   end
 
@@ -413,6 +499,8 @@ module cie_pkc
   always_ff @(posedge clk_i) begin
     if (lookup_valid_s1_q) begin
       waiter_s2_q <= request_s1_q.waiter;
+      prefetch_s2_q <= request_s1_q.prefetch;
+      chain_s2_q <= request_s1_q.chain;
       ctr_s2_q <= request_s1_q.ctr;
       tag_s2_q <= tag_s1;
       match_s2_q <= match_s1;
@@ -433,42 +521,70 @@ module cie_pkc
       : !xts_valid_span[tag_s2_q.slot] || kill_xts[tag_s2_q.slot];
   assign alloc_s2 = lookup_valid_s2_q && !no_key_s2 && !hit_s2 && !join_s2;
 
-  // Replace a free entry first, then an installed one nobody pins. The
-  // installed ones are taken in turn from a hand that passes over entries
-  // used since it last came by, so a key derived for a chain or a hot page
-  // outlives a burst of misses on other pages.
+  // the top RESERVE entries form the reserved share
   always_comb begin
-    free_vec  = ~entry_valid_q & ~entry_pinned;
-    evict_vec = entry_valid_q & entry_ready_q & ~entry_pinned;
-    cold_vec  = evict_vec & ~entry_used_q;
-    if (|free_vec) begin
-      victim_entry = first_entry(free_vec);
-    end else if (|cold_vec) begin
-      victim_entry = next_entry(cold_vec, hand_q);
-    end else begin
-      victim_entry = next_entry(evict_vec, hand_q);
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      reserved_vec[e] = e >= ENTRIES - RESERVE;
     end
   end
 
-  assign hand_move = alloc_s2 && !(|free_vec);
+  assign upper_s2 = tag_s2_q.slot == TREE_SLOT && tag_s2_q.domain == DOMAIN_CTR_NODE
+      && tag_s2_q.object[OBJECT_W-1-:8] >= 8'(UPPER_LEVEL);
 
+  // Replace a free entry first, then an installed one nobody pins. The
+  // installed ones are taken in turn from a hand that passes over entries
+  // used since it last came by, so a key derived for a chain or a hot page
+  // outlives a burst of misses on other pages. Keys of tree levels 2 and up
+  // take the reserved share while it has room and spill into the shared
+  // entries, and every other key stays in the shared entries, so page-key
+  // churn never evicts the upper tree keys. Each share has its own hand.
+  always_comb begin
+    free_vec = ~entry_valid_q & ~entry_pinned;
+    evict_vec = entry_valid_q & entry_ready_q & ~entry_pinned;
+    cold_vec = evict_vec & ~entry_used_q;
+    upper_room = upper_s2 && |((free_vec | evict_vec) & reserved_vec);
+    region_vec = upper_room ? reserved_vec : ~reserved_vec;
+    region_hand = upper_room ? upper_hand_q : hand_q;
+    if (|(free_vec & region_vec)) begin
+      victim_entry = first_entry(free_vec & region_vec);
+    end else if (|(cold_vec & region_vec)) begin
+      victim_entry = next_entry(cold_vec & region_vec, region_hand);
+    end else begin
+      victim_entry = next_entry(evict_vec & region_vec, region_hand);
+    end
+  end
+
+  assign hand_move = alloc_s2 && !(|(free_vec & region_vec));
+
+  // a freshly installed key counts as used, so a prefetched one waits for its tag op
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_used_q <= '0;
       hand_q <= '0;
+      upper_hand_q <= '0;
     end else begin
       if (hand_move) begin
-        hand_q <= victim_entry + 1'b1;
-        entry_used_q <= |cold_vec ? entry_used_q & ~entry_span(hand_q, victim_entry) : '0;
+        if (upper_room) begin
+          upper_hand_q <= victim_entry + 1'b1;
+        end else begin
+          hand_q <= victim_entry + 1'b1;
+        end
+        entry_used_q <= entry_used_q & ~(region_vec & (|(cold_vec & region_vec) ? entry_span(
+            region_hand, victim_entry
+        ) : '1));
       end
       if (lookup_valid_s2_q && hit_s2) begin
         entry_used_q[hit_entry_s2] <= 1'b1;
       end
+      if (install_write) begin
+        entry_used_q[install_entry_q] <= 1'b1;
+      end
     end
   end
 
+  // a prefetch attaches no waiter and takes no pin
   always_comb begin
-    attach_valid = lookup_valid_s2_q;
+    attach_valid = lookup_valid_s2_q && !prefetch_s2_q;
     attach_pin   = !no_key_s2;
     attach_entry = hit_s2 ? hit_entry_s2 : join_s2 ? prev_entry_q : victim_entry;
     if (no_key_s2) begin
@@ -603,7 +719,7 @@ module cie_pkc
           if (install_onehot[e]) begin
             entry_ready_q[e] <= 1'b1;
           end
-          if (derive_load && derive_pick == pkc_idx_t'(e)) begin
+          if (derive_load && candidate_onehot[e]) begin
             entry_need_q[e]  <= 1'b0;
             entry_again_q[e] <= 1'b0;
           end else if (retry && outstanding_entry_q == pkc_idx_t'(e)) begin
@@ -621,40 +737,174 @@ module cie_pkc
     end
   end
 
-  // Issue one derivation at a time and only while the install register is
-  // free, so a result always finds it empty. Tree keys and the others take
-  // turns, because a walk or chain waiting on a tree key holds up many
-  // entries, and each group is served in turn from its own hand.
-  always_comb begin
-    for (int unsigned e = 0; e < ENTRIES; e++) begin
-      need_tree[e] = entry_need_q[e] && entry_tag_q[e].slot == TREE_SLOT;
-    end
-    need_other = entry_need_q & ~need_tree;
-    if (|need_tree && (tree_turn_q || !(|need_other))) begin
-      derive_pick = next_entry(need_tree, tree_hand_q);
-    end else begin
-      derive_pick = next_entry(need_other, other_hand_q);
-    end
-  end
+  // Derivation queues. An entry that needs a key joins the order queue when
+  // it is allocated, or the chain queue when a write-back chain asked for it.
+  // A chain lookup or prefetch that finds its key still waiting also puts the
+  // entry in the chain queue. Pushes are taken a cycle after the lookup so
+  // that they start from flops.
+  assign promote_valid = lookup_valid_s2_q && chain_s2_q && !no_key_s2 && (hit_s2 || join_s2)
+      && entry_need_q[attach_entry];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tree_turn_q  <= 1'b1;
-      tree_hand_q  <= '0;
-      other_hand_q <= '0;
-    end else if (derive_load) begin
-      tree_turn_q <= !need_tree[derive_pick];
-      if (need_tree[derive_pick]) begin
-        tree_hand_q <= derive_pick + 1'b1;
-      end else begin
-        other_hand_q <= derive_pick + 1'b1;
+      push_valid_q <= 1'b0;
+      push_chain_q <= 1'b0;
+      push_entry_q <= '0;
+    end else begin
+      push_valid_q <= alloc_s2 || promote_valid;
+      if (alloc_s2 || promote_valid) begin
+        push_chain_q <= chain_s2_q;
+        push_entry_q <= attach_entry;
       end
     end
   end
 
-  assign derive_ctr = entry_ctr_q[derive_pick];
-  assign derive_load = !derive_valid_q && !outstanding_q && !install_busy_q && |entry_need_q
-      && !entry_kill[derive_pick];
+  // An entry sits in each queue at most once, so neither queue can overflow.
+  // An entry that is still listed keeps its place, and the entry read out of
+  // a queue in this cycle no longer counts as listed there.
+  assign order_push = push_valid_q && !push_chain_q && !(order_member_q[push_entry_q]
+      && !(candidate_valid_q && candidate_source_q == SOURCE_ORDER
+      && candidate_entry == push_entry_q));
+  assign chain_push = push_valid_q && push_chain_q && !(chain_member_q[push_entry_q]
+      && !(candidate_valid_q && candidate_source_q == SOURCE_CHAIN
+      && candidate_entry == push_entry_q));
+
+  // Issue one derivation at a time and only while the install register is
+  // free, so a result always finds it empty. A retried job goes first, then
+  // the chain queue, then the order queue. After CHAIN_RUN chain keys in a
+  // row the order queue gets the next turn, so no key waits without bound.
+  assign derive_idle = !derive_valid_q && !outstanding_q && !install_busy_q && !candidate_valid_q;
+  assign pop_retry = derive_idle && retry_pending_q;
+  assign pop_chain = derive_idle && !retry_pending_q && chain_count_q != '0
+      && (order_count_q == '0 || chain_run_q < RUN_W'(CHAIN_RUN));
+  assign pop_order = derive_idle && !retry_pending_q && !pop_chain && order_count_q != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_head_q   <= '0;
+      order_tail_q   <= '0;
+      order_count_q  <= '0;
+      chain_head_q   <= '0;
+      chain_tail_q   <= '0;
+      chain_count_q  <= '0;
+      order_member_q <= '0;
+      chain_member_q <= '0;
+    end else begin
+      if (order_push) begin
+        order_tail_q <= order_tail_q == queue_ptr_t'(ENTRIES - 1) ? '0 : order_tail_q + 1'b1;
+      end
+      if (pop_order) begin
+        order_head_q <= order_head_q == queue_ptr_t'(ENTRIES - 1) ? '0 : order_head_q + 1'b1;
+      end
+      order_count_q <= order_count_q + queue_count_t'(order_push) - queue_count_t'(pop_order);
+      if (chain_push) begin
+        chain_tail_q <= chain_tail_q == queue_ptr_t'(ENTRIES - 1) ? '0 : chain_tail_q + 1'b1;
+      end
+      if (pop_chain) begin
+        chain_head_q <= chain_head_q == queue_ptr_t'(ENTRIES - 1) ? '0 : chain_head_q + 1'b1;
+      end
+      chain_count_q <= chain_count_q + queue_count_t'(chain_push) - queue_count_t'(pop_chain);
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        if (order_push && push_entry_q == pkc_idx_t'(e)) begin
+          order_member_q[e] <= 1'b1;
+        end else if (candidate_valid_q && candidate_source_q == SOURCE_ORDER
+                     && candidate_onehot[e]) begin
+          order_member_q[e] <= 1'b0;
+        end
+        if (chain_push && push_entry_q == pkc_idx_t'(e)) begin
+          chain_member_q[e] <= 1'b1;
+        end else if (candidate_valid_q && candidate_source_q == SOURCE_CHAIN
+                     && candidate_onehot[e]) begin
+          chain_member_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // order queue, entry numbers in arrival order
+  cie_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ENTRIES)
+  ) u_order_queue (
+      .clk_i    (clk_i),
+      .wr_en_i  (order_push),
+      .wr_addr_i(order_tail_q),
+      .wr_data_i(push_entry_q[ENTRY_W-1:0]),
+      .rd_en_i  (pop_order),
+      .rd_addr_i(order_head_q),
+      .rd_data_o(order_read_entry)
+  );
+
+  // chain queue
+  cie_ram_1r1w #(
+      .WIDTH(ENTRY_W),
+      .DEPTH(ENTRIES)
+  ) u_chain_queue (
+      .clk_i    (clk_i),
+      .wr_en_i  (chain_push),
+      .wr_addr_i(chain_tail_q),
+      .wr_data_i(push_entry_q[ENTRY_W-1:0]),
+      .rd_en_i  (pop_chain),
+      .rd_addr_i(chain_head_q),
+      .rd_data_o(chain_read_entry)
+  );
+
+  // Check the candidate in the cycle after its read. An entry that lost its
+  // key or was already derived through the other queue is dropped here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      candidate_valid_q  <= 1'b0;
+      candidate_source_q <= SOURCE_RETRY;
+    end else begin
+      candidate_valid_q <= pop_retry || pop_chain || pop_order;
+      if (pop_retry) begin
+        candidate_source_q <= SOURCE_RETRY;
+      end else if (pop_chain) begin
+        candidate_source_q <= SOURCE_CHAIN;
+      end else if (pop_order) begin
+        candidate_source_q <= SOURCE_ORDER;
+      end
+    end
+  end
+
+  always_comb begin
+    unique case (candidate_source_q)
+      SOURCE_CHAIN: candidate_entry = pkc_idx_t'(chain_read_entry);
+      SOURCE_ORDER: candidate_entry = pkc_idx_t'(order_read_entry);
+      default: candidate_entry = retry_entry_q;
+    endcase
+  end
+
+  assign candidate_onehot = entry_onehot(1'b1, candidate_entry);
+  assign derive_ctr = entry_ctr_q[candidate_entry];
+  assign derive_load = candidate_valid_q && entry_need_q[candidate_entry]
+      && !entry_kill[candidate_entry];
+
+  // chain keys issued since the order queue last had a turn
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chain_run_q <= '0;
+    end else if (derive_load && candidate_source_q == SOURCE_CHAIN) begin
+      if (chain_run_q != RUN_W'(CHAIN_RUN)) begin
+        chain_run_q <= chain_run_q + 1'b1;
+      end
+    end else if (derive_load && candidate_source_q == SOURCE_ORDER) begin
+      chain_run_q <= '0;
+    end
+  end
+
+  // a job to ask for again waits for the unit ahead of both queues
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retry_pending_q <= 1'b0;
+      retry_entry_q   <= '0;
+    end else if (retry) begin
+      retry_pending_q <= 1'b1;
+      retry_entry_q   <= outstanding_entry_q;
+    end else if (pop_retry) begin
+      retry_pending_q <= 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -662,11 +912,13 @@ module cie_pkc
       derive_live_q <= 1'b0;
       derive_entry_q <= '0;
       seq_q <= '0;
+      key_miss_q <= 1'b0;
     end else begin
+      key_miss_q <= derive_load && !entry_again_q[candidate_entry];
       if (derive_load) begin
         derive_valid_q <= 1'b1;
         derive_live_q <= 1'b1;
-        derive_entry_q <= derive_pick;
+        derive_entry_q <= candidate_entry;
         seq_q <= seq_q + 1'b1;
       end else begin
         if (pkc_ks_derive_valid_o && ks_pkc_derive_ready_i) begin
@@ -679,32 +931,32 @@ module cie_pkc
     end
   end
 
-  // a counter-mode key takes two blocks of W_C, an XTS pair four of W_X
+  // A counter-mode key takes two blocks of W_C, an XTS pair four of W_X. The
+  // request is loaded from every candidate, because the unit is idle then and
+  // only a loaded candidate raises the valid.
   always_ff @(posedge clk_i) begin
-    if (derive_load) begin
-      derive_q.slot <= entry_tag_q[derive_pick].slot;
+    if (candidate_valid_q) begin
+      derive_q.slot <= entry_tag_q[candidate_entry].slot;
       derive_q.xts <= !derive_ctr;
-      derive_q.gen <= gen_span[entry_tag_q[derive_pick].slot];
+      derive_q.gen <= gen_span[entry_tag_q[candidate_entry].slot];
       derive_q.job.op <= MDU_OP_DERIVE;
       derive_q.job.blocks_m1 <= derive_ctr ? 2'd1 : 2'd3;
-      derive_q.job.tag <= {seq_q, derive_pick};
+      derive_q.job.tag <= {seq_q, candidate_entry};
       for (int unsigned j = 0; j < 4; j++) begin
         derive_q.job.block[j] <= {
-          entry_tag_q[derive_pick].domain,
+          entry_tag_q[candidate_entry].domain,
           8'(j),
-          entry_tag_q[derive_pick].object,
-          entry_tag_q[derive_pick].epoch
+          entry_tag_q[candidate_entry].object,
+          entry_tag_q[candidate_entry].epoch
         };
       end
     end
   end
 
+  // the miss counter takes its event from a register, a cycle after the load
   assign pkc_ks_derive_valid_o = derive_valid_q;
   assign pkc_ks_derive_o = derive_q;
-  assign pkc_cnt_key_miss_o = derive_load && !entry_again_q[derive_pick];
-
-  // key prefetch not used yet
-  assign key_mde_req_ready_o = 1'b1;
+  assign pkc_cnt_key_miss_o = key_miss_q;
 
   // Follow the job in the key store. A job that saw a stall may have been
   // dropped by a health alarm, and one whose slot changed generation was

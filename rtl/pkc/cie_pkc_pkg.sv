@@ -41,9 +41,18 @@ package cie_pkc_pkg;
   typedef logic [TAG_SLOT_W-1:0] tag_slot_t;
   typedef logic [WAITER_W-1:0] waiter_idx_t;
 
-  // lookup into the cache from either client
+  // Tree keys of level 2 and above keep a share of the cache that page keys
+  // cannot take, and write-back chains pass at most CHAIN_RUN waiting keys in
+  // a row.
+  localparam int unsigned TREE_RESERVE = (PKC_ENTRIES >= 128) ? 16 : 8;
+  localparam int unsigned CHAIN_RUN = 3;
+  localparam int unsigned UPPER_LEVEL = 2;
+
+  // lookup into the cache from any client, a prefetch without a waiter
   typedef struct packed {
     waiter_idx_t waiter;
+    logic prefetch;
+    logic chain;
     logic ctr;
     pkc_tag_t tag;
   } pkc_request_t;
@@ -51,6 +60,7 @@ package cie_pkc_pkg;
   // lookup of a tree-derived key by the tagger
   typedef struct packed {
     tag_slot_t slot;
+    logic chain;
     meta_kind_e kind;
     logic [OBJECT_W-1:0] object;
     logic [EPOCH_W-1:0] epoch;

@@ -178,6 +178,7 @@ module cie_pkc_tagger
   assign tag_pkc_lookup_valid_o = |lookup_vec;
   assign tag_pkc_lookup_o = '{
           slot: lookup_pick,
+          chain: req_q[lookup_pick].chain,
           kind: req_q[lookup_pick].kind,
           object: req_q[lookup_pick].object,
           epoch: req_q[lookup_pick].epoch
@@ -294,6 +295,10 @@ module cie_pkc_tagger
               state_q[s] <= TAG_WAIT;
             end
           end
+          // Any answer but READY becomes a no_key tag. The cache gives one
+          // only when the tree key slot is not loaded or lost its W_C to a
+          // zeroize or a tree initialization, or when the key-wait limit
+          // passed during a health alarm.
           TAG_WAIT: begin
             if (pkc_tag_answer_valid_i && pkc_tag_answer_slot_i == tag_slot_t'(s)) begin
               entry_q[s] <= pkc_tag_answer_entry_i;
