@@ -17,7 +17,8 @@ module cie_pkc_tb
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned LANE_LATENCY = cie_aes_pkg::AES_LATENCY;
   localparam int unsigned UPPER_KEYS = 6;
-  localparam int unsigned CHURN_LOOKUPS = 5 * PKC_ENTRIES / 2;
+  localparam int unsigned CHURN_LOOKUPS = 2 * PKC_ENTRIES;
+  localparam int unsigned CHURN_ROUNDS = 4;
   localparam int unsigned CHURN_DERIVE_LATENCY = 4;
 
   typedef logic [LINE_W-1:0] line_t;
@@ -794,16 +795,26 @@ module cie_pkc_tb
   task automatic upper_reservation();
     logic [63:0] version;
     int unsigned derived_before;
+    int unsigned churn_start;
     $display("[pkc] upper tree keys through page-key churn, %0d reserved entries", RESERVE);
     version = 64'h0000_0E00_0000_0000 + 64'(key_offset) * 128 + 9;
     for (int k = 0; k < int'(UPPER_KEYS); k++) begin
       directed_tags.push_back(node_tag(2 + k / 2, 400 + k, version, 1'b0));
     end
     settle("upper tree keys");
+    // key IDs 1 and 2 get their W_C back, so three key IDs churn the cache
+    ctr_valid[1] = 1'b1;
+    ctr_valid[2] = 1'b1;
     ctr_percent = 100;
     page_span = 4 * PKC_ENTRIES;
     derive_latency = CHURN_DERIVE_LATENCY;
-    run_traffic("page-key churn", CHURN_LOOKUPS, 0);
+    churn_start = derivations;
+    for (int round = 0; round < int'(CHURN_ROUNDS); round++) begin
+      run_traffic("page-key churn", CHURN_LOOKUPS, 0);
+    end
+    $display("[pkc] page-key churn: %0d derivations", derivations - churn_start);
+    report(derivations - churn_start >= 2 * PKC_ENTRIES, $sformatf(
+           "churn of %0d derivations cannot turn the cache over twice", derivations - churn_start));
     derive_latency = DERIVE_LATENCY;
     page_span = PAGES;
     derived_before = derivations;
@@ -812,7 +823,7 @@ module cie_pkc_tb
     end
     settle("upper tree keys after the churn");
     $display("[pkc] upper tree keys derived again after %0d page-key lookups: %0d of %0d",
-             CHURN_LOOKUPS, derivations - derived_before, UPPER_KEYS);
+             CHURN_ROUNDS * CHURN_LOOKUPS, derivations - derived_before, UPPER_KEYS);
     report(derivations == derived_before, $sformatf(
            "%0d of %0d upper tree keys derived again after the churn",
            derivations - derived_before,
