@@ -1344,10 +1344,9 @@ tree initialization, or the key-wait limit passed during a health alarm.
 Longest wait for a key
 ----------------------
 
-Outside health alarms, zeroizes and tree initializations, a key that is
-asked for is answered within the bound below, counted from the lookup that
-asks for it to its answer. The tracker checker's progress bound is set from
-it.
+Outside LOADs, health alarms, zeroizes and tree initializations, a key
+that is asked for is answered within the bound below, counted from the
+lookup that asks for it to its answer.
 
 ``W = Q x (T2 + O) + X x (T4 - T2) + WAITERS``
 

@@ -877,8 +877,10 @@ module cie_pkc
 
   assign candidate_onehot = entry_onehot(1'b1, candidate_entry);
   assign derive_ctr = entry_ctr_q[candidate_entry];
-  assign derive_load = candidate_valid_q && entry_need_q[candidate_entry]
-      && !entry_kill[candidate_entry];
+  // The load looks at registered entry state only, so a kill in the cycle of
+  // the load is not seen here. It starts the job dead instead, and the key
+  // store's answer to it is dropped like that of a job killed in flight.
+  assign derive_load = candidate_valid_q && entry_need_q[candidate_entry];
 
   // chain keys issued since the order queue last had a turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -917,7 +919,7 @@ module cie_pkc
       key_miss_q <= derive_load && !entry_again_q[candidate_entry];
       if (derive_load) begin
         derive_valid_q <= 1'b1;
-        derive_live_q <= 1'b1;
+        derive_live_q <= !entry_kill[candidate_entry];
         derive_entry_q <= candidate_entry;
         seq_q <= seq_q + 1'b1;
       end else begin
