@@ -225,10 +225,13 @@ module cie_pkc
 
   // reserved share for tree keys of level 2 and above
   entry_vec_t                     reserved_vec;
-  entry_vec_t                     region_vec;
+  pkc_idx_t                       shared_victim;
+  pkc_idx_t                       upper_victim;
+  entry_vec_t                     shared_used_clear;
+  entry_vec_t                     upper_used_clear;
+  entry_vec_t                     used_clear;
   logic                           upper_s2;
   logic                           upper_room;
-  pkc_idx_t                       region_hand;
 
   // prefetches, held back while many unpinned entries wait for their key
   logic                           prefetch_take;
@@ -531,30 +534,51 @@ module cie_pkc
   assign upper_s2 = tag_s2_q.slot == TREE_SLOT && tag_s2_q.domain == DOMAIN_CTR_NODE
       && tag_s2_q.object[OBJECT_W-1-:8] >= 8'(UPPER_LEVEL);
 
+  // victim within one share: a free entry, else a cold one, else any from the hand
+  function automatic pkc_idx_t share_victim(entry_vec_t free, entry_vec_t cold, entry_vec_t evict,
+                                            pkc_idx_t hand);
+    if (|free) begin
+      return first_entry(free);
+    end else if (|cold) begin
+      return next_entry(cold, hand);
+    end
+    return next_entry(evict, hand);
+  endfunction
+
   // Replace a free entry first, then an installed one nobody pins. The
   // installed ones are taken in turn from a hand that passes over entries
   // used since it last came by, so a key derived for a chain or a hot page
   // outlives a burst of misses on other pages. Keys of tree levels 2 and up
   // take the reserved share while it has room and spill into the shared
   // entries, and every other key stays in the shared entries, so page-key
-  // churn never evicts the upper tree keys. Each share has its own hand.
+  // churn never evicts the upper tree keys. Each share has its own hand, and
+  // both victims are found side by side so that the share is chosen last.
   always_comb begin
     free_vec = ~entry_valid_q & ~entry_pinned;
     evict_vec = entry_valid_q & entry_ready_q & ~entry_pinned;
     cold_vec = evict_vec & ~entry_used_q;
+    shared_victim = share_victim(free_vec & ~reserved_vec, cold_vec & ~reserved_vec,
+                                 evict_vec & ~reserved_vec, hand_q);
+    upper_victim = share_victim(free_vec & reserved_vec, cold_vec & reserved_vec,
+                                evict_vec & reserved_vec, upper_hand_q);
     upper_room = upper_s2 && |((free_vec | evict_vec) & reserved_vec);
-    region_vec = upper_room ? reserved_vec : ~reserved_vec;
-    region_hand = upper_room ? upper_hand_q : hand_q;
-    if (|(free_vec & region_vec)) begin
-      victim_entry = first_entry(free_vec & region_vec);
-    end else if (|(cold_vec & region_vec)) begin
-      victim_entry = next_entry(cold_vec & region_vec, region_hand);
-    end else begin
-      victim_entry = next_entry(evict_vec & region_vec, region_hand);
-    end
+    victim_entry = upper_room ? upper_victim : shared_victim;
   end
 
-  assign hand_move = alloc_s2 && !(|(free_vec & region_vec));
+  // hand moves and the used bits they pass over, per share
+  always_comb begin
+    shared_used_clear = ~reserved_vec &
+        (|(cold_vec & ~reserved_vec) ? entry_span(hand_q, shared_victim) : '1);
+    upper_used_clear = reserved_vec &
+        (|(cold_vec & reserved_vec) ? entry_span(upper_hand_q, upper_victim) : '1);
+    if (upper_room) begin
+      hand_move  = alloc_s2 && !(|(free_vec & reserved_vec));
+      used_clear = upper_used_clear;
+    end else begin
+      hand_move  = alloc_s2 && !(|(free_vec & ~reserved_vec));
+      used_clear = shared_used_clear;
+    end
+  end
 
   // a freshly installed key counts as used, so a prefetched one waits for its tag op
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -565,13 +589,11 @@ module cie_pkc
     end else begin
       if (hand_move) begin
         if (upper_room) begin
-          upper_hand_q <= victim_entry + 1'b1;
+          upper_hand_q <= upper_victim + 1'b1;
         end else begin
-          hand_q <= victim_entry + 1'b1;
+          hand_q <= shared_victim + 1'b1;
         end
-        entry_used_q <= entry_used_q & ~(region_vec & (|(cold_vec & region_vec) ? entry_span(
-            region_hand, victim_entry
-        ) : '1));
+        entry_used_q <= entry_used_q & ~used_clear;
       end
       if (lookup_valid_s2_q && hit_s2) begin
         entry_used_q[hit_entry_s2] <= 1'b1;
