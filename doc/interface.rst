@@ -1311,11 +1311,16 @@ it replaces an unpinned entry when a new key needs room.
 
 The keys of tree nodes at level 2 and above have a reserved share of the
 cache, 16 entries in the large build and 8 in the small build. They take a
-reserved entry while one is free or unpinned, and a shared entry otherwise.
-Every other key takes shared entries only, so no amount of page-key traffic
-evicts an upper tree key from the reserved share. Which entry a new key
-replaces within its share is not specified, so a later derivation can evict
-a page key, and the next request on that page then waits for it again.
+reserved entry while one is free or holds an installed key that nothing
+pins, and a shared entry otherwise. Every other key takes shared entries
+only, so no amount of page-key traffic evicts an upper tree key from the
+reserved share. In ``make test-pkc``, six upper tree keys are all still
+cached after 1,024 page-key lookups (741 derivations) in the large build and
+384 (259) in the small build, while all six are derived again when the
+testbench is built without the reserved share (``PKC_TB_FLAGS=-GRESERVE=0``).
+Which entry a new key replaces within its share is not specified, so a
+later derivation can evict a page key, and the next request on that page
+then waits for it again.
 
 Derivation order
 ----------------
@@ -1333,9 +1338,10 @@ joins it and starts no second derivation.
 The metadata engine asks for the keys of a walk's missing levels, and for a
 chain's keys as the chain enters the eviction buffer, ahead of their tag
 ops. Such a prefetch takes an entry without a pin and gets no answer, and the
-tag op that follows joins or hits it. Prefetches are held back while 40
-entries (large build) or 10 (small build) wait for a key without a pin, so
-the pins of the tracker and the tagger always find an entry.
+tag op that follows joins or hits it. Prefetches are held back while 40 or
+more entries (large build) or 10 or more (small build) wait for a key
+without a pin, so that the pins of the tracker and the tagger always find
+an entry.
 
 The tagger answers a tag op with no_key only when its key cannot be had: the
 tree key slot is not loaded, or it lost its working key to a zeroize or a
