@@ -27,8 +27,17 @@ TB_RTL_LISTS = -f rtl/cie_$(1).f -f rtl/cie_checkers.f
 TB_DEFINES := $(if $(wildcard rtl/mde),+define+CIE_TB_HAS_MDE)
 # One C++ file per generated class file rather than a few large groups, so
 # that a one-line RTL change recompiles only the files it touches.
-TB_VFLAGS := $(TB_DEFINES) --output-groups 0 --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
-  -Idv/tb -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lcrypto $(wildcard rtl/lint/waivers.vlt)
+TB_VFLAGS = $(TB_DEFINES) --output-groups 0 --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
+  -Idv/tb -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lcrypto $(wildcard rtl/lint/waivers.vlt) \
+  $(if $(TB_COVERAGE_ON),$(COV_VFLAGS))
+
+# Line, branch and cover point coverage is collected from the suite's own
+# runs (dv/coverage/coverage.mk). TB_COVERAGE=0 builds a plain testbench in
+# its own folder, so switching never reuses the other build's objects.
+TB_COVERAGE ?= 1
+TB_COVERAGE_ON := $(filter 1,$(TB_COVERAGE))
+TB_OBJ := $(if $(TB_COVERAGE_ON),obj,obj-plain)
+include dv/coverage/coverage.mk
 
 # test lists: name, seed name, seed
 TB_CASES := $(shell awk '!/^\#/ && NF {print $$1 ":" $$2 ":" $$3}' dv/tests/cases/tests.txt)
@@ -38,22 +47,22 @@ tb_result = $(TB_OUT)/$(1)/results/$(call tb_field,$(2),1).$(call tb_field,$(2),
 tb_results = $(foreach case,$(2),$(call tb_result,$(1),$(case)))
 
 .PHONY: test-top test-large test-small test-one perf tb-force
-.PRECIOUS: $(TB_OUT)/%/obj/Vcie_tb
+.PRECIOUS: $(TB_OUT)/%/$(TB_OBJ)/Vcie_tb
 
-$(TB_OUT)/%/obj/Vcie_tb: $(TB_DEPENDS)
-	@echo "tb: building the $* build"
+$(TB_OUT)/%/$(TB_OBJ)/Vcie_tb: $(TB_DEPENDS) $(if $(TB_COVERAGE_ON),$(COV_DEPENDS))
+	@echo "tb: building the $* build$(if $(TB_COVERAGE_ON), with coverage)"
 	@mkdir -p $(TB_OUT)/$*
-	@$(VERILATOR) $(TB_VFLAGS) -j $(TB_BUILD_JOBS) --Mdir $(TB_OUT)/$*/obj \
-	  $(call TB_RTL_LISTS,$*) $(TB_SOURCES) $(wildcard dv/model/*.c) \
+	@$(VERILATOR) $(TB_VFLAGS) -j $(TB_BUILD_JOBS) --Mdir $(TB_OUT)/$*/$(TB_OBJ) \
+	  $(call TB_RTL_LISTS,$*) $(TB_SOURCES) $(if $(TB_COVERAGE_ON),$(COV_SOURCES)) $(wildcard dv/model/*.c) \
 	  >$(TB_OUT)/$*/build.log 2>&1 || { tail -n 40 $(TB_OUT)/$*/build.log; exit 1; }
 	@echo "tb: $* build ready"
 
-tb-build-%: $(TB_OUT)/%/obj/Vcie_tb
+tb-build-%: $(TB_OUT)/%/$(TB_OBJ)/Vcie_tb
 	@true
 
 define TB_RUN_RULE
-$(call tb_result,$(1),$(2)): tb-force $(TB_OUT)/$(1)/obj/Vcie_tb
-	@dv/tb/run_test.sh $(TB_OUT)/$(1)/obj/Vcie_tb $(1) $(call tb_field,$(2),1) \
+$(call tb_result,$(1),$(2)): tb-force $(TB_OUT)/$(1)/$(TB_OBJ)/Vcie_tb
+	@dv/tb/run_test.sh $(TB_OUT)/$(1)/$(TB_OBJ)/Vcie_tb $(1) $(call tb_field,$(2),1) \
 	  $(call tb_field,$(2),2) $(call tb_field,$(2),3) $$@
 endef
 $(foreach build,$(TB_BUILDS),$(foreach case,$(TB_CASES) $(TB_PERF_CASES),\
@@ -107,6 +116,6 @@ test-one: tb-build-$(BUILD)
 	  dv/tests/cases/tests.txt dv/tests/cases/perf.txt); \
 	[ -n "$$case" ] || { echo "no test $(TEST) $(SEED_NAME) in dv/tests/cases"; exit 1; }; \
 	set -- $$case; \
-	dv/tb/run_test.sh $(TB_OUT)/$(BUILD)/obj/Vcie_tb $(BUILD) $(TEST) $$1 $$2 \
+	dv/tb/run_test.sh $(TB_OUT)/$(BUILD)/$(TB_OBJ)/Vcie_tb $(BUILD) $(TEST) $$1 $$2 \
 	  $(TB_OUT)/$(BUILD)/one/$(TEST).$$1.result; \
 	grep -q '^PASS' $(TB_OUT)/$(BUILD)/one/$(TEST).$$1.result

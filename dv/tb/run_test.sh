@@ -9,9 +9,11 @@ seed_name=$4
 seed=$5
 result=$6
 log=${result%.result}.log
+coverage=${result%.result}.dat
 
 # run from random initial state under the named seed
 mkdir -p "$(dirname "$result")"
+rm -f "$coverage"
 start=$SECONDS
 if [ ! -x "$binary" ]; then
   printf '%-4s %-5s %-20s %-11s %s\n' FAIL "$build" "$test" "$seed_name" "not built" | tee "$result"
@@ -25,7 +27,8 @@ known=$(dirname "$0")/../tests/cases/known_failures.txt
 if grep -q "^$test " "$known"; then cap=${KNOWN_FAILURE_CYCLE_CAP:-150000}; fi
 
 timeout "${TB_TIMEOUT:-600}" "$binary" +TEST="$test" +SEED_NAME="$seed_name" +SEED="$seed" \
-  +CYCLE_CAP="$cap" +verilator+seed+"$seed" +verilator+rand+reset+2 >"$log" 2>&1
+  +CYCLE_CAP="$cap" +verilator+seed+"$seed" +verilator+rand+reset+2 \
+  +verilator+coverage+file+"$coverage" >"$log" 2>&1
 status=$?
 
 # pass only on a clean exit with a PASSED verdict

@@ -1,0 +1,16 @@
+// Cover points of the front end's write data path
+
+module cie_cover_wdata (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic split_wdata_run_valid_i,
+    input logic wdata_split_run_ready_o
+);
+
+  cp_write_run_queue_full :
+  cover property (@(posedge clk_i) rst_ni && split_wdata_run_valid_i && !wdata_split_run_ready_o);
+
+endmodule
+
+bind cie_axi_front_wdata cie_cover_wdata u_cover_wdata (.*);
