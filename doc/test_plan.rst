@@ -697,20 +697,68 @@ memory model takes.
 Cover points
 ============
 
-The points below are measured once the coverage target runs. None is
-measured yet.
+The cover points are cover properties in the modules of ``dv/coverage``,
+which are bound into the top-level testbench's design and compiled only into
+the coverage build (the default of ``make test``). Each one counts the cycles
+in which its condition holds over the passing top-level runs of a build.
+``make coverage`` reports every point of each build as hit or missed, and a
+missed point fails it. The sizes 5 and 6 exist only in the large build,
+whose data path is 64 bytes wide. Verilator merges the cover points of a
+generate loop into one, so every point is written out on its own.
 
-* Every burst type and size, every WRAP length, INCR lengths 1, 2 to 16 and
-  over 64 beats, unaligned starts.
-* A read waiting behind a write on its line, a write waiting behind reads,
-  overlapping reads of one line, two runs of one WRAP burst on one line.
-* An ID chain of more than four lines, every tracker entry in use, the
-  write-run queue of the front end full.
-* Memory SLVERR and DECERR on reads and writes, R data interleaved across
-  IDs, B responses out of order.
-* Reset with requests in flight in every tracker state, a request in the
-  first cycle after reset.
-* Every refused register write, every register read.
+.. list-table::
+   :header-rows: 1
+   :widths: 38 20 42
+
+   * - Cover point
+     - Bound into
+     - Cover properties
+   * - Every burst type and size, every WRAP length, INCR lengths 1, 2 to 16
+       and over 64 beats, unaligned starts
+     - ``cie_top``
+     - ``cp_aw_burst_*``, ``cp_aw_size_<n>``, ``cp_aw_wrap_<n>_beats``,
+       ``cp_aw_incr_*``, ``cp_aw_unaligned_start`` and the same for AR
+   * - A read waiting behind a write on its line, a write waiting behind
+       reads, overlapping reads of one line
+     - ``cie_tracker``
+     - ``cp_read_waits_behind_write``, ``cp_write_waits_behind_read``,
+       ``cp_reads_overlap_on_line``, from the entries' line links
+   * - Two runs of one WRAP burst on one line
+     - ``cie_top``
+     - ``cp_aw_wrap_two_runs_one_line``, ``cp_ar_wrap_two_runs_one_line``: a
+       WRAP burst wider than a line that starts inside a line
+   * - An ID chain of more than four lines, every tracker entry in use
+     - ``cie_tracker``
+     - ``cp_id_chain_over_four_lines`` (a request inserted while four lines
+       of its ID are held), ``cp_every_entry_in_use``
+   * - The write-run queue of the front end full
+     - ``cie_axi_front_wdata``
+     - ``cp_write_run_queue_full``: a run offered while the queue refuses it
+   * - Memory SLVERR and DECERR on reads and writes, R data interleaved
+       across IDs, B responses out of order
+     - ``cie_top``
+     - ``cp_mem_read_slverr``, ``cp_mem_read_decerr``,
+       ``cp_mem_write_slverr``, ``cp_mem_write_decerr``,
+       ``cp_mem_read_interleaved``, ``cp_mem_write_b_out_of_order`` (a B
+       whose write is not the oldest one outstanding)
+   * - Reset with requests in flight in every tracker state
+     - ``cie_tracker``
+     - ``cp_reset_with_<flag>``, one for each control flag of an entry: the
+       reset is asserted while at least one entry holds that flag
+   * - A request in the first cycle after reset
+     - ``cie_top``
+     - ``cp_request_first_cycle_after_reset``: a request taken in the
+       first cycle after reset in which AW or AR is open
+   * - Every refused register write
+     - ``cie_regfile``
+     - ``cp_refused_*``, one for each refusal rule of the register map
+       (unmapped offset, unaligned offset, read-only register and each
+       register's own rules), told apart by the write and the register
+       file's state in the cycle the transfer completes
+   * - Every register read
+     - ``cie_regfile``
+     - ``cp_read_*``, one for each register and key share word, and for the
+       region registers the first and the last region
 
 Planned tests
 =============

@@ -175,13 +175,18 @@ module cie_cover_top
   cp_ar_wrap_two_runs_one_line :
   cover property (@(posedge clk_i) ar_taken && ar_wrap_two_runs);
 
-  // request in the first cycle after reset
-  logic rst_prev;
+  // Request taken in the first cycle after reset in which an address channel
+  // is open. The internal reset ends two edges after rst_ni, so the raw
+  // reset does not mark that cycle.
+  logic opened;
 
-  always_ff @(posedge clk_i) rst_prev <= rst_ni;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) opened <= 1'b0;
+    else if (ime_llc_awready_o || ime_llc_arready_o) opened <= 1'b1;
+  end
 
   cp_request_first_cycle_after_reset :
-  cover property (@(posedge clk_i) rst_ni && !rst_prev && (llc_ime_awvalid_i || llc_ime_arvalid_i));
+  cover property (@(posedge clk_i) !opened && (aw_taken || ar_taken));
 
   // memory errors
   logic mem_r_taken;

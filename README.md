@@ -102,6 +102,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANTS="M41 M57"` runs some, `MUTANT_JOBS` sets how many run at once) |
 | `make test-trk` | the tracker's own testbench (22 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
 | `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
+| `make coverage` | line and branch coverage of each build per unit, and the cover points of `doc/test_plan.rst`, read from the passing top-level runs of the last `make test`; it fails when a build is under 90% for lines or branches or a cover point is missed |
 | `make synth` | synthesis and timing of both builds on ASAP7 at 2222 ps, then OpenROAD's repair_design and timing again, with area per unit and the masked-unit ratio (outside CI; on the integrated tree the small build alone takes more than an hour on a shared machine); `make synth-large` and `make synth-small` run one |
 | `make test-ram` | the RAM wrappers' macro tiling against their flop model (run by `make synth`) |
 | `make synth-aes-stage`, `make synth-ghash` | synthesis and timing of one AES stage or of the GHASH unit with the OpenROAD flow (outside CI) |
@@ -109,7 +110,11 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 
 The test command is `make test`. It runs the reference model test, the nine unit testbenches and the top-level suite side by side on one set of job slots, as many as the machine has cores (`TEST_JOBS` to change). The Verilator builds inside the suites take their compile jobs from the same slots, so no more compiles and simulations run at once than there are slots. A unit testbench's output is printed when it ends, and each top-level result as soon as it is known. Every suite ends with a line `test-<suite>: N passed, M failed`. `make test` then prints each suite's verdict, counts and wall-clock time, and a last line with the sum of the counts. It fails when any suite fails. A top-level test listed in `dv/tests/cases/known_failures.txt` is reported as a known failure and counted apart. The whole output is also kept in `build/suites/test.log`.
 
-CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test` and `make mutants` and prints the wall-clock and CPU time of each. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change), except elaboration. Its time is set by one long Yosys run for each build, so it runs on two slots beside lint and test, and its output is printed once the test phase is over.
+CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, prints the wall-clock and CPU time of each and lists the wall-clock times again at the end. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change), except elaboration. Its time is set by one long Yosys run for each build, so it runs on two slots beside lint and test, and its output is printed once the test phase is over. A coverage miss, that is a build under 90% for lines or branches or a missed cover point, is printed as `ci: coverage MISSED` and does not stop CI, and the run ends with `ci: passed with a coverage miss`. Set `CI_COVERAGE_GATE=1` to make a miss fail CI. A coverage report that cannot be made (a passing run without its data file, a data file older than the testbench, an unparsed line or a failed merge) always fails CI.
+
+The top-level testbench is built with Verilator's line coverage and the cover modules of `dv/coverage` by default, so the runs of `make test` collect the coverage and `make coverage` only merges and reports it. A second coverage pass over the suite would cost more than the instrumentation does. In paired runs of three small-build tests (random_traffic, xts_traffic and ctr_random_mixed, each started through `dv/tb/run_test.sh` on both testbenches at once on a shared machine), the coverage build took 1.36 to 1.56 times the CPU time of a plain one. Its build took 453 s against 407 s for the plain one (`make tb-build-small` on two jobs, shared machine). `make mutants` uses the same build, so its copies find their objects in the compiler cache and no plain testbench is built. `TB_COVERAGE=0` builds a plain testbench in `build/tb/<build>/obj-plain`, for example for `make perf`.
+
+Each passing top-level run writes `build/tb/<build>/results/<test>.<seed>.dat`. Failed runs, known failures included, are not counted. `make coverage` merges the files of each build with `verilator_coverage` and prints lines and branches per unit (`rtl/<unit>/`) and per build, then every cover point missed. A line is hit when any block or branch arm that holds it ran, and every arm of an `if`, `case` or conditional operator is a branch. The merged data, annotated sources, the hit count of each cover point and a list of every missed line, branch and point are kept in `build/coverage/<build>/`. Code left out of the figures is listed with its reason in `dv/coverage/exclusions.txt`, from which the build's Verilator `coverage_off` lines are made.
 
 The top-level test runs are the largest part of `make test`. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ of the top-level testbench keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long. The page-key cache, masked derivation unit, randomness unit, register file and tracker testbenches run for a few seconds, so their generated C++ is compiled at -O0 (`UNIT_OPT_FLAGS`). That roughly halves their build time and lengthens their runs by less than it saves.
 
