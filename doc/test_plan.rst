@@ -760,6 +760,37 @@ generate loop into one, so every point is written out on its own.
      - ``cp_read_*``, one for each register and key share word, and for the
        region registers the first and the last region
 
+On this tree ``make coverage``, after one ``make test``, finds 174 of the
+196 points of the large build and 171 of the 192 of the small build hit. Both
+builds miss the write-run queue full point, reads of LOCKDOWN_EN_LO,
+LOCKDOWN_EN_HI, TAG_BASE_LO, TAG_BASE_HI, TREE_BASE_HI and PROT_BASE_HI, and
+reads of 14 of the 16 key share words (only KEY_SHARE0_0 and KEY_SHARE1_7 are
+read). The large build also misses R data interleaved across IDs. The same
+run gives these line and branch figures, against a threshold of 90% for
+each build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make coverage``)
+     - Large build
+     - Small build
+   * - Lines
+     - 92.0% (4,359 of 4,739)
+     - 91.8% (4,367 of 4,755)
+   * - Branches
+     - 87.6% (2,306 of 2,631), missed
+     - 87.7% (2,306 of 2,628), missed
+   * - Units under 90%
+     - ``aes`` branches 76.4%, ``mde`` lines 74.8% and branches 66.7%,
+       ``pkc`` lines 89.7% and branches 82.3%
+     - ``aes`` branches 76.4%, ``mde`` lines 74.5% and branches 67.2%,
+       ``pkc`` lines 88.0% and branches 79.9%
+
+Only the 81 passing runs of each build are counted. The 20 known failures of
+each build, which hold most of the write-back traffic, are not.
+
 Planned tests
 =============
 

@@ -112,7 +112,7 @@ The test command is `make test`. It runs the reference model test, the nine unit
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, prints the wall-clock and CPU time of each and lists the wall-clock times again at the end. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change), except elaboration. Its time is set by one long Yosys run for each build, so it runs on two slots beside lint and test, and its output is printed once the test phase is over. A coverage miss, that is a build under 90% for lines or branches or a missed cover point, is printed as `ci: coverage MISSED` and does not stop CI, and the run ends with `ci: passed with a coverage miss`. Set `CI_COVERAGE_GATE=1` to make a miss fail CI. A coverage report that cannot be made (a passing run without its data file, a data file older than the testbench, an unparsed line or a failed merge) always fails CI.
 
-The top-level testbench is built with Verilator's line coverage and the cover modules of `dv/coverage` by default, so the runs of `make test` collect the coverage and `make coverage` only merges and reports it. A second coverage pass over the suite would cost more than the instrumentation does. In paired runs of three small-build tests (random_traffic, xts_traffic and ctr_random_mixed, each started through `dv/tb/run_test.sh` on both testbenches at once on a shared machine), the coverage build took 1.36 to 1.56 times the CPU time of a plain one. Its build took 453 s against 407 s for the plain one (`make tb-build-small` on two jobs, shared machine). `make mutants` uses the same build, so its copies find their objects in the compiler cache and no plain testbench is built. `TB_COVERAGE=0` builds a plain testbench in `build/tb/<build>/obj-plain`, for example for `make perf`.
+The top-level testbench is built with Verilator's line coverage and the cover modules of `dv/coverage` by default, so the runs of `make test` collect the coverage and `make coverage` only merges and reports it. A second coverage pass over the suite would cost more than the instrumentation does. In paired runs of three small-build tests (random_traffic, xts_traffic and ctr_random_mixed, each started through `dv/tb/run_test.sh` on both testbenches at once on a shared machine), the coverage build took 1.36 to 1.56 times the CPU time of a plain one. Its build took 453 s against 407 s for the plain one (`make tb-build-small` on two jobs, shared machine). `make mutants` uses the same build, so its copies find their objects in the compiler cache and no plain testbench is built. `TB_COVERAGE=0` builds a plain testbench in `build/tb/<build>/obj-plain`, for example for `make perf`. With coverage, `make test TEST_JOBS=2` took 4,309 s on a shared machine, set by the top-level suite of both builds with their coverage builds, and `make coverage` took 6 s. `.ci/run` as a whole has not been timed with coverage and formal.
 
 Each passing top-level run writes `build/tb/<build>/results/<test>.<seed>.dat`. Failed runs, known failures included, are not counted. `make coverage` merges the files of each build with `verilator_coverage` and prints lines and branches per unit (`rtl/<unit>/`) and per build, then every cover point missed. A line is hit when any block or branch arm that holds it ran, and every arm of an `if`, `case` or conditional operator is a branch. The merged data, annotated sources, the hit count of each cover point and a list of every missed line, branch and point are kept in `build/coverage/<build>/`. Code left out of the figures is listed with its reason in `dv/coverage/exclusions.txt`, from which the build's Verilator `coverage_off` lines are made.
 
