@@ -841,20 +841,99 @@ load average was 16 to 20, the whole run took 5 minutes 48 seconds.
 Cover points
 ============
 
-The points below are measured once the coverage target runs. None is
-measured yet.
+The cover points are cover properties in the modules of ``dv/coverage``,
+which are bound into the top-level testbench's design and compiled only into
+the coverage build (the default of ``make test``). Each one counts the cycles
+in which its condition holds over the passing top-level runs of a build.
+``make coverage`` reports every point of each build as hit or missed, and a
+missed point fails it. The sizes 5 and 6 exist only in the large build,
+whose data path is 64 bytes wide. Verilator merges the cover points of a
+generate loop into one, so every point is written out on its own.
 
-* Every burst type and size, every WRAP length, INCR lengths 1, 2 to 16 and
-  over 64 beats, unaligned starts.
-* A read waiting behind a write on its line, a write waiting behind reads,
-  overlapping reads of one line, two runs of one WRAP burst on one line.
-* An ID chain of more than four lines, every tracker entry in use, the
-  write-run queue of the front end full.
-* Memory SLVERR and DECERR on reads and writes, R data interleaved across
-  IDs, B responses out of order.
-* Reset with requests in flight in every tracker state, a request in the
-  first cycle after reset.
-* Every refused register write, every register read.
+.. list-table::
+   :header-rows: 1
+   :widths: 38 20 42
+
+   * - Cover point
+     - Bound into
+     - Cover properties
+   * - Every burst type and size, every WRAP length, INCR lengths 1, 2 to 16
+       and over 64 beats, unaligned starts
+     - ``cie_top``
+     - ``cp_aw_burst_*``, ``cp_aw_size_<n>``, ``cp_aw_wrap_<n>_beats``,
+       ``cp_aw_incr_*``, ``cp_aw_unaligned_start`` and the same for AR
+   * - A read waiting behind a write on its line, a write waiting behind
+       reads, overlapping reads of one line
+     - ``cie_tracker``
+     - ``cp_read_waits_behind_write``, ``cp_write_waits_behind_read``,
+       ``cp_reads_overlap_on_line``, from the entries' line links
+   * - Two runs of one WRAP burst on one line
+     - ``cie_top``
+     - ``cp_aw_wrap_two_runs_one_line``, ``cp_ar_wrap_two_runs_one_line``: a
+       WRAP burst wider than a line that starts inside a line
+   * - An ID chain of more than four lines, every tracker entry in use
+     - ``cie_tracker``
+     - ``cp_id_chain_over_four_lines`` (a request inserted while four lines
+       of its ID are held), ``cp_every_entry_in_use``
+   * - The write-run queue of the front end full
+     - ``cie_axi_front_wdata``
+     - ``cp_write_run_queue_full``: a run offered while the queue refuses it
+   * - Memory SLVERR and DECERR on reads and writes, R data interleaved
+       across IDs, B responses out of order
+     - ``cie_top``
+     - ``cp_mem_read_slverr``, ``cp_mem_read_decerr``,
+       ``cp_mem_write_slverr``, ``cp_mem_write_decerr``,
+       ``cp_mem_read_interleaved``, ``cp_mem_write_b_out_of_order`` (a B
+       whose write is not the oldest one outstanding)
+   * - Reset with requests in flight in every tracker state
+     - ``cie_tracker``
+     - ``cp_reset_with_<flag>``, one for each control flag of an entry: the
+       reset is asserted while at least one entry holds that flag
+   * - A request in the first cycle after reset
+     - ``cie_top``
+     - ``cp_request_first_cycle_after_reset``: a request taken in the
+       first cycle after reset in which AW or AR is open
+   * - Every refused register write
+     - ``cie_regfile``
+     - ``cp_refused_*``, one for each refusal rule of the register map
+       (unmapped offset, unaligned offset, read-only register and each
+       register's own rules), told apart by the write and the register
+       file's state in the cycle the transfer completes
+   * - Every register read
+     - ``cie_regfile``
+     - ``cp_read_*``, one for each register and key share word, and for the
+       region registers the first and the last region
+
+On this tree ``make coverage``, after one ``make test``, finds 174 of the
+196 points of the large build and 171 of the 192 of the small build hit. Both
+builds miss the write-run queue full point, reads of LOCKDOWN_EN_LO,
+LOCKDOWN_EN_HI, TAG_BASE_LO, TAG_BASE_HI, TREE_BASE_HI and PROT_BASE_HI, and
+reads of 14 of the 16 key share words (only KEY_SHARE0_0 and KEY_SHARE1_7 are
+read). The large build also misses R data interleaved across IDs. The same
+run gives these line and branch figures, against a threshold of 90% for
+each build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure (``make coverage``)
+     - Large build
+     - Small build
+   * - Lines
+     - 92.0% (4,359 of 4,739)
+     - 91.8% (4,367 of 4,755)
+   * - Branches
+     - 87.6% (2,306 of 2,631), missed
+     - 87.7% (2,306 of 2,628), missed
+   * - Units under 90%
+     - ``aes`` branches 76.4%, ``mde`` lines 74.8% and branches 66.7%,
+       ``pkc`` lines 89.7% and branches 82.3%
+     - ``aes`` branches 76.4%, ``mde`` lines 74.5% and branches 67.2%,
+       ``pkc`` lines 88.0% and branches 79.9%
+
+Only the 81 passing runs of each build are counted. The 20 known failures of
+each build, which hold most of the write-back traffic, are not.
 
 Planned tests
 =============
