@@ -53,6 +53,108 @@ The synthesized netlist has no buffer trees, so a register enable over a 512-bit
 
 Because wires are not counted, the repaired figures are optimistic for long nets and pessimistic for paths that placement would fix with ``repair_timing``.
 
+Synthesis of one unit
+=====================
+
+A whole build takes an hour (small) to three hours (large), so a timing fix in one unit is checked with ``make synth-unit``, which synthesizes and times one unit of ``cie_top`` as its own top level in a few minutes. It uses the same libraries, corner, clock, synthesis script and repair step as ``make synth``. ``BUILD`` must be given::
+
+   make synth-unit UNIT=tracker BUILD=small
+   make synth-units BUILD=small
+
+``make synth-units`` runs every unit of the build one after another and ends with one summary line per unit. The units and their instances are listed once, in ``syn/units.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Instance
+     - Unit
+   * - ``axi_front``
+     - ``u_axi_front``
+     - AXI front end
+   * - ``region_lookup``
+     - ``u_region_lookup``
+     - region lookup
+   * - ``regfile``
+     - ``u_regfile``
+     - register file
+   * - ``tracker``
+     - ``u_tracker``
+     - transaction tracker
+   * - ``mem_port``
+     - ``u_mem_port``
+     - memory port
+   * - ``keystore``
+     - ``u_keystore``
+     - key store
+   * - ``mdu``
+     - ``u_mdu``
+     - masked derivation unit
+   * - ``rng``
+     - ``u_rng``
+     - randomness unit
+   * - ``pkc``
+     - ``u_pkc``
+     - page-key cache
+   * - ``aes``
+     - ``u_aes_pipeline``
+     - AES pipeline
+   * - ``aes_side_arb``
+     - ``u_aes_side_arb``
+     - AES side-lane arbiter
+   * - ``ghash``
+     - ``u_ghash``
+     - GHASH unit
+   * - ``mde``
+     - ``u_mde``
+     - metadata engine, with the metadata cache on its own row
+
+The unit is taken from ``cie_top`` as elaborated for the build, so it has exactly the parameters that the top level gives it. The modules kept in the whole-design run (the AES stages, the DRBG, the metadata cache) are kept here as well.
+
+Port budgets
+------------
+
+The port budgets of a unit follow ``syn/constraint.sdc``. They are derived from the connections in ``cie_top``, read by Yosys after ``proc`` with every unit kept as a module, and written to ``build/synth-unit/<build>/ports/<unit>/unit.sdc``. Every port gets one of these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Port
+     - Delay outside the unit
+   * - ``io``
+     - connected to an AXI or APB port of ``cie_top``
+     - a third of the cycle (740.7 ps)
+   * - ``unit``
+     - an input driven by logic in another unit or in the top level, or an output read by another unit
+     - half the cycle (1111.0 ps)
+   * - ``unit-registered``
+     - an input driven straight from a flop, a clocked read port or a macro output of another unit
+     - none, so the unit has the whole cycle
+   * - ``reset``, ``asynchronous``
+     - the synchronized reset and the raw entropy bit
+     - false path, as at the top level
+   * - ``constant``, ``unloaded``
+     - an input tied off or an output read by no unit
+     - not timed
+
+A port takes the tightest rule of its bits. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs carry the top level's load. The rule of each port and what it connects to are listed in ``ports.txt`` beside the report. An output is always budgeted at half the cycle, so a path from an input straight through to an output has no time left unless its input is registered elsewhere, and the report counts such failing endpoints apart (``port to port``).
+
+The budgets are read again whenever a file under ``rtl/`` or ``syn/macros/`` changes, which takes about one minute on the small build and three on the large one.
+
+Unit report
+-----------
+
+Results are written to ``build/synth-unit/<build>/<unit>/``, with the same files as a whole build and the netlist named after the unit's module. The report is printed and kept in ``report.txt``. It names the commit it was run on (marked when ``rtl/`` or ``syn/`` had local changes) and gives:
+
+- the standard-cell area, cells and macros of the unit, and of every module kept inside it,
+- the port budgets by rule,
+- worst slack, failing endpoints and total negative slack after synthesis and after repair (a ``+`` after the count means that every listed endpoint failed, so there may be more),
+- the failing endpoints after repair by kind (register or port at each end),
+- the worst endpoints after repair with their start and end points (five on the screen, 25 in the file).
+
+A unit that meets 2222 ps alone can still fail at the top level, because the budgets are a split of the cycle and not a measurement of the other side. The figure for sign-off stays the one from ``make synth``.
+
 Timing constraints
 ==================
 

@@ -2,6 +2,12 @@
 
 set build $::env(BUILD)
 set out_dir $::env(SYNTH_OUT)
+set top cie_top
+set sdc [file dirname [info script]]/constraint.sdc
+if {[info exists ::env(UNIT_TOP)]} {
+  set top $::env(UNIT_TOP)
+  set sdc $::env(UNIT_SDC)
+}
 set path_limit 5000
 source [file dirname [info script]]/asap7.tcl
 source [file dirname [info script]]/timing.tcl
@@ -15,9 +21,9 @@ foreach macro $macros {
 foreach lib [concat $std_libs $macro_libs] {
   read_liberty $lib
 }
-read_verilog $out_dir/cie_top.v
-link_design cie_top
-read_sdc [file dirname [info script]]/constraint.sdc
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $sdc
 source $platform_dir/setRC.tcl
 
 # The resizer needs rows to place the buffers it adds. Cells stay unplaced,
@@ -34,5 +40,5 @@ set cells_after [llength [get_cells *]]
 puts "repair $build: cells $cells_before before repair, $cells_after after"
 
 report_setup "repair $build:" $path_limit
-write_verilog $out_dir/cie_top_repaired.v
+write_verilog $out_dir/${top}_repaired.v
 puts "repair $build: done"

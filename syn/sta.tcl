@@ -2,6 +2,12 @@
 
 set build $::env(BUILD)
 set out_dir $::env(SYNTH_OUT)
+set top cie_top
+set sdc [file dirname [info script]]/constraint.sdc
+if {[info exists ::env(UNIT_TOP)]} {
+  set top $::env(UNIT_TOP)
+  set sdc $::env(UNIT_SDC)
+}
 set path_limit 5000
 source [file dirname [info script]]/asap7.tcl
 source [file dirname [info script]]/timing.tcl
@@ -9,9 +15,9 @@ source [file dirname [info script]]/timing.tcl
 foreach lib [concat $std_libs $macro_libs] {
   read_liberty $lib
 }
-read_verilog $out_dir/cie_top.v
-link_design cie_top
-read_sdc [file dirname [info script]]/constraint.sdc
+read_verilog $out_dir/$top.v
+link_design $top
+read_sdc $sdc
 
 # time data pins only, because resets are unbuffered
 set sta_recovery_removal_checks_enabled 0

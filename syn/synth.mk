@@ -50,3 +50,50 @@ $(addprefix synth-,$(BUILDS)): synth-%: synth-tools test-ram
 	$(PYTHON) $(SYNTH_DIR)/report.py --build $* --dir $(SYNTH_ROOT)/$* $(SYNTH_CHECK) \
 	  --synth-seconds $$((synth_end - start)) --sta-seconds $$((sta_end - synth_end)) \
 	  --repair-seconds $$((repair_end - sta_end))
+
+# One unit of cie_top on its own: make synth-unit UNIT=tracker BUILD=small
+SYNTH_UNIT_ROOT ?= build/synth-unit
+SYNTH_UNITS := $(shell awk '!/^\#/ && NF { print $$1 }' $(SYNTH_DIR)/units.txt)
+SYNTH_RTL := $(shell find rtl syn/macros -name '*.sv' -o -name '*.f')
+SYNTH_UNIT_SCRIPTS := $(addprefix $(SYNTH_DIR)/,units.txt unit_ports.tcl unit_ports.py asap7.tcl)
+
+.PHONY: synth-unit synth-units synth-unit-check
+
+synth-unit-check:
+	@case "$(origin BUILD)" in command*|environment*) ;; \
+	  *) echo "synth-unit: give the build, BUILD=small or BUILD=large"; exit 1;; esac
+	@case " $(BUILDS) " in *" $(BUILD) "*) ;; *) echo "synth-unit: no build $(BUILD)"; exit 1;; esac
+
+# port budgets of every unit of one build, from the connections in cie_top
+$(SYNTH_UNIT_ROOT)/%/ports.done: $(SYNTH_RTL) $(SYNTH_UNIT_SCRIPTS)
+	@rm -rf $(SYNTH_UNIT_ROOT)/$*/ports
+	@mkdir -p $(SYNTH_UNIT_ROOT)/$*/ports
+	@echo "synth-unit $*: reading the unit connections of cie_top"
+	@BUILD=$* SYNTH_OUT=$(SYNTH_UNIT_ROOT)/$*/ports \
+	  $(YOSYS) -q -l $(SYNTH_UNIT_ROOT)/$*/ports/yosys.log -c $(SYNTH_DIR)/unit_ports.tcl > /dev/null \
+	  || { echo "synth-unit $*: Yosys failed, see $(SYNTH_UNIT_ROOT)/$*/ports/yosys.log"; exit 1; }
+	$(PYTHON) $(SYNTH_DIR)/unit_ports.py --design $(SYNTH_UNIT_ROOT)/$*/ports/design.json \
+	  --units $(SYNTH_DIR)/units.txt --macros $(SYNTH_UNIT_ROOT)/$*/ports/macros.txt \
+	  --period $(SYNTH_CLOCK_PERIOD) --out $(SYNTH_UNIT_ROOT)/$*/ports
+	@rm -f $(SYNTH_UNIT_ROOT)/$*/ports/design.json
+	@cp $(SYNTH_UNIT_ROOT)/$*/ports/ports.done $@
+
+synth-unit: synth-unit-check synth-tools
+	@case " $(SYNTH_UNITS) " in *" $(UNIT) "*) ;; \
+	  *) echo "synth-unit: UNIT must be one of: $(SYNTH_UNITS)"; exit 1;; esac
+	@$(MAKE) --no-print-directory $(SYNTH_UNIT_ROOT)/$(BUILD)/ports.done
+	@YOSYS=$(YOSYS) STA=$(STA) OPENROAD=$(OPENROAD) PYTHON=$(PYTHON) $(SYNTH_DIR)/synth_unit.sh $(BUILD) $(UNIT) $(SYNTH_UNIT_ROOT) $(SYNTH_CLOCK_PERIOD)
+
+# every unit of one build, one after another, then a summary
+synth-units: synth-unit-check synth-tools
+	@$(MAKE) --no-print-directory $(SYNTH_UNIT_ROOT)/$(BUILD)/ports.done
+	@failed=""; \
+	for unit in $(SYNTH_UNITS); do \
+	  YOSYS=$(YOSYS) STA=$(STA) OPENROAD=$(OPENROAD) PYTHON=$(PYTHON) $(SYNTH_DIR)/synth_unit.sh $(BUILD) $$unit $(SYNTH_UNIT_ROOT) $(SYNTH_CLOCK_PERIOD) \
+	    || failed="$$failed $$unit"; \
+	done; \
+	for unit in $(SYNTH_UNITS); do \
+	  grep -h "after repair worst slack" $(SYNTH_UNIT_ROOT)/$(BUILD)/$$unit/report.txt 2>/dev/null \
+	    || echo "synth-unit $$unit $(BUILD): no report"; \
+	done; \
+	[ -z "$$failed" ] || { echo "synth-units $(BUILD): failed:$$failed"; exit 1; }

@@ -5,6 +5,10 @@ yosys -import
 set build $::env(BUILD)
 set out_dir $::env(SYNTH_OUT)
 set clock_period $::env(CLOCK_PERIOD)
+set unit_module ""
+if {[info exists ::env(UNIT_MODULE)]} {
+  set unit_module $::env(UNIT_MODULE)
+}
 source [file dirname [info script]]/asap7.tcl
 
 # list the libraries for the report
@@ -30,6 +34,15 @@ read_slang -D SYNTHESIS -D CIE_RAM_MACROS --keep-hierarchy --ignore-assertions -
 setattr -unset init
 hierarchy -check -top cie_top
 
+# Take one unit as elaborated inside cie_top, so it keeps the top's parameters,
+# and name it after its module.
+set top cie_top
+if {$unit_module ne ""} {
+  set top [lindex [split $unit_module "\$"] 0]
+  hierarchy -top $unit_module
+  yosys rename $unit_module $top
+}
+
 # Keep every unit below the top, the DRBG of the randomness unit and the
 # metadata cache inside the metadata engine as their own modules, so area is
 # reported per unit. The AES stages are kept as well, so ABC maps them one at a
@@ -46,12 +59,12 @@ foreach module [split [string trim [tee -q -s result.string select -list-mod *]]
     incr kept
   }
 }
-if {$kept < 10} {
+if {$unit_module eq "" && $kept < 10} {
   error "synth $build: only $kept unit modules found"
 }
 log "synth $build: keeping $kept unit modules"
 
-synth -flatten -noabc -top cie_top -run :fine \
+synth -flatten -noabc -top $top -run :fine \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 
 # refuse any array that would stay in flops above the macro threshold
@@ -75,7 +88,7 @@ if {$oversized > 0} {
   error "synth $build: $oversized memories exceed $memory_max_bits bits without a macro"
 }
 
-synth -noabc -top cie_top -run fine: \
+synth -noabc -top $top -run fine: \
   -extra-map $::env(FLOW_HOME)/platforms/common/lcu_kogge_stone.v
 chformal -remove
 delete t:\$print
@@ -127,5 +140,5 @@ foreach lib [concat $std_libs $macro_libs] {
 tee -o $out_dir/stat.txt stat {*}$stat_libs
 tee -q -o $out_dir/stat.json stat -json {*}$stat_libs
 check -assert -mapped
-write_verilog -noexpr -nohex -nodec $out_dir/cie_top.v
+write_verilog -noexpr -nohex -nodec $out_dir/$top.v
 log "synth $build: netlist written"
