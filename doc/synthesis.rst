@@ -34,7 +34,7 @@ The units below ``cie_top``, the DRBG of the randomness unit, the metadata cache
 
 The report script knows every unit instance of ``cie_top`` by name. It fails when one of them was not kept as a module, because its area would otherwise be counted in the top level, and when a kept module has no name in the script.
 
-Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when the flow defines ``CIE_RAM_MACROS``, and synthesis stops if a larger array is left in flops. Two-port arrays use the 1R1W register-file macros (``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``). One-port arrays use the SRAM macros (``fakeram7_128x64``, ``fakeram_32x46``, ``fakeram_256x128``, ``fakeram7_64x256``). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
+Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when the flow defines ``CIE_RAM_MACROS``, and synthesis stops if a larger array is left in flops. A two-port array of exactly 4,096 bits is mapped to register-file macros as well when it is at least 32 words deep, the depth of the shallowest register-file macro, so that its macro rows are filled. This moves the sixteen 64 x 64 slices of the small build's metadata cache into one ``fakeregfile_64x64`` each. A shallower array of that size (the re-encryption job's tag buffer, 512 x 8) would leave most rows of its macros empty and stays in flops. Two-port arrays use the 1R1W register-file macros (``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``). One-port arrays use the SRAM macros (``fakeram7_128x64``, ``fakeram_32x46``, ``fakeram_256x128``, ``fakeram7_64x256``). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
 
 The flop FIFO (``cie_fifo``) keeps its slots in a packed array, so Yosys never infers a memory for it, whatever its width. The page-key cache does the same with its entry tags (``entry_tag_q``), which are compared in parallel and must stay in flops. As an unpacked array they were inferred as a memory of 8,512 bits on the small build and stopped synthesis.
 

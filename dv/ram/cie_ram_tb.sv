@@ -2,9 +2,9 @@
 
 module cie_ram_tb;
 
-  // shapes of every RAM above the flop limit in both builds, and two deeper
+  // shapes of every RAM mapped to macros in both builds, and two deeper
   // than one macro
-  localparam int unsigned PAIRS_1R1W = 10;
+  localparam int unsigned PAIRS_1R1W = 11;
   localparam int unsigned PAIRS_1P = 3;
   localparam int unsigned PAIRS = PAIRS_1R1W + PAIRS_1P;
 
@@ -18,9 +18,22 @@ module cie_ram_tb;
       128,
       256,
       512,
+      64,
       64
   };
-  localparam int unsigned DEPTHS_1R1W[PAIRS_1R1W] = '{64, 64, 64, 128, 128, 96, 96, 48, 48, 256};
+  localparam int unsigned DEPTHS_1R1W[PAIRS_1R1W] = '{
+      64,
+      64,
+      64,
+      128,
+      128,
+      96,
+      96,
+      48,
+      48,
+      256,
+      64
+  };
   localparam int unsigned WIDTHS_1P[PAIRS_1P] = '{256, 256, 64};
   localparam int unsigned DEPTHS_1P[PAIRS_1P] = '{128, 32, 300};
 

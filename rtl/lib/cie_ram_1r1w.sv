@@ -18,10 +18,14 @@ module cie_ram_1r1w #(
 
   // The synthesis flow defines CIE_RAM_MACROS to map arrays above its 4,096-bit
   // limit to macros. SYNTHESIS alone is not used, because read_slang defines it
-  // for the elaboration check too.
+  // for the elaboration check too. An array of exactly 4,096 bits is mapped as
+  // well when it is as deep as the shallowest register-file macro, because one
+  // macro row then holds it in far less area than flops.
 `ifdef CIE_RAM_MACROS
   localparam int unsigned FLOP_MAX_BITS = 4096;
-  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
+  localparam int unsigned MACRO_MIN_DEPTH = 32;
+  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS) ||
+      (WIDTH * DEPTH == FLOP_MAX_BITS && DEPTH >= MACRO_MIN_DEPTH);
 `else
   localparam bit USE_MACRO = 1'b0;
 `endif
