@@ -150,8 +150,11 @@ Results are written to ``build/synth-unit/<build>/<unit>/``, with the same files
 - the standard-cell area, cells and macros of the unit, and of every module kept inside it,
 - the port budgets by rule,
 - worst slack, failing endpoints and total negative slack after synthesis and after repair (a ``+`` after the count means that every listed endpoint failed, so there may be more),
+- the same figures after repair for the paths between registers and macros alone, which do not depend on the port budgets,
 - the failing endpoints after repair by kind (register or port at each end),
-- the worst endpoints after repair with their start and end points (five on the screen, 25 in the file).
+- the worst endpoints after repair with their start and end points, and the worst of the paths between registers and macros (five of each on the screen, 25 in the file).
+
+The register-to-register figures are timed with false paths from every input and to every output. They are set only for that part of the report, after the other figures have been read, so that a unit's own paths are not hidden behind its port paths. For a path from an input to an output, both sides have taken half the cycle, so its negative slack is the delay through the unit itself.
 
 A unit that meets 2222 ps alone can still fail at the top level, because the budgets are a split of the cycle and not a measurement of the other side. The figure for sign-off stays the one from ``make synth``.
 

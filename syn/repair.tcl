@@ -41,4 +41,7 @@ puts "repair $build: cells $cells_before before repair, $cells_after after"
 
 report_setup "repair $build:" $path_limit
 write_verilog $out_dir/${top}_repaired.v
+if {$top ne "cie_top"} {
+  report_internal "repair-internal $build:" $path_limit
+}
 puts "repair $build: done"

@@ -28,3 +28,13 @@ proc report_setup {prefix path_limit} {
   }
   puts "$prefix listed [llength $paths] endpoints, $failing failing"
 }
+
+# Time a unit's paths between registers and macros alone, so its own paths
+# show apart from the budgets of its ports. The false paths serve this report
+# only and are set after every other figure has been read.
+proc report_internal {prefix path_limit} {
+  set_false_path -from [all_inputs -no_clocks]
+  set_false_path -to [all_outputs]
+  report_setup $prefix $path_limit
+  puts "$prefix done"
+}

@@ -82,6 +82,7 @@ def main():
         raise ReportError(f"no module {args.top} in {out / 'stat.json'}")
     timing = read_timing(out / "sta.log", args.build, "sta")
     repaired = read_timing(out / "repair.log", args.build, "repair")
+    internal = read_timing(out / "repair.log", args.build, "repair-internal")
     rules = port_rules(out / "ports.txt")
 
     lines = []
@@ -107,8 +108,9 @@ def main():
     summary = ", ".join(f"{count} {rule}" for rule, count in sorted(rules.items()))
     emit(f"synth-unit {args.unit} {args.build}: port budgets {summary} (ports.txt)")
 
-    # timing before and after repair
-    for title, data in (("after synthesis", timing), ("after repair", repaired)):
+    # timing before and after repair, then between registers and macros alone
+    for title, data in (("after synthesis", timing), ("after repair", repaired),
+                        ("after repair, register to register,", internal)):
         more = "+" if data["listed"] == data["failing"] and data["failing"] > 0 else ""
         emit(f"synth-unit {args.unit} {args.build}: {title} worst slack "
              f"{data['worst_slack']:.1f} ps, {data['failing']}{more} failing endpoints, "
@@ -122,11 +124,12 @@ def main():
         text = ", ".join(f"{count} {key}" for key, count in sorted(groups.items()))
         emit(f"synth-unit {args.unit} {args.build}: failing endpoints by kind {text}")
     screen = list(lines)
-    for index, (slack, start, end) in enumerate(repaired["paths"][:FILE_PATHS]):
-        row = f"synth-unit {args.unit} {args.build}: path {slack:.1f} {start} -> {end}"
-        lines.append(row)
-        if index < SCREEN_PATHS:
-            screen.append(row)
+    for label, data in (("path", repaired), ("internal path", internal)):
+        for index, (slack, start, end) in enumerate(data["paths"][:FILE_PATHS]):
+            row = f"synth-unit {args.unit} {args.build}: {label} {slack:.1f} {start} -> {end}"
+            lines.append(row)
+            if index < SCREEN_PATHS:
+                screen.append(row)
 
     print("\n".join(screen), flush=True)
     (out / "report.txt").write_text("\n".join(lines) + "\n")
