@@ -140,7 +140,7 @@ The port budgets of a unit follow ``syn/constraint.sdc``. They are derived from 
 
 A port takes the tightest rule of its bits. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs carry the top level's load. The rule of each port and what it connects to are listed in ``ports.txt`` beside the report. An output is always budgeted at half the cycle, so a path from an input straight through to an output has no time left unless its input is registered elsewhere, and the report counts such failing endpoints apart (``port to port``).
 
-The budgets are read again whenever a file under ``rtl/`` or ``syn/macros/`` changes, which takes about one minute on the small build and three on the large one.
+The budgets are read again whenever a file under ``rtl/`` or ``syn/macros/`` changes, which took about one minute on the small build and four on the large one on the shared machine. Start one ``make synth-unit`` per build first when you run several units of a build side by side, so that they do not read the budgets at the same time.
 
 Unit report
 -----------

@@ -93,7 +93,7 @@ synth-units: synth-unit-check synth-tools
 	    || failed="$$failed $$unit"; \
 	done; \
 	for unit in $(SYNTH_UNITS); do \
-	  grep -h "after repair worst slack" $(SYNTH_UNIT_ROOT)/$(BUILD)/$$unit/report.txt 2>/dev/null \
+	  grep -h "after repair" $(SYNTH_UNIT_ROOT)/$(BUILD)/$$unit/report.txt 2>/dev/null \
 	    || echo "synth-unit $$unit $(BUILD): no report"; \
 	done; \
 	[ -z "$$failed" ] || { echo "synth-units $(BUILD): failed:$$failed"; exit 1; }
