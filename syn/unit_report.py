@@ -112,6 +112,9 @@ def main():
     for title, data in (("after synthesis", timing), ("after repair", repaired),
                         ("after repair, register to register,", internal)):
         more = "+" if data["listed"] == data["failing"] and data["failing"] > 0 else ""
+        if not data["paths"]:
+            emit(f"synth-unit {args.unit} {args.build}: {title} no timed path")
+            continue
         emit(f"synth-unit {args.unit} {args.build}: {title} worst slack "
              f"{data['worst_slack']:.1f} ps, {data['failing']}{more} failing endpoints, "
              f"tns {data['tns']:.1f} ps")
