@@ -191,6 +191,8 @@ Checks
 
 ``make synth`` fails when a tool, the platform or a library is missing, when Yosys, OpenSTA or OpenROAD fails or the repair log does not reach its last line, when an array above the limit is left in flops, when a line of the timing log is not understood or a section is missing, and when the masked derivation unit with its DRBG takes 15% or more of the small build's standard-cell area. The masked figure counts the masked derivation unit (``u_mdu``) and the randomness unit's DRBG (``u_rng.u_drbg``, with its Trivium cores), without the health tests and the seed pool.
 
+``make synth-unit`` fails in the same way when a tool, a library, the unit's port budgets or a section of its timing logs is missing, and the budget step fails when a unit input is undriven in ``cie_top``, when a port mixes the clock, the reset or the entropy bit with data, or when a unit does not receive the clock on exactly one port.
+
 Results
 =======
 
@@ -258,3 +260,218 @@ On the small build, the only endpoints that fail before the repair are the chip 
 The repair found 17 slew and 7 capacitance violations in the small build and fixed them by resizing 15 cells, without a buffer. The library's limits are loose for pin loads alone, so only the worst single drivers change.
 
 The large build still fails after the repair on two groups. The key store's share RAM port (652 endpoints, −1,920.6 ps) is driven from the LOAD and refresh state through one port mux into the address, enable and data pins of 36 macros, and the repair found only 816 slew and 14 capacitance violations, which it fixed by resizing 806 cells without a buffer. The page-key cache's pin counters (3,202 endpoints, −1,120.0 ps) fail within that unit. The AXI front end, the region lookup, the tracker's allocation and the memory port have no failing endpoint. The register stages of the key store's share RAM port and of the page-key cache's pin returns were added for these two groups.
+
+Unit results
+============
+
+The tables below come from ``make synth-unit UNIT=<unit> BUILD=<build>`` on this branch, one or two runs at a time on a machine shared with other jobs (a load of about 20 on 8 cores), so the Yosys times are wall-clock times under that load. The commit column names the tree each unit was run on. Commits after ``9f01a21`` changed only the scripts under ``syn/`` and this document, and the tracker of the small build was run on ``6fca632`` with the RAM wrapper rule of ``9f01a21`` already in place, which maps no tracker array differently. The path columns give the worst endpoint after repair, start and end, and the worst endpoint between registers and macros. Names of the form ``name$_DFF…_/D`` are flops of the netlist named after the register they hold, and names without a slash are ports of the unit. The 25 worst endpoints of each kind are in each unit's ``report.txt``.
+
+Small build
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Area (µm²)
+     - Macros
+     - Worst slack, failing endpoints
+     - Register to register
+     - Worst path after repair
+     - Worst register-to-register path
+     - Yosys (s)
+   * - ``axi_front``
+     - ``311f5bb``
+     - 1,892
+     - 0
+     - −302.9 ps, 2
+     - +1,017.4 ps, 0
+     - ``trk_fe_rbeat_i[153]`` to ``fe_trk_rbeat_ready_o``
+     - ``u_wdata.u_run_queue.rd_ptr_q[0]$_DFFE_PN0P_/QN`` to ``u_wdata.gather_data_q[3][104]$_DFFE_PP_/D``
+     - 47
+   * - ``region_lookup``
+     - ``046ec45``
+     - 407
+     - 0
+     - +412.3 ps, 0
+     - +1,810.3 ps, 0
+     - ``fe_lkp_req_i[51]`` to ``group_attr_s1_q[1]$_DFF_P_/D``
+     - ``group_hit_s1_q[0]$_DFF_P_/Q`` to ``req_s2_q[0]$_DFFE_PP_/D``
+     - 48
+   * - ``regfile``
+     - ``311f5bb``
+     - 2,069
+     - 0
+     - −71.7 ps, 1
+     - +1,127.4 ps, 0
+     - ``rng_regs_status_i[5]`` to ``regs_rng_alarm_clear_o``
+     - ``u_counters.count_q[32]$_DFFE_PN0P_/QN`` to ``u_counters.count_q[63]$_DFFE_PN0P_/D``
+     - 36
+   * - ``tracker``
+     - ``6fca632``
+     - 26,034
+     - 13
+     - −1,474.7 ps, 2526
+     - −98.8 ps, 4
+     - ``pkc_trk_answer_i[8]`` to ``trk_pkc_issue_rd_entry_o[0]``
+     - ``u_entries.ctl_q[95]$_DFFE_PN0P_/QN`` to ``u_entries.ctl_q[1128]$_DFFE_PN0P_/D``
+     - 608
+   * - ``mem_port``
+     - ``311f5bb``
+     - 889
+     - 0
+     - −276.3 ps, 2
+     - +1,558.8 ps, 0
+     - ``mde_mem_req_i[0]`` to ``mem_trk_req_ready_o``
+     - ``u_order_queue.rd_ptr_q[1]$_DFFE_PN0P_/QN`` to ``u_order_queue.count_q[0]$_DFFE_PN0P_/D``
+     - 26
+   * - ``keystore``
+     - ``311f5bb``
+     - 1,674
+     - 24
+     - −293.6 ps, 2
+     - +1,218.9 ps, 0
+     - ``mde_ks_tree_init_i`` to ``ks_pkc_derive_ready_o``
+     - ``load_slot_q[0]$_DFFE_PN0P_/QN`` to ``u_shares.dirty_q[32]$_DFF_PN1_/D``
+     - 44
+   * - ``mdu``
+     - ``311f5bb``
+     - 2,459
+     - 0
+     - +642.9 ps, 0
+     - +1,190.9 ps, 0
+     - ``ks_mdu_req_valid_i`` to ``state_q[558]$_DFFE_PN0P_/D``
+     - ``feed_block_q[0]$_DFFE_PN0P_/QN`` to ``u_sbox.u_norm_mul.term_q[5]$_DFFE_PP_/D``
+     - 78
+   * - ``rng``
+     - ``311f5bb``
+     - 724
+     - 0
+     - −240.3 ps, 1
+     - +722.5 ps, 0
+     - ``mdu_rng_take_i`` to ``rng_kst_valid_o``
+     - ``u_health.rct_count_q[0]$_DFFE_PN0P_/QN`` to ``u_pool.crc_q[100]$_DFFE_PN0P_/D``
+     - 35
+   * - ``pkc``
+     - ``311f5bb``
+     - 12,016
+     - 18
+     - −1,030.0 ps, 1670
+     - +498.0 ps, 0
+     - ``mde_tree_init_i`` to ``pkc_cnt_key_miss_o``
+     - ``gen_q[69]$_DFF_PN0_/QN`` to ``u_waiters.count_q[603]$_DFFE_PN0P_/D``
+     - 125
+   * - ``aes``
+     - ``311f5bb``
+     - 40,202
+     - 0
+     - +374.8 ps, 0
+     - +374.8 ps, 0
+     - ``gen_stage[1].u_data_stage/state_o[33]$_DFFE_PP_/Q`` to ``gen_stage[2].u_data_stage/state_o[17]$_DFFE_PP_/D``
+     - ``gen_stage[1].u_data_stage/state_o[33]$_DFFE_PP_/Q`` to ``gen_stage[2].u_data_stage/state_o[17]$_DFFE_PP_/D``
+     - 755
+   * - ``aes_side_arb``
+     - ``311f5bb``
+     - 117
+     - 0
+     - −80.4 ps, 402
+     - no path
+     - ``trk_side_tag_i[12]`` to ``arb_aes_side_tag_o[12]``
+     - none
+     - 20
+   * - ``ghash``
+     - ``311f5bb``
+     - 5,097
+     - 0
+     - −268.1 ps, 1
+     - +1,748.6 ps, 0
+     - ``trk_ghash_valid_i`` to ``ghash_side_ready_o``
+     - ``grant_running_q$_DFF_PN0_/QN`` to ``product_q[105]$_DFFE_PP_/D``
+     - 110
+   * - ``mde``
+     - ``9f01a21``
+     - 25,744
+     - 16
+     - −483.8 ps, 16
+     - −483.8 ps, 12
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - 465
+
+Outside the tracker and the metadata engine, every failing endpoint of the small build starts or ends at a port, where the budgets give half the cycle to each side of a unit-to-unit path. A path from an input straight to an output (``port to port`` in the report) has no time left, so its negative slack is the delay through the unit itself. The tracker's worst such path runs from the page-key cache's answer to the tracker's issue-bank read entry (1,474.7 ps through the tracker alone), which the page-key cache uses as its issue-bank read address, the endpoint of the whole small build's worst path. Paths between registers fail only in the tracker (−98.8 ps at 4 endpoints, inside the entries' control) and in the metadata engine (−483.8 ps at 12 endpoints, from the tree-initialization state into the metadata cache's victim pointer, which fails at −313.2 ps in the whole small build). The AES pipeline and the masked derivation unit meet 2222 ps alone.
+
+Large build
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Area (µm²)
+     - Macros
+     - Worst slack, failing endpoints
+     - Register to register
+     - Worst path after repair
+     - Worst register-to-register path
+     - Yosys (s)
+   * - ``axi_front``
+     - ``0a879d2``
+     - 2,770
+     - 0
+     - −311.1 ps, 2
+     - +1,021.8 ps, 0
+     - ``trk_fe_rbeat_i[537]`` to ``fe_trk_rbeat_ready_o``
+     - ``u_wdata.u_run_queue.rd_ptr_q[0]$_DFFE_PN0P_/QN`` to ``u_wdata.fe_trk_wbeat_o[88]$_DFFE_PP_/D``
+     - 266
+   * - ``region_lookup``
+     - ``046ec45``
+     - 1,410
+     - 0
+     - +285.4 ps, 0
+     - +1,514.7 ps, 0
+     - ``fe_lkp_req_i[56]`` to ``group_attr_s1_q[19]$_DFF_P_/D``
+     - ``group_hit_s1_q[0]$_DFF_P_/Q`` to ``req_s2_q[0]$_DFFE_PP_/D``
+     - 246
+   * - ``regfile``
+     - ``0a879d2``
+     - 4,606
+     - 0
+     - −108.8 ps, 2
+     - +1,072.2 ps, 0
+     - ``rng_regs_status_i[5]`` to ``regs_rng_alarm_clear_o``
+     - ``u_counters.count_q[64]$_DFFE_PN0P_/QN`` to ``u_counters.count_q[95]$_DFFE_PN0P_/D``
+     - 267
+
+Units of the large build that have no row were not run by the end of this session or did not finish, and no figure is given for them.
+
+Metadata cache area
+-------------------
+
+With the rule for two-port arrays of exactly 4,096 bits, the sixteen 64 x 64 slices of the small build's metadata cache are sixteen ``fakeregfile_64x64`` macros (3,669 µm² of macros). In ``make synth-unit UNIT=mde BUILD=small`` on ``9f01a21``, the metadata cache takes 8,111 µm² of standard cells (60,257 cells), and the metadata engine without it 17,633 µm². In the last ``make synth-small``, on the tree before the rule, the metadata cache took 34.3% of 165,883 µm², about 56,900 µm². The large build's slices are 256 words deep and were macros before. The other areas of the tables are not affected by the rule, because no other array of the two builds holds exactly 4,096 bits in 32 words or more. The re-encryption job's tag buffer (512 x 8) stays in flops.
+
+Yosys run time
+--------------
+
+Yosys took 150 minutes of the last ``make synth-large`` run. On units of the small build most of the time goes into ABC. In ``make synth-unit UNIT=tracker BUILD=small``, ABC took 139 s of Yosys's 192 s of CPU time and ``opt_expr`` 54 s. The tracker's ABC input, replayed in ``yosys-abc`` with a timer after each step of the ``abc`` pass's delay script, spent 99 s in ``&dch -f``, 42 s in ``dnsize``, 20 s in ``&nf`` and 16 s in ``dc2``, of 185 s. The large build's tracker hands ABC a netlist about 2.2 times as large (42 MB of BLIF against 19 MB).
+
+Three cuts were measured on the tracker of the small build, and none of them is free, so the script is unchanged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Time
+     - Result
+   * - ABC's delay script without ``&dch``
+     - 78 s of ABC instead of 185 s
+     - mapped area 3.2% larger (16,352 against 15,838 µm² in ABC's estimate) and 37 ps slower (2,256 against 2,220 ps)
+   * - ``&dch -f -C 100`` instead of ``&dch -f``
+     - no shorter (``&dch`` 107 s against 99 s)
+     - area and delay within 0.3%
+   * - the tracker's entries, XTS path, re-encryption job, landing and allocation kept as modules instead of flattened
+     - ABC 74 s instead of 139 s, Yosys 134 s instead of 192 s of CPU time
+     - same area (26,075 against 26,034 µm²), but the worst register-to-register slack falls from −98.8 ps at 4 endpoints to −339.7 ps at 263 endpoints, because ABC can no longer restructure paths across those boundaries
+
+The ABC replays were timed in wall-clock seconds while the machine was loaded, so differences of less than about 10% are not significant. Arrays that are built as multiplexer trees rather than memories were not examined, and the split of the large build's time between passes was not measured beyond the tracker's run in the table above.
