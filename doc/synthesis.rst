@@ -56,7 +56,7 @@ Because wires are not counted, the repaired figures are optimistic for long nets
 Synthesis of one unit
 =====================
 
-A whole build takes an hour (small) to three hours (large), so a timing fix in one unit is checked with ``make synth-unit``, which synthesizes and times one unit of ``cie_top`` as its own top level in a few minutes. It uses the same libraries, corner, clock, synthesis script and repair step as ``make synth``. ``BUILD`` must be given::
+A whole build takes an hour (small) to three hours (large), so a timing fix in one unit is checked with ``make synth-unit``, which synthesizes and times one unit of ``cie_top`` as its own top level. On the shared machine a unit of the small build took from under a minute to about 17 minutes (the tracker and the AES pipeline), and a small unit of the large build about 5 minutes, most of it reading the whole large build. It uses the same libraries, corner, clock, synthesis script and repair step as ``make synth``. ``BUILD`` must be given::
 
    make synth-unit UNIT=tracker BUILD=small
    make synth-units BUILD=small
@@ -152,6 +152,7 @@ Results are written to ``build/synth-unit/<build>/<unit>/``, with the same files
 - worst slack, failing endpoints and total negative slack after synthesis and after repair (a ``+`` after the count means that every listed endpoint failed, so there may be more),
 - the same figures after repair for the paths between registers and macros alone, which do not depend on the port budgets,
 - the failing endpoints after repair by kind (register or port at each end),
+- the ten worst groups of failing endpoints, of all paths and of those between registers, each group named by its start and end signal without bit indices and given with its worst slack and endpoint count,
 - the worst endpoints after repair with their start and end points, and the worst of the paths between registers and macros (five of each on the screen, 25 in the file).
 
 The register-to-register figures are timed with false paths from every input and to every output. They are set only for that part of the report, after the other figures have been read, so that a unit's own paths are not hidden behind its port paths. For a path from an input to an output, both sides have taken half the cycle, so its negative slack is the delay through the unit itself.

@@ -3,6 +3,7 @@
 
 import argparse
 import json
+import re
 import sys
 from pathlib import Path
 
@@ -10,6 +11,7 @@ from report import ReportError, read_cell_areas, read_timing
 
 SCREEN_PATHS = 5
 FILE_PATHS = 25
+GROUP_ROWS = 10
 
 
 def log(message):
@@ -48,6 +50,13 @@ def module_total(modules, name, cell_areas, macros):
 
 def endpoint_kind(pin):
     return "port" if "/" not in pin else "register"
+
+
+def signal_name(pin):
+    """A register or port name without bit indices, flop suffix or pin."""
+    name = pin.rsplit("/", 1)[0] if "/" in pin else pin
+    name = re.sub(r"\$_\w+_$", "", name)
+    return re.sub(r"\[\d+\]", "", name)
 
 
 def port_rules(ports_path):
@@ -126,6 +135,20 @@ def main():
     if groups:
         text = ", ".join(f"{count} {key}" for key, count in sorted(groups.items()))
         emit(f"synth-unit {args.unit} {args.build}: failing endpoints by kind {text}")
+    # failing endpoints grouped by start and end signal
+    for label, data in (("group", repaired), ("internal group", internal)):
+        signals = {}
+        for slack, start, end in data["paths"]:
+            if slack >= 0:
+                continue
+            key = (signal_name(start), signal_name(end))
+            group = signals.setdefault(key, [0, slack])
+            group[0] += 1
+            group[1] = min(group[1], slack)
+        ranked = sorted(signals.items(), key=lambda item: item[1][1])[:GROUP_ROWS]
+        for (start, end), (count, slack) in ranked:
+            emit(f"synth-unit {args.unit} {args.build}: {label} {slack:.1f} {start} -> {end}, "
+                 f"{count} endpoints")
     screen = list(lines)
     for label, data in (("path", repaired), ("internal path", internal)):
         for index, (slack, start, end) in enumerate(data["paths"][:FILE_PATHS]):
