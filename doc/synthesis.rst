@@ -444,6 +444,26 @@ Large build
      - ``rng_regs_status_i[5]`` to ``regs_rng_alarm_clear_o``
      - ``u_counters.count_q[64]$_DFFE_PN0P_/QN`` to ``u_counters.count_q[95]$_DFFE_PN0P_/D``
      - 267
+   * - ``tracker``
+     - ``311f5bb``
+     - 48,493
+     - 45
+     - −2,529.0 ps, 5000+
+     - −1,877.1 ps, 934
+     - ``side_trk_tag_i[1]`` to ``u_rbeat_stream.line_side_q[6]$_DFFE_PP_/D``
+     - ``u_entries.ctl_q[46]$_DFFE_PN0P_/QN`` to ``u_rbeat_stream.line_side_q[6]$_DFFE_PP_/D``
+     - 2730
+   * - ``mem_port``
+     - ``0a879d2``
+     - 1,280
+     - 0
+     - −276.3 ps, 2
+     - +1,554.7 ps, 0
+     - ``mde_mem_req_i[0]`` to ``mem_trk_req_ready_o``
+     - ``u_order_queue.rd_ptr_q[1]$_DFFE_PN0P_/QN`` to ``u_w_queue.slot_q[535]$_DFFE_PP_/D``
+     - 112
+
+The tracker of the large build fails between registers as well, by −1,877.1 ps at 934 endpoints, from the entries' control into the read-beat stream's side-lane line and back into the entries' control. Its worst port group runs from the side-lane tag input into the entries' control (−2,522.1 ps at 323 endpoints), the group that fails worst in the whole large build, where the side-lane tag comes from the last AES stage's register.
 
 Units of the large build that have no row were not run by the end of this session or did not finish, and no figure is given for them.
 
@@ -455,7 +475,7 @@ With the rule for two-port arrays of exactly 4,096 bits, the sixteen 64 x 64 sli
 Yosys run time
 --------------
 
-Yosys took 150 minutes of the last ``make synth-large`` run. On units of the small build most of the time goes into ABC. In ``make synth-unit UNIT=tracker BUILD=small``, ABC took 139 s of Yosys's 192 s of CPU time and ``opt_expr`` 54 s. The tracker's ABC input, replayed in ``yosys-abc`` with a timer after each step of the ``abc`` pass's delay script, spent 99 s in ``&dch -f``, 42 s in ``dnsize``, 20 s in ``&nf`` and 16 s in ``dc2``, of 185 s. The large build's tracker hands ABC a netlist about 2.2 times as large (42 MB of BLIF against 19 MB).
+Yosys took 150 minutes of the last ``make synth-large`` run. On units of the small build most of the time goes into ABC. In ``make synth-unit UNIT=tracker BUILD=small``, ABC took 139 s of Yosys's 192 s of CPU time and ``opt_expr`` 54 s. The tracker's ABC input, replayed in ``yosys-abc`` with a timer after each step of the ``abc`` pass's delay script, spent 99 s in ``&dch -f``, 42 s in ``dnsize``, 20 s in ``&nf`` and 16 s in ``dc2``, of 185 s. The large build's tracker hands ABC a netlist about 2.2 times as large (42 MB of BLIF against 19 MB), and the ``abc`` pass took 762 s of it against 139 s, two thirds of the 45 minutes that ``make synth-unit UNIT=tracker BUILD=large`` spent in Yosys. ABC's time grows faster than the netlist, so it is the large flattened units that make the whole large build slow.
 
 Three cuts were measured on the tracker of the small build, and none of them is free, so the script is unchanged:
 
