@@ -462,8 +462,64 @@ Large build
      - ``mde_mem_req_i[0]`` to ``mem_trk_req_ready_o``
      - ``u_order_queue.rd_ptr_q[1]$_DFFE_PN0P_/QN`` to ``u_w_queue.slot_q[535]$_DFFE_PP_/D``
      - 112
+   * - ``keystore``
+     - ``3b6ad22``
+     - 3,250
+     - 90
+     - −643.2 ps, 133
+     - −643.2 ps, 131
+     - ``load_slot_q[4]$_DFFE_PN0P_/QN`` to ``u_shares.dirty_q[60]$_DFF_PN1_/D``
+     - ``load_slot_q[4]$_DFFE_PN0P_/QN`` to ``u_shares.dirty_q[60]$_DFF_PN1_/D``
+     - 102
+   * - ``mdu``
+     - ``3b6ad22``
+     - 3,767
+     - 0
+     - +609.6 ps, 0
+     - +1,153.8 ps, 0
+     - ``ks_mdu_req_valid_i`` to ``state_q[558]$_DFFE_PN0P_/D``
+     - ``feed_index_q[0]$_DFFE_PN0P_/QN`` to ``u_sbox.u_norm_mul.term_q[23]$_DFFE_PP_/D``
+     - 129
+   * - ``rng``
+     - ``3b6ad22``
+     - 1,151
+     - 0
+     - −216.0 ps, 1
+     - +720.7 ps, 0
+     - ``mdu_rng_take_i`` to ``rng_kst_valid_o``
+     - ``u_health.rct_count_q[0]$_DFFE_PN0P_/QN`` to ``u_pool.crc_q[139]$_DFFE_PN0P_/D``
+     - 91
+   * - ``pkc``
+     - ``883b2f4``
+     - 32,628
+     - 18
+     - −1,910.0 ps, 5000+
+     - −871.1 ps, 5000+
+     - ``entry_tag_q[17142]$_DFFE_PP_/Q`` to ``pkc_cnt_key_miss_o``
+     - ``entry_tag_q[17142]$_DFFE_PP_/Q`` to ``seq_q[8]$_DFFE_PN0P_/D``
+     - 2143
+   * - ``aes_side_arb``
+     - ``3b6ad22``
+     - 117
+     - 0
+     - −80.4 ps, 402
+     - no path
+     - ``trk_side_tag_i[12]`` to ``arb_aes_side_tag_o[12]``
+     - none
+     - 71
+   * - ``mde``
+     - ``f8ca7b2``
+     - 45,186
+     - 32
+     - −1,188.1 ps, 279
+     - −1,188.1 ps, 275
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - 1099
 
 The tracker of the large build fails between registers as well, by −1,877.1 ps at 934 endpoints, from the entries' control into the read-beat stream's side-lane line and back into the entries' control. Its worst port group runs from the side-lane tag input into the entries' control (−2,522.1 ps at 323 endpoints), the group that fails worst in the whole large build, where the side-lane tag comes from the last AES stage's register.
+
+The page-key cache of the large build fails between registers at more than 5,000 endpoints (−871.1 ps), almost all of them from the entries' pin attachment into the entry tags (4,441 of the listed endpoints) and from the entry tags into the derivation pick and the replacement hand (``derive_q``, ``derive_entry_q``, ``other_hand_q``, ``seq_q``). Its worst path runs from the entry tags to the key-miss count output (−1,910.0 ps). The metadata engine of the large build fails at 275 endpoints between registers (−1,188.1 ps), from the tree-initialization state into the metadata cache's victim pointer, fill state and held lines, and the key store fails at 131 (−643.2 ps), from the LOAD slot register into the share RAMs' dirty bits.
 
 Units of the large build that have no row were not run by the end of this session or did not finish, and no figure is given for them.
 
