@@ -34,7 +34,7 @@ The units below ``cie_top``, the DRBG of the randomness unit, the metadata cache
 
 The report script knows every unit instance of ``cie_top`` by name. It fails when one of them was not kept as a module, because its area would otherwise be counted in the top level, and when a kept module has no name in the script.
 
-Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when the flow defines ``CIE_RAM_MACROS``, and synthesis stops if a larger array is left in flops. Two-port arrays use the 1R1W register-file macros (``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``). One-port arrays use the SRAM macros (``fakeram7_128x64``, ``fakeram_32x46``, ``fakeram_256x128``, ``fakeram7_64x256``). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
+Every array of more than 4,096 bits is mapped to macros by the RAM wrappers when the flow defines ``CIE_RAM_MACROS``, and synthesis stops if a larger array is left in flops. A two-port array of exactly 4,096 bits is mapped to register-file macros as well when it is at least 32 words deep, the depth of the shallowest register-file macro, so that its macro rows are filled. This moves the sixteen 64 x 64 slices of the small build's metadata cache into one ``fakeregfile_64x64`` each. A shallower array of that size (the re-encryption job's tag buffer, 512 x 8) would leave most rows of its macros empty and stays in flops. Two-port arrays use the 1R1W register-file macros (``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``). One-port arrays use the SRAM macros (``fakeram7_128x64``, ``fakeram_32x46``, ``fakeram_256x128``, ``fakeram7_64x256``). The wrapper picks the shape with the least total macro area and tiles it in width and depth. Smaller arrays stay in flops.
 
 The flop FIFO (``cie_fifo``) keeps its slots in a packed array, so Yosys never infers a memory for it, whatever its width. The page-key cache does the same with its entry tags (``entry_tag_q``), which are compared in parallel and must stay in flops. As an unpacked array they were inferred as a memory of 8,512 bits on the small build and stopped synthesis.
 
@@ -52,6 +52,112 @@ The synthesized netlist has no buffer trees, so a register enable over a 512-bit
 5. Time the result as OpenSTA does (data pins only, recovery and removal off) and write ``cie_top_repaired.v``.
 
 Because wires are not counted, the repaired figures are optimistic for long nets and pessimistic for paths that placement would fix with ``repair_timing``.
+
+Synthesis of one unit
+=====================
+
+A whole build takes an hour (small) to three hours (large), so a timing fix in one unit is checked with ``make synth-unit``, which synthesizes and times one unit of ``cie_top`` as its own top level. On the shared machine a unit of the small build took from under a minute to about 17 minutes (the tracker and the AES pipeline), and a small unit of the large build about 5 minutes, most of it reading the whole large build. It uses the same libraries, corner, clock, synthesis script and repair step as ``make synth``. ``BUILD`` must be given::
+
+   make synth-unit UNIT=tracker BUILD=small
+   make synth-units BUILD=small
+
+``make synth-units`` runs every unit of the build one after another and ends with one summary line per unit. The units and their instances are listed once, in ``syn/units.txt``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``UNIT``
+     - Instance
+     - Unit
+   * - ``axi_front``
+     - ``u_axi_front``
+     - AXI front end
+   * - ``region_lookup``
+     - ``u_region_lookup``
+     - region lookup
+   * - ``regfile``
+     - ``u_regfile``
+     - register file
+   * - ``tracker``
+     - ``u_tracker``
+     - transaction tracker
+   * - ``mem_port``
+     - ``u_mem_port``
+     - memory port
+   * - ``keystore``
+     - ``u_keystore``
+     - key store
+   * - ``mdu``
+     - ``u_mdu``
+     - masked derivation unit
+   * - ``rng``
+     - ``u_rng``
+     - randomness unit
+   * - ``pkc``
+     - ``u_pkc``
+     - page-key cache
+   * - ``aes``
+     - ``u_aes_pipeline``
+     - AES pipeline
+   * - ``aes_side_arb``
+     - ``u_aes_side_arb``
+     - AES side-lane arbiter
+   * - ``ghash``
+     - ``u_ghash``
+     - GHASH unit
+   * - ``mde``
+     - ``u_mde``
+     - metadata engine, with the metadata cache on its own row
+
+The unit is taken from ``cie_top`` as elaborated for the build, so it has exactly the parameters that the top level gives it. The modules kept in the whole-design run (the AES stages, the DRBG, the metadata cache) are kept here as well.
+
+Port budgets
+------------
+
+The port budgets of a unit follow ``syn/constraint.sdc``. They are derived from the connections in ``cie_top``, read by Yosys after ``proc`` with every unit kept as a module, and written to ``build/synth-unit/<build>/ports/<unit>/unit.sdc``. Every port gets one of these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Port
+     - Delay outside the unit
+   * - ``io``
+     - connected to an AXI or APB port of ``cie_top``
+     - a third of the cycle (740.7 ps)
+   * - ``unit``
+     - an input driven by logic in another unit or in the top level, or an output read by another unit
+     - half the cycle (1111.0 ps)
+   * - ``unit-registered``
+     - an input driven straight from a flop, a clocked read port or a macro output of another unit
+     - none, so the unit has the whole cycle
+   * - ``reset``, ``asynchronous``
+     - the synchronized reset and the raw entropy bit
+     - false path, as at the top level
+   * - ``constant``, ``unloaded``
+     - an input tied off or an output read by no unit
+     - not timed
+
+A port takes the tightest rule of its bits. Inputs are driven by ``BUFx2_ASAP7_75t_R`` and outputs carry the top level's load. The rule of each port and what it connects to are listed in ``ports.txt`` beside the report. An output is always budgeted at half the cycle, so a path from an input straight through to an output has no time left unless its input is registered elsewhere, and the report counts such failing endpoints apart (``port to port``).
+
+The budgets are read again whenever a file under ``rtl/`` or ``syn/macros/`` changes, which took about one minute on the small build and four on the large one on the shared machine. Start one ``make synth-unit`` per build first when you run several units of a build side by side, so that they do not read the budgets at the same time.
+
+Unit report
+-----------
+
+Results are written to ``build/synth-unit/<build>/<unit>/``, with the same files as a whole build and the netlist named after the unit's module. The report is printed and kept in ``report.txt``. It names the commit it was run on (marked when ``rtl/`` or ``syn/`` had local changes) and gives:
+
+- the standard-cell area, cells and macros of the unit, and of every module kept inside it,
+- the port budgets by rule,
+- worst slack, failing endpoints and total negative slack after synthesis and after repair (a ``+`` after the count means that every listed endpoint failed, so there may be more),
+- the same figures after repair for the paths between registers and macros alone, which do not depend on the port budgets,
+- the failing endpoints after repair by kind (register or port at each end),
+- the ten worst groups of failing endpoints, of all paths and of those between registers, each group named by its start and end signal without bit indices and given with its worst slack and endpoint count,
+- the worst endpoints after repair with their start and end points, and the worst of the paths between registers and macros (five of each on the screen, 25 in the file).
+
+The register-to-register figures are timed with false paths from every input and to every output. They are set only for that part of the report, after the other figures have been read, so that a unit's own paths are not hidden behind its port paths. For a path from an input to an output, both sides have taken half the cycle, so its negative slack is the delay through the unit itself.
+
+A unit that meets 2222 ps alone can still fail at the top level, because the budgets are a split of the cycle and not a measurement of the other side. The figure for sign-off stays the one from ``make synth``.
 
 Timing constraints
 ==================
@@ -85,6 +191,8 @@ Checks
 ======
 
 ``make synth`` fails when a tool, the platform or a library is missing, when Yosys, OpenSTA or OpenROAD fails or the repair log does not reach its last line, when an array above the limit is left in flops, when a line of the timing log is not understood or a section is missing, and when the masked derivation unit with its DRBG takes 15% or more of the small build's standard-cell area. The masked figure counts the masked derivation unit (``u_mdu``) and the randomness unit's DRBG (``u_rng.u_drbg``, with its Trivium cores), without the health tests and the seed pool.
+
+``make synth-unit`` fails in the same way when a tool, a library, the unit's port budgets or a section of its timing logs is missing, and the budget step fails when a unit input is undriven in ``cie_top``, when a port mixes the clock, the reset or the entropy bit with data, or when a unit does not receive the clock on exactly one port.
 
 Results
 =======
@@ -153,3 +261,294 @@ On the small build, the only endpoints that fail before the repair are the chip 
 The repair found 17 slew and 7 capacitance violations in the small build and fixed them by resizing 15 cells, without a buffer. The library's limits are loose for pin loads alone, so only the worst single drivers change.
 
 The large build still fails after the repair on two groups. The key store's share RAM port (652 endpoints, −1,920.6 ps) is driven from the LOAD and refresh state through one port mux into the address, enable and data pins of 36 macros, and the repair found only 816 slew and 14 capacitance violations, which it fixed by resizing 806 cells without a buffer. The page-key cache's pin counters (3,202 endpoints, −1,120.0 ps) fail within that unit. The AXI front end, the region lookup, the tracker's allocation and the memory port have no failing endpoint. The register stages of the key store's share RAM port and of the page-key cache's pin returns were added for these two groups.
+
+Unit results
+============
+
+The tables below come from ``make synth-unit UNIT=<unit> BUILD=<build>`` on this branch, one or two runs at a time on a machine shared with other jobs (a load of about 20 on 8 cores), so the Yosys times are wall-clock times under that load. The commit column names the tree each unit was run on. Commits after ``9f01a21`` changed only the scripts under ``syn/`` and this document, and the tracker of the small build was run on ``6fca632`` with the RAM wrapper rule of ``9f01a21`` already in place, which maps no tracker array differently. The path columns give the worst endpoint after repair, start and end, and the worst endpoint between registers and macros. Names of the form ``name$_DFF…_/D`` are flops of the netlist named after the register they hold, and names without a slash are ports of the unit. The 25 worst endpoints of each kind are in each unit's ``report.txt``.
+
+Small build
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Area (µm²)
+     - Macros
+     - Worst slack, failing endpoints
+     - Register to register
+     - Worst path after repair
+     - Worst register-to-register path
+     - Yosys (s)
+   * - ``axi_front``
+     - ``311f5bb``
+     - 1,892
+     - 0
+     - −302.9 ps, 2
+     - +1,017.4 ps, 0
+     - ``trk_fe_rbeat_i[153]`` to ``fe_trk_rbeat_ready_o``
+     - ``u_wdata.u_run_queue.rd_ptr_q[0]$_DFFE_PN0P_/QN`` to ``u_wdata.gather_data_q[3][104]$_DFFE_PP_/D``
+     - 47
+   * - ``region_lookup``
+     - ``046ec45``
+     - 407
+     - 0
+     - +412.3 ps, 0
+     - +1,810.3 ps, 0
+     - ``fe_lkp_req_i[51]`` to ``group_attr_s1_q[1]$_DFF_P_/D``
+     - ``group_hit_s1_q[0]$_DFF_P_/Q`` to ``req_s2_q[0]$_DFFE_PP_/D``
+     - 48
+   * - ``regfile``
+     - ``311f5bb``
+     - 2,069
+     - 0
+     - −71.7 ps, 1
+     - +1,127.4 ps, 0
+     - ``rng_regs_status_i[5]`` to ``regs_rng_alarm_clear_o``
+     - ``u_counters.count_q[32]$_DFFE_PN0P_/QN`` to ``u_counters.count_q[63]$_DFFE_PN0P_/D``
+     - 36
+   * - ``tracker``
+     - ``6fca632``
+     - 26,034
+     - 13
+     - −1,474.7 ps, 2526
+     - −98.8 ps, 4
+     - ``pkc_trk_answer_i[8]`` to ``trk_pkc_issue_rd_entry_o[0]``
+     - ``u_entries.ctl_q[95]$_DFFE_PN0P_/QN`` to ``u_entries.ctl_q[1128]$_DFFE_PN0P_/D``
+     - 608
+   * - ``mem_port``
+     - ``311f5bb``
+     - 889
+     - 0
+     - −276.3 ps, 2
+     - +1,558.8 ps, 0
+     - ``mde_mem_req_i[0]`` to ``mem_trk_req_ready_o``
+     - ``u_order_queue.rd_ptr_q[1]$_DFFE_PN0P_/QN`` to ``u_order_queue.count_q[0]$_DFFE_PN0P_/D``
+     - 26
+   * - ``keystore``
+     - ``311f5bb``
+     - 1,674
+     - 24
+     - −293.6 ps, 2
+     - +1,218.9 ps, 0
+     - ``mde_ks_tree_init_i`` to ``ks_pkc_derive_ready_o``
+     - ``load_slot_q[0]$_DFFE_PN0P_/QN`` to ``u_shares.dirty_q[32]$_DFF_PN1_/D``
+     - 44
+   * - ``mdu``
+     - ``311f5bb``
+     - 2,459
+     - 0
+     - +642.9 ps, 0
+     - +1,190.9 ps, 0
+     - ``ks_mdu_req_valid_i`` to ``state_q[558]$_DFFE_PN0P_/D``
+     - ``feed_block_q[0]$_DFFE_PN0P_/QN`` to ``u_sbox.u_norm_mul.term_q[5]$_DFFE_PP_/D``
+     - 78
+   * - ``rng``
+     - ``311f5bb``
+     - 724
+     - 0
+     - −240.3 ps, 1
+     - +722.5 ps, 0
+     - ``mdu_rng_take_i`` to ``rng_kst_valid_o``
+     - ``u_health.rct_count_q[0]$_DFFE_PN0P_/QN`` to ``u_pool.crc_q[100]$_DFFE_PN0P_/D``
+     - 35
+   * - ``pkc``
+     - ``311f5bb``
+     - 12,016
+     - 18
+     - −1,030.0 ps, 1670
+     - +498.0 ps, 0
+     - ``mde_tree_init_i`` to ``pkc_cnt_key_miss_o``
+     - ``gen_q[69]$_DFF_PN0_/QN`` to ``u_waiters.count_q[603]$_DFFE_PN0P_/D``
+     - 125
+   * - ``aes``
+     - ``311f5bb``
+     - 40,202
+     - 0
+     - +374.8 ps, 0
+     - +374.8 ps, 0
+     - ``gen_stage[1].u_data_stage/state_o[33]$_DFFE_PP_/Q`` to ``gen_stage[2].u_data_stage/state_o[17]$_DFFE_PP_/D``
+     - ``gen_stage[1].u_data_stage/state_o[33]$_DFFE_PP_/Q`` to ``gen_stage[2].u_data_stage/state_o[17]$_DFFE_PP_/D``
+     - 755
+   * - ``aes_side_arb``
+     - ``311f5bb``
+     - 117
+     - 0
+     - −80.4 ps, 402
+     - no path
+     - ``trk_side_tag_i[12]`` to ``arb_aes_side_tag_o[12]``
+     - none
+     - 20
+   * - ``ghash``
+     - ``311f5bb``
+     - 5,097
+     - 0
+     - −268.1 ps, 1
+     - +1,748.6 ps, 0
+     - ``trk_ghash_valid_i`` to ``ghash_side_ready_o``
+     - ``grant_running_q$_DFF_PN0_/QN`` to ``product_q[105]$_DFFE_PP_/D``
+     - 110
+   * - ``mde``
+     - ``9f01a21``
+     - 25,744
+     - 16
+     - −483.8 ps, 16
+     - −483.8 ps, 12
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - 465
+
+Outside the tracker and the metadata engine, every failing endpoint of the small build starts or ends at a port, where the budgets give half the cycle to each side of a unit-to-unit path. A path from an input straight to an output (``port to port`` in the report) has no time left, so its negative slack is the delay through the unit itself. The tracker's worst such path runs from the page-key cache's answer to the tracker's issue-bank read entry (1,474.7 ps through the tracker alone), which the page-key cache uses as its issue-bank read address, the endpoint of the whole small build's worst path. Paths between registers fail only in the tracker (−98.8 ps at 4 endpoints, inside the entries' control) and in the metadata engine (−483.8 ps at 12 endpoints, from the tree-initialization state into the metadata cache's victim pointer, which fails at −313.2 ps in the whole small build). The AES pipeline and the masked derivation unit meet 2222 ps alone.
+
+Large build
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Commit
+     - Area (µm²)
+     - Macros
+     - Worst slack, failing endpoints
+     - Register to register
+     - Worst path after repair
+     - Worst register-to-register path
+     - Yosys (s)
+   * - ``axi_front``
+     - ``0a879d2``
+     - 2,770
+     - 0
+     - −311.1 ps, 2
+     - +1,021.8 ps, 0
+     - ``trk_fe_rbeat_i[537]`` to ``fe_trk_rbeat_ready_o``
+     - ``u_wdata.u_run_queue.rd_ptr_q[0]$_DFFE_PN0P_/QN`` to ``u_wdata.fe_trk_wbeat_o[88]$_DFFE_PP_/D``
+     - 266
+   * - ``region_lookup``
+     - ``046ec45``
+     - 1,410
+     - 0
+     - +285.4 ps, 0
+     - +1,514.7 ps, 0
+     - ``fe_lkp_req_i[56]`` to ``group_attr_s1_q[19]$_DFF_P_/D``
+     - ``group_hit_s1_q[0]$_DFF_P_/Q`` to ``req_s2_q[0]$_DFFE_PP_/D``
+     - 246
+   * - ``regfile``
+     - ``0a879d2``
+     - 4,606
+     - 0
+     - −108.8 ps, 2
+     - +1,072.2 ps, 0
+     - ``rng_regs_status_i[5]`` to ``regs_rng_alarm_clear_o``
+     - ``u_counters.count_q[64]$_DFFE_PN0P_/QN`` to ``u_counters.count_q[95]$_DFFE_PN0P_/D``
+     - 267
+   * - ``tracker``
+     - ``311f5bb``
+     - 48,493
+     - 45
+     - −2,529.0 ps, 5000+
+     - −1,877.1 ps, 934
+     - ``side_trk_tag_i[1]`` to ``u_rbeat_stream.line_side_q[6]$_DFFE_PP_/D``
+     - ``u_entries.ctl_q[46]$_DFFE_PN0P_/QN`` to ``u_rbeat_stream.line_side_q[6]$_DFFE_PP_/D``
+     - 2730
+   * - ``mem_port``
+     - ``0a879d2``
+     - 1,280
+     - 0
+     - −276.3 ps, 2
+     - +1,554.7 ps, 0
+     - ``mde_mem_req_i[0]`` to ``mem_trk_req_ready_o``
+     - ``u_order_queue.rd_ptr_q[1]$_DFFE_PN0P_/QN`` to ``u_w_queue.slot_q[535]$_DFFE_PP_/D``
+     - 112
+   * - ``keystore``
+     - ``3b6ad22``
+     - 3,250
+     - 90
+     - −643.2 ps, 133
+     - −643.2 ps, 131
+     - ``load_slot_q[4]$_DFFE_PN0P_/QN`` to ``u_shares.dirty_q[60]$_DFF_PN1_/D``
+     - ``load_slot_q[4]$_DFFE_PN0P_/QN`` to ``u_shares.dirty_q[60]$_DFF_PN1_/D``
+     - 102
+   * - ``mdu``
+     - ``3b6ad22``
+     - 3,767
+     - 0
+     - +609.6 ps, 0
+     - +1,153.8 ps, 0
+     - ``ks_mdu_req_valid_i`` to ``state_q[558]$_DFFE_PN0P_/D``
+     - ``feed_index_q[0]$_DFFE_PN0P_/QN`` to ``u_sbox.u_norm_mul.term_q[23]$_DFFE_PP_/D``
+     - 129
+   * - ``rng``
+     - ``3b6ad22``
+     - 1,151
+     - 0
+     - −216.0 ps, 1
+     - +720.7 ps, 0
+     - ``mdu_rng_take_i`` to ``rng_kst_valid_o``
+     - ``u_health.rct_count_q[0]$_DFFE_PN0P_/QN`` to ``u_pool.crc_q[139]$_DFFE_PN0P_/D``
+     - 91
+   * - ``pkc``
+     - ``883b2f4``
+     - 32,628
+     - 18
+     - −1,910.0 ps, 5000+
+     - −871.1 ps, 5000+
+     - ``entry_tag_q[17142]$_DFFE_PP_/Q`` to ``pkc_cnt_key_miss_o``
+     - ``entry_tag_q[17142]$_DFFE_PP_/Q`` to ``seq_q[8]$_DFFE_PN0P_/D``
+     - 2143
+   * - ``aes_side_arb``
+     - ``3b6ad22``
+     - 117
+     - 0
+     - −80.4 ps, 402
+     - no path
+     - ``trk_side_tag_i[12]`` to ``arb_aes_side_tag_o[12]``
+     - none
+     - 71
+   * - ``mde``
+     - ``f8ca7b2``
+     - 45,186
+     - 32
+     - −1,188.1 ps, 279
+     - −1,188.1 ps, 275
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - 1099
+
+The tracker of the large build fails between registers as well, by −1,877.1 ps at 934 endpoints, from the entries' control into the read-beat stream's side-lane line and back into the entries' control. Its worst port group runs from the side-lane tag input into the entries' control (−2,522.1 ps at 323 endpoints), the group that fails worst in the whole large build, where the side-lane tag comes from the last AES stage's register.
+
+The page-key cache of the large build fails between registers at more than 5,000 endpoints (−871.1 ps), almost all of them from the entries' pin attachment into the entry tags (4,441 of the listed endpoints) and from the entry tags into the derivation pick and the replacement hand (``derive_q``, ``derive_entry_q``, ``other_hand_q``, ``seq_q``). Its worst path runs from the entry tags to the key-miss count output (−1,910.0 ps). The metadata engine of the large build fails at 275 endpoints between registers (−1,188.1 ps), from the tree-initialization state into the metadata cache's victim pointer, fill state and held lines, and the key store fails at 131 (−643.2 ps), from the LOAD slot register into the share RAMs' dirty bits.
+
+Units of the large build that have no row were not run by the end of this session or did not finish, and no figure is given for them.
+
+Metadata cache area
+-------------------
+
+With the rule for two-port arrays of exactly 4,096 bits, the sixteen 64 x 64 slices of the small build's metadata cache are sixteen ``fakeregfile_64x64`` macros (3,669 µm² of macros). In ``make synth-unit UNIT=mde BUILD=small`` on ``9f01a21``, the metadata cache takes 8,111 µm² of standard cells (60,257 cells), and the metadata engine without it 17,633 µm². In the last ``make synth-small``, on the tree before the rule, the metadata cache took 34.3% of 165,883 µm², about 56,900 µm². The large build's slices are 256 words deep and were macros before. The other areas of the tables are not affected by the rule, because no other array of the two builds holds exactly 4,096 bits in 32 words or more. The re-encryption job's tag buffer (512 x 8) stays in flops.
+
+Yosys run time
+--------------
+
+Yosys took 150 minutes of the last ``make synth-large`` run. On units of the small build most of the time goes into ABC. In ``make synth-unit UNIT=tracker BUILD=small``, ABC took 139 s of Yosys's 192 s of CPU time and ``opt_expr`` 54 s. The tracker's ABC input, replayed in ``yosys-abc`` with a timer after each step of the ``abc`` pass's delay script, spent 99 s in ``&dch -f``, 42 s in ``dnsize``, 20 s in ``&nf`` and 16 s in ``dc2``, of 185 s. The large build's tracker hands ABC a netlist about 2.2 times as large (42 MB of BLIF against 19 MB), and the ``abc`` pass took 762 s of it against 139 s, two thirds of the 45 minutes that ``make synth-unit UNIT=tracker BUILD=large`` spent in Yosys. ABC's time grows faster than the netlist, so it is the large flattened units that make the whole large build slow.
+
+Three cuts were measured on the tracker of the small build, and none of them is free, so the script is unchanged:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Time
+     - Result
+   * - ABC's delay script without ``&dch``
+     - 78 s of ABC instead of 185 s
+     - mapped area 3.2% larger (16,352 against 15,838 µm² in ABC's estimate) and 37 ps slower (2,256 against 2,220 ps)
+   * - ``&dch -f -C 100`` instead of ``&dch -f``
+     - no shorter (``&dch`` 107 s against 99 s)
+     - area and delay within 0.3%
+   * - the tracker's entries, XTS path, re-encryption job, landing and allocation kept as modules instead of flattened
+     - ABC 74 s instead of 139 s, Yosys 134 s instead of 192 s of CPU time
+     - same area (26,075 against 26,034 µm²), but the worst register-to-register slack falls from −98.8 ps at 4 endpoints to −339.7 ps at 263 endpoints, because ABC can no longer restructure paths across those boundaries
+
+The ABC replays were timed in wall-clock seconds while the machine was loaded, so differences of less than about 10% are not significant. Arrays that are built as multiplexer trees rather than memories were not examined, and the split of the large build's time between passes was not measured beyond the tracker's run in the table above.
