@@ -291,10 +291,12 @@ module cie_formal_line_props
 
 endmodule
 
+// In simulation a line may wait for its key as long as the specification's
+// longest key wait, with no tracker step in between.
 `ifndef FORMAL
 bind cie_tracker cie_formal_line_props #(
-    .PROGRESS_BOUND(16384),
-    .QUIET_BOUND   (4096)
+    .PROGRESS_BOUND(cie_pkc_pkg::KEY_WAIT_BOUND),
+    .QUIET_BOUND   (cie_pkc_pkg::KEY_WAIT_BOUND)
 ) u_formal_line_props (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),

@@ -48,6 +48,17 @@ package cie_pkc_pkg;
   localparam int unsigned CHAIN_RUN = 3;
   localparam int unsigned UPPER_LEVEL = 2;
 
+  // longest wait for a key, as the specification computes it
+  localparam int unsigned DERIVE2_CYCLES = 510;
+  localparam int unsigned DERIVE4_CYCLES = 958;
+  localparam int unsigned DERIVE_ALLOWANCE = 64;
+  localparam int unsigned WAIT_KEYS_ASKED = TRACKERS + WALK_SLOTS * (TREE_LEVELS + 1) + EVB_ENTRIES;
+  localparam int unsigned WAIT_KEYS = (PKC_ENTRIES < WAIT_KEYS_ASKED) ? PKC_ENTRIES : WAIT_KEYS_ASKED;
+  localparam int unsigned WAIT_JOBS = WAIT_KEYS + CHAIN_RUN * WAIT_KEYS;
+  localparam int unsigned WAIT_PAIRS = (KEY_IDS < TRACKERS) ? KEY_IDS : TRACKERS;
+  localparam int unsigned KEY_WAIT_BOUND = WAIT_JOBS * (DERIVE2_CYCLES + DERIVE_ALLOWANCE)
+      + WAIT_PAIRS * (DERIVE4_CYCLES - DERIVE2_CYCLES) + WAITERS;
+
   // lookup into the cache from any client, a prefetch without a waiter
   typedef struct packed {
     waiter_idx_t waiter;
