@@ -583,4 +583,101 @@ module cie_scoreboard
     epochs_given_q++;
   endfunction
 
+  // Line trace
+
+  // Print every handshake that touches one line, named with +TRACE_LINE=<line address in hex>,
+  // for reading a failure cycle by cycle. W beats of the LLC port carry no ID, so a write is
+  // shown with its strobes beat by beat in AW order.
+  /* verilator lint_off PROCASSINIT */
+  bit trace_on = 1'b0;
+  line_addr_t trace_line = '0;
+  /* verilator lint_on PROCASSINIT */
+  axi_id_t trace_w_ids[$];
+  bit trace_w_hits[$];
+  int unsigned trace_llc_ids[int unsigned];
+  bit trace_mem_ids[int unsigned];
+
+  initial begin
+    automatic longint unsigned value;
+    if ($value$plusargs("TRACE_LINE=%h", value)) begin
+      trace_on   = 1'b1;
+      trace_line = line_addr_t'(value >> 6);
+    end
+  end
+
+  function automatic bit trace_burst_hits(addr_t address, logic [7:0] len, logic [2:0] size,
+                                          logic [1:0] burst);
+    longint unsigned bytes = (longint'(len) + 1) << size;
+    longint unsigned low = longint'(address);
+    longint unsigned line_low = longint'(trace_line) << 6;
+    if (burst == AXI_BURST_WRAP) low = low & ~(bytes - 1);
+    return line_low < low + bytes && line_low + 64 > low;
+  endfunction
+
+  wire trace_aw_hit = trace_on && trace_burst_hits(
+      llc_ime_awaddr_i, llc_ime_awlen_i, llc_ime_awsize_i, llc_ime_awburst_i
+  );
+  wire trace_ar_hit = trace_on && trace_burst_hits(
+      llc_ime_araddr_i, llc_ime_arlen_i, llc_ime_arsize_i, llc_ime_arburst_i
+  );
+
+  function automatic longint unsigned trace_cycle();
+    return cie_tb_pkg::now_cycle();
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (trace_on && rst_ni) begin
+      if (llc_aw_fire) begin
+        trace_w_ids.push_back(llc_ime_awid_i);
+        trace_w_hits.push_back(trace_aw_hit);
+        if (trace_aw_hit) begin
+          trace_llc_ids[int'(llc_ime_awid_i)]++;
+          $display("trace cycle %0d: LLC AW id=0x%02h addr=0x%010h len=%0d size=%0d burst=%0d",
+                   trace_cycle(), llc_ime_awid_i, llc_ime_awaddr_i, llc_ime_awlen_i,
+                   llc_ime_awsize_i, llc_ime_awburst_i);
+        end
+      end
+      if (llc_ar_fire && trace_ar_hit) begin
+        trace_llc_ids[int'(llc_ime_arid_i)]++;
+        $display("trace cycle %0d: LLC AR id=0x%02h addr=0x%010h len=%0d size=%0d burst=%0d",
+                 trace_cycle(), llc_ime_arid_i, llc_ime_araddr_i, llc_ime_arlen_i,
+                 llc_ime_arsize_i, llc_ime_arburst_i);
+      end
+      if (llc_w_fire && trace_w_ids.size() > 0) begin
+        if (trace_w_hits[0]) begin
+          $display("trace cycle %0d: LLC W  id=0x%02h strb=%h last=%0d", trace_cycle(),
+                   trace_w_ids[0], llc_ime_wstrb_i, llc_ime_wlast_i);
+        end
+        if (llc_ime_wlast_i) begin
+          void'(trace_w_ids.pop_front());
+          void'(trace_w_hits.pop_front());
+        end
+      end
+      if (llc_b_fire && trace_llc_ids.exists(int'(ime_llc_bid_o))) begin
+        $display("trace cycle %0d: LLC B  id=0x%02h resp=%0d", trace_cycle(), ime_llc_bid_o,
+                 ime_llc_bresp_o);
+      end
+      if (llc_r_fire && ime_llc_rlast_o && trace_llc_ids.exists(int'(ime_llc_rid_o))) begin
+        $display("trace cycle %0d: LLC R  id=0x%02h resp=%0d last", trace_cycle(), ime_llc_rid_o,
+                 ime_llc_rresp_o);
+      end
+      if (mem_aw_fire && line_addr_t'(ime_mem_awaddr_o >> 6) == trace_line) begin
+        trace_mem_ids[int'(ime_mem_awid_o)] = 1'b1;
+        $display("trace cycle %0d: memory AW id=0x%02h", trace_cycle(), ime_mem_awid_o);
+      end
+      if (mem_ar_fire && line_addr_t'(ime_mem_araddr_o >> 6) == trace_line) begin
+        trace_mem_ids[int'(ime_mem_arid_o)] = 1'b1;
+        $display("trace cycle %0d: memory AR id=0x%02h", trace_cycle(), ime_mem_arid_o);
+      end
+      if (mem_b_fire && trace_mem_ids.exists(int'(mem_ime_bid_i))) begin
+        $display("trace cycle %0d: memory B  id=0x%02h resp=%0d", trace_cycle(), mem_ime_bid_i,
+                 mem_ime_bresp_i);
+      end
+      if (apb_fire && apb_ime_pwrite_i) begin
+        $display("trace cycle %0d: APB write 0x%03h = 0x%08h", trace_cycle(), apb_ime_paddr_i,
+                 apb_ime_pwdata_i);
+      end
+    end
+  end
+
 endmodule
