@@ -10,6 +10,7 @@ module cie_trk_tb;
   localparam int unsigned WAIT_LIMIT = 5000;
   localparam key_id_t KEY_TIMEOUT = key_id_t'(KEY_IDS - 1);
   localparam key_id_t KEY_NORMAL = key_id_t'(1);
+  localparam key_id_t KEY_XTS = key_id_t'(2);
 
   // read latency offsets of the top level outside the tracker: one memory
   // port register and two front-end stages
@@ -384,6 +385,9 @@ module cie_trk_tb;
     tag = swap_tag(tag_top);
   endtask
 
+  // policy of the traffic sent, counter mode unless a test sends XTS lines
+  policy_e traffic_policy;
+
   // page-key cache model: one entry per lookup, answered after a fixed delay
   key256_t pkc_key[PKC_ENTRIES];
   ctr_data_key_t pkc_ctr[PKC_ENTRIES];
@@ -406,7 +410,8 @@ module cie_trk_tb;
         key256_t key;
         int ok;
         pkc_lookups++;
-        check(trk_pkc_lookup.ctr == 1'b1, "page-key lookup without the counter-mode flag");
+        check(trk_pkc_lookup.ctr == (traffic_policy == POLICY_CTR),
+              "page-key lookup with the wrong counter-mode flag");
         key = session_key(trk_pkc_lookup.key_id, trk_pkc_lookup.page, trk_pkc_lookup.major);
         ok  = cie_trk_ref_powers(key, powers);
         check(ok == 1, "reference powers failed");
@@ -706,14 +711,14 @@ module cie_trk_tb;
       if (trk_cnt_read_valid) begin
         read_events++;
         error_events += int'(trk_cnt_read.error);
-        check(trk_cnt_read.policy == POLICY_CTR && trk_cnt_read.attributed,
-              "read event without counter-mode attribution");
+        check(trk_cnt_read.policy == traffic_policy && trk_cnt_read.attributed,
+              "read event without the policy of the traffic");
       end
       if (trk_cnt_write_valid) begin
         write_events++;
         error_events += int'(trk_cnt_write.error);
-        check(trk_cnt_write.policy == POLICY_CTR && trk_cnt_write.attributed,
-              "write event without counter-mode attribution");
+        check(trk_cnt_write.policy == traffic_policy && trk_cnt_write.attributed,
+              "write event without the policy of the traffic");
       end
     end
   end
@@ -724,6 +729,27 @@ module cie_trk_tb;
   task automatic issue(input line_addr_t line, input bit write, input axi_id_t id,
                        input key_id_t key_id, input line_t data, input strb_t [BEATS-1:0] strb);
     trk_idx_t idx;
+    issue_run(line, write, id, key_id, data, strb, POLICY_CTR, whole_line_desc(), idx);
+  endtask
+
+  function automatic run_desc_t whole_line_desc();
+    return
+    '{
+        offset: '0,
+        wrap_mask: '0,
+        size: 3'(BEAT_SIZE),
+        beats_m1: LINE_OFFSET_W'(BEATS - 1),
+        burst_first: 1'b1,
+        burst_last: 1'b1,
+        burst_error: 1'b0
+    }
+    ;
+  endfunction
+
+  // send one run of a burst under a policy and return its entry
+  task automatic issue_run(input line_addr_t line, input bit write, input axi_id_t id,
+                           input key_id_t key_id, input line_t data, input strb_t [BEATS-1:0] strb,
+                           input policy_e policy, input run_desc_t desc, output trk_idx_t idx);
     issue_lock.get(1);
     while (!trk_fe_alloc_ready) begin
       @(posedge clk);
@@ -734,22 +760,8 @@ module cie_trk_tb;
     fe_trk_alloc_valid <= 1'b0;
     repeat (LOOKUP_STAGES - 1) @(posedge clk);
     lkp_trk_req_valid <= 1'b1;
-    lkp_trk_req.req <= '{
-        line_addr: line,
-        write: write,
-        id: id,
-        idx: idx,
-        desc: '{
-            offset: '0,
-            wrap_mask: '0,
-            size: 3'(BEAT_SIZE),
-            beats_m1: LINE_OFFSET_W'(BEATS - 1),
-            burst_first: 1'b1,
-            burst_last: 1'b1,
-            burst_error: 1'b0
-        }
-    };
-    lkp_trk_req.attr <= '{policy: POLICY_CTR, key_id: key_id, access_fault: 1'b0};
+    lkp_trk_req.req   <= '{line_addr: line, write: write, id: id, idx: idx, desc: desc};
+    lkp_trk_req.attr  <= '{policy: policy, key_id: key_id, access_fault: 1'b0};
     @(posedge clk);
     lkp_trk_req_valid <= 1'b0;
     if (write) begin
@@ -1182,6 +1194,145 @@ module cie_trk_tb;
     join
     check(!error, "a write zeroized after its increment did not complete");
     check_stored(line, KEY_NORMAL);
+    end_test();
+  endtask
+
+  // entries that wrote each line, in the order of their memory requests
+  trk_idx_t line_writers[line_addr_t][$];
+
+  always @(posedge clk) begin
+    if (rst_n && trk_mem_req_valid && mem_trk_req_ready && trk_mem_req.write) begin
+      line_writers[trk_mem_req.line_addr].push_back(trk_idx_t'(trk_mem_req.id[MEM_ID_INDEX_W-1:0]));
+    end
+  end
+
+  // one run of a 4-beat WRAP burst of 32-byte beats
+  function automatic run_desc_t wrap_desc(int unsigned offset, int unsigned beats, bit first,
+                                          bit last);
+    return
+    '{
+        offset: LINE_OFFSET_W'(offset),
+        wrap_mask: '0,
+        size: 3'd5,
+        beats_m1: LINE_OFFSET_W'(beats - 1),
+        burst_first: first,
+        burst_last: last,
+        burst_error: 1'b0
+    }
+    ;
+  endfunction
+
+  // strobes of the bytes from low up to high in a line
+  function automatic strb_t [BEATS-1:0] byte_strobes(int unsigned low, int unsigned high);
+    strb_t [BEATS-1:0] strb;
+    for (int unsigned b = 0; b < LINE_BYTES; b++) begin
+      strb[b/STRB_W][b%STRB_W] = (b >= low) && (b <= high);
+    end
+    return strb;
+  endfunction
+
+  // Send a WRAP write of four 32-byte beats that starts at byte 32 of a line,
+  // so that its first and last runs share that line, then a whole-line write
+  // to the same line under another ID. Return the entries of the three runs
+  // on the shared line in acceptance order.
+  task automatic issue_wrap_pair(input line_addr_t line, input axi_id_t wrap_id,
+                                 input axi_id_t whole_id, output trk_idx_t entries[3]);
+    trk_idx_t other;
+    issue_run(line, 1'b1, wrap_id, KEY_XTS, random_line(), byte_strobes(32, 63), POLICY_XTS,
+              wrap_desc(32, 1, 1'b1, 1'b0), entries[0]);
+    issue_run(line - 1'b1, 1'b1, wrap_id, KEY_XTS, random_line(), all_strobes(), POLICY_XTS,
+              wrap_desc(0, 2, 1'b0, 1'b0), other);
+    issue_run(line, 1'b1, wrap_id, KEY_XTS, random_line(), byte_strobes(0, 31), POLICY_XTS,
+              wrap_desc(0, 1, 1'b0, 1'b1), entries[1]);
+    issue_run(line, 1'b1, whole_id, KEY_XTS, random_line(), all_strobes(), POLICY_XTS,
+              whole_line_desc(), entries[2]);
+  endtask
+
+  // wait for the write completions of one ID and return their errors
+  task automatic wait_blines(input axi_id_t id, input int unsigned count, output bit errors[$]);
+    int unsigned waited;
+    waited = 0;
+    errors.delete();
+    while (!blines.exists(
+        id
+    ) || blines[id].size() < count) begin
+      @(posedge clk);
+      waited++;
+      if (waited > WAIT_LIMIT) begin
+        check(1'b0, $sformatf("ID %h got no write completion", id));
+        return;
+      end
+    end
+    for (int unsigned n = 0; n < count; n++) begin
+      trk_bline_t completion;
+      completion = blines[id].pop_front();
+      errors.push_back(completion.error);
+    end
+  endtask
+
+  // An XTS WRAP write whose first and last runs share a line, followed by a
+  // whole-line write to that line, writes memory in acceptance order. A
+  // zeroize taken as the first run writes memory drops the last run, whose
+  // encryption waits for the first run's B, and so must drop the younger
+  // whole-line write as well.
+  task automatic test_xts_wrap_line_order();
+    trk_idx_t entries[3];
+    bit wrap_errors[$];
+    bit whole_errors[$];
+    line_addr_t line;
+    begin_test("xts_wrap_line_order");
+    traffic_policy = POLICY_XTS;
+
+    $display("[trk] three writes on one line, in order");
+    line = line_addr_t'(34'h7003);
+    issue_wrap_pair(line, axi_id_t'(8'h38), axi_id_t'(8'h10), entries);
+    wait_blines(axi_id_t'(8'h38), 3, wrap_errors);
+    wait_blines(axi_id_t'(8'h10), 1, whole_errors);
+    check(
+        wrap_errors.size() == 3 && wrap_errors[0] == 1'b0 && wrap_errors[1] == 1'b0 &&
+          wrap_errors[2] == 1'b0,
+        "the WRAP write was answered SLVERR");
+    check(whole_errors.size() == 1 && !whole_errors[0], "the whole-line write was answered SLVERR");
+    check(line_writers.exists(line) && line_writers[line].size() == 3, $sformatf(
+          "line %h was not written three times", line));
+    if (line_writers.exists(line) && line_writers[line].size() == 3) begin
+      for (int unsigned n = 0; n < 3; n++) begin
+        check(line_writers[line][n] == entries[n], $sformatf(
+              "write %0d of line %h came from entry %0d, expected entry %0d",
+              n,
+              line,
+              line_writers[line][n],
+              entries[n]
+              ));
+      end
+    end
+
+    $display("[trk] the same writes, zeroized as the first run writes memory");
+    line = line_addr_t'(34'h7013);
+    fork
+      issue_wrap_pair(line, axi_id_t'(8'h39), axi_id_t'(8'h11), entries);
+      begin
+        while (!line_writers.exists(
+            line
+        )) begin
+          @(posedge clk);
+        end
+        zeroize_valid <= 1'b1;
+        zeroize_slot  <= slot_t'(KEY_XTS);
+        @(posedge clk);
+        zeroize_valid <= 1'b0;
+      end
+    join
+    wait_blines(axi_id_t'(8'h39), 3, wrap_errors);
+    wait_blines(axi_id_t'(8'h11), 1, whole_errors);
+    check(wrap_errors.size() == 3 && !wrap_errors[0] && wrap_errors[2],
+          "the zeroize did not keep the first run and drop the last one");
+    check(whole_errors.size() == 1 && whole_errors[0],
+          "the whole-line write behind the dropped run was not dropped");
+    check(line_writers[line].size() == 1 && line_writers[line][0] == entries[0], $sformatf(
+          "line %h was written by other than the first run", line));
+    drain();
+    traffic_policy = POLICY_CTR;
     end_test();
   endtask
 
@@ -1959,6 +2110,7 @@ module cie_trk_tb;
     fe_trk_wbeat = '0;
     zeroize_valid = 1'b0;
     zeroize_slot = '0;
+    traffic_policy = POLICY_CTR;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1974,6 +2126,7 @@ module cie_trk_tb;
     test_refusals();
     test_concurrent();
     test_zeroize();
+    test_xts_wrap_line_order();
     test_random();
     test_latency();
     test_overflow_page();

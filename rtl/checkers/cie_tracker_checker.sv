@@ -326,6 +326,40 @@ module cie_tracker_checker
     end
   end
 
+  // Writes on one line take their point of no return in acceptance order:
+  // the start of an XTS encryption, a counter-mode increment or a memory write.
+  trk_vec_t write_start;
+  trk_vec_t write_started_q;
+  logic write_order_bad;
+
+  assign write_start = (enc_grant & write_q & xts_q) | incr_grant |
+                       (mem_grant_write ? (mem_grant & write_q) : '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_started_q <= '0;
+    end else begin
+      write_started_q <= write_started_q | write_start;
+      if (reserve) begin
+        write_started_q[trk_fe_alloc_idx_o] <= 1'b0;
+      end
+    end
+  end
+
+  // check every older live write on the line of a starting write
+  always_comb begin
+    write_order_bad = 1'b0;
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      for (int unsigned j = 0; j < TRACKERS; j++) begin
+        if (inserted_q[i] && inserted_q[j] && write_q[i] && write_q[j] && !no_mem_q[i] &&
+            !no_mem_q[j] && !entry_no_mem[i] && (seq_q[i] < seq_q[j]) &&
+            (line_q[i] == line_q[j]) && write_start[j] && !write_started_q[i] && !write_start[i]) begin
+          write_order_bad = 1'b1;
+        end
+      end
+    end
+  end
+
   // responses and progress
   always_comb begin
     resp_twice = 1'b0;
@@ -406,6 +440,9 @@ module cie_tracker_checker
 
   a_line_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !line_order_bad);
+
+  a_line_write_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !write_order_bad);
 
   a_raw_decrypted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !raw_released);

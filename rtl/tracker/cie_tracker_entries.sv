@@ -138,6 +138,9 @@ module cie_tracker_entries
   trk_vec_t pred_started;
   trk_vec_t pred_released;
   trk_vec_t pred_answered;
+  trk_vec_t enc_started_vec;
+  trk_vec_t pred_enc_started;
+  trk_vec_t enc_in_order;
   trk_vec_t answered_vec;
   trk_vec_t mem_eligible;
 
@@ -221,6 +224,7 @@ module cie_tracker_entries
       started_vec[i] = ctl_q[i].started;
       released_vec[i] = ctl_q[i].released;
       answered_vec[i] = ctl_q[i].ctr_answered;
+      enc_started_vec[i] = ctl_q[i].enc_started;
     end
   end
 
@@ -242,9 +246,22 @@ module cie_tracker_entries
   // look up the line predecessor of every entry
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      pred_started[i]  = started_vec[info_q[i].line_pred];
+      pred_started[i] = started_vec[info_q[i].line_pred];
       pred_released[i] = released_vec[info_q[i].line_pred];
       pred_answered[i] = answered_vec[info_q[i].line_pred];
+      pred_enc_started[i] = enc_started_vec[info_q[i].line_pred];
+    end
+  end
+
+  // An XTS write starts its encryption only behind every older write on its
+  // line, because a zeroize keeps a write whose encryption has started and
+  // drops one that has not. A write ahead must have started its encryption,
+  // and a read ahead must have started its fetch, which it does only once
+  // the older writes are done.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      enc_in_order[i] = !ctl_q[i].line_pred_valid ||
+                        (ctl_q[i].line_pred_read ? pred_started[i] : pred_enc_started[i]);
     end
   end
 
@@ -329,7 +346,7 @@ module cie_tracker_entries
       enc_cand_o[i] = late_cand[i] ||
                       (ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].xts && ctl_q[i].write &&
                        !ctl_q[i].enc_started && ctl_q[i].wdata_done && ctl_q[i].tweak_done &&
-                       (!ctl_q[i].partial || ctl_q[i].rmw_done)) ||
+                       (!ctl_q[i].partial || ctl_q[i].rmw_done) && enc_in_order[i]) ||
                       (ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].ctr && ctl_q[i].key_ready &&
                        !ctl_q[i].ks_issued &&
                        (!ctl_q[i].write || (ctl_q[i].wdata_done && ctl_q[i].partial &&
