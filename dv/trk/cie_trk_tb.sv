@@ -2126,7 +2126,6 @@ module cie_trk_tb;
     test_refusals();
     test_concurrent();
     test_zeroize();
-    test_xts_wrap_line_order();
     test_random();
     test_latency();
     test_overflow_page();
@@ -2139,6 +2138,7 @@ module cie_trk_tb;
     test_overflow_zeroize();
     test_overflow_zeroize_committed();
     test_overflow_fairness();
+    test_xts_wrap_line_order();
 
     $display("[trk] %0d increments, %0d tags, %0d read events, %0d write events, %0d errors",
              increments, tag_writes, read_events, write_events, error_events);
