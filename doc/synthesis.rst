@@ -265,7 +265,7 @@ The large build still fails after the repair on two groups. The key store's shar
 Unit results
 ============
 
-The tables below come from ``make synth-unit UNIT=<unit> BUILD=<build>`` on this branch, one or two runs at a time on a machine shared with other jobs (a load of about 20 on 8 cores), so the Yosys times are wall-clock times under that load. The commit column names the tree each unit was run on. Commits after ``9f01a21`` changed only the scripts under ``syn/`` and this document, and the tracker of the small build was run on ``6fca632`` with the RAM wrapper rule of ``9f01a21`` already in place, which maps no tracker array differently. The path columns give the worst endpoint after repair, start and end, and the worst endpoint between registers and macros. Names of the form ``name$_DFF…_/D`` are flops of the netlist named after the register they hold, and names without a slash are ports of the unit. The 25 worst endpoints of each kind are in each unit's ``report.txt``.
+The tables below come from ``make synth-unit UNIT=<unit> BUILD=<build>`` on this branch, one or two runs at a time on a machine shared with other jobs (a load of about 20 on 8 cores), so the Yosys times are wall-clock times under that load. The commit column names the tree each unit was run on. Commits after ``9f01a21`` changed only the scripts under ``syn/`` and this document, so every unit was synthesized from the same RTL. A second run of the small build's tracker, on ``0510bf5``, gave the same area, slack and endpoint counts as the first. The path columns give the worst endpoint after repair, start and end, and the worst endpoint between registers and macros. Names of the form ``name$_DFF…_/D`` are flops of the netlist named after the register they hold, and names without a slash are ports of the unit. The 25 worst endpoints of each kind are in each unit's ``report.txt``.
 
 Small build
 -----------
@@ -310,14 +310,14 @@ Small build
      - ``u_counters.count_q[32]$_DFFE_PN0P_/QN`` to ``u_counters.count_q[63]$_DFFE_PN0P_/D``
      - 36
    * - ``tracker``
-     - ``6fca632``
+     - ``0510bf5``
      - 26,034
      - 13
      - −1,474.7 ps, 2526
      - −98.8 ps, 4
      - ``pkc_trk_answer_i[8]`` to ``trk_pkc_issue_rd_entry_o[0]``
      - ``u_entries.ctl_q[95]$_DFFE_PN0P_/QN`` to ``u_entries.ctl_q[1128]$_DFFE_PN0P_/D``
-     - 608
+     - 384
    * - ``mem_port``
      - ``311f5bb``
      - 889
@@ -507,6 +507,15 @@ Large build
      - ``trk_side_tag_i[12]`` to ``arb_aes_side_tag_o[12]``
      - none
      - 71
+   * - ``ghash``
+     - ``3b6ad22``
+     - 20,175
+     - 0
+     - −324.8 ps, 1
+     - +1,753.8 ps, 0
+     - ``trk_ghash_valid_i`` to ``ghash_side_ready_o``
+     - ``grant_running_q$_DFF_PN0_/QN`` to ``product_q[29]$_DFFE_PP_/D``
+     - 443
    * - ``mde``
      - ``f8ca7b2``
      - 45,186
@@ -531,7 +540,7 @@ With the rule for two-port arrays of exactly 4,096 bits, the sixteen 64 x 64 sli
 Yosys run time
 --------------
 
-Yosys took 150 minutes of the last ``make synth-large`` run. On units of the small build most of the time goes into ABC. In ``make synth-unit UNIT=tracker BUILD=small``, ABC took 139 s of Yosys's 192 s of CPU time and ``opt_expr`` 54 s. The tracker's ABC input, replayed in ``yosys-abc`` with a timer after each step of the ``abc`` pass's delay script, spent 99 s in ``&dch -f``, 42 s in ``dnsize``, 20 s in ``&nf`` and 16 s in ``dc2``, of 185 s. The large build's tracker hands ABC a netlist about 2.2 times as large (42 MB of BLIF against 19 MB), and the ``abc`` pass took 762 s of it against 139 s, two thirds of the 45 minutes that ``make synth-unit UNIT=tracker BUILD=large`` spent in Yosys. ABC's time grows faster than the netlist, so it is the large flattened units that make the whole large build slow.
+Yosys took 150 minutes of the last ``make synth-large`` run. On units of the small build most of the time goes into ABC. In ``make synth-unit UNIT=tracker BUILD=small``, Yosys's own accounting gives the ``abc`` pass 42% of the run (139 s) and ``opt_expr`` 16% (54 s). The tracker's ABC input, replayed in ``yosys-abc`` with a timer after each step of the ``abc`` pass's delay script, spent 99 s in ``&dch -f``, 42 s in ``dnsize``, 20 s in ``&nf`` and 16 s in ``dc2``, of 185 s. The large build's tracker hands ABC a netlist about 2.2 times as large (42 MB of BLIF against 19 MB), and the ``abc`` pass took 762 s on it against 139 s, 67% of the time Yosys accounted in a run of 45 minutes wall-clock (``make synth-unit UNIT=tracker BUILD=large``). ABC's time grows faster than its netlist, so the large flattened units account for most of the whole large build's time.
 
 Three cuts were measured on the tracker of the small build, and none of them is free, so the script is unchanged:
 
@@ -548,7 +557,7 @@ Three cuts were measured on the tracker of the small build, and none of them is 
      - no shorter (``&dch`` 107 s against 99 s)
      - area and delay within 0.3%
    * - the tracker's entries, XTS path, re-encryption job, landing and allocation kept as modules instead of flattened
-     - ABC 74 s instead of 139 s, Yosys 134 s instead of 192 s of CPU time
+     - ABC 74 s instead of 139 s in Yosys's accounting, 134 s instead of 192 s of user CPU time in the Yosys process
      - same area (26,075 against 26,034 µm²), but the worst register-to-register slack falls from −98.8 ps at 4 endpoints to −339.7 ps at 263 endpoints, because ABC can no longer restructure paths across those boundaries
 
 The ABC replays were timed in wall-clock seconds while the machine was loaded, so differences of less than about 10% are not significant. Arrays that are built as multiplexer trees rather than memories were not examined, and the split of the large build's time between passes was not measured beyond the tracker's run in the table above.
