@@ -498,6 +498,15 @@ Large build
      - ``entry_tag_q[17142]$_DFFE_PP_/Q`` to ``pkc_cnt_key_miss_o``
      - ``entry_tag_q[17142]$_DFFE_PP_/Q`` to ``seq_q[8]$_DFFE_PN0P_/D``
      - 2143
+   * - ``aes``
+     - ``0510bf5``
+     - 87,596
+     - 0
+     - +347.9 ps, 0
+     - +347.9 ps, 0
+     - ``gen_stage[1].u_data_stage/state_o[354]$_DFFE_PP_/Q`` to ``gen_stage[2].u_data_stage/state_o[291]$_DFFE_PP_/D``
+     - ``gen_stage[1].u_data_stage/state_o[354]$_DFFE_PP_/Q`` to ``gen_stage[2].u_data_stage/state_o[291]$_DFFE_PP_/D``
+     - 1005
    * - ``aes_side_arb``
      - ``3b6ad22``
      - 117
@@ -530,7 +539,7 @@ The tracker of the large build fails between registers as well, by −1,877.1 ps
 
 The page-key cache of the large build fails between registers at more than 5,000 endpoints (−871.1 ps), almost all of them from the entries' pin attachment into the entry tags (4,441 of the listed endpoints) and from the entry tags into the derivation pick and the replacement hand (``derive_q``, ``derive_entry_q``, ``other_hand_q``, ``seq_q``). Its worst path runs from the entry tags to the key-miss count output (−1,910.0 ps). The metadata engine of the large build fails at 275 endpoints between registers (−1,188.1 ps), from the tree-initialization state into the metadata cache's victim pointer, fill state and held lines, and the key store fails at 131 (−643.2 ps), from the LOAD slot register into the share RAMs' dirty bits.
 
-Units of the large build that have no row were not run by the end of this session or did not finish, and no figure is given for them.
+The AES pipeline, the masked derivation unit and the region lookup meet 2222 ps alone on the large build as well. Every unit of both builds was run once to the end, so no unit is missing from either table.
 
 Metadata cache area
 -------------------
