@@ -112,6 +112,7 @@ include dv/regs/regs.mk
 include syn/aes_stage/aes_stage.mk
 include syn/synth.mk
 include dv/murphi/murphi.mk
+include dv/leakage/leakage.mk
 
 # reference model self-test and its cross-check against Python's cryptography package
 test-model:

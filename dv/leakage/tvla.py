@@ -1,0 +1,146 @@
+#!/usr/bin/env python3
+# Fixed-vs-random Welch t-test on toggle-count traces
+
+import argparse
+import sys
+from pathlib import Path
+
+import numpy as np
+from scipy import stats
+
+THRESHOLD = 4.5
+POINTS_SHOWN = 12
+
+
+def fail(message):
+    print(f"tvla: {message}")
+    sys.exit(1)
+
+
+def read_info(path):
+    if not path.is_file():
+        fail(f"{path} is missing")
+    info = {}
+    for line in path.read_text().splitlines():
+        fields = line.split()
+        if len(fields) != 2:
+            fail(f"{path}: cannot parse '{line}'")
+        info[fields[0]] = fields[1]
+    for name in ("mode", "traces", "samples", "fixed", "shares", "bits", "seconds"):
+        if name not in info:
+            fail(f"{path} has no {name} line")
+    return info
+
+
+def load(directory, mode, expected_traces):
+    info = read_info(directory / f"info_{mode}.txt")
+    traces = int(info["traces"])
+    samples = int(info["samples"])
+    if traces != expected_traces:
+        fail(f"{mode} run has {traces} traces, {expected_traces} required")
+
+    # check the sizes before reading, so that a short file fails
+    trace_path = directory / f"traces_{mode}.u16"
+    set_path = directory / f"sets_{mode}.u8"
+    for path, size in ((trace_path, traces * samples * 2), (set_path, traces)):
+        if not path.is_file():
+            fail(f"{path} is missing")
+        if path.stat().st_size != size:
+            fail(f"{path} holds {path.stat().st_size} bytes, {size} expected")
+    data = np.fromfile(trace_path, dtype="<u2").reshape(traces, samples).astype(np.float64)
+    sets = np.fromfile(set_path, dtype=np.uint8)
+    if not np.isin(sets, (0, 1)).all():
+        fail(f"{set_path} holds a set other than 0 or 1")
+    fixed = sets == 1
+    if fixed.sum() != int(info["fixed"]) or fixed.sum() < 2 or (~fixed).sum() < 2:
+        fail(f"{set_path} does not match the run's fixed count")
+    return info, data, fixed
+
+
+def welch(fixed_values, random_values):
+    t_values, _ = stats.ttest_ind(fixed_values, random_values, axis=0, equal_var=False)
+    t_values = np.asarray(t_values, dtype=np.float64)
+
+    # A point that never varies gives 0/0. It leaks only if the sets differ.
+    flat = ~np.isfinite(t_values)
+    if flat.any():
+        differ = fixed_values.mean(axis=0) != random_values.mean(axis=0)
+        t_values[flat] = np.where(differ[flat], np.inf, 0.0)
+    return t_values
+
+
+def show_points(label, t_values, names, samples):
+    order = np.argsort(-np.abs(t_values))
+    over = int((np.abs(t_values) >= THRESHOLD).sum())
+    print(f"tvla: {label}: max |t| {np.abs(t_values).max():.2f} at {names(order[0])}, "
+          f"{over} points at or above {THRESHOLD}")
+    for index in order[:min(over, POINTS_SHOWN)]:
+        print(f"tvla:   {names(index)}, t {t_values[index]:.2f}")
+    return over
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--dir", required=True, type=Path)
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--mode", choices=("masked", "zero"), required=True)
+    parser.add_argument("--traces", required=True, type=int)
+    parser.add_argument("--window", type=int, default=0)
+    parser.add_argument("--expect", choices=("pass", "leak"), required=True)
+    args = parser.parse_args()
+
+    info, data, fixed = load(args.dir, args.mode, args.traces)
+    samples = data.shape[1]
+    print(f"tvla: {args.build} {args.mode}: {data.shape[0]} traces ({fixed.sum()} fixed) of "
+          f"{samples} cycles over {info['bits']} bits, traced in {info['seconds']} s")
+
+    # Sample k is the edge k cycles after the one that took the job. The
+    # session key shows on the last sample.
+    def cycle_name(index):
+        return f"cycle {index} ({samples - 1 - index} before the result)"
+
+    first = welch(data[fixed], data[~fixed])
+    over = show_points(f"{args.build} {args.mode} first order", first, cycle_name, samples)
+    # The session key leaves the unit recombined on the last cycle, so the
+    # figure without that cycle is given beside the verdict, which keeps it.
+    before_result = np.abs(first[:-1]).max()
+    print(f"tvla: {args.build} {args.mode} first order before the result cycle: "
+          f"max |t| {before_result:.2f}")
+    summary = [f"first {np.abs(first).max():.2f} first-before-result {before_result:.2f}"]
+
+    # second order: centered products of pairs up to the window apart
+    if args.window > 0:
+        centered = {}
+        for name, rows in (("fixed", fixed), ("random", ~fixed)):
+            block = data[rows]
+            centered[name] = block - block.mean(axis=0)
+        second = []
+        pairs = []
+        for offset in range(args.window + 1):
+            count = samples - offset
+            products = [centered[name][:, :count] * centered[name][:, offset:offset + count]
+                        for name in ("fixed", "random")]
+            second.append(welch(products[0], products[1]))
+            pairs.extend((start, start + offset) for start in range(count))
+        second = np.concatenate(second)
+        print(f"tvla: {args.build} {args.mode} second order over {len(pairs)} pairs "
+              f"at most {args.window} cycles apart")
+        over += show_points(f"{args.build} {args.mode} second order", second,
+                            lambda index: f"cycles {pairs[index][0]} and {pairs[index][1]}",
+                            samples)
+        summary.append(f"second {np.abs(second).max():.2f}")
+
+    report = args.dir / f"tvla_{args.mode}.txt"
+    report.write_text(" ".join(summary) + f" seconds {info['seconds']}\n")
+    if args.expect == "pass" and over > 0:
+        print(f"tvla: {args.build} {args.mode}: FAILED, leakage at or above {THRESHOLD}")
+        sys.exit(1)
+    if args.expect == "leak" and over == 0:
+        print(f"tvla: {args.build} {args.mode}: FAILED, the control stays below {THRESHOLD}")
+        sys.exit(1)
+    verdict = "passed" if args.expect == "pass" else "passed, the control leaks as it must"
+    print(f"tvla: {args.build} {args.mode}: {verdict}")
+
+
+if __name__ == "__main__":
+    main()
