@@ -38,6 +38,7 @@ struct Options {
   std::string mode = "masked";
   long traces = 50000;
   uint64_t seed = 0;
+  std::vector<std::string> skipped;
 };
 
 // xoshiro256** seeded through splitmix64
@@ -83,7 +84,7 @@ struct Signal {
 
 class ToggleCounter {
  public:
-  void collect(VerilatedContext* context, FILE* listing) {
+  void collect(VerilatedContext* context, FILE* listing, const std::vector<std::string>& skipped) {
     const VerilatedScopeNameMap* scopes = context->scopeNameMap();
     if (!scopes) {
       fail("no scope table, build with --public-flat-rw");
@@ -117,6 +118,15 @@ class ToggleCounter {
         }
         Signal signal;
         signal.name = scope_name.substr(std::strlen("TOP.")) + "." + var_entry.first;
+
+        // leave out the variables named by --skip, to find what carries a leak
+        const std::string unit_path = prefix.substr(std::strlen("TOP.")) + ".";
+        bool skip = false;
+        for (const std::string& name : skipped) skip = skip || signal.name == unit_path + name;
+        if (skip) {
+          std::printf("leakage: not counting %s\n", signal.name.c_str());
+          continue;
+        }
         signal.data = static_cast<const uint8_t*>(var.datap());
         signal.bytes = total_bytes;
         signal.offset = image_bytes_;
@@ -218,6 +228,8 @@ Options parse(int argc, char** argv) {
       options.traces = std::strtol(text, nullptr, 10);
     } else if (const char* text = value("--seed=")) {
       options.seed = std::strtoull(text, nullptr, 0);
+    } else if (const char* text = value("--skip=")) {
+      options.skipped.push_back(text);
     } else if (arg.rfind("+verilator", 0) != 0) {
       fail("unknown option " + arg);
     }
@@ -277,7 +289,7 @@ int main(int argc, char** argv) {
   const std::string listing_path = options.out_dir + "/signals.txt";
   FILE* listing = std::fopen(listing_path.c_str(), "w");
   if (!listing) fail("cannot write " + listing_path);
-  counter.collect(context.get(), listing);
+  counter.collect(context.get(), listing, options.skipped);
   std::fclose(listing);
   std::printf("leakage: %zu signals, %zu bits under %s\n", counter.signal_count(),
               counter.total_bits(), UNIT_SCOPE);
@@ -389,8 +401,8 @@ int main(int argc, char** argv) {
   if (!info) fail("cannot write " + info_path);
   std::fprintf(info, "mode %s\ntraces %ld\nsamples %zu\nfixed %ld\nshares %d\n",
                options.mode.c_str(), options.traces, samples, fixed_count, shares);
-  std::fprintf(info, "signals %zu\nbits %zu\nseconds %.1f\n", counter.signal_count(),
-               counter.total_bits(), seconds);
+  std::fprintf(info, "signals %zu\nbits %zu\nskipped %zu\nseconds %.1f\n",
+               counter.signal_count(), counter.total_bits(), options.skipped.size(), seconds);
   std::fclose(info);
   std::printf("leakage: %s run, %ld traces of %zu samples (%ld fixed) in %.1f s\n",
               options.mode.c_str(), options.traces, samples, fixed_count, seconds);

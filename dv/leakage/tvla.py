@@ -26,16 +26,18 @@ def read_info(path):
         if len(fields) != 2:
             fail(f"{path}: cannot parse '{line}'")
         info[fields[0]] = fields[1]
-    for name in ("mode", "traces", "samples", "fixed", "shares", "bits", "seconds"):
+    for name in ("mode", "traces", "samples", "fixed", "shares", "bits", "skipped", "seconds"):
         if name not in info:
             fail(f"{path} has no {name} line")
     return info
 
 
-def load(directory, mode, expected_traces):
+def load(directory, mode, expected_traces, allow_skipped):
     info = read_info(directory / f"info_{mode}.txt")
     traces = int(info["traces"])
     samples = int(info["samples"])
+    if int(info["skipped"]) != 0 and not allow_skipped:
+        fail(f"{mode} run left {info['skipped']} variables out of the count")
     if traces != expected_traces:
         fail(f"{mode} run has {traces} traces, {expected_traces} required")
 
@@ -86,10 +88,11 @@ def main():
     parser.add_argument("--mode", choices=("masked", "zero"), required=True)
     parser.add_argument("--traces", required=True, type=int)
     parser.add_argument("--window", type=int, default=0)
+    parser.add_argument("--allow-skipped", action="store_true")
     parser.add_argument("--expect", choices=("pass", "leak"), required=True)
     args = parser.parse_args()
 
-    info, data, fixed = load(args.dir, args.mode, args.traces)
+    info, data, fixed = load(args.dir, args.mode, args.traces, args.allow_skipped)
     samples = data.shape[1]
     print(f"tvla: {args.build} {args.mode}: {data.shape[0]} traces ({fixed.sum()} fixed) of "
           f"{samples} cycles over {info['bits']} bits, traced in {info['seconds']} s")
