@@ -11,9 +11,14 @@ LEAKAGE_PYTHON := $(LEAKAGE_DIR)/venv/bin/python
 LEAKAGE_SOURCES = rtl/build/$(1)/cie_build_pkg.sv rtl/pkg/cie_pkg.sv -f rtl/cie_mdu.f \
   rtl/rng/cie_rng_pkg.sv rtl/rng/cie_rng_trivium.sv rtl/rng/cie_rng_drbg.sv dv/leakage/cie_leak_tb.sv
 
-.PHONY: leakage leakage-venv $(addprefix leakage-,$(LEAKAGE_BUILDS))
+.PHONY: leakage leakage-summary leakage-venv $(addprefix leakage-,$(LEAKAGE_BUILDS))
 
+# trace and test every build, then give one verdict (make -j2 leakage runs both builds side by side)
 leakage: $(addprefix leakage-,$(LEAKAGE_BUILDS))
+	@$(MAKE) --no-print-directory leakage-summary
+
+# read back the verdicts of the last runs
+leakage-summary:
 	@failed=0; \
 	for build in $(LEAKAGE_BUILDS); do \
 	  for mode in masked zero; do \
@@ -37,7 +42,7 @@ $(LEAKAGE_PYTHON):
 $(addprefix leakage-,$(LEAKAGE_BUILDS)): leakage-%: $(LEAKAGE_PYTHON)
 	@rm -rf $(LEAKAGE_DIR)/$* && mkdir -p $(LEAKAGE_DIR)/$*
 	@echo "leakage $*: building the trace model"
-	@$(VERILATOR) --cc --exe --build -j 2 -O3 --public-flat-rw -Wno-fatal -Wno-lint -Wno-style \
+	@$(VERILATOR) --cc --exe --build -j 1 -O3 --public-flat-rw -Wno-fatal -Wno-lint -Wno-style \
 	  --top-module cie_leak_tb -Mdir $(LEAKAGE_DIR)/$*/obj -CFLAGS -O2 -LDFLAGS -lcrypto \
 	  $(call LEAKAGE_SOURCES,$*) dv/leakage/cie_leak_main.cpp >$(LEAKAGE_DIR)/$*/build.log 2>&1 \
 	  || { echo "leakage $*: build failed, see $(LEAKAGE_DIR)/$*/build.log"; exit 1; }

@@ -131,7 +131,12 @@ def main():
         over += show_points(f"{args.build} {args.mode} second order", second,
                             lambda index: f"cycles {pairs[index][0]} and {pairs[index][1]}",
                             samples)
-        summary.append(f"second {np.abs(second).max():.2f}")
+        last = samples - 1
+        early = np.array([last not in pair for pair in pairs])
+        second_before = np.abs(second[early]).max()
+        print(f"tvla: {args.build} {args.mode} second order before the result cycle: "
+              f"max |t| {second_before:.2f}")
+        summary.append(f"second {np.abs(second).max():.2f} second-before-result {second_before:.2f}")
 
     report = args.dir / f"tvla_{args.mode}.txt"
     report.write_text(" ".join(summary) + f" seconds {info['seconds']}\n")
