@@ -638,6 +638,153 @@ with the channel, and the memory B alone takes about 45 of them.
 On the small build an entry is freed 118.7 cycles after its reservation on
 average, but that stream is bound by the channel, not by the 24 entries.
 
+Leakage
+=======
+
+``make leakage`` checks the masked derivation unit (``cie_mdu``) with
+fixed-vs-random TVLA on a Verilator toggle-count model. The model counts the
+bits that change from one clock edge to the next, with zero delay. It is a
+transition model and not a glitch model: glitches, early evaluation, wire
+coupling and the cells of a netlist are not modelled, so a pass does not
+show that the unit is free of leakage on silicon.
+
+The target is not part of ``make ci`` because it takes longer than a few
+minutes (see the results below).
+
+Harness
+-------
+
+``dv/leakage/cie_leak_tb.sv`` places the unit beside the Trivium DRBG of
+the randomness unit (``cie_rng_drbg``, one instance in the small build and
+two in the large build), which supplies its masks in every cycle. The DRBG
+is seeded once by the testbench after reset, and its reseed interval is
+held at the largest value so that the masks never pause in a run. The C++
+driver ``dv/leakage/cie_leak_main.cpp`` runs the jobs and counts the
+toggles.
+
+Every trace is one session-key derivation: a DERIVE job of two blocks,
+D(0) and D(1), with a fixed domain and object. Sample 0 is the clock edge
+that accepts the job, and the last sample is the edge that presents the
+session key on ``mdu_pkc_key_o``. Every session key is compared with
+OpenSSL, and a run fails if any trace is longer or shorter than the first.
+
+A sample is the number of bits that changed at that edge, stored as a
+little-endian ``uint16`` in ``build/leakage/<build>/traces_<run>.u16``,
+with the set of each trace in ``sets_<run>.u8``. Counted are all variables
+that Verilator keeps in the scopes under ``u_mdu`` when it is run with
+``--public-flat-rw``: the unit's ports, flops and named combinational nets,
+those of its S-box and DOM multipliers included. The driver walks the scope
+tables from C++, skips parameters and masks the unused bits of each storage
+word. A value that the RTL never names (a subexpression inside an
+assignment) is not counted. The list with the width of each variable is
+written to ``build/leakage/<build>/signals.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Trace model
+     - Large build
+     - Small build
+   * - Shares
+     - 3
+     - 2
+   * - Counted variables and bits
+     - 242, 10,668 bits
+     - 238, 8,178 bits
+   * - Cycles per trace
+     - 510
+     - 510
+
+Fixed and random sets
+---------------------
+
+The fixed set uses one fixed working key, and the random set a new random
+key for every trace. The public blocks are the same in both sets. The
+working key is the unit's long-lived secret, and an attacker who can start
+derivations would collect traces of it under public inputs that they know
+or choose. Fixing the public input and varying the key makes every
+key-dependent value differ between the sets, the masked key schedule
+included. A fixed-vs-random public input under one key would leave the key
+schedule identical in both sets and could not see it.
+
+The two sets are interleaved at random, 50,000 traces per build. The key is
+split into fresh shares for every trace by the testbench's generator
+(xoshiro256**), as the key store's refresh would leave it, and the unit's
+S-box and refresh masks come from the DRBG. The generator and the DRBG are
+seeded from the named seeds in ``dv/leakage/leakage.mk``.
+
+Test
+----
+
+Welch's t is computed at every sample with NumPy and SciPy
+(``scipy.stats.ttest_ind`` with unequal variances), both installed from
+PyPI into ``build/leakage/venv`` by the target. Both builds are tested at
+first order. The large build is also tested at second order: every sample
+is centered on the mean of its own set, and Welch's t is computed on the
+product of every pair of samples at most 8 cycles apart, each sample with
+itself included. The S-box has four register stages, so a window of twice
+that covers every pair of values that the shares of one byte produce on
+their way through the DOM multipliers, together with the bytes that enter
+just before and after it.
+
+A run passes when every |t| is below 4.5. A missing or short trace file,
+a trace count other than 50,000, an unparsed run summary, a session key
+that disagrees with OpenSSL or a trace of the wrong length fails it.
+
+Zero-mask control
+-----------------
+
+To show that the check can fail, the same run is repeated with every mask
+at zero: the testbench replaces the DRBG output at the unit's mask input
+with zeros and loads the key with share 0 equal to the key and every other
+share zero. The design is unchanged. The control must reach 4.5 at first
+order, and ``make leakage`` fails if it does not.
+
+Results
+-------
+
+The figures below were measured by ``make -j2 leakage`` on a shared
+machine with 50,000 traces per run. Cycle k is the k-th clock edge after
+the one that accepted the job, so cycle 509 is the edge that presents the
+session key.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Large build
+     - Small build
+   * - Max |t|, first order
+     - 14.22 at cycle 509, failed
+     - 15.55 at cycle 509, failed
+   * - Max |t|, first order, cycles 0 to 508
+     - 3.18
+     - 3.57
+   * - Max |t|, second order, pairs up to 8 cycles apart
+     - 9.85 at cycles 509 and 509, failed
+     - not run (first order only)
+   * - Max |t|, second order, pairs without cycle 509
+     - 3.45
+     - not run
+   * - Max |t| of the zero-mask control, first order
+     - CONTROL_LARGE
+     - 596.86 at cycle 45, 489 cycles at or above 4.5
+   * - Trace time of the masked run and of the control
+     - 495.9 s and CONTROL_LARGE_TIME
+     - 370.1 s and 355.9 s
+
+``make leakage`` fails on both builds. Every point at or above 4.5 with the
+masks on lies on cycle 509, the cycle in which the session key leaves the
+unit recombined on ``mdu_pkc_key_o`` with ``mdu_pkc_key_valid_o``. In the
+fixed set that key is always the same and in the random set it changes, so
+the toggles of the released key and of the logic that forms it differ
+between the sets. Whether the cycle that releases a session key belongs in
+the test window has not been decided, so the check keeps it and keeps
+failing. Before that cycle every |t| stays below 4.5 at first order on
+both builds and at second order on the large build.
+
 Mutants
 =======
 

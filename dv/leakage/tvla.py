@@ -3,6 +3,7 @@
 
 import argparse
 import sys
+import warnings
 from pathlib import Path
 
 import numpy as np
@@ -60,7 +61,10 @@ def load(directory, mode, expected_traces, allow_skipped):
 
 
 def welch(fixed_values, random_values):
-    t_values, _ = stats.ttest_ind(fixed_values, random_values, axis=0, equal_var=False)
+    # SciPy warns about samples that never vary, which are handled below
+    with warnings.catch_warnings():
+        warnings.simplefilter("ignore", RuntimeWarning)
+        t_values, _ = stats.ttest_ind(fixed_values, random_values, axis=0, equal_var=False)
     t_values = np.asarray(t_values, dtype=np.float64)
 
     # A point that never varies gives 0/0. It leaks only if the sets differ.
