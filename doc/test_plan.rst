@@ -744,8 +744,11 @@ order, and ``make leakage`` fails if it does not.
 Results
 -------
 
-The figures below were measured by ``make -j2 leakage`` on a shared
-machine with 50,000 traces per run. Cycle k is the k-th clock edge after
+The figures below were measured by ``make leakage-large`` and ``make
+leakage-small`` run side by side (as ``make -j2 leakage`` runs them) on a
+shared machine, with 50,000 traces per run, and ``make leakage-summary``
+prints them again from the verdict files. Each build takes 10 to 13
+minutes in all, its build and t-tests included. Cycle k is the k-th clock edge after
 the one that accepted the job, so cycle 509 is the edge that presents the
 session key.
 
@@ -769,11 +772,11 @@ session key.
      - 3.45
      - not run
    * - Max |t| of the zero-mask control, first order
-     - CONTROL_LARGE
+     - 596.86 at cycle 45, 489 cycles at or above 4.5
      - 596.86 at cycle 45, 489 cycles at or above 4.5
    * - Trace time of the masked run and of the control
-     - 495.9 s and CONTROL_LARGE_TIME
-     - 370.1 s and 355.9 s
+     - 401.6 s and 287.9 s
+     - 281.9 s and 249.5 s
 
 ``make leakage`` fails on both builds. Every point at or above 4.5 with the
 masks on lies on cycle 509, the cycle in which the session key leaves the
@@ -784,6 +787,10 @@ between the sets. Whether the cycle that releases a session key belongs in
 the test window has not been decided, so the check keeps it and keeps
 failing. Before that cycle every |t| stays below 4.5 at first order on
 both builds and at second order on the large build.
+
+With every mask at zero the extra shares of the large build never toggle,
+and both builds draw the same keys from the same seed, so the two controls
+give the same figure.
 
 Mutants
 =======
