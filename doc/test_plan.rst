@@ -783,14 +783,17 @@ masks on lies on cycle 509, the cycle in which the session key leaves the
 unit recombined on ``mdu_pkc_key_o`` with ``mdu_pkc_key_valid_o``. In the
 fixed set that key is always the same and in the random set it changes, so
 the toggles of the released key and of the logic that forms it differ
-between the sets. A run of the small build's masked traces by hand
-with ``mdu_pkc_key_o`` and the unit's ``recombined`` net (1,040 bits) left
-out of the count, otherwise the same, gives a max |t| of 7.84 at cycle 509
-without the port alone and of 3.57 over every cycle without both, so the
+between the sets.
+
+The small build's masked run was repeated by hand with the same seed and
+fewer variables counted. Leaving out ``mdu_pkc_key_o`` alone lowers the |t|
+of cycle 509 to 7.84, and leaving out the port and the unit's ``recombined``
+net (1,040 bits together) gives a max |t| of 3.57 over every cycle, so the
 release of the recombined key carries all of it. Whether the cycle that
 releases a session key belongs in the test window has not been decided, so
-the check keeps it and keeps failing. Before that cycle every |t| stays below 4.5 at first order on
-both builds and at second order on the large build.
+the check keeps it and keeps failing. Before that cycle every |t| stays
+below 4.5 at first order on both builds and at second order on the large
+build.
 
 With every mask at zero the extra shares of the large build never toggle,
 and both builds draw the same keys from the same seed, so the two controls
