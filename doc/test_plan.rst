@@ -788,13 +788,13 @@ between the sets.
 The masked runs were repeated by hand with the same seeds and fewer
 variables counted. On the small build, leaving out ``mdu_pkc_key_o`` alone
 lowers the |t| of cycle 509 to 7.84. Leaving out the port and the unit's
-``recombined`` net (1,040 bits together on the small build, 1,040 on the
-large) gives a max |t| of 3.57 over every cycle on the small build, and 3.18
-at first order and 3.45 at second order on the large build, so the release
-of the recombined key carries all of it. Whether the cycle that releases a
-session key belongs in the test window has not been decided, so the check
-keeps it and keeps failing. Before that cycle every |t| stays below 4.5 at
-first order on both builds and at second order on the large build.
+``recombined`` net (1,040 bits together in either build) gives a max |t| of
+3.57 over every cycle on the small build, and 3.18 at first order and 3.45
+at second order on the large build, so the release of the recombined key
+carries all of it. Whether the cycle that releases a session key belongs in
+the test window has not been decided, so the check keeps it and keeps
+failing. Before that cycle every |t| stays below 4.5 at first order on both
+builds and at second order on the large build.
 
 With every mask at zero the extra shares of the large build never toggle,
 and both builds draw the same keys from the same seed, so the two controls
