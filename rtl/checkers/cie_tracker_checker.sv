@@ -37,6 +37,12 @@ module cie_tracker_checker
     input trk_vec_t                   check_pass,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       pkc_trk_answer_valid_i,
+    input logic                       trk_pkc_lookup_valid_o,
+    input logic                       pkc_trk_lookup_ready_i,
+    // only the entry, kind and major of a key lookup are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pkc_lookup_t                trk_pkc_lookup_o,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // scheduling events
     input logic     reserve,
@@ -146,6 +152,7 @@ module cie_tracker_checker
   trk_vec_t entry_no_mem;
   trk_vec_t answer_sel;
   trk_vec_t insert_xts;
+  trk_vec_t insert_ctr_write;
   trk_vec_t started_q;
   trk_vec_t mem_done_q;
   trk_vec_t picked_q;
@@ -178,6 +185,11 @@ module cie_tracker_checker
   assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
   assign insert_xts = (insert && !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS)) ?
       decode(
+      insert_idx
+  ) : '0;
+
+  assign insert_ctr_write = (insert && !insert_no_mem && lkp_trk_req_i.req.write &&
+                             (lkp_trk_req_i.attr.policy == POLICY_CTR)) ? decode(
       insert_idx
   ) : '0;
 
@@ -540,7 +552,66 @@ module cie_tracker_checker
 
   a_lookup_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts))) == '0);
+    (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts | insert_ctr_write))) == '0);
+
+  // A write may look up its page key before its counter answer, under a
+  // guessed major. It increments only under the major of its counter answer,
+  // with the key of that major looked up and pinned.
+  major_t key_major_q[TRACKERS];
+  major_t answer_major_q[TRACKERS];
+  longint unsigned early_lookups_q;
+  longint unsigned stale_lookups_q;
+  trk_vec_t early_q;
+  logic key_lookup_take;
+  logic incr_take;
+  logic reenc_lookup_q;
+
+  assign key_lookup_take = trk_pkc_lookup_valid_o && pkc_trk_lookup_ready_i && !reenc_lookup_q;
+  assign incr_take = trk_mde_incr_valid_o && mde_trk_incr_ready_i;
+
+  // the job's lookups go out under its trigger, so tell them apart by their grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reenc_lookup_q <= 1'b0;
+    end else if (!trk_pkc_lookup_valid_o || pkc_trk_lookup_ready_i) begin
+      reenc_lookup_q <= reenc_lookup_grant && (lookup_grant == '0);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+    end else begin
+      if (key_lookup_take && trk_pkc_lookup_o.ctr) begin
+        key_major_q[trk_pkc_lookup_o.idx] <= trk_pkc_lookup_o.major;
+        if (!entry_ctl[trk_pkc_lookup_o.idx].ctr_answered && entry_ctl[trk_pkc_lookup_o.idx].write) begin
+          early_lookups_q <= early_lookups_q + 1;
+          early_q[trk_pkc_lookup_o.idx] <= 1'b1;
+        end
+      end
+      if (mde_trk_answer_valid_i && (mde_trk_answer_i.status == CTR_OK)) begin
+        answer_major_q[mde_trk_answer_i.idx] <= mde_trk_answer_i.major;
+        if (early_q[mde_trk_answer_i.idx] &&
+            (key_major_q[mde_trk_answer_i.idx] != mde_trk_answer_i.major)) begin
+          stale_lookups_q <= stale_lookups_q + 1;
+        end
+      end
+      if (mde_trk_answer_valid_i) begin
+        early_q[mde_trk_answer_i.idx] <= 1'b0;
+      end
+    end
+  end
+
+  a_incr_under_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    incr_take |-> (trk_mde_incr_o.major == answer_major_q[trk_mde_incr_o.idx]) &&
+                  (trk_mde_incr_o.major == key_major_q[trk_mde_incr_o.idx]) &&
+                  pinned_q[trk_mde_incr_o.idx]);
+
+  initial begin
+    early_lookups_q = 0;
+    stale_lookups_q = 0;
+  end
 
   // Plaintext of a counter-mode line leaves only once its tag check has
   // passed, at the earliest in the cycle of the check, and no beat of an
@@ -862,7 +933,7 @@ module cie_tracker_checker
   localparam int unsigned CMARK_RESPONSE = 12;
   localparam int unsigned CMARK_FREE = 13;
   localparam int unsigned CMARKS = 14;
-  localparam int unsigned STREAM_GAP = 32;
+  localparam int unsigned STREAM_GAP = 2;
   localparam longint unsigned STREAM_MIN_LINES = 2048;
 
   typedef logic [CMARKS-1:0] cmark_vec_t;
@@ -932,23 +1003,26 @@ module cie_tracker_checker
 
   function automatic void print_ctr_profile();
     string line;
+    string kind;
     if (profile_on && (cprofile_count_q >= STREAM_MIN_LINES)) begin
+      kind = "writes";
+      if (stream_reads_q != 0) begin
+        kind = "mix";
+      end
       line = $sformatf(
           "PERF %s counter-mode write entry, %s stream, %0d entries, mean cycle after reservation:",
           (BUILD_ID == 0) ? "large" : "small",
-          (stream_reads_q != 0) ? "mix" : "writes",
+          kind,
           cprofile_count_q
       );
       for (int unsigned m = 0; m < CMARKS; m++) begin
         line = {
           line,
-          $sformatf(
-              " %s %0.1f%s",
-              cmark_name[m],
-              real'(cmark_sum_q[m]) / real'(cprofile_count_q),
-              (m == CMARKS - 1) ? "" : ","
-          )
+          $sformatf(" %s %0.1f", cmark_name[m], real'(cmark_sum_q[m]) / real'(cprofile_count_q))
         };
+        if (m != CMARKS - 1) begin
+          line = {line, ","};
+        end
       end
       $display("%s", line);
     end
@@ -1027,6 +1101,11 @@ module cie_tracker_checker
 
   final begin
     print_ctr_profile();
+    if (profile_on && (early_lookups_q != 0)) begin
+      $display(
+          "PERF %s early page-key lookups of counter-mode writes: %0d, %0d under a stale major",
+          (BUILD_ID == 0) ? "large" : "small", early_lookups_q, stale_lookups_q);
+    end
   end
 
   // re-encryption job
