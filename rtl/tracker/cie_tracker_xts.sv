@@ -386,12 +386,16 @@ module cie_tracker_xts
 
   // The page key read for a J0 is also kept for one cycle, so that a write
   // op picked in the cycle of that read need not wait for the key buffer.
-  assign side_key_vec = (side_valid_q && side_ctr_q) ? decode(side_idx_q) : '0;
-
+  // Its entry is marked in a one-hot register, which the candidates read
+  // without a decode.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      side_key_vec <= '0;
       key_bypass_q <= 1'b0;
     end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        side_key_vec[i] <= tweak_grant_o[i] && entry_ctl_i[i].ctr;
+      end
       key_bypass_q <= key_rd_en && side_key_vec[key_rd_idx];
     end
   end
