@@ -6,7 +6,7 @@ TRK_DV_WORK ?= $(TRK_DV_REPO)/build/trk/sim
 TRK_TEST_SEED_NAME ?= peridot
 TRK_TEST_SEED ?= 6143
 TRK_TEST_BUILDS := large small
-TRK_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/lib/cie_sync.sv rtl/lib/cie_ram_1r1w.sv \
+TRK_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/pkc/cie_pkc_pkg.sv rtl/lib/cie_sync.sv rtl/lib/cie_ram_1r1w.sv \
   rtl/lib/cie_fifo.sv -f rtl/cie_aes.f rtl/aes/cie_aes_side_arb.sv \
   -f rtl/cie_ghash.f rtl/tracker/cie_tracker_pkg.sv rtl/tracker/cie_tracker_arbiter.sv \
   rtl/tracker/cie_tracker_alloc.sv rtl/tracker/cie_tracker_stream.sv \

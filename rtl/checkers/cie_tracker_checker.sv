@@ -4,7 +4,8 @@ module cie_tracker_checker
   import cie_pkg::*;
   import cie_tracker_pkg::*;
 #(
-    parameter int unsigned PROGRESS_BOUND = 100000
+    // the specification's longest wait for a key
+    parameter int unsigned PROGRESS_BOUND = cie_pkc_pkg::KEY_WAIT_BOUND
 ) (
     input logic clk_i,
     input logic rst_ni,

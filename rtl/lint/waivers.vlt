@@ -20,3 +20,6 @@ lint_off -rule UNUSEDSIGNAL -file "rtl/top/cie_top.sv" -match "*mdu_busy*"
 // rst_ni is the synchronized reset: ready outputs are gated with it and the bound checkers sample it, both on purpose.
 lint_off -rule SYNCASYNCNET -file "rtl/*" -match "*rst_ni*"
 
+
+// The longest key wait is the progress bound of the simulation checkers, which unit lint leaves out.
+lint_off -rule UNUSEDPARAM -file "rtl/pkc/cie_pkc_pkg.sv" -match "*KEY_WAIT_BOUND*"
