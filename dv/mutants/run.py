@@ -1,5 +1,9 @@
 #!/usr/bin/env python3
-"""Apply each deliberate test bug of mutants.tsv to a copy of the tree and run its catching test."""
+"""Apply each deliberate test bug of mutants.tsv to a copy of the tree and run its catching test.
+
+With --check, only report where each row's line is, and with --follow, also
+write back the line numbers of rows whose text is found exactly once.
+"""
 import concurrent.futures
 import os
 import pathlib
@@ -38,15 +42,63 @@ BUILD_JOBS = os.environ.get("MUTANT_BUILD_JOBS", "2")
 CACHE_ENV = {"CCACHE_DIR": os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache"))}
 
 
-def rows():
-    wanted = os.environ.get("MUTANTS", "").split()
+def table_rows():
     for line in TABLE.read_text().splitlines():
         if line.startswith("#") or not line.strip():
             continue
-        fields = line.split("\t")
+        yield line.split("\t")
+
+
+def rows():
+    wanted = os.environ.get("MUTANTS", "").split()
+    for fields in table_rows():
         if wanted and fields[0] not in wanted:
             continue
         yield fields
+
+
+def locate(lines, number, old):
+    """Find a row's line: its own number, or its text found exactly once elsewhere."""
+    index = int(number) - 1
+    if index < len(lines) and lines[index].strip() == old:
+        return index, "in place"
+    matches = [i for i, text in enumerate(lines) if text.strip() == old]
+    if len(matches) == 1:
+        return matches[0], f"moved from line {number} to {matches[0] + 1}"
+    if matches:
+        places = ", ".join(str(i + 1) for i in matches)
+        return None, f"MOVED: line {number} changed and the text is on lines {places}, so the row must be followed by hand"
+    return None, f"GONE: line {number} changed and the text is nowhere in the file"
+
+
+def check(follow):
+    """Report every row's line, and with follow, write back the lines found exactly once."""
+    table = TABLE.read_text().split("\n")
+    unresolved = 0
+    followed = 0
+    for position, line in enumerate(table):
+        if line.startswith("#") or not line.strip():
+            continue
+        fields = line.split("\t")
+        ident, path, number, old = fields[0], fields[2], fields[3], fields[5]
+        source = ROOT / path
+        if not source.exists():
+            print(f"{ident} {path}:{number} GONE: the file is not in the tree")
+            unresolved += 1
+            continue
+        index, note = locate(source.read_text().split("\n"), number, old)
+        print(f"{ident} {path}:{number} {note}")
+        if index is None:
+            unresolved += 1
+        elif follow and str(index + 1) != number:
+            fields[3] = str(index + 1)
+            table[position] = "\t".join(fields)
+            followed += 1
+    if follow:
+        TABLE.write_text("\n".join(table))
+        print(f"mutants: {followed} rows followed to their moved lines")
+    print(f"mutants: {unresolved} rows whose line is not found")
+    return 1 if unresolved else 0
 
 
 def make(copy, log, *args, timeout=None):
@@ -102,13 +154,11 @@ def run_one(fields):
     # a line that moved is found again by its text, when it is there exactly once
     source = copy / path
     lines = source.read_text().split("\n") if source.exists() else []
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        matches = [i for i, text in enumerate(lines) if text.strip() == old]
-        if len(matches) != 1:
-            return f"GONE     {ident} {path}:{number}"
-        index = matches[0]
-        number = str(index + 1)
+    index, note = locate(lines, number, old)
+    if index is None:
+        verdict = note.split(":")[0]
+        return f"{verdict:8} {ident} {path}:{number} {note.split(': ', 1)[1]}"
+    number = str(index + 1)
     current = lines[index]
     lines[index] = current[:len(current) - len(current.lstrip())] + new
     source.write_text("\n".join(lines))
@@ -184,16 +234,20 @@ def main():
             done[futures[future]] = future.result()
             print(f"[{len(done)}/{len(todo)}] {done[futures[future]]}", flush=True)
     verdicts = [done[fields[0]] for fields in todo]
-    # a waived survivor carries its reason in a ninth column; at most two may be waived
-    waived = {fields[0] for fields in todo if len(fields) > 8 and fields[8].startswith("waived:")}
+    # A waived survivor carries its reason in a ninth column. At most two rows
+    # of the whole table may be waived, whichever rows this run takes.
+    waived = {fields[0] for fields in table_rows() if len(fields) > 8 and fields[8].startswith("waived:")}
     # an open survivor, whose proof or test is still owed, is listed with its reason in known_survivors.txt
     known = {}
     for line in KNOWN.read_text().splitlines() if KNOWN.exists() else []:
         if line.strip() and not line.startswith("#"):
             ident, reason = line.split(None, 1)
             known[ident] = reason
-    killed = sum(v.startswith("KILLED") for v in verdicts)
-    proved = sum(v.startswith("PROVED") for v in verdicts)
+    kinds = {}
+    for v in verdicts:
+        kinds[v.split()[0]] = kinds.get(v.split()[0], 0) + 1
+    killed = kinds.get("KILLED", 0)
+    proved = kinds.get("PROVED", 0)
     excused = sum(v.startswith("SURVIVED") and v.split()[1] in waived for v in verdicts)
     open_rows = [v.split()[1] for v in verdicts if v.startswith("SURVIVED") and v.split()[1] in known]
     for ident in open_rows:
@@ -202,14 +256,20 @@ def main():
         if v.split()[1] in known and not v.startswith("SURVIVED"):
             print(f"mutants: {v.split()[1]} is listed as a known survivor but ended {v.split()[0]}")
     (WORK / "summary.txt").write_text("\n".join(verdicts) + "\n")
+    failed = len(verdicts) - killed - proved - excused - len(open_rows)
+    print(f"mutants: {len(verdicts)} rows: " + ", ".join(f"{count} {kind}" for kind, count in sorted(kinds.items())))
     print(f"mutants: {killed} of {len(verdicts)} killed, {proved} proved equivalent, "
           f"{excused} waived survivors, {len(open_rows)} known survivors still open, "
-          f"{time.monotonic() - start:.0f} s")
+          f"{failed} failed, {time.monotonic() - start:.0f} s")
     if len(waived) > 2:
-        print(f"mutants: {len(waived)} rows are waived, at most two may be")
+        print(f"mutants: {len(waived)} rows of the table are waived, at most two may be")
         return 1
-    return 0 if killed + proved + excused + len(open_rows) == len(verdicts) else 1
+    return 0 if failed == 0 else 1
 
 
 if __name__ == "__main__":
+    if sys.argv[1:] in (["--check"], ["--follow"]):
+        sys.exit(check(sys.argv[1] == "--follow"))
+    if sys.argv[1:]:
+        sys.exit("usage: run.py [--check | --follow]")
     sys.exit(main())
