@@ -539,6 +539,8 @@ module cie_regs_tb;
     tree_ready  <= 1'b0;
   endtask
 
+  `include "dv/regs/cie_regs_strobe_tests.svh"
+
   // Run one test on a fresh reset and count its verdict
   task automatic run(string name);
     int unsigned errors_before = errors;
@@ -551,6 +553,7 @@ module cie_regs_tb;
       "counters": counters();
       "lockdown": lockdown();
       "tree_command": tree_command();
+      "partial_strobes": partial_strobes();
       default: check(1'b0, $sformatf("unknown test %s", name));
     endcase
     if (errors == errors_before) begin
@@ -580,6 +583,7 @@ module cie_regs_tb;
     run("counters");
     run("lockdown");
     run("tree_command");
+    run("partial_strobes");
     $display("[regs] %0d passed, %0d failed", passed, failed);
     $finish;
   end
