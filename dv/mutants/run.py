@@ -15,7 +15,7 @@ import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
-TABLE = ROOT / "dv/mutants/mutants.tsv"
+TABLE = pathlib.Path(os.environ.get("MUTANT_TABLE", ROOT / "dv/mutants/mutants.tsv"))
 KNOWN = ROOT / "dv/mutants/known_survivors.txt"
 WORK = ROOT / "build/mutants"
 
@@ -36,6 +36,9 @@ UNIT_BENCHES = {
 # a failed check or the bench's own cycle watchdog counts.
 UNIT_TIMEOUT = int(os.environ.get("MUTANT_UNIT_TIMEOUT", "1800"))
 BUILD_JOBS = os.environ.get("MUTANT_BUILD_JOBS", "2")
+
+# Wall-clock limit of one eqy proof. A proof stopped there is unproved.
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "1800"))
 
 # Share one compiler cache between the tree and every copy, so a copy
 # recompiles only the C++ files that its fault changes.
@@ -169,8 +172,14 @@ def run_one(fields):
         script = base / f"{ident}.eqy"
         script.write_text(proof.read_text().replace("{root}", str(ROOT)).replace("{copy}", str(copy)))
         with open(log, "a") as out:
-            status = subprocess.run(["eqy", "-f", str(script), "-d", str(base / "eqy")], cwd=base,
-                                    stdout=out, stderr=subprocess.STDOUT).returncode
+            process = subprocess.Popen(["eqy", "-f", str(script), "-d", str(base / "eqy")], cwd=base,
+                                       stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+            try:
+                status = process.wait(timeout=PROOF_TIMEOUT)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                return f"UNPROVED {ident} {operator} {path}:{number} eqy stopped after {PROOF_TIMEOUT} s"
         verdict = "PROVED" if status == 0 else "UNPROVED"
         return f"{verdict:8} {ident} {operator} {path}:{number} eqy"
 

@@ -99,7 +99,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make elab` | Yosys reads each build and fails on a latch, combinational loop, undriven or multiply driven net |
 | `make test` | the reference model self-test and vector cross-check, the AES pipeline, randomness unit, masked derivation unit, GHASH unit, metadata cache, metadata engine, page-key cache, register file and tracker testbenches, and every top-level test on both builds |
 | `make perf` | the bandwidth and latency measurements above; it fails while a target is missed |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANTS="M41 M57"` runs some, `MUTANT_JOBS` sets how many run at once) |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANTS="M41 M57"` runs some, `MUTANT_JOBS` sets how many run at once); `python3 dv/mutants/run.py --check` only reports where each row's line is |
 | `make test-trk` | the tracker's own testbench (22 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
 | `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
 | `make synth` | synthesis and timing of both builds on ASAP7 at 2222 ps, then OpenROAD's repair_design and timing again, with area per unit and the masked-unit ratio (outside CI; on the integrated tree the small build alone takes more than an hour on a shared machine); `make synth-large` and `make synth-small` run one |
@@ -115,7 +115,9 @@ The top-level test runs are the largest part of `make test`. The Verilator runti
 
 A test listed in `dv/tests/cases/known_failures.txt` is stopped at 150,000 cycles and reported as a known failure, because most of the listed tests run until a progress check fires, which can take several hundred thousand cycles. Set `KNOWN_FAILURE_CYCLE_CAP=0` to run them to their own cycle budget. A listed test that passes within the cap is counted as passed.
 
-The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`), and `make mutants` builds the tree's own testbenches before the copies. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. `make mutants` runs one row per core (`MUTANT_JOBS` to change), the eqy proofs and the rows caught by a top-level test first. It prints each verdict with its wall-clock time as the row ends, and keeps the verdicts in table order in `build/mutants/summary.txt`.
+The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`), and `make mutants` builds the tree's own testbenches before the copies. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. `make mutants` runs one row per core (`MUTANT_JOBS` to change), the eqy proofs and the rows caught by a top-level test first. It prints each verdict with its wall-clock time as the row ends, and keeps the verdicts in table order in `build/mutants/summary.txt`. Its last lines give the count of each verdict. A unit testbench run is stopped after 1,800 s (`MUTANT_UNIT_TIMEOUT`) and an eqy proof after 1,800 s (`MUTANT_PROOF_TIMEOUT`), and neither counts as a kill or a proof.
+
+When the RTL changes, a row's line is found again by its text if that text is in the file exactly once. A row whose text is on several lines is reported as MOVED, and one whose text is gone as GONE, and both fail the run. `python3 dv/mutants/run.py --check` lists every row's state without running anything, and `--follow` also writes the new line numbers of the rows found once into the table. You must set the line of a MOVED row by hand, on the line that now does the same job.
 
 ## Repository
 
