@@ -270,6 +270,9 @@ def main():
     print(f"mutants: {killed} of {len(verdicts)} killed, {proved} proved equivalent, "
           f"{excused} waived survivors, {len(open_rows)} known survivors still open, "
           f"{failed} failed, {time.monotonic() - start:.0f} s")
+    if open_rows:
+        print(f"mutants: {len(open_rows)} survivors are neither killed, proved nor waived, "
+              "so the mutant requirement is not met (see the README's known issues)")
     if len(waived) > 2:
         print(f"mutants: {len(waived)} rows of the table are waived, at most two may be")
         return 1
