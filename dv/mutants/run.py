@@ -104,6 +104,35 @@ def check(follow):
     return 1 if unresolved else 0
 
 
+def descendants(pid):
+    """Every process below pid, found through /proc, since eqy starts its steps in sessions of their own."""
+    children = {}
+    for entry in pathlib.Path("/proc").iterdir():
+        if entry.name.isdigit():
+            try:
+                stat = (entry / "stat").read_text()
+            except OSError:
+                continue
+            parent = int(stat.rsplit(")", 1)[1].split()[1])
+            children.setdefault(parent, []).append(int(entry.name))
+    found = []
+    todo = [pid]
+    while todo:
+        for child in children.get(todo.pop(), []):
+            found.append(child)
+            todo.append(child)
+    return found
+
+
+def stop(process):
+    for pid in [process.pid, *descendants(process.pid)]:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    process.wait()
+
+
 def make(copy, log, *args, timeout=None):
     with open(log, "a") as out:
         process = subprocess.Popen(["make", "--no-print-directory", *args], cwd=copy,
@@ -177,8 +206,7 @@ def run_one(fields):
             try:
                 status = process.wait(timeout=PROOF_TIMEOUT)
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                stop(process)
                 return f"UNPROVED {ident} {operator} {path}:{number} eqy stopped after {PROOF_TIMEOUT} s"
         verdict = "PROVED" if status == 0 else "UNPROVED"
         return f"{verdict:8} {ident} {operator} {path}:{number} eqy"
