@@ -694,6 +694,23 @@ the four files. M66 survived the metadata engine testbench until it was
 made to compare the engine's fetch and write counts with the requests its
 memory model takes.
 
+Five rows that had left the table were put back at its end with their first
+id and fault: M20, M26, M30, M50 and M52. Each had been dropped as gone once
+its text appeared on more than one line of its file, although the line was
+still there, and M20 had been waived and M26 proved before they were
+dropped. Their lines are now found by line number, and ``make mutants``
+reports a row whose text is on several lines as MOVED instead of dropping
+it. M30 is killed by the register file testbench's partial-strobe test, M50
+by the metadata cache testbench, and M52 is proved by eqy. M20 and M26 are
+open survivors. The rows M01, M02, M10, M13 and M39 left because later work removed or
+rewrote their lines, and M22 because it did not build. No recorded run shows
+any of these six surviving, so they were not put back.
+
+A row may change its catching test to a faster one that kills it, and
+never its fault. M08, M09 and M45 are caught by the tracker testbench, M43 by
+the page-key cache testbench and M30 by the register file testbench's
+partial-strobe test, instead of a top-level test.
+
 Cover points
 ============
 

@@ -39,6 +39,7 @@ BUILD_JOBS = os.environ.get("MUTANT_BUILD_JOBS", "2")
 
 # Wall-clock limit of one eqy proof. A proof stopped there is unproved.
 PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "1800"))
+PROOF_JOBS = os.environ.get("MUTANT_PROOF_JOBS", "1")
 
 # Share one compiler cache between the tree and every copy, so a copy
 # recompiles only the C++ files that its fault changes.
@@ -201,7 +202,7 @@ def run_one(fields):
         script = base / f"{ident}.eqy"
         script.write_text(proof.read_text().replace("{root}", str(ROOT)).replace("{copy}", str(copy)))
         with open(log, "a") as out:
-            process = subprocess.Popen(["eqy", "-f", str(script), "-d", str(base / "eqy")], cwd=base,
+            process = subprocess.Popen(["eqy", "-j", PROOF_JOBS, "-f", str(script), "-d", str(base / "eqy")], cwd=base,
                                        stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
             try:
                 status = process.wait(timeout=PROOF_TIMEOUT)
