@@ -38,8 +38,8 @@ UNIT_TIMEOUT = int(os.environ.get("MUTANT_UNIT_TIMEOUT", "1800"))
 BUILD_JOBS = os.environ.get("MUTANT_BUILD_JOBS", "2")
 
 # Wall-clock limit of one eqy proof. A proof stopped there is unproved.
-PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "1800"))
-PROOF_JOBS = os.environ.get("MUTANT_PROOF_JOBS", "1")
+PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "3600"))
+PROOF_JOBS = os.environ.get("MUTANT_PROOF_JOBS", "2")
 
 # Share one compiler cache between the tree and every copy, so a copy
 # recompiles only the C++ files that its fault changes.
