@@ -6,8 +6,9 @@ The architecture was reviewed before design work by working concrete cases
 through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the timing and bandwidth budgets. Each row below
 is a fault that was shown with a failing case. The first twelve rows come
-from the review of the architecture and the last six from a second review of
-the fixes. The rules that follow from them are part of the interface
+from the review of the architecture, the next six from a second review of
+the fixes, and rows 19 to 24 from the review of the metadata concurrency
+change, which was made after the footprint tests starved. The rules that follow from them are part of the interface
 specification.
 
 .. list-table::
@@ -38,8 +39,8 @@ specification.
        minor and so a nonce. A child-slot update into a sealed parent is lost
        the same way.
      - High
-     - An eviction buffer entry is sealed once its tag is computed and then
-       serves reads only. An increment or slot update that finds its target
+     - An eviction buffer entry is sealed in the cycle its tag op takes the
+       content and then serves reads only. An increment or slot update that finds its target
        sealed waits for the entry to retire and walks again.
      - planned: ctr_write_during_writeback, the nonce
        scoreboard, and the Murphi pipeline model
@@ -213,3 +214,71 @@ specification.
        acknowledged, and a fetch or second write-back of it waits until
        then.
      - planned: tag_line_evict_refetch
+   * - 19
+     - A walk and a write-back chain meet on one node. The walk installs the
+       node at version v while the chain updates a child slot in its buffer
+       copy and writes the node at v + 1. The cached copy is later written
+       back at v + 1 too, over other content, so a node tag nonce repeats.
+     - High
+     - The eviction buffer entry is the only copy of a line that a walk and
+       a chain meet on (a joined fetch, a buffer hit or a pristine
+       creation). The walk verifies against it and installs nothing for
+       the line until it retires. Creating a pristine line takes a
+       pending-fetch entry.
+     - Not built (walks and chains still run one at a time, never beside
+       each other). Test: meta_walk_chain_pristine_node, a known failure
+   * - 20
+     - A write raises a minor in an eviction buffer entry while the tag of
+       that entry is computed. DRAM then holds a minor under a tag for the
+       previous one, or the next write reuses the minor.
+     - High
+     - An entry is sealed in the cycle its tag op takes the content.
+     - Built. Tests: meta_write_in_tag_window (a known failure, its
+       scenario not yet reached), ctr_write_during_writeback,
+       murphi_pipe_sealed_write
+   * - 21
+     - A chain's parent fetch returns one memory error and the chain is
+       discarded. The next walk verifies the older block still in DRAM
+       against the intact parent, and the next write reuses a minor.
+     - High
+     - A discarded chain, and a write-back that returns an error, set the
+       sticky tree-failed state.
+     - Built, ``make test-mde`` (chain_discard, writeback_error). Tests:
+       meta_chain_fetch_error_waiters (a known failure),
+       tree_chain_discard_replay
+   * - 22
+     - A chain holds the new tag of a top-level node when the tree key
+       slot is zeroized. After the initialization the chain writes its old
+       tag into the root, and part of the window fails after the reload. A
+       LOAD into a tree key slot that holds a key changes every node key in
+       the middle of an epoch.
+     - Medium
+     - A tree generation carried by walks, chains, buffer entries and tag
+       ops drops stale results, new walks and chains stop during an
+       initialization, and a LOAD into an occupied tree key slot is
+       refused.
+     - The refused LOAD is built (PSLVERR, ``make test-regs``). The tree
+       generation is not built. Tests: meta_tree_init_during_chains,
+       meta_tree_zeroize_during_chains and tree_key_load_refused, known
+       failures
+   * - 23
+     - One tree-wide tag key would be used without bound on the unmasked
+       pipeline, and its nonce fields are stored in clear, so a first-order
+       attack on the side lane recovers it and forges node tags.
+     - High
+     - The change was rejected. Counter blocks and nodes keep their
+       bounded-use keys.
+     - None needed
+   * - 24
+     - Walks and chains that wait for one derivation after another starve
+       the footprint tests. Up to 40 keys wait for the masked unit at once,
+       and a chain needs one derivation per level behind the page keys.
+     - High
+     - Walk slots run in parallel and ask for all their levels' keys at
+       once, chains run beside walks, chain keys go ahead in an
+       oldest-first derivation queue, keys of levels 2 and up keep a
+       reserved share, and the specification states the longest wait for
+       a key, which the tracker checker asserts.
+     - The derivation queue, the reserved share, the key prefetch and the
+       progress bound are built (``make test-pkc``). Walk slots and chains
+       beside walks are not, and the eighteen write-back tests still fail
