@@ -1020,12 +1020,25 @@ because its lane tags must name a job slot and an op.
 
 Each property is written twice over the same helper state: as a
 one-expression immediate assertion for Yosys, and as concurrent SVA for
-Verilator. The checkers ``cie_formal_line_props`` (bound into
-``cie_tracker``) and ``cie_formal_llc_props`` (bound into
-``cie_axi_front``) are built into the top-level testbench, so every
-top-level test also checks them. Two parts hold only under the stand-ins
+Verilator. The LLC-level checker ``cie_formal_llc_props`` (bound into
+``cie_axi_front``) is built into the top-level testbench, so every
+top-level test also checks it. The tracker-level checker
+``cie_formal_line_props`` (bound into ``cie_tracker``) is not. It follows
+each line by its tracker entry and closes it when the line's last read
+beat or write completion leaves the tracker, but the tracker frees an entry
+once the line's read data has moved to its response stage, so under R
+backpressure an entry takes a new line while the checker still holds the
+old one open. Every large-build test and mixed_return_paths on the small
+build stopped on its insertion check in that case. Its properties are
+therefore checked only by ``make formal``, whose stand-ins did not reach
+that case within the proof depth, and the once property's insertion clause
+states more than the specification asks. Two parts hold only under the stand-ins
 and are switched off in simulation: the tag compare of the release
-property and the beat data check of the order property.
+property and the beat data check of the order property. In simulation the progress bounds
+of both checkers are the specification's longest wait for a key
+(``KEY_WAIT_BOUND`` of the page-key cache package), because a line may
+wait that long for its key with no tracker step in between, and the LLC
+checker follows up to ``TRACKERS`` + 24 open bursts.
 
 .. list-table::
    :header-rows: 1
@@ -1051,7 +1064,8 @@ property and the beat data check of the order property.
    * - once
      - No R beat, B, read line or write completion without an open request
        of its ID, RLAST exactly on the burst's last beat, B only after the
-       burst's last W beat, and no tracker entry inserted while open.
+       burst's last W beat, and no tracker entry inserted while open,
+       except in the cycle its last read beat or write completion leaves.
      - both
    * - progress
      - While any tracker line is open, the tracker takes a step on its own

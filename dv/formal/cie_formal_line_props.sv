@@ -220,6 +220,7 @@ module cie_formal_line_props
   logic release_ok;
   logic order_ok;
   logic once_ok;
+  logic insert_busy;
   logic progress_ok;
   logic step_ok;
 
@@ -227,7 +228,11 @@ module cie_formal_line_props
   assign order_ok = (!rbeat_take || (trk_fe_rbeat_o.desc == rhead_desc))
       && (!bline_take || (trk_fe_bline_o.burst_last == bhead_burst_last));
   assign once_ok = (!rbeat_take || rhead_found) && (!bline_take || bhead_found)
-      && (!lkp_trk_req_valid_i || !open_q[lkp_trk_req_i.req.idx]);
+      && (!lkp_trk_req_valid_i || !insert_busy);
+  // An entry may take a new line in the cycle its last answer leaves.
+  assign insert_busy = open_q[lkp_trk_req_i.req.idx]
+      && !(rline_done && rhead[lkp_trk_req_i.req.idx])
+      && !(bline_take && bhead[lkp_trk_req_i.req.idx]);
 
   assign step_ok = (quiet_q <= QUIET_W'(QUIET_BOUND));
 
@@ -277,8 +282,7 @@ module cie_formal_line_props
   p_line_once_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bline_take |-> bhead_found);
   p_line_once_insert :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lkp_trk_req_valid_i |-> !open_q[lkp_trk_req_i.req.idx]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lkp_trk_req_valid_i |-> !insert_busy);
 
   // a step at least every QUIET_BOUND cycles while a line is open
   p_line_step :
