@@ -55,7 +55,7 @@ Built and tested:
 - Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
 - Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
-- Release checks: `make formal` proves release ordering, per-ID order, one response per request and a tracker step bound over the front end and tracker with SymbiYosys at reduced sizes, to a stated depth, and the same properties run as concurrent SVA in every top-level test. `make coverage` reports line and branch coverage per unit and the cover points of `doc/test_plan.rst` from the top-level runs of `make test`. `make leakage` runs fixed-vs-random TVLA on a Verilator toggle-count model of the masked derivation unit, with a zero-mask control. `make synth-unit` synthesizes and times one unit of `cie_top` on its own.
+- Release checks: `make formal` proves release ordering, per-ID order, one response per request and a tracker step bound over the front end and tracker with SymbiYosys at reduced sizes, to a stated depth, and the LLC-level properties also run as concurrent SVA in every top-level test. `make coverage` reports line and branch coverage per unit and the cover points of `doc/test_plan.rst` from the top-level runs of `make test`. `make leakage` runs fixed-vs-random TVLA on a Verilator toggle-count model of the masked derivation unit, with a zero-mask control. `make synth-unit` synthesizes and times one unit of `cie_top` on its own.
 - Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples are kept as directed test cases for counter mode.
 
 ## Measured results
@@ -161,12 +161,13 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine in an earlier release and about 2 minutes on this release's tracker tree. Set a longer `TB_TIMEOUT` when you run it beside other jobs.
 - `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. None of these paths has been worked on yet. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair. This release registers the side lane's results, the memory port's B entry and the re-encryption job's hold before the tracker entries, loads the page-key cache's derivation from registered state, counts its key misses from a register, and drives the metadata engine's open flag, initialization pulse, busy flag, epoch request and cache invalidate from flops. Timed alone with `make synth-unit` on the small build, the tracker's worst path between registers is then −50.6 ps (15 endpoints), the re-encryption job's hold into the entries +1,021.6 ps (was −313.0 ps) and the metadata engine −351.8 ps on 12 endpoints, from an increment's acceptance into the cache's victim choice. On the large build the page-key cache is at −1,413.5 ps (was −1,910.0 ps), from the tree-initialization input to the tracker answer, with about −800 ps on victim selection, and the key store at −422.4 ps after repair on its wipe path. These unit figures come from scratch copies of each branch with `make synth-unit`, not from the merged tree, and no whole build has been synthesized since. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path (the tracker's page-key answer into its issue-bank read entry takes 1,474.7 ps). Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
 - `make leakage` fails on both builds. With the masks on, the only points at or above |t| = 4.5 are on the cycle that presents the recombined session key at the unit's output (first order 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one). Before that cycle max |t| is 3.18 and 3.57 at first order and 3.45 at second order. A run that leaves out the output port and the unit's recombination net stays below 4.5 on every cycle. The architecture lets a finished session key leave the unit recombined, and whether that cycle belongs in the test window is not decided, so it is counted. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
-- The mutant table misses its requirement, because more rows survive than the two that may be waived. Of its 73 rows, 61 are killed, four are proved equivalent by eqy (M07, M23, M48, M52), two are waived with their reasons in the table (M03, M33) and six are open survivors (M20, M26, M42, M57, M70, M74). The open ones are listed with their reasons in `dv/mutants/known_survivors.txt`. `make mutants` reports them and prints that the requirement is not met, but does not fail on them. M20, M26 and M42 run a loop one index past its last entry, so the extra pass writes nothing (M20 in the tracker's write response gather, M26 in the tracker entries' response candidates, M42 in the page-key cache's pin and flag loop). eqy finished none of these proofs. Over the tracker, with its submodules as black boxes, it was still partitioning after 32 minutes. Over the tracker entries it proved 8,307 of 10,256 partitions, none failing, and then spent more than 15 minutes on the partition of `pass_b_idx` before a one-hour limit. Over the page-key cache it wrote more than 10,000 partitions in 4 minutes and was stopped, and with every net in one group it left one sequential partition of 1,038 flops per side that did not finish in 10 minutes. A plain Yosys equiv_struct and equiv_simple run proves M42 in 8 minutes, which is not counted as an eqy proof. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store moves a generation with every zeroize broadcast, and otherwise only in the cycle after a tree initialization, whose own kill has already withdrawn every counter-mode entry and waiter, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open, and which eqy cannot match. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. It needs a proof over the tracker and the AES pipeline together, and an eqy run over both on the small build was stopped after 14 minutes, still partitioning. M66 was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows.
+- The mutant table misses its requirement, because more rows survive than the two that may be waived. Of its 73 rows, 61 are killed, four are proved equivalent by eqy (M07, M23, M48, M52), two are waived with their reasons in the table (M03, M33) and six are open survivors (M20, M26, M42, M57, M70, M74). The open ones are listed with their reasons in `dv/mutants/known_survivors.txt`. `make mutants` reports them and prints that the requirement is not met, but does not fail on them. M20, M26 and M42 run a loop one index past its last entry, so the extra pass writes nothing (M20 in the tracker's write response gather, M26 in the tracker entries' response candidates, M42 in the page-key cache's pin and flag loop). eqy finished none of these proofs. Over the tracker, with its submodules as black boxes, it was still partitioning after 32 minutes. Over the tracker entries it proved 8,307 of 10,256 partitions, none failing, and then spent more than 15 minutes on the partition of `pass_b_idx` before a one-hour limit. Over the page-key cache it wrote more than 10,000 partitions in 4 minutes and was stopped, and with every net in one group it left one sequential partition of 1,038 flops per side that did not finish in 10 minutes. A plain Yosys equiv_struct and equiv_simple run proves M42 in 8 minutes, which is not counted as an eqy proof. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store moves a generation with every zeroize broadcast, and otherwise only in the cycle after a tree initialization, whose own kill has already withdrawn every counter-mode entry and waiter, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open, and which eqy cannot match. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. It needs a proof over the tracker and the AES pipeline together, and an eqy run over both on the small build was stopped after 14 minutes, still partitioning. M66 was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows. After this release's tracker, page-key cache and metadata engine changes were merged, 18 rows were followed to their moved lines by `run.py --follow` and nine by hand to the line that now does the same job (M20, M26, M38, M42, M46, M47, M52, M53, M75). M43's and M69's lines were rewritten, so each keeps its operator on the line that now holds the same check: M43 on the kill check of the page-key cache's derivation issue and M69 on the chain's parent-tag compare. No new rows were drawn for the derivation queues, the reserved share or the key prefetch.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 is now caught by the page-key cache testbench in 15 s, where its top-level test took 59 s once the tree's testbench was built. The tracker testbench also kills M08, M09 and M45, but in 74 s to 157 s, because it runs all of its tests, while their top-level tests stop them in 32 s to 52 s, so they keep their top-level tests. The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` was not run on this tree, so its wall-clock after these changes is not measured.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: `make pnr` and the gate-level run from X.
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes after the cycle of the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
-- `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded (abc pdr had not converged after about six minutes). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation the same properties run in every top-level test, with the specification's longest key wait as their progress bound.
+- `murphi_pipe_early_increment` (small build, seed magnesite) passed with the metadata engine's no_key fix alone and fails again on the merged tree: a write that waits through a health alarm for its page key gets no response within the test's 5,000-cycle limit (cycle 48,579, one write outstanding). It is thought to involve the tracker's early page-key lookup, whose key-wait time-out should fail the write, but it has not been diagnosed. It is listed in `dv/tests/cases/known_failures.txt`.
+- `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded (abc pdr had not converged after about six minutes). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation only the LLC-level properties run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows each line by its tracker entry, but the tracker frees an entry once the line's read data has moved to its response stage, so under R backpressure an entry takes a new line while the checker still holds the old one open. Bound into the top-level runs, it stopped every large-build test and mixed_return_paths on the small build on its insertion check, so it is not bound, its properties are checked only by `make formal`, and the once property's insertion clause states more than the specification asks.
 - `make coverage` misses its branch threshold on both builds and some cover points. Measured from a `make test` run on the coverage branch before the merge: lines 92.0% (large) and 91.8% (small), branches 87.6% and 87.7% against 90%. The units under 90% are the AES pipeline's branches (76.4%), the metadata engine (about 75% of lines and 67% of branches) and the page-key cache (lines 88.0% to 89.7%, branches 79.9% to 82.3%). Only passing runs are counted, so the write-back traffic of the known failures is not. Cover points not hit: the front end's write-run queue full, reads of LOCKDOWN_EN_LO/HI, TAG_BASE_LO/HI, TREE_BASE_HI, PROT_BASE_HI and 14 of the 16 key share words, and on the large build memory R data interleaved across IDs. CI prints these as a coverage miss and does not stop.
