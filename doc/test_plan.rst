@@ -596,172 +596,47 @@ with the channel, and the memory B alone takes about 45 of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 40 30 30
 
    * - Step, large build
      - Before the shorter write path
-     - Before the side-lane register
      - Now
    * - Inserted after the region lookup
-     - 2.0
      - 2.0
      - 2.0
    * - Key answer
      - 8.0
      - 7.0
-     - 7.0
    * - Write data complete
-     - 2.0
      - 2.0
      - 2.0
    * - Tweak done
      - 18.0
      - 16.0
-     - 16.0
    * - Encryption issued
      - 19.0
      - 17.0
-     - 18.0
    * - Ciphertext landed
      - 29.2
      - 26.2
-     - 27.2
    * - Memory write requested
      - 31.2
-     - 19.1
      - 19.1
    * - Last memory W beat
      - 35.3
      - 27.2
-     - 28.2
    * - Memory B
      - 83.3
      - 75.5
-     - 76.4
    * - Response
      - 84.3
      - 75.5
-     - 76.4
    * - Entry free
      - 85.3
      - 76.5
-     - 77.4
-
-The side-lane results now pass a register before they reach the entries,
-which moves the encryption of an XTS write one cycle later.
 
 On the small build an entry is freed 118.7 cycles after its reservation on
 average, but that stream is bound by the channel, not by the 24 entries.
-
-The checker profiles the counter-mode writes of ``perf_ctr_bandwidth`` in
-the same way, once for the whole-line write stream and once for the writes of
-the even mix. A stream ends when the tracker has held no entry for two
-cycles, and a stream of fewer than 2,048 writes, such as the warm-up fill, is
-not printed. The keystream op of a write is its write op, which computes the
-keystream and the ciphertext on the data lanes, and the GHASH result is the
-cycle in which the tag of the line is complete. The figures below were
-measured by ``make perf`` (``perf_ctr_bandwidth``) on the large build, before
-the shorter counter-mode write path and now.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 17 17 17 17
-
-   * - Step, large build
-     - Writes, before
-     - Writes, now
-     - Mix, before
-     - Mix, now
-   * - Inserted after the region lookup
-     - 2.0
-     - 2.0
-     - 2.0
-     - 2.0
-   * - Write data complete
-     - 2.0
-     - 2.0
-     - 2.0
-     - 2.0
-   * - Counter answer
-     - 9.0
-     - 9.2
-     - 14.6
-     - 17.7
-   * - Key answer
-     - 15.0
-     - 7.0
-     - 20.6
-     - 7.3
-   * - Increment answer
-     - 19.0
-     - 13.2
-     - 24.6
-     - 21.7
-   * - Keystream op picked
-     - 22.0
-     - 15.2
-     - 28.0
-     - 24.6
-   * - Ciphertext landed
-     - 31.0
-     - 24.2
-     - 37.7
-     - 34.4
-   * - Memory write requested
-     - 24.0
-     - 16.2
-     - 30.3
-     - 25.8
-   * - Last memory W beat
-     - 30.9
-     - 24.8
-     - 36.2
-     - 32.8
-   * - GHASH result
-     - 35.0
-     - 28.2
-     - 42.6
-     - 39.3
-   * - Tag sent
-     - 36.0
-     - 29.2
-     - 43.6
-     - 40.3
-   * - Memory B
-     - 80.0
-     - 74.0
-     - 87.4
-     - 84.2
-   * - Response
-     - 81.0
-     - 74.0
-     - 88.4
-     - 84.2
-   * - Entry free
-     - 82.0
-     - 75.0
-     - 89.8
-     - 85.2
-
-A write now looks up its page key beside its counter, under the major that
-an earlier write answer of its page returned (see the counter-mode writes in
-``doc/interface.rst``), so the key answer no longer waits for the counter
-answer. A write op is picked in the cycle after its J0, from the page key
-read for that J0, asks for memory in the cycle after its pick, and returns
-its pin once its tag is computed. A write is answered in the cycle of its
-memory B, which still comes about 49 cycles after the last W beat.
-
-In the mix, the counter answer of a write comes 8.5 cycles later than in the
-write stream, and this is what keeps the mix below its target on the large
-build. Reads and writes share the metadata engine's lookup port, and the reads
-also look up their stored tags there. Which step of the engine adds the
-cycles has not been analysed. The memory B also comes two cycles later after
-the last W beat, because reads and writes share the channel. The lanes, the
-GHASH data port and the page-key data port each add less than a cycle to a
-write in the mix (keystream op picked, ciphertext landed and GHASH result,
-each counted from the step before).
-
-On the small build the write stream and the mix are bound by the channel.
 
 Leakage
 =======

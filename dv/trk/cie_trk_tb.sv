@@ -61,12 +61,6 @@ module cie_trk_tb;
   mem_rbeat_t mem_trk_rbeat;
   logic mem_trk_bresp_valid;
   mem_bresp_t mem_trk_bresp;
-  logic [TRACKERS-1:0] mem_trk_bresp_entry;
-
-  // the entry select that the memory port decodes ahead of its B register
-  assign mem_trk_bresp_entry = (mem_trk_bresp_valid &&
-                                (mem_trk_bresp.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA)) ?
-      (TRACKERS'(1) << mem_trk_bresp.id[MEM_ID_INDEX_W-1:0]) : '0;
 
   // page-key cache side
   logic trk_pkc_lookup_valid;
@@ -183,7 +177,6 @@ module cie_trk_tb;
       .mem_trk_rbeat_i                (mem_trk_rbeat),
       .mem_trk_bresp_valid_i          (mem_trk_bresp_valid),
       .mem_trk_bresp_i                (mem_trk_bresp),
-      .mem_trk_bresp_entry_i          (mem_trk_bresp_entry),
       .trk_pkc_lookup_valid_o         (trk_pkc_lookup_valid),
       .pkc_trk_lookup_ready_i         (1'b1),
       .trk_pkc_lookup_o               (trk_pkc_lookup),

@@ -38,12 +38,6 @@ module cie_tracker_checker
     input trk_vec_t                   check_pass,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       pkc_trk_answer_valid_i,
-    input logic                       trk_pkc_lookup_valid_o,
-    input logic                       pkc_trk_lookup_ready_i,
-    // only the entry, kind and major of a key lookup are checked
-    /* verilator lint_off UNUSEDSIGNAL */
-    input pkc_lookup_t                trk_pkc_lookup_o,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // scheduling events
     input logic     reserve,
@@ -153,7 +147,6 @@ module cie_tracker_checker
   trk_vec_t entry_no_mem;
   trk_vec_t answer_sel;
   trk_vec_t insert_xts;
-  trk_vec_t insert_ctr_write;
   trk_vec_t started_q;
   trk_vec_t mem_done_q;
   trk_vec_t picked_q;
@@ -186,11 +179,6 @@ module cie_tracker_checker
   assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
   assign insert_xts = (insert && !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS)) ?
       decode(
-      insert_idx
-  ) : '0;
-
-  assign insert_ctr_write = (insert && !insert_no_mem && lkp_trk_req_i.req.write &&
-                             (lkp_trk_req_i.attr.policy == POLICY_CTR)) ? decode(
       insert_idx
   ) : '0;
 
@@ -590,66 +578,7 @@ module cie_tracker_checker
 
   a_lookup_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts | insert_ctr_write))) == '0);
-
-  // A write may look up its page key before its counter answer, under a
-  // guessed major. It increments only under the major of its counter answer,
-  // with the key of that major looked up and pinned.
-  major_t key_major_q[TRACKERS];
-  major_t answer_major_q[TRACKERS];
-  longint unsigned early_lookups_q;
-  longint unsigned stale_lookups_q;
-  trk_vec_t early_q;
-  logic key_lookup_take;
-  logic incr_take;
-  logic reenc_lookup_q;
-
-  assign key_lookup_take = trk_pkc_lookup_valid_o && pkc_trk_lookup_ready_i && !reenc_lookup_q;
-  assign incr_take = trk_mde_incr_valid_o && mde_trk_incr_ready_i;
-
-  // the job's lookups go out under its trigger, so tell them apart by their grant
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      reenc_lookup_q <= 1'b0;
-    end else if (!trk_pkc_lookup_valid_o || pkc_trk_lookup_ready_i) begin
-      reenc_lookup_q <= reenc_lookup_grant && (lookup_grant == '0);
-    end
-  end
-
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      early_q <= '0;
-    end else begin
-      if (key_lookup_take && trk_pkc_lookup_o.ctr) begin
-        key_major_q[trk_pkc_lookup_o.idx] <= trk_pkc_lookup_o.major;
-        if (!entry_ctl[trk_pkc_lookup_o.idx].ctr_answered && entry_ctl[trk_pkc_lookup_o.idx].write) begin
-          early_lookups_q <= early_lookups_q + 1;
-          early_q[trk_pkc_lookup_o.idx] <= 1'b1;
-        end
-      end
-      if (mde_trk_answer_valid_i && (mde_trk_answer_i.status == CTR_OK)) begin
-        answer_major_q[mde_trk_answer_i.idx] <= mde_trk_answer_i.major;
-        if (early_q[mde_trk_answer_i.idx] &&
-            (key_major_q[mde_trk_answer_i.idx] != mde_trk_answer_i.major)) begin
-          stale_lookups_q <= stale_lookups_q + 1;
-        end
-      end
-      if (mde_trk_answer_valid_i) begin
-        early_q[mde_trk_answer_i.idx] <= 1'b0;
-      end
-    end
-  end
-
-  a_incr_under_answer :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    incr_take |-> (trk_mde_incr_o.major == answer_major_q[trk_mde_incr_o.idx]) &&
-                  (trk_mde_incr_o.major == key_major_q[trk_mde_incr_o.idx]) &&
-                  pinned_q[trk_mde_incr_o.idx]);
-
-  initial begin
-    early_lookups_q = 0;
-    stale_lookups_q = 0;
-  end
+    (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts))) == '0);
 
   // Plaintext of a counter-mode line leaves only once its tag check has
   // passed, at the earliest in the cycle of the check, and no beat of an
@@ -949,200 +878,6 @@ module cie_tracker_checker
         };
       end
       $display("%s", line);
-    end
-  end
-
-  // Counter-mode write entry profile
-  // Simulation-only, like the XTS profile. A stream ends once the tracker has
-  // held no entry for STREAM_GAP cycles, and a stream with counter-mode reads
-  // in it is printed as a mix. Short streams such as warm-up fills are not printed.
-  localparam int unsigned CMARK_INSERT = 0;
-  localparam int unsigned CMARK_WDATA = 1;
-  localparam int unsigned CMARK_COUNTER = 2;
-  localparam int unsigned CMARK_KEY = 3;
-  localparam int unsigned CMARK_INCREMENT = 4;
-  localparam int unsigned CMARK_ISSUE = 5;
-  localparam int unsigned CMARK_LANDED = 6;
-  localparam int unsigned CMARK_REQUEST = 7;
-  localparam int unsigned CMARK_WLAST = 8;
-  localparam int unsigned CMARK_HASH = 9;
-  localparam int unsigned CMARK_TAG = 10;
-  localparam int unsigned CMARK_BRESP = 11;
-  localparam int unsigned CMARK_RESPONSE = 12;
-  localparam int unsigned CMARK_FREE = 13;
-  localparam int unsigned CMARKS = 14;
-  localparam int unsigned STREAM_GAP = 2;
-  localparam longint unsigned STREAM_MIN_LINES = 2048;
-
-  typedef logic [CMARKS-1:0] cmark_vec_t;
-
-  string cmark_name[CMARKS] = '{
-      "insert",
-      "W complete",
-      "counter answer",
-      "key answer",
-      "increment answer",
-      "keystream issue",
-      "keystream landed",
-      "memory request",
-      "last memory W",
-      "GHASH result",
-      "tag sent",
-      "memory B",
-      "response",
-      "free"
-  };
-
-  longint unsigned cmark_cycle_q[TRACKERS][CMARKS];
-  cmark_vec_t cmark_seen_q[TRACKERS];
-  trk_vec_t cprofiled_q;
-  longint unsigned cmark_sum_q[CMARKS];
-  longint unsigned cprofile_count_q;
-  longint unsigned stream_reads_q;
-  int unsigned stream_quiet_q;
-
-  trk_vec_t counter_vec;
-  trk_vec_t increment_vec;
-  trk_vec_t cissue_vec;
-  trk_vec_t chash_vec;
-  cmark_vec_t cmark_event[TRACKERS];
-  logic tracker_empty;
-
-  assign counter_vec   = mde_trk_answer_valid_i ? decode(mde_trk_answer_i.idx) : '0;
-  assign increment_vec = mde_trk_incr_answer_valid_i ? decode(mde_trk_incr_answer_i.idx) : '0;
-  assign tracker_empty = (inserted_q == '0) && !reserve && !insert;
-
-  // decode the profiled steps of a write past its increment
-  always_comb begin
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      cissue_vec[i] = enc_grant[i] && entry_ctl[i].incr_done;
-      chash_vec[i]  = check_pass[i] && entry_ctl[i].incr_done;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      cmark_event[i] = '0;
-      cmark_event[i][CMARK_INSERT] = insert && (insert_idx == trk_idx_t'(i));
-      cmark_event[i][CMARK_WDATA] = wdata_vec[i];
-      cmark_event[i][CMARK_COUNTER] = counter_vec[i];
-      cmark_event[i][CMARK_KEY] = answer_sel[i];
-      cmark_event[i][CMARK_INCREMENT] = increment_vec[i];
-      cmark_event[i][CMARK_ISSUE] = cissue_vec[i];
-      cmark_event[i][CMARK_LANDED] = landed_vec[i];
-      cmark_event[i][CMARK_REQUEST] = request_vec[i];
-      cmark_event[i][CMARK_HASH] = chash_vec[i];
-      cmark_event[i][CMARK_TAG] = tag_grant[i];
-      cmark_event[i][CMARK_BRESP] = bresp_vec[i];
-      cmark_event[i][CMARK_RESPONSE] = bresp_grant[i];
-      cmark_event[i][CMARK_FREE] = entry_free[i];
-    end
-  end
-
-  function automatic void print_ctr_profile();
-    string line;
-    string kind;
-    if (profile_on && (cprofile_count_q >= STREAM_MIN_LINES)) begin
-      kind = "writes";
-      if (stream_reads_q != 0) begin
-        kind = "mix";
-      end
-      line = $sformatf(
-          "PERF %s counter-mode write entry, %s stream, %0d entries, mean cycle after reservation:",
-          (BUILD_ID == 0) ? "large" : "small",
-          kind,
-          cprofile_count_q
-      );
-      for (int unsigned m = 0; m < CMARKS; m++) begin
-        line = {
-          line,
-          $sformatf(" %s %0.1f", cmark_name[m], real'(cmark_sum_q[m]) / real'(cprofile_count_q))
-        };
-        if (m != CMARKS - 1) begin
-          line = {line, ","};
-        end
-      end
-      $display("%s", line);
-    end
-  endfunction
-
-  // time every step of each counter-mode write, first occurrence only
-  always @(posedge clk_i) begin
-    if (!rst_ni) begin
-      cprofiled_q <= '0;
-      stream_quiet_q <= 0;
-    end else begin
-      for (int unsigned i = 0; i < TRACKERS; i++) begin
-        for (int unsigned m = 0; m < CMARKS; m++) begin
-          if (cmark_event[i][m] && !cmark_seen_q[i][m]) begin
-            cmark_cycle_q[i][m] <= profile_cycle_q;
-            cmark_seen_q[i][m]  <= 1'b1;
-          end
-        end
-      end
-
-      // follow memory W beats to their lines, as the XTS profile does
-      if (trk_mem_wbeat_valid_o && mem_trk_wbeat_ready_i && (wline_q.size() != 0) &&
-          (wbeat_count_q == BEATS - 1) && !cmark_seen_q[wline_q[0]][CMARK_WLAST]) begin
-        cmark_cycle_q[wline_q[0]][CMARK_WLAST] <= profile_cycle_q;
-        cmark_seen_q[wline_q[0]][CMARK_WLAST]  <= 1'b1;
-      end
-
-      // add finished writes that took every step
-      for (int unsigned i = 0; i < TRACKERS; i++) begin
-        if (entry_free[i] && cprofiled_q[i] && (cmark_seen_q[i] | cmark_event[i]) == '1) begin
-          for (int unsigned m = 0; m < CMARKS; m++) begin
-            cmark_sum_q[m] <= cmark_sum_q[m] +
-                (cmark_seen_q[i][m] ? cmark_cycle_q[i][m] : profile_cycle_q) - reserve_cycle_q[i];
-          end
-          cprofile_count_q <= cprofile_count_q + 1;
-        end
-      end
-
-      // start a new entry on reservation, profile it once it is a counter-mode write
-      if (reserve) begin
-        cmark_seen_q[trk_fe_alloc_idx_o] <= '0;
-        cprofiled_q[trk_fe_alloc_idx_o]  <= 1'b0;
-      end
-      if (insert) begin
-        cprofiled_q[insert_idx] <= lkp_trk_req_i.req.write && !insert_no_mem &&
-                                   (lkp_trk_req_i.attr.policy == POLICY_CTR);
-        if (!lkp_trk_req_i.req.write && !insert_no_mem &&
-            (lkp_trk_req_i.attr.policy == POLICY_CTR)) begin
-          stream_reads_q <= stream_reads_q + 1;
-        end
-      end
-
-      // close the stream after a quiet gap
-      stream_quiet_q <= tracker_empty ? stream_quiet_q + 1 : 0;
-      if (tracker_empty && (stream_quiet_q == STREAM_GAP)) begin
-        print_ctr_profile();
-        for (int unsigned m = 0; m < CMARKS; m++) begin
-          cmark_sum_q[m] <= 0;
-        end
-        cprofile_count_q <= 0;
-        stream_reads_q   <= 0;
-      end
-    end
-  end
-
-  initial begin
-    cprofile_count_q = 0;
-    stream_reads_q   = 0;
-    for (int unsigned m = 0; m < CMARKS; m++) begin
-      cmark_sum_q[m] = 0;
-    end
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      cmark_seen_q[i] = '0;
-    end
-  end
-
-  final begin
-    print_ctr_profile();
-    if (profile_on && (early_lookups_q != 0)) begin
-      $display(
-          "PERF %s early page-key lookups of counter-mode writes: %0d, %0d under a stale major",
-          (BUILD_ID == 0) ? "large" : "small", early_lookups_q, stale_lookups_q);
     end
   end
 

@@ -7,17 +7,16 @@ module cie_mem_port
     input logic rst_ni,
 
     // requests from the tracker
-    input  logic                      trk_mem_req_valid_i,
-    input  mem_req_t                  trk_mem_req_i,
-    output logic                      mem_trk_req_ready_o,
-    input  logic                      trk_mem_wbeat_valid_i,
-    input  mem_wbeat_t                trk_mem_wbeat_i,
-    output logic                      mem_trk_wbeat_ready_o,
-    output logic                      mem_trk_rbeat_valid_o,
-    output mem_rbeat_t                mem_trk_rbeat_o,
-    output logic                      mem_trk_bresp_valid_o,
-    output mem_bresp_t                mem_trk_bresp_o,
-    output logic       [TRACKERS-1:0] mem_trk_bresp_entry_o,
+    input  logic       trk_mem_req_valid_i,
+    input  mem_req_t   trk_mem_req_i,
+    output logic       mem_trk_req_ready_o,
+    input  logic       trk_mem_wbeat_valid_i,
+    input  mem_wbeat_t trk_mem_wbeat_i,
+    output logic       mem_trk_wbeat_ready_o,
+    output logic       mem_trk_rbeat_valid_o,
+    output mem_rbeat_t mem_trk_rbeat_o,
+    output logic       mem_trk_bresp_valid_o,
+    output mem_bresp_t mem_trk_bresp_o,
 
     // requests from the metadata engine
     input  logic       mde_mem_req_valid_i,
@@ -130,8 +129,6 @@ module cie_mem_port
   logic b_trk;
   mem_rbeat_t rbeat;
   mem_bresp_t bresp;
-  logic [TRACKERS-1:0] b_entry;
-  logic [TRACKERS-1:0] b_entry_q;
 
   // verilator lint_off UNUSEDSIGNAL
   // The occupancy outputs of the queues are not needed here.
@@ -315,26 +312,15 @@ module cie_mem_port
     assign r_beat = '0;
   end
 
-  // Decode the tracker entry of a data-class B ahead of its register, so
-  // that the entries take their B from flops.
-  always_comb begin
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      b_entry[i] = b_take && (mem_ime_bid_i[MEM_ID_W-1-:2] == MEM_CLASS_DATA) &&
-                   (mem_ime_bid_i[MEM_ID_INDEX_W-1:0] == MEM_ID_INDEX_W'(i));
-    end
-  end
-
-  // Take R and B into registers first. Only the valid flags and the B entry
-  // select are reset, so the memory inputs drive no wide enable.
+  // Take R and B into registers first. Only the valid flags have an enable
+  // (the reset), so the memory inputs drive no wide enable.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r_valid_q <= 1'b0;
       b_valid_q <= 1'b0;
-      b_entry_q <= '0;
     end else begin
       r_valid_q <= r_take;
       b_valid_q <= b_take;
-      b_entry_q <= b_entry;
     end
   end
 
@@ -375,7 +361,6 @@ module cie_mem_port
   assign mem_trk_rbeat_o = rbeat;
   assign mem_trk_bresp_valid_o = b_valid_q && b_trk;
   assign mem_trk_bresp_o = bresp;
-  assign mem_trk_bresp_entry_o = b_entry_q;
   assign mem_mde_rbeat_valid_o = r_valid_q && r_meta;
   assign mem_mde_rbeat_o = rbeat;
   assign mem_mde_bresp_valid_o = b_valid_q && b_meta;

@@ -146,7 +146,6 @@ module cie_top
   mem_rbeat_t mem_trk_rbeat;
   logic mem_trk_bresp_valid;
   mem_bresp_t mem_trk_bresp;
-  logic [TRACKERS-1:0] mem_trk_bresp_entry;
 
   rng_status_t rng_regs_status;
   logic rng_regs_alarm_event;
@@ -480,7 +479,6 @@ module cie_top
       .mem_trk_rbeat_i                (mem_trk_rbeat),
       .mem_trk_bresp_valid_i          (mem_trk_bresp_valid),
       .mem_trk_bresp_i                (mem_trk_bresp),
-      .mem_trk_bresp_entry_i          (mem_trk_bresp_entry),
       .trk_pkc_lookup_valid_o         (trk_pkc_lookup_valid),
       .pkc_trk_lookup_ready_i         (pkc_trk_lookup_ready),
       .trk_pkc_lookup_o               (trk_pkc_lookup),
@@ -774,7 +772,6 @@ module cie_top
       .mem_trk_rbeat_o      (mem_trk_rbeat),
       .mem_trk_bresp_valid_o(mem_trk_bresp_valid),
       .mem_trk_bresp_o      (mem_trk_bresp),
-      .mem_trk_bresp_entry_o(mem_trk_bresp_entry),
       .mde_mem_req_valid_i  (mde_mem_req_valid),
       .mde_mem_req_i        (mde_mem_req),
       .mem_mde_req_ready_o  (mem_mde_req_ready),

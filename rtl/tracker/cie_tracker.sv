@@ -40,7 +40,6 @@ module cie_tracker
     input  mem_rbeat_t mem_trk_rbeat_i,
     input  logic       mem_trk_bresp_valid_i,
     input  mem_bresp_t mem_trk_bresp_i,
-    input  trk_vec_t   mem_trk_bresp_entry_i,
 
     // page-key cache
     output logic          trk_pkc_lookup_valid_o,
@@ -177,17 +176,12 @@ module cie_tracker
   trk_idx_t raw_beat_idx;
   logic mem_bresp;
   trk_idx_t mem_bresp_idx;
-  logic side_done_q;
-  trk_idx_t side_done_idx_q;
-  data_tag_t side_j0_q;
 
   trk_vec_t lookup_cand;
   trk_vec_t lookup_grant;
   logic lookup_grant_valid;
   trk_idx_t lookup_grant_idx;
   key_id_t lookup_grant_key_id;
-  logic lookup_grant_insert;
-  major_t guess_major;
   logic lookup_issue_en;
   logic lookup_valid_q;
   pkc_lookup_t lookup_q;
@@ -403,7 +397,8 @@ module cie_tracker
       .raw_beat_i          (raw_beat),
       .raw_beat_idx_i      (raw_beat_idx),
       .land_i              (land),
-      .mem_bresp_sel_i     (mem_trk_bresp_entry_i),
+      .mem_bresp_i         (mem_bresp),
+      .mem_bresp_idx_i     (mem_bresp_idx),
       .mem_bresp_error_i   (mem_trk_bresp_i.error),
       .lookup_grant_i      (lookup_grant),
       .answer_i            (pkc_trk_answer_valid_i),
@@ -413,8 +408,8 @@ module cie_tracker
       .zeroize_slot_i      (ks_zeroize_slot_i),
       .key_ctr_valid_i     (ks_trk_ctr_valid_i),
       .tweak_grant_i       (tweak_grant),
-      .tweak_done_i        (side_done_q),
-      .tweak_done_idx_i    (side_done_idx_q),
+      .tweak_done_i        (tweak_done),
+      .tweak_done_idx_i    (tweak_done_idx),
       .enc_grant_i         (enc_grant),
       .op_last_i           (op_last),
       .op_last_idx_i       (op_last_idx),
@@ -432,9 +427,9 @@ module cie_tracker
       .ks_land_i           (ks_land),
       .ks_land_idx_i       (ks_land_idx),
       .ks_land_last_i      (ks_land_beat == beat_idx_t'(BEATS - 1)),
-      .j0_i                (side_done_q),
-      .j0_idx_i            (side_done_idx_q),
-      .j0_value_i          (side_j0_q),
+      .j0_i                (tweak_done),
+      .j0_idx_i            (tweak_done_idx),
+      .j0_value_i          (side_trk_data_i[127-:TAG_HALF]),
       .hash_i              (hash_result),
       .hash_idx_i          (trk_idx_t'(ghash_trk_result_i.tag)),
       .hash_value_i        (ghash_trk_result_i.hash[127-:TAG_HALF]),
@@ -466,7 +461,6 @@ module cie_tracker
       .residual_o          (residual),
       .check_pass_o        (check_pass),
       .ctr_held_o          (ctr_held),
-      .guess_major_o       (guess_major),
       .entry_free_o        (entry_free),
       .entry_ctl_o         (entry_ctl),
       .entry_info_o        (entry_info),
@@ -680,26 +674,18 @@ module cie_tracker
   end
 
   // An entry inserted in this cycle looks up its key straight from the
-  // request. XTS entries do that, and so do counter-mode writes that guess
-  // their major, while other counter-mode entries wait for their counter.
+  // request. Only XTS entries do that, counter-mode ones wait for their counter.
   assign lookup_grant_idx = encode(lookup_grant);
-  assign lookup_grant_insert = lkp_trk_req_valid_i && (lkp_trk_req_i.req.idx == lookup_grant_idx);
-  assign lookup_grant_key_id = lookup_grant_insert ? lkp_trk_req_i.attr.key_id :
-      entry_info[lookup_grant_idx].key_id;
+  assign lookup_grant_key_id = (lkp_trk_req_valid_i && (lkp_trk_req_i.req.idx == lookup_grant_idx)) ?
+      lkp_trk_req_i.attr.key_id : entry_info[lookup_grant_idx].key_id;
 
   always_ff @(posedge clk_i) begin
     if (lookup_issue_en && lookup_grant_valid) begin
       lookup_q.idx <= lookup_grant_idx;
       lookup_q.key_id <= lookup_grant_key_id;
-      if (lookup_grant_insert) begin
-        lookup_q.ctr   <= (lkp_trk_req_i.attr.policy == POLICY_CTR);
-        lookup_q.page  <= page_addr_t'(lkp_trk_req_i.req.line_addr >> LINE_INDEX_W);
-        lookup_q.major <= guess_major;
-      end else begin
-        lookup_q.ctr   <= entry_ctl[lookup_grant_idx].ctr;
-        lookup_q.page  <= page_addr_t'(entry_info[lookup_grant_idx].line_addr >> LINE_INDEX_W);
-        lookup_q.major <= entry_info[lookup_grant_idx].major;
-      end
+      lookup_q.ctr <= entry_ctl[lookup_grant_idx].ctr;
+      lookup_q.page <= page_addr_t'(entry_info[lookup_grant_idx].line_addr >> LINE_INDEX_W);
+      lookup_q.major <= entry_info[lookup_grant_idx].major;
     end else if (reenc_lookup_grant) begin
       lookup_q <= reenc_lookup;
     end
@@ -817,23 +803,6 @@ module cie_tracker
       .side_trk_data_i         (side_trk_data_i),
       .side_trk_tag_i          (side_trk_tag_i)
   );
-
-  // Register side-lane results before they reach the entries. The tweak
-  // buffers take the tweak a cycle earlier, so it is stored before its flag.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      side_done_q <= 1'b0;
-    end else begin
-      side_done_q <= tweak_done;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tweak_done) begin
-      side_done_idx_q <= tweak_done_idx;
-      side_j0_q <= side_trk_data_i[127-:TAG_HALF];
-    end
-  end
 
   // land lane results and direct beats through one write port
   cie_tracker_land u_land (
@@ -1044,7 +1013,7 @@ module cie_tracker
       if (bresp_grant[i]) begin
         bresp_grant_line.line.id = bresp_grant_line.line.id | entry_info[i].id;
         bresp_grant_line.line.error = bresp_grant_line.line.error | entry_ctl[i].error |
-            (mem_trk_bresp_entry_i[i] && mem_trk_bresp_i.error);
+            (mem_bresp && (mem_bresp_idx == trk_idx_t'(i)) && mem_trk_bresp_i.error);
         bresp_grant_line.line.burst_last = bresp_grant_line.line.burst_last |
             entry_info[i].desc.burst_last;
         bresp_grant_line.attributed = bresp_grant_line.attributed | entry_info[i].attributed;
@@ -1106,12 +1075,14 @@ module cie_tracker
 
   always_ff @(posedge clk_i) begin
     if (ctr_issue_en && ctr_grant_valid) begin
-      ctr_q.idx   <= ctr_grant_idx;
-      ctr_q.page  <= page_idx_t'(entry_info[ctr_grant_idx].line_addr >> LINE_INDEX_W);
-      ctr_q.line  <= line_idx_t'(entry_info[ctr_grant_idx].line_addr);
-      // A write looks up once its data is in. A partial write looks up like a
-      // read, which returns the stored tag it must check before it merges.
-      ctr_q.write <= entry_ctl[ctr_grant_idx].write && !entry_ctl[ctr_grant_idx].partial;
+      ctr_q.idx <= ctr_grant_idx;
+      ctr_q.page <= page_idx_t'(entry_info[ctr_grant_idx].line_addr >> LINE_INDEX_W);
+      ctr_q.line <= line_idx_t'(entry_info[ctr_grant_idx].line_addr);
+      // A write looks up like a read, which returns the stored tag, unless its
+      // data is complete and covers the whole line, because a partial write
+      // must check the line before it merges.
+      ctr_q.write <= entry_ctl[ctr_grant_idx].write && entry_ctl[ctr_grant_idx].wdata_done &&
+          !entry_ctl[ctr_grant_idx].partial;
     end
   end
 
