@@ -881,6 +881,192 @@ module cie_tracker_checker
     end
   end
 
+  // Counter-mode write entry profile
+  // Simulation-only, like the XTS profile. A stream ends once the tracker has
+  // held no entry for STREAM_GAP cycles, and a stream with counter-mode reads
+  // in it is printed as a mix. Short streams such as warm-up fills are not printed.
+  localparam int unsigned CMARK_INSERT = 0;
+  localparam int unsigned CMARK_WDATA = 1;
+  localparam int unsigned CMARK_COUNTER = 2;
+  localparam int unsigned CMARK_KEY = 3;
+  localparam int unsigned CMARK_INCREMENT = 4;
+  localparam int unsigned CMARK_ISSUE = 5;
+  localparam int unsigned CMARK_LANDED = 6;
+  localparam int unsigned CMARK_REQUEST = 7;
+  localparam int unsigned CMARK_WLAST = 8;
+  localparam int unsigned CMARK_HASH = 9;
+  localparam int unsigned CMARK_TAG = 10;
+  localparam int unsigned CMARK_BRESP = 11;
+  localparam int unsigned CMARK_RESPONSE = 12;
+  localparam int unsigned CMARK_FREE = 13;
+  localparam int unsigned CMARKS = 14;
+  localparam int unsigned STREAM_GAP = 32;
+  localparam longint unsigned STREAM_MIN_LINES = 2048;
+
+  typedef logic [CMARKS-1:0] cmark_vec_t;
+
+  string cmark_name[CMARKS] = '{
+      "insert",
+      "W complete",
+      "counter answer",
+      "key answer",
+      "increment answer",
+      "keystream issue",
+      "keystream landed",
+      "memory request",
+      "last memory W",
+      "GHASH result",
+      "tag sent",
+      "memory B",
+      "response",
+      "free"
+  };
+
+  longint unsigned cmark_cycle_q[TRACKERS][CMARKS];
+  cmark_vec_t cmark_seen_q[TRACKERS];
+  trk_vec_t cprofiled_q;
+  longint unsigned cmark_sum_q[CMARKS];
+  longint unsigned cprofile_count_q;
+  longint unsigned stream_reads_q;
+  int unsigned stream_quiet_q;
+
+  trk_vec_t counter_vec;
+  trk_vec_t increment_vec;
+  trk_vec_t cissue_vec;
+  trk_vec_t chash_vec;
+  cmark_vec_t cmark_event[TRACKERS];
+  logic tracker_empty;
+
+  assign counter_vec   = mde_trk_answer_valid_i ? decode(mde_trk_answer_i.idx) : '0;
+  assign increment_vec = mde_trk_incr_answer_valid_i ? decode(mde_trk_incr_answer_i.idx) : '0;
+  assign tracker_empty = (inserted_q == '0) && !reserve && !insert;
+
+  // decode the profiled steps of a write past its increment
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      cissue_vec[i] = enc_grant[i] && entry_ctl[i].incr_done;
+      chash_vec[i]  = check_pass[i] && entry_ctl[i].incr_done;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      cmark_event[i] = '0;
+      cmark_event[i][CMARK_INSERT] = insert && (insert_idx == trk_idx_t'(i));
+      cmark_event[i][CMARK_WDATA] = wdata_vec[i];
+      cmark_event[i][CMARK_COUNTER] = counter_vec[i];
+      cmark_event[i][CMARK_KEY] = answer_sel[i];
+      cmark_event[i][CMARK_INCREMENT] = increment_vec[i];
+      cmark_event[i][CMARK_ISSUE] = cissue_vec[i];
+      cmark_event[i][CMARK_LANDED] = landed_vec[i];
+      cmark_event[i][CMARK_REQUEST] = request_vec[i];
+      cmark_event[i][CMARK_HASH] = chash_vec[i];
+      cmark_event[i][CMARK_TAG] = tag_grant[i];
+      cmark_event[i][CMARK_BRESP] = bresp_vec[i];
+      cmark_event[i][CMARK_RESPONSE] = bresp_grant[i];
+      cmark_event[i][CMARK_FREE] = entry_free[i];
+    end
+  end
+
+  function automatic void print_ctr_profile();
+    string line;
+    if (profile_on && (cprofile_count_q >= STREAM_MIN_LINES)) begin
+      line = $sformatf(
+          "PERF %s counter-mode write entry, %s stream, %0d entries, mean cycle after reservation:",
+          (BUILD_ID == 0) ? "large" : "small",
+          (stream_reads_q != 0) ? "mix" : "writes",
+          cprofile_count_q
+      );
+      for (int unsigned m = 0; m < CMARKS; m++) begin
+        line = {
+          line,
+          $sformatf(
+              " %s %0.1f%s",
+              cmark_name[m],
+              real'(cmark_sum_q[m]) / real'(cprofile_count_q),
+              (m == CMARKS - 1) ? "" : ","
+          )
+        };
+      end
+      $display("%s", line);
+    end
+  endfunction
+
+  // time every step of each counter-mode write, first occurrence only
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cprofiled_q <= '0;
+      stream_quiet_q <= 0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        for (int unsigned m = 0; m < CMARKS; m++) begin
+          if (cmark_event[i][m] && !cmark_seen_q[i][m]) begin
+            cmark_cycle_q[i][m] <= profile_cycle_q;
+            cmark_seen_q[i][m]  <= 1'b1;
+          end
+        end
+      end
+
+      // follow memory W beats to their lines, as the XTS profile does
+      if (trk_mem_wbeat_valid_o && mem_trk_wbeat_ready_i && (wline_q.size() != 0) &&
+          (wbeat_count_q == BEATS - 1) && !cmark_seen_q[wline_q[0]][CMARK_WLAST]) begin
+        cmark_cycle_q[wline_q[0]][CMARK_WLAST] <= profile_cycle_q;
+        cmark_seen_q[wline_q[0]][CMARK_WLAST]  <= 1'b1;
+      end
+
+      // add finished writes that took every step
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (entry_free[i] && cprofiled_q[i] && (cmark_seen_q[i] | cmark_event[i]) == '1) begin
+          for (int unsigned m = 0; m < CMARKS; m++) begin
+            cmark_sum_q[m] <= cmark_sum_q[m] +
+                (cmark_seen_q[i][m] ? cmark_cycle_q[i][m] : profile_cycle_q) - reserve_cycle_q[i];
+          end
+          cprofile_count_q <= cprofile_count_q + 1;
+        end
+      end
+
+      // start a new entry on reservation, profile it once it is a counter-mode write
+      if (reserve) begin
+        cmark_seen_q[trk_fe_alloc_idx_o] <= '0;
+        cprofiled_q[trk_fe_alloc_idx_o]  <= 1'b0;
+      end
+      if (insert) begin
+        cprofiled_q[insert_idx] <= lkp_trk_req_i.req.write && !insert_no_mem &&
+                                   (lkp_trk_req_i.attr.policy == POLICY_CTR);
+        if (!lkp_trk_req_i.req.write && !insert_no_mem &&
+            (lkp_trk_req_i.attr.policy == POLICY_CTR)) begin
+          stream_reads_q <= stream_reads_q + 1;
+        end
+      end
+
+      // close the stream after a quiet gap
+      stream_quiet_q <= tracker_empty ? stream_quiet_q + 1 : 0;
+      if (tracker_empty && (stream_quiet_q == STREAM_GAP)) begin
+        print_ctr_profile();
+        for (int unsigned m = 0; m < CMARKS; m++) begin
+          cmark_sum_q[m] <= 0;
+        end
+        cprofile_count_q <= 0;
+        stream_reads_q   <= 0;
+      end
+    end
+  end
+
+  initial begin
+    cprofile_count_q = 0;
+    stream_reads_q   = 0;
+    for (int unsigned m = 0; m < CMARKS; m++) begin
+      cmark_sum_q[m] = 0;
+    end
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      cmark_seen_q[i] = '0;
+    end
+  end
+
+  final begin
+    print_ctr_profile();
+  end
+
   // re-encryption job
 
   // held entries take no counter while their page's job runs
