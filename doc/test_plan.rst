@@ -875,8 +875,9 @@ rewrote their lines, and M22 because it did not build. No recorded run shows
 any of these six surviving, so they were not put back.
 
 A row may change its catching test to a faster one that kills it, and
-never its fault. M43 is caught by the page-key cache testbench and M30 by the
-register file testbench's partial-strobe test, instead of a top-level test.
+never its fault. M30 is caught by the register file testbench's partial-strobe
+test instead of a top-level test. M43 left the table when the page-key
+cache's derivation pick was rewritten to load from registered state.
 
 Formal proofs
 =============
