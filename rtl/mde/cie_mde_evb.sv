@@ -97,7 +97,7 @@ module cie_mde_evb
   localparam int unsigned COUNT_W = $clog2(EVB_ENTRIES + 1);
   localparam logic [1:0] ID_FETCH = 2'b10;
   localparam logic [1:0] ID_WRITE = 2'b11;
-  localparam logic [META_TAG_OP_W-1:0] CHAIN_OP = META_TAG_OP_W'(8'h80);
+  localparam mde_tag_op_t CHAIN_OP = '{chain: 1'b1, default: '0};
 
   typedef logic [EVB_ENTRIES-1:0] entry_vec_t;
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;

@@ -15,6 +15,21 @@ package cie_mde_pkg;
   typedef logic [SLOT_IDX_W-1:0] slot_idx_t;
   typedef logic [NODE_TAG_W-1:0] node_tag_t;
 
+  // tree generation, advanced by every tree initialization
+  localparam int unsigned TREE_GEN_W = 2;
+  localparam int unsigned WALK_IDX_W = 3;
+
+  typedef logic [TREE_GEN_W-1:0] tree_gen_t;
+  typedef logic [WALK_IDX_W-1:0] walk_idx_t;
+
+  // tag op of the metadata engine, echoed in the tagger's answer
+  typedef struct packed {
+    logic chain;
+    tree_gen_t generation;
+    walk_idx_t slot;
+    level_t level;
+  } mde_tag_op_t;
+
   // first line of each level in the tree area, level 1 at zero
   function automatic logic [META_INDEX_W-1:0] level_base(level_t level);
     logic [META_INDEX_W-1:0] base = '0;

@@ -434,7 +434,7 @@ package cie_pkg;
   } ctr_tag_read_answer_t;
 
   // counter block and tree node tags, computed under tree-derived keys
-  localparam int unsigned META_TAG_OP_W = 8;
+  localparam int unsigned META_TAG_OP_W = 9;
 
   typedef enum logic {
     META_BLOCK = 1'b0,
