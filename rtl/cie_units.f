@@ -36,6 +36,8 @@ rtl/keys/cie_keystore.sv
 rtl/pkc/cie_pkc_pkg.sv
 rtl/pkc/cie_pkc_waiters.sv
 rtl/pkc/cie_pkc_tagger.sv
+rtl/pkc/cie_pkc_queue.sv
+rtl/pkc/cie_pkc_derive.sv
 rtl/pkc/cie_pkc.sv
 rtl/tracker/cie_tracker_pkg.sv
 rtl/tracker/cie_tracker_arbiter.sv

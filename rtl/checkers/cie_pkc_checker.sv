@@ -47,8 +47,8 @@ module cie_pkc_checker
     input logic                                                        upper_s2,
     input logic                                                        prefetch_take,
     input logic                                                        key_mde_req_ready_o,
-    input logic           [                               COUNT_W-1:0] order_count_q,
-    input logic           [                               COUNT_W-1:0] chain_count_q
+    input logic           [                               COUNT_W-1:0] order_count,
+    input logic           [                               COUNT_W-1:0] chain_count
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -168,7 +168,7 @@ module cie_pkc_checker
 
   // each entry is listed at most once in either derivation queue
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      int'(order_count_q) <= ENTRIES && int'(chain_count_q) <= ENTRIES)
+      int'(order_count) <= ENTRIES && int'(chain_count) <= ENTRIES)
   else $error("derivation queue holds more numbers than entries");
 
   // a prefetch is taken only when offered
@@ -241,6 +241,6 @@ bind cie_pkc cie_pkc_checker #(
     .upper_s2               (upper_s2),
     .prefetch_take          (prefetch_take),
     .key_mde_req_ready_o    (key_mde_req_ready_o),
-    .order_count_q          (order_count_q),
-    .chain_count_q          (chain_count_q)
+    .order_count            (order_count),
+    .chain_count            (chain_count)
 );

@@ -93,21 +93,11 @@ module cie_pkc
   localparam int unsigned PREFETCH_MARGIN = 4;
   localparam int unsigned PREFETCH_MAX = ENTRIES - RESERVE - WAITERS - PREFETCH_MARGIN;
   localparam int unsigned COUNT_W = ENTRY_W + 1;
-  localparam int unsigned RUN_W = $clog2(CHAIN_RUN + 1);
 
   typedef logic [ENTRIES-1:0] entry_vec_t;
-  typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [BANK_W-1:0] bank_word_t;
   typedef logic [STEP_W-1:0] step_t;
-  typedef logic [ENTRY_W-1:0] queue_ptr_t;
   typedef logic [COUNT_W-1:0] queue_count_t;
-
-  // derivation queue a candidate comes from
-  typedef enum logic [1:0] {
-    SOURCE_RETRY = 2'd0,
-    SOURCE_CHAIN = 2'd1,
-    SOURCE_ORDER = 2'd2
-  } queue_source_e;
 
   // check the size against the pins that can be held at once
   if (ENTRIES > PKC_ENTRIES || ENTRIES < 2) begin : gen_entries_check
@@ -169,195 +159,164 @@ module cie_pkc
   endfunction
 
   // entry state, key material lives in the banks
-  entry_vec_t                     entry_valid_q;
-  entry_vec_t                     entry_ready_q;
-  entry_vec_t                     entry_need_q;
-  entry_vec_t                     entry_ctr_q;
-  entry_vec_t                     entry_again_q;
+  entry_vec_t                   entry_valid_q;
+  entry_vec_t                   entry_ready_q;
+  entry_vec_t                   entry_need_q;
+  entry_vec_t                   entry_ctr_q;
+  entry_vec_t                   entry_again_q;
   // Tags are matched in parallel, so keep them packed and out of memory inference.
-  pkc_tag_t       [  ENTRIES-1:0] entry_tag_q;
-  pin_count_t                     entry_pins_q         [    ENTRIES];
-  entry_vec_t                     entry_pinned;
-  entry_vec_t                     entry_kill;
+  pkc_tag_t     [  ENTRIES-1:0] entry_tag_q;
+  pin_count_t                   entry_pins_q         [    ENTRIES];
+  entry_vec_t                   entry_pinned;
+  entry_vec_t                   entry_kill;
 
   // key state per slot, padded to every slot number
-  gen_t           [    SLOTS-1:0] gen_q;
-  gen_t           [SLOT_SPAN-1:0] gen_span;
-  logic           [SLOT_SPAN-1:0] xts_valid_span;
-  logic           [SLOT_SPAN-1:0] ctr_valid_span;
-  logic           [SLOT_SPAN-1:0] gen_moved;
-  logic           [SLOT_SPAN-1:0] kill_xts;
-  logic           [SLOT_SPAN-1:0] kill_ctr;
+  gen_t         [    SLOTS-1:0] gen_q;
+  gen_t         [SLOT_SPAN-1:0] gen_span;
+  logic         [SLOT_SPAN-1:0] xts_valid_span;
+  logic         [SLOT_SPAN-1:0] ctr_valid_span;
+  logic         [SLOT_SPAN-1:0] gen_moved;
+  logic         [SLOT_SPAN-1:0] kill_xts;
+  logic         [SLOT_SPAN-1:0] kill_ctr;
 
   // lookup pipeline
-  logic                           lookup_ready_q;
-  logic                           lookup_take;
-  pkc_request_t                   request_in;
-  logic                           lookup_valid_s1_q;
-  pkc_request_t                   request_s1_q;
-  pkc_tag_t                       tag_s1;
-  entry_vec_t                     match_s1;
-  logic                           lookup_valid_s2_q;
-  waiter_idx_t                    waiter_s2_q;
-  logic                           ctr_s2_q;
-  pkc_tag_t                       tag_s2_q;
-  entry_vec_t                     match_s2_q;
-  entry_vec_t                     match_s2;
-  logic                           prev_alloc_q;
-  pkc_idx_t                       prev_entry_q;
-  pkc_tag_t                       prev_tag_q;
-  logic                           hit_s2;
-  logic                           hit_ready_s2;
-  pkc_idx_t                       hit_entry_s2;
-  logic                           join_s2;
-  logic                           no_key_s2;
-  logic                           alloc_s2;
-  logic                           prefetch_s2_q;
-  logic                           chain_s2_q;
-  entry_vec_t                     free_vec;
-  entry_vec_t                     evict_vec;
-  entry_vec_t                     cold_vec;
-  entry_vec_t                     entry_used_q;
-  pkc_idx_t                       hand_q;
-  pkc_idx_t                       upper_hand_q;
-  logic                           hand_move;
-  pkc_idx_t                       victim_entry;
+  logic                         lookup_ready_q;
+  logic                         lookup_take;
+  pkc_request_t                 request_in;
+  logic                         lookup_valid_s1_q;
+  pkc_request_t                 request_s1_q;
+  pkc_tag_t                     tag_s1;
+  entry_vec_t                   match_s1;
+  logic                         lookup_valid_s2_q;
+  waiter_idx_t                  waiter_s2_q;
+  logic                         ctr_s2_q;
+  pkc_tag_t                     tag_s2_q;
+  entry_vec_t                   match_s2_q;
+  entry_vec_t                   match_s2;
+  logic                         prev_alloc_q;
+  pkc_idx_t                     prev_entry_q;
+  pkc_tag_t                     prev_tag_q;
+  logic                         hit_s2;
+  logic                         hit_ready_s2;
+  pkc_idx_t                     hit_entry_s2;
+  logic                         join_s2;
+  logic                         no_key_s2;
+  logic                         alloc_s2;
+  logic                         prefetch_s2_q;
+  logic                         chain_s2_q;
+  entry_vec_t                   free_vec;
+  entry_vec_t                   evict_vec;
+  entry_vec_t                   cold_vec;
+  entry_vec_t                   entry_used_q;
+  pkc_idx_t                     hand_q;
+  pkc_idx_t                     upper_hand_q;
+  logic                         hand_move;
+  pkc_idx_t                     victim_entry;
 
   // reserved share for tree keys of level 2 and above
-  entry_vec_t                     reserved_vec;
-  pkc_idx_t                       shared_victim;
-  pkc_idx_t                       upper_victim;
-  entry_vec_t                     shared_used_clear;
-  entry_vec_t                     upper_used_clear;
-  entry_vec_t                     used_clear;
-  logic                           upper_s2;
-  logic                           upper_room;
+  entry_vec_t                   reserved_vec;
+  pkc_idx_t                     shared_victim;
+  pkc_idx_t                     upper_victim;
+  entry_vec_t                   shared_used_clear;
+  entry_vec_t                   upper_used_clear;
+  entry_vec_t                   used_clear;
+  logic                         upper_s2;
+  logic                         upper_room;
 
   // prefetches, held back while many unpinned entries wait for their key
-  logic                           prefetch_take;
-  queue_count_t                   waiting_count;
-  logic                           prefetch_room_q;
+  logic                         prefetch_take;
+  queue_count_t                 waiting_count;
+  logic                         prefetch_room_q;
 
   // resolved lookup into the waiter table
-  logic                           attach_valid;
-  wait_state_e                    attach_state;
-  pkc_idx_t                       attach_entry;
-  logic                           attach_pin;
-  logic                           waiter_answer_valid;
-  wait_answer_t                   waiter_answer;
+  logic                         attach_valid;
+  wait_state_e                  attach_state;
+  pkc_idx_t                     attach_entry;
+  logic                         attach_pin;
+  logic                         waiter_answer_valid;
+  wait_answer_t                 waiter_answer;
 
   // pins taken and given back, the taken ones and error answers a cycle late
-  logic                           attach_pin_valid_q;
-  pkc_idx_t                       attach_pin_entry_q;
-  logic                           pick_unpin_valid;
-  pkc_idx_t                       pick_unpin_entry;
-  logic                           pick_unpin_valid_q;
-  pkc_idx_t                       pick_unpin_entry_q;
-  logic                           late_unpin_valid;
-  pkc_idx_t                       late_unpin_entry;
-  logic                           late_unpin_valid_q;
-  pkc_idx_t                       late_unpin_entry_q;
-  logic                           tag_release_valid_q;
-  pkc_idx_t                       tag_release_entry_q;
+  logic                         attach_pin_valid_q;
+  pkc_idx_t                     attach_pin_entry_q;
+  logic                         pick_unpin_valid;
+  pkc_idx_t                     pick_unpin_entry;
+  logic                         pick_unpin_valid_q;
+  pkc_idx_t                     pick_unpin_entry_q;
+  logic                         late_unpin_valid;
+  pkc_idx_t                     late_unpin_entry;
+  logic                         late_unpin_valid_q;
+  pkc_idx_t                     late_unpin_entry_q;
+  logic                         tag_release_valid_q;
+  pkc_idx_t                     tag_release_entry_q;
 
   // derivation request and the one job in flight
-  logic                           derive_valid_q;
-  ks_derive_req_t                 derive_q;
-  pkc_idx_t                       derive_entry_q;
-  logic                           derive_live_q;
-  logic                           derive_load;
-  logic                           derive_ctr;
-  logic                           key_miss_q;
+  logic                         derive_load;
+  logic                         derive_busy;
+  logic                         retry;
+  logic                         result_take;
+  pkc_idx_t                     outstanding_entry;
 
   // derivation queues in arrival order, chain keys apart
-  logic                           promote_valid;
-  logic                           push_valid_q;
-  logic                           push_chain_q;
-  pkc_idx_t                       push_entry_q;
-  logic                           order_push;
-  logic                           chain_push;
-  entry_vec_t                     order_member_q;
-  entry_vec_t                     chain_member_q;
-  queue_ptr_t                     order_head_q;
-  queue_ptr_t                     order_tail_q;
-  queue_count_t                   order_count_q;
-  queue_ptr_t                     chain_head_q;
-  queue_ptr_t                     chain_tail_q;
-  queue_count_t                   chain_count_q;
-  logic           [  ENTRY_W-1:0] order_read_entry;
-  logic           [  ENTRY_W-1:0] chain_read_entry;
-  logic           [    RUN_W-1:0] chain_run_q;
-  logic                           retry_pending_q;
-  pkc_idx_t                       retry_entry_q;
-  logic                           derive_idle;
-  logic                           pop_retry;
-  logic                           pop_chain;
-  logic                           pop_order;
-  logic                           candidate_valid_q;
-  queue_source_e                  candidate_source_q;
-  pkc_idx_t                       candidate_entry;
-  entry_vec_t                     candidate_onehot;
-  seq_t                           seq_q;
-  logic                           outstanding_q;
-  pkc_idx_t                       outstanding_entry_q;
-  logic           [MDU_TAG_W-1:0] outstanding_tag_q;
-  logic                           stall_seen_q;
-  logic                           moved_seen_q;
-  logic                           retry;
-  logic                           result_take;
+  logic                         promote_valid;
+  logic                         candidate_valid;
+  pkc_idx_t                     candidate_entry;
+  entry_vec_t                   candidate_onehot;
+  queue_count_t                 order_count;
+  queue_count_t                 chain_count;
 
   // install: side lane, then the H powers on the GHASH side port
-  logic                           install_busy_q;
-  logic                           install_ctr_q;
-  logic                           install_side_q;
-  logic                           install_ghash_q;
-  logic                           install_live_q;
-  pkc_idx_t                       install_entry_q;
-  key256_t                        install_k1_q;
-  key256_t                        install_k2_q;
-  block_t                         install_h_q;
-  block_t                         install_power_q      [POWER_STEPS];
-  step_t                          install_step_q;
-  logic                           install_side_back;
-  logic                           install_ghash_back;
-  logic                           install_finish;
-  logic                           install_write;
-  entry_vec_t                     install_onehot;
-  ghash_req_t                     install_ghash_req;
-  key256_t                        issue_write_data;
-  bank_word_t                     data_write_data;
+  logic                         install_busy_q;
+  logic                         install_ctr_q;
+  logic                         install_side_q;
+  logic                         install_ghash_q;
+  logic                         install_live_q;
+  pkc_idx_t                     install_entry_q;
+  key256_t                      install_k1_q;
+  key256_t                      install_k2_q;
+  block_t                       install_h_q;
+  block_t                       install_power_q      [POWER_STEPS];
+  step_t                        install_step_q;
+  logic                         install_side_back;
+  logic                         install_ghash_back;
+  logic                         install_finish;
+  logic                         install_write;
+  entry_vec_t                   install_onehot;
+  ghash_req_t                   install_ghash_req;
+  key256_t                      issue_write_data;
+  bank_word_t                   data_write_data;
 
   // tagger and its shares of the cache
-  logic                           tag_lookup_valid;
-  logic                           tag_lookup_ready;
-  tag_lookup_t                    tag_lookup;
-  logic                           tag_answer_valid;
-  logic                           tag_release_valid;
-  pkc_idx_t                       tag_release_entry;
-  logic                           tag_key_read_valid;
-  logic                           tag_power_read_valid;
-  logic                           tag_key_read_grant;
-  logic                           tag_power_read_grant;
-  pkc_idx_t                       tag_read_entry;
-  logic                           tag_side_valid;
-  logic                           tag_side_ready;
-  key256_t                        tag_side_key;
-  block_t                         tag_side_data;
-  tag_slot_t                      tag_side_slot;
-  logic                           tag_ghash_valid;
-  logic                           ghash_install_turn;
-  logic                           ghash_wait_q;
-  logic                           ghash_wait_tagger_q;
-  logic                           tag_ghash_ready;
-  ghash_req_t                     tag_ghash_req;
-  tag_slot_t                      tag_ghash_slot;
+  logic                         tag_lookup_valid;
+  logic                         tag_lookup_ready;
+  tag_lookup_t                  tag_lookup;
+  logic                         tag_answer_valid;
+  logic                         tag_release_valid;
+  pkc_idx_t                     tag_release_entry;
+  logic                         tag_key_read_valid;
+  logic                         tag_power_read_valid;
+  logic                         tag_key_read_grant;
+  logic                         tag_power_read_grant;
+  pkc_idx_t                     tag_read_entry;
+  logic                         tag_side_valid;
+  logic                         tag_side_ready;
+  key256_t                      tag_side_key;
+  block_t                       tag_side_data;
+  tag_slot_t                    tag_side_slot;
+  logic                         tag_ghash_valid;
+  logic                         ghash_install_turn;
+  logic                         ghash_wait_q;
+  logic                         ghash_wait_tagger_q;
+  logic                         tag_ghash_ready;
+  ghash_req_t                   tag_ghash_req;
+  tag_slot_t                    tag_ghash_slot;
 
   // bank reads
-  logic                           issue_rd_valid;
-  pkc_idx_t                       issue_rd_entry;
-  logic                           data_rd_valid;
-  pkc_idx_t                       data_rd_entry;
-  bank_word_t                     data_rd_word;
+  logic                         issue_rd_valid;
+  pkc_idx_t                     issue_rd_entry;
+  logic                         data_rd_valid;
+  pkc_idx_t                     data_rd_entry;
+  bank_word_t                   data_rd_word;
 
   // key state per slot and the withdrawals it causes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -744,7 +703,7 @@ module cie_pkc
           if (derive_load && candidate_onehot[e]) begin
             entry_need_q[e]  <= 1'b0;
             entry_again_q[e] <= 1'b0;
-          end else if (retry && outstanding_entry_q == pkc_idx_t'(e)) begin
+          end else if (retry && outstanding_entry == pkc_idx_t'(e)) begin
             entry_need_q[e]  <= 1'b1;
             entry_again_q[e] <= 1'b1;
           end
@@ -767,260 +726,54 @@ module cie_pkc
   assign promote_valid = lookup_valid_s2_q && chain_s2_q && !no_key_s2 && (hit_s2 || join_s2)
       && entry_need_q[attach_entry];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      push_valid_q <= 1'b0;
-      push_chain_q <= 1'b0;
-      push_entry_q <= '0;
-    end else begin
-      push_valid_q <= alloc_s2 || promote_valid;
-      if (alloc_s2 || promote_valid) begin
-        push_chain_q <= chain_s2_q;
-        push_entry_q <= attach_entry;
-      end
-    end
-  end
-
-  // An entry sits in each queue at most once, so neither queue can overflow.
-  // An entry that is still listed keeps its place, and the entry read out of
-  // a queue in this cycle no longer counts as listed there.
-  assign order_push = push_valid_q && !push_chain_q && !(order_member_q[push_entry_q]
-      && !(candidate_valid_q && candidate_source_q == SOURCE_ORDER
-      && candidate_entry == push_entry_q));
-  assign chain_push = push_valid_q && push_chain_q && !(chain_member_q[push_entry_q]
-      && !(candidate_valid_q && candidate_source_q == SOURCE_CHAIN
-      && candidate_entry == push_entry_q));
-
-  // Issue one derivation at a time and only while the install register is
-  // free, so a result always finds it empty. A retried job goes first, then
-  // the chain queue, then the order queue. After CHAIN_RUN chain keys in a
-  // row the order queue gets the next turn, so no key waits without bound.
-  assign derive_idle = !derive_valid_q && !outstanding_q && !install_busy_q && !candidate_valid_q;
-  assign pop_retry = derive_idle && retry_pending_q;
-  assign pop_chain = derive_idle && !retry_pending_q && chain_count_q != '0
-      && (order_count_q == '0 || chain_run_q < RUN_W'(CHAIN_RUN));
-  assign pop_order = derive_idle && !retry_pending_q && !pop_chain && order_count_q != '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      order_head_q   <= '0;
-      order_tail_q   <= '0;
-      order_count_q  <= '0;
-      chain_head_q   <= '0;
-      chain_tail_q   <= '0;
-      chain_count_q  <= '0;
-      order_member_q <= '0;
-      chain_member_q <= '0;
-    end else begin
-      if (order_push) begin
-        order_tail_q <= order_tail_q == queue_ptr_t'(ENTRIES - 1) ? '0 : order_tail_q + 1'b1;
-      end
-      if (pop_order) begin
-        order_head_q <= order_head_q == queue_ptr_t'(ENTRIES - 1) ? '0 : order_head_q + 1'b1;
-      end
-      order_count_q <= order_count_q + queue_count_t'(order_push) - queue_count_t'(pop_order);
-      if (chain_push) begin
-        chain_tail_q <= chain_tail_q == queue_ptr_t'(ENTRIES - 1) ? '0 : chain_tail_q + 1'b1;
-      end
-      if (pop_chain) begin
-        chain_head_q <= chain_head_q == queue_ptr_t'(ENTRIES - 1) ? '0 : chain_head_q + 1'b1;
-      end
-      chain_count_q <= chain_count_q + queue_count_t'(chain_push) - queue_count_t'(pop_chain);
-      for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (order_push && push_entry_q == pkc_idx_t'(e)) begin
-          order_member_q[e] <= 1'b1;
-        end else if (candidate_valid_q && candidate_source_q == SOURCE_ORDER
-                     && candidate_onehot[e]) begin
-          order_member_q[e] <= 1'b0;
-        end
-        if (chain_push && push_entry_q == pkc_idx_t'(e)) begin
-          chain_member_q[e] <= 1'b1;
-        end else if (candidate_valid_q && candidate_source_q == SOURCE_CHAIN
-                     && candidate_onehot[e]) begin
-          chain_member_q[e] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // order queue, entry numbers in arrival order
-  cie_ram_1r1w #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(ENTRIES)
-  ) u_order_queue (
-      .clk_i    (clk_i),
-      .wr_en_i  (order_push),
-      .wr_addr_i(order_tail_q),
-      .wr_data_i(push_entry_q[ENTRY_W-1:0]),
-      .rd_en_i  (pop_order),
-      .rd_addr_i(order_head_q),
-      .rd_data_o(order_read_entry)
+  cie_pkc_queue #(
+      .ENTRIES(ENTRIES)
+  ) u_queue (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .push_valid_i      (alloc_s2 || promote_valid),
+      .push_chain_i      (chain_s2_q),
+      .push_entry_i      (attach_entry),
+      .unit_idle_i       (!derive_busy && !install_busy_q),
+      .retry_valid_i     (retry),
+      .retry_entry_i     (outstanding_entry),
+      .entry_need_i      (entry_need_q),
+      .candidate_valid_o (candidate_valid),
+      .candidate_entry_o (candidate_entry),
+      .candidate_onehot_o(candidate_onehot),
+      .load_o            (derive_load),
+      .order_count_o     (order_count),
+      .chain_count_o     (chain_count)
   );
 
-  // chain queue
-  cie_ram_1r1w #(
-      .WIDTH(ENTRY_W),
-      .DEPTH(ENTRIES)
-  ) u_chain_queue (
-      .clk_i    (clk_i),
-      .wr_en_i  (chain_push),
-      .wr_addr_i(chain_tail_q),
-      .wr_data_i(push_entry_q[ENTRY_W-1:0]),
-      .rd_en_i  (pop_chain),
-      .rd_addr_i(chain_head_q),
-      .rd_data_o(chain_read_entry)
+  // request and the one job in flight
+  cie_pkc_derive #(
+      .ENTRIES  (ENTRIES),
+      .SLOT_SPAN(SLOT_SPAN)
+  ) u_derive (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .candidate_valid_i    (candidate_valid),
+      .candidate_entry_i    (candidate_entry),
+      .load_i               (derive_load),
+      .entry_tag_i          (entry_tag_q),
+      .entry_ctr_i          (entry_ctr_q),
+      .entry_again_i        (entry_again_q),
+      .entry_kill_i         (entry_kill),
+      .gen_span_i           (gen_span),
+      .gen_moved_i          (gen_moved),
+      .pkc_ks_derive_valid_o(pkc_ks_derive_valid_o),
+      .ks_pkc_derive_ready_i(ks_pkc_derive_ready_i),
+      .pkc_ks_derive_o      (pkc_ks_derive_o),
+      .mdu_pkc_key_valid_i  (mdu_pkc_key_valid_i),
+      .mdu_pkc_key_tag_i    (mdu_pkc_key_i.tag),
+      .rng_pkc_stalled_i    (rng_pkc_stalled_i),
+      .busy_o               (derive_busy),
+      .result_take_o        (result_take),
+      .retry_o              (retry),
+      .outstanding_entry_o  (outstanding_entry),
+      .key_miss_o           (pkc_cnt_key_miss_o)
   );
-
-  // Check the candidate in the cycle after its read. An entry that lost its
-  // key or was already derived through the other queue is dropped here.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      candidate_valid_q  <= 1'b0;
-      candidate_source_q <= SOURCE_RETRY;
-    end else begin
-      candidate_valid_q <= pop_retry || pop_chain || pop_order;
-      if (pop_retry) begin
-        candidate_source_q <= SOURCE_RETRY;
-      end else if (pop_chain) begin
-        candidate_source_q <= SOURCE_CHAIN;
-      end else if (pop_order) begin
-        candidate_source_q <= SOURCE_ORDER;
-      end
-    end
-  end
-
-  always_comb begin
-    unique case (candidate_source_q)
-      SOURCE_CHAIN: candidate_entry = pkc_idx_t'(chain_read_entry);
-      SOURCE_ORDER: candidate_entry = pkc_idx_t'(order_read_entry);
-      default: candidate_entry = retry_entry_q;
-    endcase
-  end
-
-  assign candidate_onehot = entry_onehot(1'b1, candidate_entry);
-  assign derive_ctr = entry_ctr_q[candidate_entry];
-  // The load looks at registered entry state only, so a kill in the cycle of
-  // the load is not seen here. It starts the job dead instead, and the key
-  // store's answer to it is dropped like that of a job killed in flight.
-  assign derive_load = candidate_valid_q && entry_need_q[candidate_entry];
-
-  // chain keys issued since the order queue last had a turn
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_run_q <= '0;
-    end else if (derive_load && candidate_source_q == SOURCE_CHAIN) begin
-      if (chain_run_q != RUN_W'(CHAIN_RUN)) begin
-        chain_run_q <= chain_run_q + 1'b1;
-      end
-    end else if (derive_load && candidate_source_q == SOURCE_ORDER) begin
-      chain_run_q <= '0;
-    end
-  end
-
-  // a job to ask for again waits for the unit ahead of both queues
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retry_pending_q <= 1'b0;
-      retry_entry_q   <= '0;
-    end else if (retry) begin
-      retry_pending_q <= 1'b1;
-      retry_entry_q   <= outstanding_entry_q;
-    end else if (pop_retry) begin
-      retry_pending_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      derive_valid_q <= 1'b0;
-      derive_live_q <= 1'b0;
-      derive_entry_q <= '0;
-      seq_q <= '0;
-      key_miss_q <= 1'b0;
-    end else begin
-      key_miss_q <= derive_load && !entry_again_q[candidate_entry];
-      if (derive_load) begin
-        derive_valid_q <= 1'b1;
-        derive_live_q <= !entry_kill[candidate_entry];
-        derive_entry_q <= candidate_entry;
-        seq_q <= seq_q + 1'b1;
-      end else begin
-        if (pkc_ks_derive_valid_o && ks_pkc_derive_ready_i) begin
-          derive_valid_q <= 1'b0;
-        end
-        if (entry_kill[derive_entry_q]) begin
-          derive_live_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // A counter-mode key takes two blocks of W_C, an XTS pair four of W_X. The
-  // request is loaded from every candidate, because the unit is idle then and
-  // only a loaded candidate raises the valid.
-  always_ff @(posedge clk_i) begin
-    if (candidate_valid_q) begin
-      derive_q.slot <= entry_tag_q[candidate_entry].slot;
-      derive_q.xts <= !derive_ctr;
-      derive_q.gen <= gen_span[entry_tag_q[candidate_entry].slot];
-      derive_q.job.op <= MDU_OP_DERIVE;
-      derive_q.job.blocks_m1 <= derive_ctr ? 2'd1 : 2'd3;
-      derive_q.job.tag <= {seq_q, candidate_entry};
-      for (int unsigned j = 0; j < 4; j++) begin
-        derive_q.job.block[j] <= {
-          entry_tag_q[candidate_entry].domain,
-          8'(j),
-          entry_tag_q[candidate_entry].object,
-          entry_tag_q[candidate_entry].epoch
-        };
-      end
-    end
-  end
-
-  // the miss counter takes its event from a register, a cycle after the load
-  assign pkc_ks_derive_valid_o = derive_valid_q;
-  assign pkc_ks_derive_o = derive_q;
-  assign pkc_cnt_key_miss_o = key_miss_q;
-
-  // Follow the job in the key store. A job that saw a stall may have been
-  // dropped by a health alarm, and one whose slot changed generation was
-  // dropped or aborted by the key store, so either is asked for again. The
-  // tag change discards a late result of the first attempt.
-  assign result_take = mdu_pkc_key_valid_i && outstanding_q
-      && mdu_pkc_key_i.tag == outstanding_tag_q && !entry_kill[outstanding_entry_q];
-  assign retry = outstanding_q && !result_take && !entry_kill[outstanding_entry_q]
-      && (moved_seen_q || (stall_seen_q && !rng_pkc_stalled_i));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      outstanding_q <= 1'b0;
-      outstanding_entry_q <= '0;
-      outstanding_tag_q <= '0;
-      stall_seen_q <= 1'b0;
-    end else begin
-      if (pkc_ks_derive_valid_o && ks_pkc_derive_ready_i) begin
-        outstanding_q <= derive_live_q && !entry_kill[derive_entry_q];
-        outstanding_entry_q <= derive_entry_q;
-        outstanding_tag_q <= derive_q.job.tag;
-        stall_seen_q <= rng_pkc_stalled_i;
-      end else if (result_take || retry || entry_kill[outstanding_entry_q]) begin
-        outstanding_q <= 1'b0;
-        stall_seen_q  <= 1'b0;
-      end else if (outstanding_q && rng_pkc_stalled_i) begin
-        stall_seen_q <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      moved_seen_q <= 1'b0;
-    end else if (derive_load) begin
-      moved_seen_q <= 1'b0;
-    end else if ((derive_valid_q || outstanding_q) && gen_moved[derive_q.slot]) begin
-      moved_seen_q <= 1'b1;
-    end
-  end
 
   // Install: the side lane expands K1 for an XTS pair or computes H = E_K(0)
   // for a counter-mode key, then the GHASH side port multiplies by H up to
@@ -1044,10 +797,10 @@ module cie_pkc
     end else begin
       if (result_take) begin
         install_busy_q  <= 1'b1;
-        install_ctr_q   <= entry_ctr_q[outstanding_entry_q];
+        install_ctr_q   <= entry_ctr_q[outstanding_entry];
         install_side_q  <= 1'b1;
         install_live_q  <= 1'b1;
-        install_entry_q <= outstanding_entry_q;
+        install_entry_q <= outstanding_entry;
         install_step_q  <= '0;
       end else begin
         if (pkc_aes_side_valid_o && aes_pkc_side_ready_i && install_side_q) begin
