@@ -59,12 +59,22 @@ module cie_counters_checker
     expected[12] = 2'(reenc_cnt_overflow_i);
   end
 
-  // every counter moves by exactly its events, wrapping
+  // events of the previous cycle
+  logic [COUNTERS-1:0][1:0] expected_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      expected_q <= '0;
+    end else begin
+      expected_q <= expected;
+    end
+  end
+
+  // every counter moves by exactly its events a cycle later, wrapping
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
         rst_ni
     ) |-> cnt_regs_value_o[c] == $past(
-        cnt_regs_value_o[c] + COUNTER_W'(expected[c])
+        cnt_regs_value_o[c] + COUNTER_W'(expected_q[c])
     ));
   end
 

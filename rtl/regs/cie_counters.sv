@@ -70,13 +70,25 @@ module cie_counters
     step[CNT_OVERFLOWS] = 2'(reenc_cnt_overflow_i);
   end
 
+  // Register the increments, so that no event from another unit reaches an
+  // adder in its own cycle. A count moves a cycle after its event.
+  logic [COUNTERS-1:0][1:0] step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= step;
+    end
+  end
+
   // add and wrap
   for (genvar c = 0; c < COUNTERS; c++) begin : g_counter
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_q[c] <= '0;
-      end else if (step[c] != '0) begin
-        count_q[c] <= count_q[c] + COUNTER_W'(step[c]);
+      end else if (step_q[c] != '0) begin
+        count_q[c] <= count_q[c] + COUNTER_W'(step_q[c]);
       end
     end
   end
