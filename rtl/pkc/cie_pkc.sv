@@ -755,6 +755,7 @@ module cie_pkc
       .rst_ni               (rst_ni),
       .candidate_valid_i    (candidate_valid),
       .candidate_entry_i    (candidate_entry),
+      .candidate_onehot_i   (candidate_onehot),
       .load_i               (derive_load),
       .entry_tag_i          (entry_tag_q),
       .entry_ctr_i          (entry_ctr_q),

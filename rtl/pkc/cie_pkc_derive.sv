@@ -11,9 +11,10 @@ module cie_pkc_derive
     input logic rst_ni,
 
     // candidate from the queues
-    input logic     candidate_valid_i,
-    input pkc_idx_t candidate_entry_i,
-    input logic     load_i,
+    input logic                   candidate_valid_i,
+    input pkc_idx_t               candidate_entry_i,
+    input logic     [ENTRIES-1:0] candidate_onehot_i,
+    input logic                   load_i,
 
     // entry state
     input pkc_tag_t [  ENTRIES-1:0] entry_tag_i,
@@ -46,6 +47,8 @@ module cie_pkc_derive
   pkc_idx_t                       derive_entry_q;
   logic                           derive_live_q;
   logic                           derive_ctr;
+  pkc_tag_t                       pick_tag;
+  gen_t                           pick_gen;
   logic                           key_miss_q;
   seq_t                           seq_q;
   logic                           outstanding_q;
@@ -56,7 +59,17 @@ module cie_pkc_derive
   logic                           retry;
   logic                           result_take;
 
-  assign derive_ctr = entry_ctr_i[candidate_entry_i];
+  // read the candidate's entry through its one-hot vector
+  always_comb begin
+    pick_tag = '0;
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      pick_tag =
+          pkc_tag_t'(pick_tag | (entry_tag_i[e] & {$bits(pkc_tag_t) {candidate_onehot_i[e]}}));
+    end
+    pick_gen = gen_span_i[pick_tag.slot];
+  end
+
+  assign derive_ctr = |(entry_ctr_i & candidate_onehot_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -66,10 +79,10 @@ module cie_pkc_derive
       seq_q <= '0;
       key_miss_q <= 1'b0;
     end else begin
-      key_miss_q <= load_i && !entry_again_i[candidate_entry_i];
+      key_miss_q <= load_i && !(|(entry_again_i & candidate_onehot_i));
       if (load_i) begin
         derive_valid_q <= 1'b1;
-        derive_live_q <= !entry_kill_i[candidate_entry_i];
+        derive_live_q <= !(|(entry_kill_i & candidate_onehot_i));
         derive_entry_q <= candidate_entry_i;
         seq_q <= seq_q + 1'b1;
       end else begin
@@ -88,19 +101,14 @@ module cie_pkc_derive
   // only a loaded candidate raises the valid.
   always_ff @(posedge clk_i) begin
     if (candidate_valid_i) begin
-      derive_q.slot <= entry_tag_i[candidate_entry_i].slot;
+      derive_q.slot <= pick_tag.slot;
       derive_q.xts <= !derive_ctr;
-      derive_q.gen <= gen_span_i[entry_tag_i[candidate_entry_i].slot];
+      derive_q.gen <= pick_gen;
       derive_q.job.op <= MDU_OP_DERIVE;
       derive_q.job.blocks_m1 <= derive_ctr ? 2'd1 : 2'd3;
       derive_q.job.tag <= {seq_q, candidate_entry_i};
       for (int unsigned j = 0; j < 4; j++) begin
-        derive_q.job.block[j] <= {
-          entry_tag_i[candidate_entry_i].domain,
-          8'(j),
-          entry_tag_i[candidate_entry_i].object,
-          entry_tag_i[candidate_entry_i].epoch
-        };
+        derive_q.job.block[j] <= {pick_tag.domain, 8'(j), pick_tag.object, pick_tag.epoch};
       end
     end
   end

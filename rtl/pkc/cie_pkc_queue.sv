@@ -24,7 +24,7 @@ module cie_pkc_queue
     // entry flags read by the candidate check
     input logic [ENTRIES-1:0] entry_need_i,
 
-    // candidate in the cycle after its read, and whether it loads a request
+    // candidate two cycles after its read, and whether it loads a request
     output logic                   candidate_valid_o,
     output pkc_idx_t               candidate_entry_o,
     output logic     [ENTRIES-1:0] candidate_onehot_o,
@@ -74,6 +74,10 @@ module cie_pkc_queue
   queue_source_e               candidate_source_q;
   pkc_idx_t                    candidate_entry;
   entry_vec_t                  candidate_onehot;
+  logic                        pick_valid_q;
+  queue_source_e               pick_source_q;
+  pkc_idx_t                    pick_entry_q;
+  entry_vec_t                  pick_onehot_q;
   logic                        derive_load;
 
   // take pushes a cycle after the lookup, so that they start from flops
@@ -105,7 +109,7 @@ module cie_pkc_queue
   // free, so a result always finds it empty. A retried job goes first, then
   // the chain queue, then the order queue. After CHAIN_RUN chain keys in a
   // row the order queue gets the next turn, so no key waits without bound.
-  assign derive_idle = unit_idle_i && !candidate_valid_q;
+  assign derive_idle = unit_idle_i && !candidate_valid_q && !pick_valid_q;
   assign pop_retry = derive_idle && retry_pending_q;
   assign pop_chain = derive_idle && !retry_pending_q && chain_count_q != '0
       && (order_count_q == '0 || chain_run_q < RUN_W'(CHAIN_RUN));
@@ -213,20 +217,42 @@ module cie_pkc_queue
     end
   end
 
+  // Register the candidate as an entry number and as a one-hot vector, so
+  // that every read of entry state for the load is an AND-OR over flops and
+  // not a wide multiplexer behind the queue's read data.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q  <= 1'b0;
+      pick_source_q <= SOURCE_RETRY;
+    end else begin
+      pick_valid_q <= candidate_valid_q;
+      if (candidate_valid_q) begin
+        pick_source_q <= candidate_source_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (candidate_valid_q) begin
+      pick_entry_q  <= candidate_entry;
+      pick_onehot_q <= candidate_onehot;
+    end
+  end
+
   // The load looks at registered entry state only, so a kill in the cycle of
   // the load is not seen here. It starts the job dead instead, and the key
   // store's answer to it is dropped like that of a job killed in flight.
-  assign derive_load = candidate_valid_q && entry_need_i[candidate_entry];
+  assign derive_load = pick_valid_q && |(entry_need_i & pick_onehot_q);
 
   // chain keys issued since the order queue last had a turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_run_q <= '0;
-    end else if (derive_load && candidate_source_q == SOURCE_CHAIN) begin
+    end else if (derive_load && pick_source_q == SOURCE_CHAIN) begin
       if (chain_run_q != RUN_W'(CHAIN_RUN)) begin
         chain_run_q <= chain_run_q + 1'b1;
       end
-    end else if (derive_load && candidate_source_q == SOURCE_ORDER) begin
+    end else if (derive_load && pick_source_q == SOURCE_ORDER) begin
       chain_run_q <= '0;
     end
   end
@@ -244,9 +270,9 @@ module cie_pkc_queue
     end
   end
 
-  assign candidate_valid_o = candidate_valid_q;
-  assign candidate_entry_o = candidate_entry;
-  assign candidate_onehot_o = candidate_onehot;
+  assign candidate_valid_o = pick_valid_q;
+  assign candidate_entry_o = pick_entry_q;
+  assign candidate_onehot_o = pick_onehot_q;
   assign load_o = derive_load;
   assign order_count_o = order_count_q;
   assign chain_count_o = chain_count_q;
