@@ -55,8 +55,10 @@ module cie_keystore_shares
 
   logic [ENTRIES-1:0] dirty_q;
   logic [ENTRIES-1:0] stale;
+  logic [ENTRIES-1:0] stale_q;
   logic wipe_valid;
   logic [ENTRY_W-1:0] wipe_entry;
+  logic [ENTRIES-1:0] wipe_onehot;
 
   logic ram_enable;
   logic ram_write;
@@ -105,16 +107,30 @@ module cie_keystore_shares
     refreshed[SHARES-1] = ram_read_shares[SHARES-1] ^ last_mask;
   end
 
-  // pick the lowest stale entry to wipe
+  // Pick the lowest stale entry to wipe from a register, because the live
+  // bits are decoded from the LOAD state of every slot. An entry that turns
+  // live in the cycle of its wipe is zeroed long before its activation result
+  // is written, so the late view is safe.
   assign stale = dirty_q & ~ks_entry_live_i;
-  assign wipe_valid = |stale;
+  assign wipe_valid = |stale_q;
 
   always_comb begin
     wipe_entry = '0;
     for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (stale[entry]) begin
+      if (stale_q[entry]) begin
         wipe_entry = ENTRY_W'(entry);
       end
+    end
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      wipe_onehot[entry] = wipe_write && wipe_entry == ENTRY_W'(entry);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '0;
+    end else begin
+      stale_q <= stale & ~wipe_onehot;
     end
   end
 
