@@ -42,8 +42,15 @@ PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "3600"))
 PROOF_JOBS = os.environ.get("MUTANT_PROOF_JOBS", "2")
 
 # Share one compiler cache between the tree and every copy, so a copy
-# recompiles only the C++ files that its fault changes.
-CACHE_ENV = {"CCACHE_DIR": os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache"))}
+# recompiles only the C++ files that its fault changes. Paths are hashed
+# relative to the tree being built, and make exports the tree's own base
+# directory to this script, so each copy must be given its own or every
+# object misses.
+CACHE_DIR = os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache"))
+
+
+def cache_env(tree):
+    return {"CCACHE_DIR": CACHE_DIR, "CCACHE_BASEDIR": str(tree)}
 
 
 def table_rows():
@@ -125,50 +132,117 @@ def descendants(pid):
     return found
 
 
-def stop(process):
+def stop(process, group):
+    """Kill a process and everything below it, by its group or, for eqy, one by one."""
+    if group:
+        os.killpg(process.pid, signal.SIGKILL)
+        return
     for pid in [process.pid, *descendants(process.pid)]:
         try:
             os.kill(pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    process.wait()
 
 
-def make(copy, log, *args, timeout=None):
+def wait_with_usage(process, timeout, group=True):
+    """Wait for a process, and return its status (None past the timeout) and the CPU seconds of
+    it and the descendants it waited for."""
+    deadline = None if timeout is None else time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if not pid and deadline is not None and time.monotonic() > deadline:
+            stop(process, group)
+            pid, status, usage = os.wait4(process.pid, 0)
+            status = None
+        if pid:
+            process.returncode = -1 if status is None else os.waitstatus_to_exitcode(status)
+            code = None if status is None else process.returncode
+            return code, usage.ru_utime + usage.ru_stime
+        time.sleep(0.5)
+
+
+def make(copy, log, *args, timeout=None, usage=None, step="run"):
     with open(log, "a") as out:
         process = subprocess.Popen(["make", "--no-print-directory", *args], cwd=copy,
-                                   env={**os.environ, **CACHE_ENV}, stdout=out,
+                                   env={**os.environ, **cache_env(copy)}, stdout=out,
                                    stderr=subprocess.STDOUT, start_new_session=True)
-        try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+        status, seconds = wait_with_usage(process, timeout)
+    if usage is not None:
+        usage[step] = usage.get(step, 0.0) + seconds
+    return status
 
 
-# Start the slowest rows first so that no long row is left alone at the end.
-# Proofs and top-level rows verilate and compile the whole testbench; unit
-# benches are ordered by the run time of their own build and tests.
-UNIT_ORDER = ["trk", "pkc", "mdc", "mde", "aes", "mdu", "ghash", "regs", "rng"]
+# Start the longest rows first so that no long row is left alone at the end.
+# A row's length is its wall-clock time in the last whole run, kept in
+# row_seconds.tsv. A row not listed there gets the length of its kind.
+SECONDS_FILE = ROOT / "dv/mutants/row_seconds.tsv"
+KIND_SECONDS = {"proof": 600, "top": 120, "trk": 150, "mde": 120, "unit": 60}
 
 
-def cost_rank(fields):
+def recorded_seconds():
+    seconds = {}
+    if SECONDS_FILE.exists():
+        for line in SECONDS_FILE.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                ident, value = line.split()[:2]
+                seconds[ident] = float(value)
+    return seconds
+
+
+def row_kind(fields):
     name = fields[7].split(":")[0]
     if (ROOT / "dv/mutants/eqy" / f"{fields[0]}.eqy").exists():
-        return (0, 0)
+        return "proof"
     if name not in UNIT_BENCHES:
-        return (1, 0)
-    return (2, UNIT_ORDER.index(name) if name in UNIT_ORDER else len(UNIT_ORDER))
+        return "top"
+    return name if name in KIND_SECONDS else "unit"
+
+
+def expected_seconds(fields, recorded):
+    return recorded.get(fields[0], KIND_SECONDS[row_kind(fields)])
+
+
+# where each unit testbench keeps its build, with {build} for the build name
+BENCH_DIRS = {
+    "aes": "build/aes/sim/{build}",
+    "rng": "build/rng/sim/{build}",
+    "mdu": "build/mdu/sim_{build}",
+    "ghash": "build/ghash/sim/{build}",
+    "mdc": "build/mdc/sim_{build}",
+    "mde": "build/mde/sim_{build}",
+    "pkc": "build/pkc/sim/{build}",
+    "regs": "build/regs/sim/{build}",
+    "trk": "build/trk/sim/{build}",
+}
+
+
+def bench_is_built(name, build):
+    binaries = list((ROOT / BENCH_DIRS[name].format(build=build)).glob("V*_tb"))
+    if not binaries:
+        return False
+    sources = [path for folder in ("rtl", f"dv/{name}", "dv/model") for path in (ROOT / folder).rglob("*")
+               if path.is_file()]
+    return binaries[0].stat().st_mtime > max(path.stat().st_mtime for path in sources)
+
+
+def tree_bench(name, build):
+    log = WORK / f"tree_{name}_{build}.log"
+    log.unlink(missing_ok=True)
+    make(ROOT, log, f"test-{name}", f"{UNIT_BENCHES[name]}={build}")
+    text = log.read_text()
+    lines = text.splitlines()
+    return bool(lines) and re.search(r"(?<!\d)0 failed", lines[-1]) is not None and "build failed" not in text
 
 
 def run_timed(fields):
     start = time.monotonic()
-    verdict = run_one(fields)
-    return f"{verdict} ({time.monotonic() - start:.0f} s)"
+    usage = {}
+    verdict = run_one(fields, usage)
+    cpu = ", ".join(f"{step} {seconds:.0f}" for step, seconds in usage.items())
+    return verdict, time.monotonic() - start, usage, f"({time.monotonic() - start:.0f} s, CPU s: {cpu or 'none'})"
 
 
-def run_one(fields):
+def run_one(fields, usage):
     ident, _kind, path, number, operator, old, new, test = fields[:8]
     name, build = test.split(":")
     base = WORK / ident
@@ -204,10 +278,8 @@ def run_one(fields):
         with open(log, "a") as out:
             process = subprocess.Popen(["eqy", "-j", PROOF_JOBS, "-f", str(script), "-d", str(base / "eqy")], cwd=base,
                                        stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
-            try:
-                status = process.wait(timeout=PROOF_TIMEOUT)
-            except subprocess.TimeoutExpired:
-                stop(process)
+            status, usage["proof"] = wait_with_usage(process, PROOF_TIMEOUT, group=False)
+            if status is None:
                 return f"UNPROVED {ident} {operator} {path}:{number} eqy stopped after {PROOF_TIMEOUT} s"
         verdict = "PROVED" if status == 0 else "UNPROVED"
         return f"{verdict:8} {ident} {operator} {path}:{number} eqy"
@@ -215,7 +287,7 @@ def run_one(fields):
     # build and run the catching test; only a failed check or the cycle watchdog kills
     if name in UNIT_BENCHES:
         status = make(copy, log, f"test-{name}", f"{UNIT_BENCHES[name]}={build}",
-                      timeout=UNIT_TIMEOUT)
+                      timeout=UNIT_TIMEOUT, usage=usage, step="bench")
         text = log.read_text()
         if "build failed" in text:
             verdict = "NOBUILD"
@@ -225,10 +297,11 @@ def run_one(fields):
             verdict = "SURVIVED"
         else:
             verdict = "KILLED"
-    elif make(copy, log, f"tb-build-{build}", f"TB_BUILD_JOBS={BUILD_JOBS}") != 0:
+    elif make(copy, log, f"tb-build-{build}", f"TB_BUILD_JOBS={BUILD_JOBS}", usage=usage,
+              step="build") != 0:
         verdict = "NOBUILD"
     else:
-        make(copy, log, "test-one", f"BUILD={build}", f"TEST={name}")
+        make(copy, log, "test-one", f"BUILD={build}", f"TEST={name}", usage=usage, step="run")
         results = list((copy / "build/tb" / build / "one").glob(f"{name}.*.result"))
         result = results[0].read_text() if results else ""
         if result.startswith("PASS"):
@@ -263,15 +336,44 @@ def main():
             print(f"mutants: the tree's {build} testbench does not build, see {WORK}/tree_build.log")
             return 1
 
+    # Run each unit testbench that a row needs on the tree itself, unless a
+    # build of it is already newer than the sources, so that its copies find
+    # their objects in the compiler cache and the bench is seen to pass
+    # without a fault.
+    benches = sorted({tuple(fields[7].split(":")) for fields in todo
+                      if row_kind(fields) not in ("proof", "top")})
+    stale = [(name, build) for name, build in benches if not bench_is_built(name, build)]
+    if stale:
+        print("mutants: running the tree's own " + ", ".join(f"{name} {build}" for name, build in stale)
+              + " testbenches", flush=True)
+        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+            outcomes = list(pool.map(lambda bench: tree_bench(*bench), stale))
+        failing = [f"{name} {build}" for (name, build), ok in zip(stale, outcomes) if not ok]
+        if failing:
+            print(f"mutants: the tree fails its own {', '.join(failing)} testbench, see {WORK}/tree_*.log")
+            return 1
+
     # print each verdict as it comes, then keep them in table order
+    recorded = recorded_seconds()
     done = {}
+    lengths = {}
+    totals = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(run_timed, fields): fields[0]
-                   for fields in sorted(todo, key=cost_rank)}
+                   for fields in sorted(todo, key=lambda fields: -expected_seconds(fields, recorded))}
         for future in concurrent.futures.as_completed(futures):
-            done[futures[future]] = future.result()
-            print(f"[{len(done)}/{len(todo)}] {done[futures[future]]}", flush=True)
+            ident = futures[future]
+            verdict, seconds, usage, times = future.result()
+            done[ident] = f"{verdict} {times}"
+            lengths[ident] = seconds
+            for step, cpu in usage.items():
+                totals[step] = totals.get(step, 0.0) + cpu
+            print(f"[{len(done)}/{len(todo)}] {done[ident]}", flush=True)
     verdicts = [done[fields[0]] for fields in todo]
+    (WORK / "row_seconds.tsv").write_text(
+        "".join(f"{fields[0]}\t{lengths[fields[0]]:.0f}\n" for fields in todo))
+    print("mutants: CPU s by step: " + ", ".join(f"{step} {cpu:.0f}" for step, cpu in sorted(totals.items()))
+          + f", total {sum(totals.values()):.0f}")
     # A waived survivor carries its reason in a ninth column. At most two rows
     # of the whole table may be waived, whichever rows this run takes.
     waived = {fields[0] for fields in table_rows() if len(fields) > 8 and fields[8].startswith("waived:")}
