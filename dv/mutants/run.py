@@ -42,15 +42,8 @@ PROOF_TIMEOUT = int(os.environ.get("MUTANT_PROOF_TIMEOUT", "3600"))
 PROOF_JOBS = os.environ.get("MUTANT_PROOF_JOBS", "2")
 
 # Share one compiler cache between the tree and every copy, so a copy
-# recompiles only the C++ files that its fault changes. Paths are hashed
-# relative to the tree being built, and make exports the tree's own base
-# directory to this script, so each copy must be given its own or every
-# object misses.
-CACHE_DIR = os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache"))
-
-
-def cache_env(tree):
-    return {"CCACHE_DIR": CACHE_DIR, "CCACHE_BASEDIR": str(tree)}
+# recompiles only the C++ files that its fault changes.
+CACHE_ENV = {"CCACHE_DIR": os.environ.get("CCACHE_DIR", str(ROOT / "build/ccache"))}
 
 
 def table_rows():
@@ -164,7 +157,7 @@ def wait_with_usage(process, timeout, group=True):
 def make(copy, log, *args, timeout=None, usage=None, step="run"):
     with open(log, "a") as out:
         process = subprocess.Popen(["make", "--no-print-directory", *args], cwd=copy,
-                                   env={**os.environ, **cache_env(copy)}, stdout=out,
+                                   env={**os.environ, **CACHE_ENV}, stdout=out,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         status, seconds = wait_with_usage(process, timeout)
     if usage is not None:
