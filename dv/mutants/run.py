@@ -155,9 +155,11 @@ def wait_with_usage(process, timeout, group=True):
 
 
 def make(copy, log, *args, timeout=None, usage=None, step="run"):
+    # a copy logs its compiler-cache lookups beside its run log
+    cache_log = {"CCACHE_LOGFILE": str(log.parent / "ccache.log")} if copy != ROOT else {}
     with open(log, "a") as out:
         process = subprocess.Popen(["make", "--no-print-directory", *args], cwd=copy,
-                                   env={**os.environ, **CACHE_ENV}, stdout=out,
+                                   env={**os.environ, **CACHE_ENV, **cache_log}, stdout=out,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         status, seconds = wait_with_usage(process, timeout)
     if usage is not None:
@@ -227,12 +229,25 @@ def tree_bench(name, build):
     return bool(lines) and re.search(r"(?<!\d)0 failed", lines[-1]) is not None and "build failed" not in text
 
 
+def cache_results(base):
+    """Objects that a copy's builds took from the compiler cache, and how many they compiled."""
+    log = base / "ccache.log"
+    if not log.exists():
+        return ""
+    results = re.findall(r"Result: (direct_cache_hit|preprocessed_cache_hit|cache_miss)", log.read_text())
+    hits = sum(result != "cache_miss" for result in results)
+    log.unlink()
+    return f", {hits} of {len(results)} objects cached"
+
+
 def run_timed(fields):
     start = time.monotonic()
     usage = {}
     verdict = run_one(fields, usage)
-    cpu = ", ".join(f"{step} {seconds:.0f}" for step, seconds in usage.items())
-    return verdict, time.monotonic() - start, usage, f"({time.monotonic() - start:.0f} s, CPU s: {cpu or 'none'})"
+    seconds = time.monotonic() - start
+    cpu = ", ".join(f"{step} {cpu:.0f}" for step, cpu in usage.items())
+    cached = cache_results(WORK / fields[0])
+    return verdict, seconds, usage, f"({seconds:.0f} s, CPU s: {cpu or 'none'}{cached})"
 
 
 def run_one(fields, usage):
