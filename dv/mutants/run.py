@@ -354,9 +354,13 @@ def main():
     if stale:
         print("mutants: running the tree's own " + ", ".join(f"{name} {build}" for name, build in stale)
               + " testbenches", flush=True)
+        # The builds of one bench share its work folder, so they run one after the other.
+        names = sorted({name for name, _ in stale})
         with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-            outcomes = list(pool.map(lambda bench: tree_bench(*bench), stale))
-        failing = [f"{name} {build}" for (name, build), ok in zip(stale, outcomes) if not ok]
+            outcomes = dict(zip(names, pool.map(
+                lambda name: [(build, tree_bench(name, build)) for bench, build in stale if bench == name],
+                names)))
+        failing = [f"{name} {build}" for name in names for build, ok in outcomes[name] if not ok]
         if failing:
             print(f"mutants: the tree fails its own {', '.join(failing)} testbench, see {WORK}/tree_*.log")
             return 1
