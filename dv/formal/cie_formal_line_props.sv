@@ -4,7 +4,8 @@ module cie_formal_line_props
   import cie_pkg::*;
 #(
     parameter int unsigned PROGRESS_BOUND = 64,
-    parameter int unsigned QUIET_BOUND = 12
+    parameter int unsigned QUIET_BOUND = 12,
+    parameter int unsigned LINE_SLOTS = 2 * TRACKERS
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -50,30 +51,41 @@ module cie_formal_line_props
   localparam int unsigned AGE_W = $clog2(PROGRESS_BOUND + 2);
   localparam int unsigned QUIET_W = $clog2(QUIET_BOUND + 2);
 
-  typedef logic [TRACKERS-1:0] entry_vec_t;
+  typedef logic [LINE_SLOTS-1:0] slot_vec_t;
 
-  entry_vec_t open_q;
-  entry_vec_t write_q;
-  entry_vec_t ctr_read_q;
-  entry_vec_t ctr_ok_q;
-  entry_vec_t zero_q;
-  entry_vec_t tag_ok_q;
-  axi_id_t [TRACKERS-1:0] id_q;
-  run_desc_t [TRACKERS-1:0] desc_q;
-  logic [TRACKERS-1:0][AGE_W-1:0] age_q;
-  entry_vec_t [TRACKERS-1:0] younger_q;
+  // A line keeps its slot until its last read beat or its write completion
+  // is taken, which can be after its tracker entry has been freed and taken
+  // by a new line. Counter answers name the entry, so they go to the slot
+  // that holds the entry's latest line.
+  slot_vec_t open_q;
+  slot_vec_t latest_q;
+  slot_vec_t write_q;
+  slot_vec_t ctr_read_q;
+  slot_vec_t ctr_ok_q;
+  slot_vec_t zero_q;
+  slot_vec_t tag_ok_q;
+  trk_idx_t [LINE_SLOTS-1:0] entry_q;
+  axi_id_t [LINE_SLOTS-1:0] id_q;
+  run_desc_t [LINE_SLOTS-1:0] desc_q;
+  logic [LINE_SLOTS-1:0][AGE_W-1:0] age_q;
+  slot_vec_t [LINE_SLOTS-1:0] younger_q;
 
   logic rbeat_take;
   logic rline_done;
   logic bline_take;
-  entry_vec_t rhead;
-  entry_vec_t bhead;
+  slot_vec_t rhead;
+  slot_vec_t bhead;
   logic rhead_found;
   logic bhead_found;
   run_desc_t rhead_desc;
   logic rhead_ctr_read;
   logic rhead_verified;
   logic bhead_burst_last;
+
+  slot_vec_t insert_slot;
+  logic slot_free;
+  slot_vec_t answer_slot;
+  slot_vec_t same_entry;
 
   logic tracker_step;
   logic [QUIET_W-1:0] quiet_q;
@@ -82,44 +94,44 @@ module cie_formal_line_props
   assign rline_done = rbeat_take && (trk_fe_rbeat_o.beat == beat_idx_t'(BEATS - 1));
   assign bline_take = trk_fe_bline_valid_o && fe_trk_bline_ready_i;
 
-  // find the oldest open read and write line of the answered IDs
-  always_comb begin
-    rhead = '0;
-    bhead = '0;
-    for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
-      if (open_q[entry] && !write_q[entry] && (id_q[entry] == trk_fe_rbeat_o.id) && !(|(earlier_of(
-              entry
-          ) & open_q & ~write_q & id_match(
-              trk_fe_rbeat_o.id
-          )))) begin
-        rhead[entry] = 1'b1;
-      end
-      if (open_q[entry] && write_q[entry] && (id_q[entry] == trk_fe_bline_o.id) && !(|(earlier_of(
-              entry
-          ) & open_q & write_q & id_match(
-              trk_fe_bline_o.id
-          )))) begin
-        bhead[entry] = 1'b1;
-      end
-    end
-  end
-
-  // entries inserted before an entry, a column of the age matrix
-  function automatic entry_vec_t earlier_of(int unsigned entry);
-    entry_vec_t earlier;
-    for (int unsigned other = 0; other < TRACKERS; other++) begin
-      earlier[other] = younger_q[other][entry];
+  // slots inserted before a slot, a column of the age matrix
+  function automatic slot_vec_t earlier_of(int unsigned slot);
+    slot_vec_t earlier;
+    for (int unsigned other = 0; other < LINE_SLOTS; other++) begin
+      earlier[other] = younger_q[other][slot];
     end
     return earlier;
   endfunction
 
-  function automatic entry_vec_t id_match(axi_id_t id);
-    entry_vec_t match;
-    for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
-      match[entry] = (id_q[entry] == id);
+  function automatic slot_vec_t id_match(axi_id_t id);
+    slot_vec_t match;
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      match[slot] = (id_q[slot] == id);
     end
     return match;
   endfunction
+
+  // find the oldest open read and write line of the answered IDs
+  always_comb begin
+    rhead = '0;
+    bhead = '0;
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      if (open_q[slot] && !write_q[slot] && (id_q[slot] == trk_fe_rbeat_o.id) && !(|(earlier_of(
+              slot
+          ) & open_q & ~write_q & id_match(
+              trk_fe_rbeat_o.id
+          )))) begin
+        rhead[slot] = 1'b1;
+      end
+      if (open_q[slot] && write_q[slot] && (id_q[slot] == trk_fe_bline_o.id) && !(|(earlier_of(
+              slot
+          ) & open_q & write_q & id_match(
+              trk_fe_bline_o.id
+          )))) begin
+        bhead[slot] = 1'b1;
+      end
+    end
+  end
 
   always_comb begin
     rhead_found = |rhead;
@@ -128,15 +140,37 @@ module cie_formal_line_props
     rhead_ctr_read = 1'b0;
     rhead_verified = 1'b0;
     bhead_burst_last = 1'b0;
-    for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
-      if (rhead[entry]) begin
-        rhead_desc = desc_q[entry];
-        rhead_ctr_read = ctr_read_q[entry];
-        rhead_verified = ctr_ok_q[entry] && (zero_q[entry] || !tag_check_i || tag_ok_q[entry]);
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      if (rhead[slot]) begin
+        rhead_desc = desc_q[slot];
+        rhead_ctr_read = ctr_read_q[slot];
+        rhead_verified = ctr_ok_q[slot] && (zero_q[slot] || !tag_check_i || tag_ok_q[slot]);
       end
-      if (bhead[entry]) begin
-        bhead_burst_last = desc_q[entry].burst_last;
+      if (bhead[slot]) begin
+        bhead_burst_last = desc_q[slot].burst_last;
       end
+    end
+  end
+
+  // pick the lowest free slot for a new line
+  always_comb begin
+    insert_slot = '0;
+    slot_free   = 1'b0;
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      if (!open_q[slot] && !slot_free) begin
+        insert_slot[slot] = 1'b1;
+        slot_free = 1'b1;
+      end
+    end
+  end
+
+  // find the latest line of the answered entry and of the inserted entry
+  always_comb begin
+    answer_slot = '0;
+    same_entry  = '0;
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      answer_slot[slot] = latest_q[slot] && (entry_q[slot] == mde_trk_answer_i.idx);
+      same_entry[slot]  = latest_q[slot] && (entry_q[slot] == lkp_trk_req_i.req.idx);
     end
   end
 
@@ -160,10 +194,11 @@ module cie_formal_line_props
     end
   end
 
-  // open lines at insertion, close them at their last beat or write completion
+  // open a slot at insertion, close it at the last beat or write completion
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_q <= '0;
+      latest_q <= '0;
       write_q <= '0;
       ctr_read_q <= '0;
       ctr_ok_q <= '0;
@@ -172,47 +207,52 @@ module cie_formal_line_props
       age_q <= '0;
       younger_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
-        if (open_q[entry] && (age_q[entry] != AGE_W'(PROGRESS_BOUND + 1))) begin
-          age_q[entry] <= age_q[entry] + AGE_W'(1);
+      for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+        if (open_q[slot] && (age_q[slot] != AGE_W'(PROGRESS_BOUND + 1))) begin
+          age_q[slot] <= age_q[slot] + AGE_W'(1);
+        end
+        if (mde_trk_answer_valid_i && answer_slot[slot]) begin
+          ctr_ok_q[slot] <= (mde_trk_answer_i.status == CTR_OK);
+          zero_q[slot]   <= (mde_trk_answer_i.major == '0) && (mde_trk_answer_i.minor == '0);
+          tag_ok_q[slot] <= (mde_trk_answer_i.tag == tag_expect_i);
         end
       end
-      if (mde_trk_answer_valid_i) begin
-        ctr_ok_q[mde_trk_answer_i.idx] <= (mde_trk_answer_i.status == CTR_OK);
-        zero_q[mde_trk_answer_i.idx] <= (mde_trk_answer_i.major == '0)
-            && (mde_trk_answer_i.minor == '0);
-        tag_ok_q[mde_trk_answer_i.idx] <= (mde_trk_answer_i.tag == tag_expect_i);
-      end
-      if (rline_done) begin
-        open_q <= open_q & ~rhead;
-      end
-      if (bline_take) begin
-        open_q <= open_q & ~bhead;
-      end
-      if (rline_done && bline_take) begin
-        open_q <= open_q & ~rhead & ~bhead;
-      end
-      if (lkp_trk_req_valid_i) begin
-        open_q[lkp_trk_req_i.req.idx] <= 1'b1;
-        write_q[lkp_trk_req_i.req.idx] <= lkp_trk_req_i.req.write;
-        ctr_read_q[lkp_trk_req_i.req.idx] <= !lkp_trk_req_i.req.write
-            && (lkp_trk_req_i.attr.policy == POLICY_CTR);
-        ctr_ok_q[lkp_trk_req_i.req.idx] <= 1'b0;
-        zero_q[lkp_trk_req_i.req.idx] <= 1'b0;
-        tag_ok_q[lkp_trk_req_i.req.idx] <= 1'b0;
-        age_q[lkp_trk_req_i.req.idx] <= '0;
-        for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
-          younger_q[entry][lkp_trk_req_i.req.idx] <= open_q[entry];
+      open_q <= open_q & ~({LINE_SLOTS{rline_done}} & rhead) & ~({LINE_SLOTS{bline_take}} & bhead);
+      latest_q <= latest_q & ~({LINE_SLOTS{rline_done}} & rhead)
+          & ~({LINE_SLOTS{bline_take}} & bhead);
+      if (lkp_trk_req_valid_i && slot_free) begin
+        latest_q <= (latest_q & ~same_entry & ~({LINE_SLOTS{rline_done}} & rhead)
+            & ~({LINE_SLOTS{bline_take}} & bhead)) | insert_slot;
+        open_q <= (open_q & ~({LINE_SLOTS{rline_done}} & rhead)
+            & ~({LINE_SLOTS{bline_take}} & bhead)) | insert_slot;
+        for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+          if (insert_slot[slot]) begin
+            write_q[slot] <= lkp_trk_req_i.req.write;
+            ctr_read_q[slot] <= !lkp_trk_req_i.req.write
+                && (lkp_trk_req_i.attr.policy == POLICY_CTR);
+            ctr_ok_q[slot] <= 1'b0;
+            zero_q[slot] <= 1'b0;
+            tag_ok_q[slot] <= 1'b0;
+            age_q[slot] <= '0;
+            younger_q[slot] <= '0;
+          end
+          for (int unsigned other = 0; other < LINE_SLOTS; other++) begin
+            if (insert_slot[other]) begin
+              younger_q[slot][other] <= open_q[slot];
+            end
+          end
         end
-        younger_q[lkp_trk_req_i.req.idx] <= '0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (lkp_trk_req_valid_i) begin
-      id_q[lkp_trk_req_i.req.idx]   <= lkp_trk_req_i.req.id;
-      desc_q[lkp_trk_req_i.req.idx] <= lkp_trk_req_i.req.desc;
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      if (lkp_trk_req_valid_i && insert_slot[slot]) begin
+        entry_q[slot] <= lkp_trk_req_i.req.idx;
+        id_q[slot]    <= lkp_trk_req_i.req.id;
+        desc_q[slot]  <= lkp_trk_req_i.req.desc;
+      end
     end
   end
 
@@ -220,27 +260,46 @@ module cie_formal_line_props
   logic release_ok;
   logic order_ok;
   logic once_ok;
-  logic insert_busy;
+  logic slots_ok;
   logic progress_ok;
   logic step_ok;
 
   assign release_ok = !rbeat_take || trk_fe_rbeat_o.error || !rhead_ctr_read || rhead_verified;
   assign order_ok = (!rbeat_take || (trk_fe_rbeat_o.desc == rhead_desc))
       && (!bline_take || (trk_fe_bline_o.burst_last == bhead_burst_last));
-  assign once_ok = (!rbeat_take || rhead_found) && (!bline_take || bhead_found)
-      && (!lkp_trk_req_valid_i || !insert_busy);
-  // An entry may take a new line in the cycle its last answer leaves.
-  assign insert_busy = open_q[lkp_trk_req_i.req.idx]
-      && !(rline_done && rhead[lkp_trk_req_i.req.idx])
-      && !(bline_take && bhead[lkp_trk_req_i.req.idx]);
-
+  assign once_ok = (!rbeat_take || rhead_found) && (!bline_take || bhead_found);
+  // A checker that runs out of slots can no longer follow every line.
+  assign slots_ok = !lkp_trk_req_valid_i || slot_free;
   assign step_ok = (quiet_q <= QUIET_W'(QUIET_BOUND));
 
   always_comb begin
     progress_ok = 1'b1;
-    for (int unsigned entry = 0; entry < TRACKERS; entry++) begin
-      if (open_q[entry] && (age_q[entry] > AGE_W'(PROGRESS_BOUND))) begin
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      if (open_q[slot] && (age_q[slot] > AGE_W'(PROGRESS_BOUND))) begin
         progress_ok = 1'b0;
+      end
+    end
+  end
+
+  // Helper invariants of the slot table for the induction proofs: open lines
+  // form one total order, and each entry has at most one latest line.
+  logic slot_table_ok;
+
+  always_comb begin
+    slot_table_ok = ((latest_q & ~open_q) == '0);
+    for (int unsigned slot = 0; slot < LINE_SLOTS; slot++) begin
+      if (younger_q[slot][slot]) begin
+        slot_table_ok = 1'b0;
+      end
+      for (int unsigned other = 0; other < LINE_SLOTS; other++) begin
+        if ((other != slot) && open_q[slot] && open_q[other]
+            && (younger_q[slot][other] == younger_q[other][slot])) begin
+          slot_table_ok = 1'b0;
+        end
+        if ((other != slot) && latest_q[slot] && latest_q[other]
+            && (entry_q[slot] == entry_q[other])) begin
+          slot_table_ok = 1'b0;
+        end
       end
     end
   end
@@ -248,6 +307,9 @@ module cie_formal_line_props
 `ifdef FORMAL
   always_comb begin
     if (rst_ni) begin
+`ifdef FV_INVARIANTS
+      assert (slot_table_ok);
+`endif
 `ifdef FV_RELEASE
       assert (release_ok);
 `endif
@@ -256,6 +318,7 @@ module cie_formal_line_props
 `endif
 `ifdef FV_ONCE
       assert (once_ok);
+      assert (slots_ok);
 `endif
 `ifdef FV_PROGRESS
       assert (step_ok);
@@ -276,13 +339,19 @@ module cie_formal_line_props
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     bline_take |-> trk_fe_bline_o.burst_last == bhead_burst_last);
 
-  // no answer without an open line, no entry inserted twice
+  // no answer without an open line of its ID
   p_line_once_r :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rbeat_take |-> rhead_found);
   p_line_once_b :
   assert property (@(posedge clk_i) disable iff (!rst_ni) bline_take |-> bhead_found);
-  p_line_once_insert :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lkp_trk_req_valid_i |-> !insert_busy);
+
+  // the slot table stays consistent
+  p_line_slot_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_table_ok);
+
+  // every inserted line has a slot to be followed in
+  p_line_slots :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lkp_trk_req_valid_i |-> slot_free);
 
   // a step at least every QUIET_BOUND cycles while a line is open
   p_line_step :
@@ -296,11 +365,13 @@ module cie_formal_line_props
 endmodule
 
 // In simulation a line may wait for its key as long as the specification's
-// longest key wait, with no tracker step in between.
+// longest key wait, with no tracker step in between. The slots beyond the
+// entry count hold lines whose entries were freed before their answers left.
 `ifndef FORMAL
 bind cie_tracker cie_formal_line_props #(
     .PROGRESS_BOUND(cie_pkc_pkg::KEY_WAIT_BOUND),
-    .QUIET_BOUND   (cie_pkc_pkg::KEY_WAIT_BOUND)
+    .QUIET_BOUND   (cie_pkc_pkg::KEY_WAIT_BOUND),
+    .LINE_SLOTS    (cie_pkg::TRACKERS + 16)
 ) u_formal_line_props (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),

@@ -659,7 +659,8 @@ module cie_formal_top
 
   cie_formal_line_props #(
       .PROGRESS_BOUND(PROGRESS_BOUND),
-      .QUIET_BOUND   (QUIET_BOUND)
+      .QUIET_BOUND   (QUIET_BOUND),
+      .LINE_SLOTS    (TRACKERS)
   ) u_line_props (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
