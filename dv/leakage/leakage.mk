@@ -3,8 +3,8 @@
 LEAKAGE_DIR := build/leakage
 LEAKAGE_TRACES ?= 50000
 LEAKAGE_BUILDS ?= large small
-LEAKAGE_WINDOW_large := 8
-LEAKAGE_WINDOW_small := 0
+LEAKAGE_PAIR_DISTANCE_large := 8
+LEAKAGE_PAIR_DISTANCE_small := 0
 LEAKAGE_SEED_masked := 0x7e57f1ed
 LEAKAGE_SEED_zero := 0x2e40a5c5
 LEAKAGE_PYTHON := $(LEAKAGE_DIR)/venv/bin/python
@@ -49,12 +49,12 @@ $(addprefix leakage-,$(LEAKAGE_BUILDS)): leakage-%: $(LEAKAGE_PYTHON)
 	@for mode in masked zero; do \
 	  echo "leakage $*: tracing $(LEAKAGE_TRACES) $$mode derivations"; \
 	  seed=$(LEAKAGE_SEED_masked); [ $$mode = zero ] && seed=$(LEAKAGE_SEED_zero); \
-	  expect=pass; window=$(LEAKAGE_WINDOW_$*); \
-	  [ $$mode = zero ] && { expect=leak; window=0; }; \
+	  expect=pass; distance=$(LEAKAGE_PAIR_DISTANCE_$*); \
+	  [ $$mode = zero ] && { expect=leak; distance=0; }; \
 	  if $(LEAKAGE_DIR)/$*/obj/Vcie_leak_tb --out=$(LEAKAGE_DIR)/$* --mode=$$mode \
 	      --traces=$(LEAKAGE_TRACES) --seed=$$seed && \
 	    $(LEAKAGE_PYTHON) dv/leakage/tvla.py --dir $(LEAKAGE_DIR)/$* --build $* --mode $$mode \
-	      --traces $(LEAKAGE_TRACES) --window $$window --expect $$expect; then \
+	      --traces $(LEAKAGE_TRACES) --pair-distance $$distance --expect $$expect; then \
 	    echo "passed, $$(cat $(LEAKAGE_DIR)/$*/tvla_$$mode.txt)" >$(LEAKAGE_DIR)/$*/verdict_$$mode; \
 	  else \
 	    echo "FAILED, $$(cat $(LEAKAGE_DIR)/$*/tvla_$$mode.txt 2>/dev/null || echo no t-test result)" \

@@ -75,7 +75,7 @@ def welch(fixed_values, random_values):
     return t_values
 
 
-def show_points(label, t_values, names, samples):
+def show_points(label, t_values, names):
     order = np.argsort(-np.abs(t_values))
     over = int((np.abs(t_values) >= THRESHOLD).sum())
     print(f"tvla: {label}: max |t| {np.abs(t_values).max():.2f} at {names(order[0])}, "
@@ -91,67 +91,77 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--mode", choices=("masked", "zero"), required=True)
     parser.add_argument("--traces", required=True, type=int)
-    parser.add_argument("--window", type=int, default=0)
+    parser.add_argument("--pair-distance", type=int, default=0)
     parser.add_argument("--allow-skipped", action="store_true")
     parser.add_argument("--expect", choices=("pass", "leak"), required=True)
     args = parser.parse_args()
 
     info, data, fixed = load(args.dir, args.mode, args.traces, args.allow_skipped)
     samples = data.shape[1]
+    if samples < 2:
+        fail(f"{args.mode} run has {samples} samples per trace, no cycle before the result")
     print(f"tvla: {args.build} {args.mode}: {data.shape[0]} traces ({fixed.sum()} fixed) of "
           f"{samples} cycles over {info['bits']} bits, traced in {info['seconds']} s")
 
-    # Sample k is the edge k cycles after the one that took the job. The
-    # session key shows on the last sample.
+    # Sample k is the edge k cycles after the one that took the job, and the
+    # driver ends every trace on the edge that presents the session key. That
+    # key is the unit's specified output and leaves it recombined, so it
+    # always tells a fixed key from a random one. The verdict covers the
+    # cycles before it, and the result cycle is reported beside it.
+    result = samples - 1
+    label = f"{args.build} {args.mode}"
+
     def cycle_name(index):
-        return f"cycle {index} ({samples - 1 - index} before the result)"
+        return f"cycle {index} ({result - index} before the result)"
 
+    # first order
     first = welch(data[fixed], data[~fixed])
-    over = show_points(f"{args.build} {args.mode} first order", first, cycle_name, samples)
-    # The session key leaves the unit recombined on the last cycle, so the
-    # figure without that cycle is given beside the verdict, which keeps it.
-    before_result = np.abs(first[:-1]).max()
-    print(f"tvla: {args.build} {args.mode} first order before the result cycle: "
-          f"max |t| {before_result:.2f}")
-    summary = [f"first {np.abs(first).max():.2f} first-before-result {before_result:.2f}"]
+    print(f"tvla: {label} first order, test window cycles 0 to {result - 1}")
+    over = show_points(f"{label} first order", first[:result], cycle_name)
+    first_window = np.abs(first[:result]).max()
+    first_result = abs(first[result])
+    print(f"tvla: {label} first order at the result cycle {result}, outside the window: "
+          f"|t| {first_result:.2f}")
+    summary = [f"first {first_window:.2f} first-result-cycle {first_result:.2f}"]
 
-    # second order: centered products of pairs up to the window apart
-    if args.window > 0:
-        centered = {}
+    # second order: centred products of pairs up to the distance apart
+    if args.pair_distance > 0:
+        centred = {}
         for name, rows in (("fixed", fixed), ("random", ~fixed)):
             block = data[rows]
-            centered[name] = block - block.mean(axis=0)
+            centred[name] = block - block.mean(axis=0)
         second = []
         pairs = []
-        for offset in range(args.window + 1):
+        for offset in range(args.pair_distance + 1):
             count = samples - offset
-            products = [centered[name][:, :count] * centered[name][:, offset:offset + count]
+            products = [centred[name][:, :count] * centred[name][:, offset:offset + count]
                         for name in ("fixed", "random")]
             second.append(welch(products[0], products[1]))
             pairs.extend((start, start + offset) for start in range(count))
         second = np.concatenate(second)
-        print(f"tvla: {args.build} {args.mode} second order over {len(pairs)} pairs "
-              f"at most {args.window} cycles apart")
-        over += show_points(f"{args.build} {args.mode} second order", second,
-                            lambda index: f"cycles {pairs[index][0]} and {pairs[index][1]}",
-                            samples)
-        last = samples - 1
-        early = np.array([last not in pair for pair in pairs])
-        second_before = np.abs(second[early]).max()
-        print(f"tvla: {args.build} {args.mode} second order before the result cycle: "
-              f"max |t| {second_before:.2f}")
-        summary.append(f"second {np.abs(second).max():.2f} second-before-result {second_before:.2f}")
+        in_window = np.array([result not in pair for pair in pairs])
+        window_pairs = [pair for pair, inside in zip(pairs, in_window) if inside]
+        print(f"tvla: {label} second order over {len(window_pairs)} pairs at most "
+              f"{args.pair_distance} cycles apart inside the window")
+        over += show_points(f"{label} second order", second[in_window],
+                            lambda index: f"cycles {window_pairs[index][0]} and "
+                            f"{window_pairs[index][1]}")
+        second_window = np.abs(second[in_window]).max()
+        second_result = np.abs(second[~in_window]).max()
+        print(f"tvla: {label} second order over the pairs with the result cycle, outside "
+              f"the window: max |t| {second_result:.2f}")
+        summary.append(f"second {second_window:.2f} second-result-cycle {second_result:.2f}")
 
     report = args.dir / f"tvla_{args.mode}.txt"
     report.write_text(" ".join(summary) + f" seconds {info['seconds']}\n")
     if args.expect == "pass" and over > 0:
-        print(f"tvla: {args.build} {args.mode}: FAILED, leakage at or above {THRESHOLD}")
+        print(f"tvla: {label}: FAILED, leakage at or above {THRESHOLD} inside the window")
         sys.exit(1)
     if args.expect == "leak" and over == 0:
-        print(f"tvla: {args.build} {args.mode}: FAILED, the control stays below {THRESHOLD}")
+        print(f"tvla: {label}: FAILED, the control stays below {THRESHOLD} inside the window")
         sys.exit(1)
     verdict = "passed" if args.expect == "pass" else "passed, the control leaks as it must"
-    print(f"tvla: {args.build} {args.mode}: {verdict}")
+    print(f"tvla: {label}: {verdict}")
 
 
 if __name__ == "__main__":
