@@ -20,10 +20,8 @@ endif
 
 TB_SOURCES := dv/tb/cie_axi_if.sv dv/tb/cie_apb_if.sv dv/tb/cie_reset_if.sv dv/tb/cie_tb_pkg.sv \
   dv/tb/cie_scoreboard.sv dv/tb/cie_tb.sv
-# The tracker-level formal checker follows lines by entry index, and an entry
-# can take a new line before its last read beat has left the tracker, so
-# only the LLC-level checker is bound into the top-level runs.
-TB_SOURCES += dv/formal/cie_formal_llc_props.sv
+# formal checkers, bound into the front end and the tracker
+TB_SOURCES += dv/formal/cie_formal_llc_props.sv dv/formal/cie_formal_line_props.sv
 TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/model/*.c dv/model/*.h) \
   $(wildcard rtl/*.f rtl/*/*.sv rtl/*/*/*.sv rtl/lint/*.vlt) dv/tb.mk
 TB_RTL_LISTS = -f rtl/cie_$(1).f -f rtl/cie_checkers.f
