@@ -915,19 +915,28 @@ because its lane tags must name a job slot and an op.
 
 Each property is written twice over the same helper state: as a
 one-expression immediate assertion for Yosys, and as concurrent SVA for
-Verilator. The LLC-level checker ``cie_formal_llc_props`` (bound into
-``cie_axi_front``) is built into the top-level testbench, so every
-top-level test also checks it. The tracker-level checker
-``cie_formal_line_props`` (bound into ``cie_tracker``) is not. It follows
-each line by its tracker entry and closes it when the line's last read
-beat or write completion leaves the tracker, but the tracker frees an entry
-once the line's read data has moved to its response stage, so under R
-backpressure an entry takes a new line while the checker still holds the
-old one open. Every large-build test and mixed_return_paths on the small
-build stopped on its insertion check in that case. Its properties are
-therefore checked only by ``make formal``, whose stand-ins did not reach
-that case within the proof depth, and the once property's insertion clause
-states more than the specification asks. Two parts hold only under the stand-ins
+Verilator. Both checkers are built into the top-level testbench, so every
+top-level test checks them: the LLC-level checker ``cie_formal_llc_props``
+is bound into ``cie_axi_front`` and the tracker-level checker
+``cie_formal_line_props`` into ``cie_tracker``.
+
+The tracker-level checker follows every line in a slot of its own, from the
+cycle the line enters the tracker until its last read beat or its write
+completion is taken by the front end. A tracker entry can be freed once its
+line's answer has moved to the response stage, before the front end has
+taken it, and can then take a new line. The checker therefore never keys a
+line by its entry. Lines of one ID are ordered by their insertion, and a
+counter answer, which names an entry, goes to the latest line inserted into
+that entry. The checker has ``TRACKERS`` + 16 slots in simulation and eight
+in the proofs, and it fails if a line arrives while every slot is open.
+Nothing is asserted about when an entry takes its next line.
+
+To show that the bound checker can fail in simulation, M45 (the tracker
+stream's read valid reset to one) was applied to a scratch copy and the
+small build's bypass_smoke run on it. It stopped at 30 ns on
+``p_line_once_r``, a read beat with no open line of its ID.
+
+Two parts hold only under the stand-ins
 and are switched off in simulation: the tag compare of the release
 property and the beat data check of the order property. In simulation the progress bounds
 of both checkers are the specification's longest wait for a key
@@ -959,8 +968,8 @@ checker follows up to ``TRACKERS`` + 24 open bursts.
    * - once
      - No R beat, B, read line or write completion without an open request
        of its ID, RLAST exactly on the burst's last beat, B only after the
-       burst's last W beat, and no tracker entry inserted while open,
-       except in the cycle its last read beat or write completion leaves.
+       burst's last W beat, and a free checker slot for every line that
+       enters the tracker.
      - both
    * - progress
      - While any tracker line is open, the tracker takes a step on its own
@@ -1015,7 +1024,7 @@ the life of every line and every burst to 16,384 cycles.
 Results
 -------
 
-Every proof is bounded (``abc bmc3``), and none is unbounded. ``abc pdr``
+Every proof of ``make formal`` is bounded (``abc bmc3``). ``abc pdr``
 on the first version of the harness had not converged after six minutes,
 and the bounded runs slow down about twofold per step past step 13 while
 two bursts can be open. A bounded proof covers only the traces up to its
@@ -1035,7 +1044,8 @@ checks every quiet stretch that starts before step 24.
    * - release
      - bounded to depth 16
      - M63 (the tracker entries take a failed counter answer as good and a
-       good one as failed) fails at step 12.
+       good one as failed) fails at step 12, also with the slot-based line
+       checker.
    * - order
      - bounded to depth 16
      - M12 and M06 pass at this depth (see above).
@@ -1046,15 +1056,67 @@ checks every quiet stretch that starts before step 24.
        fails at step 16.
    * - once
      - bounded to depth 16
-     - M45 (the tracker stream's read valid reset to one) fails at step 2.
+     - M45 (the tracker stream's read valid reset to one) fails at step 2,
+       also with the slot-based line checker.
    * - progress
      - bounded to depth 36
      - M64 (a counter answer never marked as answered) fails at step 21.
 
 The M rows are those of ``dv/mutants/mutants.tsv``, applied by their old
-and new text. ``make formal`` runs the five proofs on ``FORMAL_JOBS`` job
+and new text. M12, M06 and M64 were run against the checker that followed
+lines by their tracker entry and have not been run again against the
+slot-based one. ``make formal`` runs the five proofs on ``FORMAL_JOBS`` job
 slots (4 unless given). With ``FORMAL_JOBS=2`` on a shared machine whose
-load average was 16 to 20, the whole run took 5 minutes 48 seconds.
+load average was about 20, the whole run took 10 minutes 40 seconds, and
+the five proofs took 44, 98, 77, 100 and 103 seconds of process time
+(release, order, order_burst, once, progress, as sby reports them). The
+once proof of the entry-keyed checker took 102 seconds of process time
+under the same load, and ``make formal`` with that checker took 141 seconds
+on four slots of an idle machine in ``.ci/run``. The slot-based checker has
+not been timed on an idle machine.
+
+Unbounded proofs
+----------------
+
+``make formal-prove`` tries to prove release, order and once without a
+bound, by k-induction (``mode prove`` with ``smtbmc yices``) at depth 8,
+each with a 600-second limit. It is not part of CI. The checker adds helper
+invariants of its own slot table, asserted in these runs
+(``FV_INVARIANTS``): no line is older than itself, any two open lines are
+ordered one way exactly, a latest line is open, and no two latest lines
+name one entry. No invariant relates the checker to the tracker's own
+state, because the harness names only the tracker's ports. A task that ends
+in anything but PASS fails the target, an induction that does not close
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Proof
+     - Result of ``make formal-prove`` on ``FORMAL_JOBS=1``, load average
+       about 20
+   * - release
+     - Undecided, TIMEOUT at 600 s. The base case passed to depth 8 in
+       2 minutes. The induction step, which counts down from step 7, was at
+       step 4.
+   * - order
+     - Undecided, TIMEOUT at 600 s. The base case passed to depth 8. The
+       induction step had reached step 0, its last, after 7 minutes.
+   * - once
+     - Undecided, UNKNOWN after 5 minutes. The base case passed to depth 8,
+       and the induction step failed. Its counterexample starts from a
+       state that is free apart from the asserted invariants, not from a
+       reachable one, and breaks the LLC-level clause (an R beat or B with
+       no open burst of its ID).
+
+A release run by hand at depth 4 passed its base case and failed its
+induction step in one minute on the release assertion, again from such a
+free state.
+No property is proved without a bound. An induction that closes would need
+invariants tying the checker's open lines to the tracker's entries, its
+response queues and the front end's burst state, which this harness does
+not name.
 
 Cover points
 ============

@@ -15,7 +15,10 @@ FORMAL_SOURCES := dv/formal/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_ram_
   dv/formal/cie_formal_llc_rules.sv dv/formal/cie_formal_llc_props.sv \
   dv/formal/cie_formal_line_props.sv dv/formal/cie_formal_top.sv
 
-.PHONY: formal formal-summary
+FORMAL_PROVE_OUT := build/formal-prove
+FORMAL_PROVE_PROPS := release order once
+
+.PHONY: formal formal-summary formal-prove formal-prove-summary
 
 # Run every property as its own sby task side by side, then print one line
 # per property and the totals. A task that does not end in PASS, a timeout
@@ -51,3 +54,31 @@ formal-prop-%:
 	@echo "formal: $* started"
 	@cd $(FORMAL_OUT) && $(SBY) -f -d $* cie_formal.sby $* >$*.log 2>&1; \
 	echo "formal: $* finished, $$(cat $*/status 2>/dev/null || echo no status)"
+
+# Unbounded proofs by k-induction, outside CI. An induction that does not
+# close within the depth leaves the task UNKNOWN, which fails.
+formal-prove:
+	@command -v $(SBY) >/dev/null || { echo "formal prove: $(SBY) not found"; exit 1; }
+	@rm -rf $(FORMAL_PROVE_OUT) && mkdir -p $(FORMAL_PROVE_OUT)
+	@for file in $(FORMAL_SOURCES); do echo $(CURDIR)/$$file; done >$(FORMAL_PROVE_OUT)/files.f
+	@cp dv/formal/cie_formal_prove.sby $(FORMAL_PROVE_OUT)/cie_formal_prove.sby
+	@echo "formal prove: $(words $(FORMAL_PROVE_PROPS)) properties on $(FORMAL_JOBS) job slots"
+	-@$(MAKE) --no-print-directory -k $(call jobs_flag,$(FORMAL_JOBS)) \
+	  $(addprefix formal-induct-,$(FORMAL_PROVE_PROPS))
+	@$(MAKE) --no-print-directory formal-prove-summary
+
+formal-prove-summary:
+	@passed=0; failed=0; \
+	for prop in $(FORMAL_PROVE_PROPS); do \
+	  status=$$(cat $(FORMAL_PROVE_OUT)/$$prop/status 2>/dev/null | awk '{print $$1; exit}'); \
+	  if [ "$$status" = PASS ]; then verdict=proved; passed=$$((passed + 1)); \
+	  else verdict="FAILED ($${status:-no status}, see $(FORMAL_PROVE_OUT)/$$prop)"; failed=$$((failed + 1)); fi; \
+	  printf 'formal prove: %-8s %s\n' $$prop "$$verdict"; \
+	done; \
+	echo "formal prove: $$passed proved, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+formal-induct-%:
+	@echo "formal prove: $* started"
+	@cd $(FORMAL_PROVE_OUT) && $(SBY) -f -d $* cie_formal_prove.sby $* >$*.log 2>&1; \
+	echo "formal prove: $* finished, $$(cat $*/status 2>/dev/null || echo no status)"

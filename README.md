@@ -55,7 +55,7 @@ Built and tested:
 - Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
 - Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
-- Release checks: `make formal` proves release ordering, per-ID order, one response per request and a tracker step bound over the front end and tracker with SymbiYosys at reduced sizes, to a stated depth, and the LLC-level properties also run as concurrent SVA in every top-level test. `make coverage` reports line and branch coverage per unit and the cover points of `doc/test_plan.rst` from the top-level runs of `make test`. `make leakage` runs fixed-vs-random TVLA on a Verilator toggle-count model of the masked derivation unit, with a zero-mask control. `make synth-unit` synthesizes and times one unit of `cie_top` on its own.
+- Release checks: `make formal` proves release ordering, per-ID order, one response per request and a tracker step bound over the front end and tracker with SymbiYosys at reduced sizes, to a stated depth, and both its LLC-level and its tracker-level properties also run as concurrent SVA in every top-level test. `make formal-prove` tries the same release, order and once properties without a bound by k-induction, outside CI. `make coverage` reports line and branch coverage per unit and the cover points of `doc/test_plan.rst` from the top-level runs of `make test`. `make leakage` runs fixed-vs-random TVLA on a Verilator toggle-count model of the masked derivation unit, with a zero-mask control. `make synth-unit` synthesizes and times one unit of `cie_top` on its own.
 - Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples are kept as directed test cases for counter mode.
 
 ## Measured results
@@ -94,6 +94,7 @@ Built and tested:
 | Leakage, zero-mask control, max \|t\| in the test window (must exceed 4.5) | 596.86 | 596.86 | `make leakage` |
 | Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 91.9% and 87.4%, 174 of 196 | 95.5% and 91.7%, 171 of 192 | `make coverage` |
 | Formal proofs at reduced sizes (8 trackers, 2 AXI IDs, 128-bit data path) | release ordering, per-ID order and one response per request bounded to depth 16, one-burst order to 20, tracker step bound to 36, no unbounded proof | same proofs | `make formal` |
+| Unbounded proofs of release, order and once by k-induction at depth 8, 600 s each | none proved: release and order timed out, once has a counterexample to induction from a free state | same proofs | `make formal-prove` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
 The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth row and the counter-mode latency row were measured by running `perf_ctr_bandwidth` and `perf_ctr_latency` one at a time with their cases in `dv/tests/cases/perf.txt`, on the tracker of this release. Before the tracker's page-key buffer, keystream sequencer and write hash queue were added, the bandwidth test gave 56.4%, 56.2% and 56.3% on the large build and 95.7%, 56.2% and 59.2% on the small build. The distinct-line and new-page rows were measured the same way on the tree before this release's changes to the tracker, the page-key cache and the metadata engine. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
@@ -117,6 +118,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make test-ram` | the RAM wrappers' macro tiling against their flop model (run by `make synth`) |
 | `make synth-unit UNIT=tracker BUILD=small`, `make synth-units BUILD=small` | synthesis and timing of one unit, or of every unit, of `cie_top` on its own with the library, corner, clock and repair step of `make synth`, and port budgets taken from the top level's connections (outside CI; units are listed in `syn/units.txt`, the guide is in `doc/synthesis.rst`) |
 | `make formal` | the SymbiYosys proofs of `dv/formal` at reduced sizes, one line per proof and a closing count; an undecided or timed-out proof fails |
+| `make formal-prove` | k-induction at depth 8 of the release, order and once properties, 600 s per property (outside CI); an undecided or timed-out proof fails |
 | `make leakage` | fixed-vs-random TVLA of the masked derivation unit on a Verilator toggle-count model, 50,000 traces per build, first order on both builds and second order on the large one, and the zero-mask control, over the cycles before the session key leaves the unit (outside CI, 10 to 24 minutes per build) |
 | `make synth-aes-stage`, `make synth-ghash` | synthesis and timing of one AES stage or of the GHASH unit with the OpenROAD flow (outside CI) |
 | `make model` | the Murphi models (outside CI; needs the Debian package `rumur`) |
@@ -170,5 +172,5 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Not run yet: `make pnr` and the gate-level run from X.
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes after the cycle of the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
-- `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded (abc pdr had not converged after about six minutes). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation only the LLC-level properties run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows each line by its tracker entry, but the tracker frees an entry once the line's read data has moved to its response stage, so under R backpressure an entry takes a new line while the checker still holds the old one open. Bound into the top-level runs, it stopped every large-build test and mixed_return_paths on the small build on its insertion check, so it is not bound, its properties are checked only by `make formal`, and the once property's insertion clause states more than the specification asks.
+- `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr on an earlier harness had not converged after about six minutes. With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
 - `make coverage` misses its branch threshold on the large build and some cover points on both builds. In the `.ci/run` of this tree, lines reach 91.9% (large) and 95.5% (small), branches 87.4% (large, against 90%) and 91.7% (small), and 174 of 196 and 171 of 192 cover points are hit. The units under 90% are the AES pipeline's branches (76.4% on both builds), the metadata engine (75.9% of lines and 68.1% of branches on the large build, 85.2% and 79.6% on the small one) and the page-key cache on the large build (88.9% of lines, 80.3% of branches). Only passing runs are counted, so the write-back traffic of the 24 known failures of each build is not. Cover points not hit: the front end's write-run queue full, reads of LOCKDOWN_EN_LO/HI, TAG_BASE_LO/HI, TREE_BASE_HI, PROT_BASE_HI and 14 of the 16 key share words on both builds, and on the large build memory R data interleaved across IDs. CI prints these as a coverage miss and does not stop.
