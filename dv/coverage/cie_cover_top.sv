@@ -218,8 +218,11 @@ module cie_cover_top
     end
   end
 
-  cp_mem_read_interleaved :
-  cover property (@(posedge clk_i) mem_r_taken && r_burst_open && mem_ime_rid_i != r_burst_id);
+  // A line that fits one beat leaves no burst open, so the large build has no such point.
+  if (BEATS > 1) begin : g_mem_read_interleaved
+    cp_mem_read_interleaved :
+    cover property (@(posedge clk_i) mem_r_taken && r_burst_open && mem_ime_rid_i != r_burst_id);
+  end
 
   // B whose write was not the oldest one outstanding
   mem_id_t aw_ids         [$];

@@ -4,12 +4,13 @@ module cie_cover_wdata (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic split_wdata_run_valid_i,
     input logic wdata_split_run_ready_o
 );
 
+  // The split offers a write run only while the queue has room, so a full queue shows as the
+  // queue refusing, not as an offer refused.
   cp_write_run_queue_full :
-  cover property (@(posedge clk_i) rst_ni && split_wdata_run_valid_i && !wdata_split_run_ready_o);
+  cover property (@(posedge clk_i) rst_ni && !wdata_split_run_ready_o);
 
 endmodule
 

@@ -3,11 +3,13 @@
 import argparse
 import fnmatch
 import pathlib
+import re
 import subprocess
 import sys
 
 
 def read_exclusions(path):
+    """Entries of (pattern, span, variant, arm, reason) from the exclusion list."""
     entries = []
     for number, line in enumerate(open(path), 1):
         if not line.strip() or line.startswith("#"):
@@ -15,7 +17,7 @@ def read_exclusions(path):
         fields = line.split(None, 2)
         if len(fields) < 3:
             sys.exit(f"coverage: {path}:{number} needs a pattern, lines and a reason")
-        pattern, lines, reason = fields[0], fields[1], fields[2].strip()
+        pattern, lines, rest = fields[0], fields[1], fields[2].strip()
         if lines == "all":
             span = None
         else:
@@ -23,13 +25,34 @@ def read_exclusions(path):
             if not (first.isdigit() and last.isdigit()):
                 sys.exit(f"coverage: {path}:{number} lines must be all or first-last")
             span = (int(first), int(last))
-        entries.append((pattern, span, reason))
+
+        # optional module variant and branch arm ahead of the reason
+        variant, arm = None, None
+        while rest.startswith(("variant=", "arm=")):
+            token, _, rest = rest.partition(" ")
+            name, _, value = token.partition("=")
+            if not value:
+                sys.exit(f"coverage: {path}:{number} {name}= needs a value")
+            if name == "variant":
+                try:
+                    variant = re.compile(value)
+                except re.error as error:
+                    sys.exit(f"coverage: {path}:{number} variant {value}: {error}")
+            else:
+                arm = value
+            rest = rest.strip()
+        if not rest:
+            sys.exit(f"coverage: {path}:{number} needs a reason")
+        entries.append((pattern, span, variant, arm, rest))
     return entries
 
 
 def write_vlt(args):
     print("`verilator_config")
-    for pattern, span, _reason in read_exclusions(args.exclusions):
+    for pattern, span, variant, arm, _reason in read_exclusions(args.exclusions):
+        # Verilator can only switch off whole lines, so the report drops the narrower entries
+        if variant or arm:
+            continue
         lines = f" -lines {span[0]}-{span[1]}" if span else ""
         print(f'coverage_off -file "{pattern}"{lines}')
     return 0
@@ -64,10 +87,17 @@ def source_lines(fields):
     return lines or {int(fields["l"])}
 
 
-def excluded(entries, path, line):
-    for pattern, span, _reason in entries:
-        if fnmatch.fnmatch(path, pattern) and (span is None or span[0] <= line <= span[1]):
-            return True
+def excluded(entries, path, line, variant="", arm=""):
+    """True when an entry covers the point. variant is the module name that Verilator gives a
+    parameterization (for example cie_aes_key_step__S2_Dz1) and arm the point's branch arm."""
+    for pattern, span, entry_variant, entry_arm, _reason in entries:
+        if not fnmatch.fnmatch(path, pattern) or not (span is None or span[0] <= line <= span[1]):
+            continue
+        if entry_variant and not entry_variant.fullmatch(variant):
+            continue
+        if entry_arm and entry_arm != arm:
+            continue
+        return True
     return False
 
 
@@ -147,7 +177,9 @@ def report_build(args, build, folder, entries, out, problems):
                 name = fields.get("h", "").split(".u_dut.", 1)[-1]
                 covers[name] = covers.get(name, 0) + count
             continue
-        if not path.startswith("rtl/") or excluded(entries, path, int(fields["l"])):
+        variant = fields.get("page", "").rpartition("/")[2]
+        if not path.startswith("rtl/") or excluded(entries, path, int(fields["l"]), variant,
+                                                   fields.get("o", "")):
             continue
         # a line is hit when any block or branch arm holding it ran
         for line in source_lines(fields):
@@ -217,8 +249,10 @@ def write_report(args):
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
     print(f"coverage: {len(entries)} exclusions in {args.exclusions}")
-    for pattern, span, reason in entries:
-        print(f"coverage: excluded {pattern} {'lines %d-%d' % span if span else 'all'}: {reason}")
+    for pattern, span, variant, arm, reason in entries:
+        scope = ("lines %d-%d" % span if span else "all") + \
+            (f" of {variant.pattern}" if variant else "") + (f", arm {arm}" if arm else "")
+        print(f"coverage: excluded {pattern} {scope}: {reason}")
     problems = []
     verdict_file = out / "verdict.txt"
     verdict_file.write_text("broken\n")
