@@ -135,6 +135,10 @@ class cie_tests;
       "meta_tree_init_during_chains": meta_tree_init_during_chains();
       "meta_tree_zeroize_during_chains": meta_tree_zeroize_during_chains();
       "tree_key_load_refused": tree_key_load_refused();
+      "reg_read_every_register": reg_read_every_register();
+      "write_data_held_back": write_data_held_back();
+      "ctr_page_key_churn": ctr_page_key_churn();
+      "meta_one_set_writeback": meta_one_set_writeback();
       default: cie_report::error($sformatf("unknown test %s", name));
     endcase
     env.finish();
@@ -2564,5 +2568,6 @@ class cie_tests;
   `include "cie_tests_ovf.svh"
   `include "cie_tests_meta.svh"
   `include "cie_tests_concurrency.svh"
+  `include "cie_tests_coverage.svh"
 
 endclass
