@@ -1497,6 +1497,21 @@ one in which the TREE_CMD write completes (PREADY high in its access phase)
 is new and gets SLVERR. A request accepted in that cycle or earlier is in
 flight, so it completes or gets SLVERR as in steps 1 and 2.
 
+The metadata engine keeps a tree generation of 2 bits, which advances in the
+cycle an initialization starts. Every write-back chain, every eviction buffer
+entry and every tag op of a chain carries the generation it started under. A
+chain of an older generation stops at once, except that it first waits for
+the beats of a parent fetch in flight. A tag answer, a root slot write, a
+parent slot update or a write-back error of an older generation is dropped,
+so it is neither applied nor logged, and an older entry is never written to
+memory. No chain starts while the initialization runs. The initialization
+does not drop the cache until every chain has stopped, every write-back
+handed to memory has its response and the one chain tag op that can be
+outstanding has its answer. An op is therefore never more than one
+generation old while it is outstanding, and 2 bits cannot wrap onto a live
+op. The answer of a stopped chain's tag op is dropped even so, and a
+zeroize of the tree key slot logs no fault for the chains that it stops.
+
 Every line in the window then reads as zero. XTS and bypass traffic keeps
 running through the initialization. Before counter-mode traffic can run
 again, you must load the tree key and the data keys of counter-mode regions.

@@ -297,6 +297,7 @@ module cie_mde_tb;
 
   tag_pending_t tag_pending[$];
   bit tagger_no_key;
+  bit tagger_hold;
   int unsigned tag_requests;
 
   function automatic logic [NODE_TAG_W-1:0] tag_function(
@@ -334,7 +335,7 @@ module cie_mde_tb;
   task automatic tagger_step();
     key_req_ready = $urandom_range(99) < 70;
     meta_tag_answer_valid = 1'b0;
-    if (tag_pending.size() > 0 && tag_pending[0].due <= cycle) begin
+    if (tag_pending.size() > 0 && tag_pending[0].due <= cycle && !tagger_hold) begin
       meta_tag_answer_valid = 1'b1;
       meta_tag_answer = tag_pending[0].answer;
       void'(tag_pending.pop_front());
@@ -1507,6 +1508,118 @@ module cie_mde_tb;
     test_end("chain_no_key", checks_before);
   endtask
 
+  // A tag answer of an older tree generation, put ahead of the real answer to
+  // a chain's tag op, must be dropped. Taken as the chain's verify or seal
+  // result, it would fail the chain or leave a wrong tag in the parent slot.
+  task automatic test_stale_tag_answer();
+    int unsigned checks_before = checks;
+    int unsigned faults;
+    int unsigned injected = 0;
+    ctr_status_e status;
+    test_begin("stale_tag_answer");
+    tree_initialize(1'b0);
+    dirty_set(7);
+    faults = faults_seen;
+    fork
+      one_op(page_idx_t'(7 + MDC_WAYS * MDC_SETS), 2, 1'b0, status);
+      begin
+        // answer every chain tag op first with a stale copy
+        // sample where the tagger takes its ops, after the stimulus of the cycle
+        repeat (3000) begin
+          tick();
+          #2;
+          if (meta_tag_req_valid && meta_tag_ready && meta_tag_req.chain) begin
+            tag_pending_t stale;
+            cie_mde_pkg::mde_tag_op_t op = cie_mde_pkg::mde_tag_op_t'(meta_tag_req.op);
+            op.generation = op.generation - 1'b1;
+            stale.answer = '{op: META_TAG_OP_W'(op), no_key: 1'b0, value: NODE_TAG_W'($urandom)};
+            stale.due = cycle;
+            tag_pending.push_front(stale);
+            injected++;
+          end
+        end
+      end
+    join
+    tick(200);
+    check(injected > 0, "no chain tag op to answer with a stale copy");
+    check(status == CTR_OK, "lookup behind a chain with stale answers not answered CTR_OK");
+    check(!tree_failed && ctr_open, "tree failed after stale answers to a chain");
+    check(faults_seen == faults, $sformatf(
+          "%0d faults after stale answers to a chain", faults_seen - faults));
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      one_op(page_idx_t'(7 + w * MDC_SETS), 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of page %0d failed", 7 + w * MDC_SETS));
+    end
+    check(faults_seen == faults, $sformatf(
+          "%0d faults in the read-back after stale answers", faults_seen - faults));
+    test_end("stale_tag_answer", checks_before);
+  endtask
+
+  // A tree initialization while a chain waits for its tag answer stops the
+  // chain. The initialization waits for the answer, drops it, and writes
+  // nothing of the old tree.
+  task automatic test_init_during_chain_tag(bit by_zeroize);
+    int unsigned checks_before = checks;
+    int unsigned faults;
+    int unsigned root_writes = 0;
+    int unsigned stale_writes = 0;
+    bit seen = 1'b0;
+    ctr_status_e status;
+    string name = by_zeroize ? "zeroize_during_chain_tag" : "init_during_chain_tag";
+    test_begin(name);
+    tree_initialize(1'b0);
+    dirty_set(9);
+    faults = faults_seen;
+    allow_unavailable = 1'b1;
+    fork
+      one_op(page_idx_t'(9 + MDC_WAYS * MDC_SETS), 2, 1'b0, status);
+      begin
+        for (int c = 0; c < 3000 && !seen; c++) begin
+          tick();
+          #2;
+          seen = meta_tag_req_valid && meta_tag_ready && meta_tag_req.chain;
+        end
+        tagger_hold = 1'b1;
+      end
+    join_any
+    check(seen, "no chain tag op before the initialization");
+    fork
+      tree_initialize(by_zeroize);
+      begin
+        // hold the answer well into the initialization, then count root writes
+        // A write the eviction buffer handed over before the start may still
+        // reach memory, so writes are counted where the buffer hands them over.
+        while (!tree_busy) tick();
+        for (int c = 0; c < 300; c++) begin
+          tick();
+          stale_writes += int'(u_dut.meta_write_valid && u_dut.meta_write_ready);
+        end
+        check(tree_busy, "initialization ended with a chain tag answer outstanding");
+        tagger_hold = 1'b0;
+        while (tree_busy) begin
+          tick();
+          root_writes += int'(u_dut.root_write);
+          stale_writes += int'(u_dut.meta_write_valid && u_dut.meta_write_ready);
+        end
+      end
+    join
+    wait fork;
+    tick(200);
+    check(root_writes == 0, $sformatf("%0d root writes during the initialization", root_writes));
+    check(stale_writes == 0, $sformatf(
+          "%0d metadata lines handed to memory during the initialization", stale_writes));
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for a chain stopped by an initialization", faults_seen - faults));
+    check(!tree_failed && ctr_open, "tree not open after the initialization");
+    allow_unavailable = 1'b0;
+    for (int w = 0; w <= MDC_WAYS; w++) begin
+      one_op(page_idx_t'(9 + w * MDC_SETS), 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf(
+            "read of page %0d after the initialization failed", 9 + w * MDC_SETS));
+    end
+    test_end(name, checks_before);
+  endtask
+
   // A parent fetch that fails discards the chain and fails the tree.
   task automatic test_chain_discard();
     int unsigned checks_before = checks;
@@ -1690,6 +1803,7 @@ module cie_mde_tb;
     meta_tag_answer_valid = 1'b0;
     meta_tag_answer = '0;
     tagger_no_key = 1'b0;
+    tagger_hold = 1'b0;
     major_offset = '0;
     read_delay = 0;
     lookup_valid = 1'b0;
@@ -1738,6 +1852,9 @@ module cie_mde_tb;
     test_tag_read();
     test_memory_flips();
     test_chain_no_key();
+    test_stale_tag_answer();
+    test_init_during_chain_tag(1'b0);
+    test_init_during_chain_tag(1'b1);
     test_chain_discard();
     test_writeback_error();
     test_walk_dirty_victim();

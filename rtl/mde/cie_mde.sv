@@ -132,6 +132,8 @@ module cie_mde
   logic                                      open;
   logic                                      busy;
   logic                                      drop;
+  tree_gen_t                                 generation;
+  tree_gen_t                                 root_generation;
   logic                                      init_quiet;
   logic                                      waits_empty;
   node_tag_t                                 root                    [      TREE_ARITY];
@@ -748,6 +750,7 @@ module cie_mde
       .rng_epoch_i        (rng_mde_epoch_i),
       .tree_fail_i        (tree_fail),
       .root_write_i       (root_write),
+      .root_generation_i  (root_generation),
       .root_slot_i        (root_slot),
       .root_tag_i         (root_tag),
       .ready_o            (mde_tree_ready_o),
@@ -756,6 +759,7 @@ module cie_mde
       .busy_o             (busy),
       .drop_o             (drop),
       .epoch_o            (mde_ks_epoch_o),
+      .generation_o       (generation),
       .root_o             (root)
   );
 
@@ -824,6 +828,7 @@ module cie_mde
       .ctr_base_i        (regs_mde_cfg_i.ctr_base),
       .tree_base_i       (regs_mde_cfg_i.tree_base),
       .root_i            (root),
+      .generation_i      (generation),
       .abort_i           (busy),
       .drop_i            (mdc_invalidate),
       .room_o            (evb_room),
@@ -853,6 +858,7 @@ module cie_mde
       .update_ready_i    (mdc_update_ready),
       .update_answer_i   (mdc_update_answer),
       .root_write_o      (root_write),
+      .root_generation_o (root_generation),
       .root_slot_o       (root_slot),
       .root_tag_o        (root_tag),
       .fetch_valid_o     (chain_fetch_valid),

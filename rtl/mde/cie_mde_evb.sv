@@ -11,6 +11,7 @@ module cie_mde_evb
     input addr_t ctr_base_i,
     input addr_t tree_base_i,
     input node_tag_t root_i[TREE_ARITY],
+    input tree_gen_t generation_i,
     input logic abort_i,
     input logic drop_i,
 
@@ -54,6 +55,7 @@ module cie_mde_evb
 
     // root slot of a top-level node written back
     output logic      root_write_o,
+    output tree_gen_t root_generation_o,
     output slot_idx_t root_slot_o,
     output node_tag_t root_tag_o,
 
@@ -97,7 +99,6 @@ module cie_mde_evb
   localparam int unsigned COUNT_W = $clog2(EVB_ENTRIES + 1);
   localparam logic [1:0] ID_FETCH = 2'b10;
   localparam logic [1:0] ID_WRITE = 2'b11;
-  localparam mde_tag_op_t CHAIN_OP = '{chain: 1'b1, default: '0};
 
   typedef logic [EVB_ENTRIES-1:0] entry_vec_t;
   typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
@@ -151,6 +152,8 @@ module cie_mde_evb
   // entries
   evb_state_e                      state_q          [EVB_ENTRIES];
   meta_key_t                       key_q            [EVB_ENTRIES];
+  tree_gen_t                       entry_gen_q      [EVB_ENTRIES];
+  entry_vec_t                      entry_fresh;
   line_data_t    [EVB_ENTRIES-1:0] data_q;
   entry_vec_t                      issued_q;
   entry_vec_t                      acked_q;
@@ -177,6 +180,14 @@ module cie_mde_evb
 
   // chain
   chain_state_e                    chain_state_q;
+  tree_gen_t                       chain_gen_q;
+  logic                            stale;
+  logic                            tag_out_q;
+  // the walk slot and level of an answer are not used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  mde_tag_op_t                     answer_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  mde_tag_op_t                     chain_op;
   level_t                          victim_level_q;
   page_idx_t                       page_q;
   level_t                          level_q;
@@ -218,10 +229,11 @@ module cie_mde_evb
   always_comb begin
     free_count = '0;
     for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
+      entry_fresh[e] = entry_gen_q[e] == generation_i;
       free_vec[e] = state_q[e] == EVB_FREE;
       open_vec[e] = state_q[e] == EVB_OPEN;
       retire_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e];
-      write_candidates[e] = state_q[e] == EVB_SEALED && !issued_q[e];
+      write_candidates[e] = state_q[e] == EVB_SEALED && !issued_q[e] && entry_fresh[e];
       entry_valid_o[e] = !free_vec[e];
       free_count = free_count + COUNT_W'(free_vec[e]);
     end
@@ -232,7 +244,9 @@ module cie_mde_evb
   assign level_entry = chain_entry_q[level_q];
 
   // A chain reserves every entry it may need before its victim is taken.
-  assign room_o = chain_state_q == CHAIN_IDLE && free_count >= COUNT_W'(CHAIN_ENTRIES) && !drop_i;
+  // No chain starts while a tree initialization runs.
+  assign room_o = chain_state_q == CHAIN_IDLE && free_count >= COUNT_W'(CHAIN_ENTRIES) && !drop_i
+      && !abort_i;
   assign evict_ready_o = chain_state_q == CHAIN_RESERVED;
   assign idle_o = chain_state_q == CHAIN_IDLE;
 
@@ -242,7 +256,7 @@ module cie_mde_evb
 
   always_comb begin
     for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-      probe_match[e] = !free_vec[e] && key_q[e] == probe_key;
+      probe_match[e] = !free_vec[e] && entry_fresh[e] && key_q[e] == probe_key;
     end
   end
 
@@ -270,7 +284,7 @@ module cie_mde_evb
   assign lookup_key_o = level_key(level_q, page_q);
   assign read_o = chain_state_q == CHAIN_READ;
   assign read_req_o = '{line: top_line_q, key: level_key(level_t'(top_q), page_q), slices: '1};
-  assign update_o = chain_state_q == CHAIN_LINK && !parent_in_chain && !parent_is_root;
+  assign update_o = chain_state_q == CHAIN_LINK && !parent_in_chain && !parent_is_root && !stale;
   assign update_req_o = '{
           line: top_line_q,
           key: level_key(level_t'(top_q), page_q),
@@ -297,12 +311,13 @@ module cie_mde_evb
   assign parent_in_chain = {1'b0, level_q} + 1'b1 < top_q;
 
   // root slot of a top-level node
-  assign root_write_o = chain_state_q == CHAIN_LINK && parent_is_root && !abort_i;
+  assign root_write_o = chain_state_q == CHAIN_LINK && parent_is_root && !abort_i && !stale;
+  assign root_generation_o = chain_gen_q;
   assign root_slot_o = parent_slot(level_q, page_q);
   assign root_tag_o = tag_value_q;
 
   // parent fetch into the entry of its level
-  assign fetch_valid_o = chain_state_q == CHAIN_FETCH && !fetch_sent_q;
+  assign fetch_valid_o = chain_state_q == CHAIN_FETCH && !fetch_sent_q && !stale;
   assign fetch_o = '{
           id: {MEM_CLASS_META, ID_FETCH, (MEM_ID_INDEX_W - 2)'(level_entry)},
           line_addr: meta_line_addr(ctr_base_i, tree_base_i, level_key(level_q, page_q)),
@@ -311,13 +326,19 @@ module cie_mde_evb
   assign rbeat_chain = rbeat_valid_i && rbeat_i.id[MEM_ID_W-1-:4] == {MEM_CLASS_META, ID_FETCH};
 
   // tag requests: a fetched node to verify, or a line to seal
-  assign tag_req_valid_o = chain_state_q inside {CHAIN_VERIFY, CHAIN_TAG} && !tag_sent_q;
-  assign answer_chain = tag_answer_valid_i && tag_answer_i.op[META_TAG_OP_W-1];
+  assign tag_req_valid_o = chain_state_q inside {CHAIN_VERIFY, CHAIN_TAG} && !tag_sent_q && !stale;
+
+  // An answer to a tag op of an older generation is dropped.
+  assign answer_op = mde_tag_op_t'(tag_answer_i.op);
+  assign answer_chain = tag_answer_valid_i && answer_op.chain && answer_op.generation == generation_i
+      && !stale;
+
+  assign chain_op = '{chain: 1'b1, generation: chain_gen_q, default: '0};
 
   always_comb begin
     tag_req_o = '{
         chain: 1'b1,
-        op: CHAIN_OP,
+        op: chain_op,
         kind: level_q == '0 ? META_BLOCK : META_NODE,
         object: (48'(level_q) << 40) | 48'(page_q >> (3 * 32'(level_q))),
         epoch: 64'(work_q[63:7]),
@@ -387,11 +408,14 @@ module cie_mde_evb
         + MINOR_SUM_W'(group_sum_q[6]) + MINOR_SUM_W'(group_sum_q[7]);
   end
 
-  // The chain stops for a tree initialization only where nothing is in flight,
-  // or at a no_key answer, because the tree key may never come back.
-  assign abort_point = abort_i && (chain_state_q inside {CHAIN_PROBE, CHAIN_HELD, CHAIN_DOWN,
-                                                          CHAIN_LOAD}
-      || (chain_state_q inside {CHAIN_VERIFY, CHAIN_TAG} && no_key));
+  // A chain of an older generation stops at once, except with a parent fetch
+  // in flight, whose beats would land in the next chain's working line. Its
+  // tag op may still be out, and the answer is dropped by its generation.
+  assign stale = chain_state_q != CHAIN_IDLE && chain_gen_q != generation_i;
+  assign abort_point = (abort_i && chain_state_q inside {CHAIN_PROBE, CHAIN_HELD, CHAIN_DOWN,
+                                                          CHAIN_LOAD})
+      || (stale && !(chain_state_q inside {CHAIN_RESERVED, CHAIN_DISCARD})
+          && !(chain_state_q == CHAIN_FETCH && fetch_sent_q && beats_q != beat_count_t'(BEATS)));
   assign allocate = chain_state_q == CHAIN_DOWN && !abort_i;
 
   // Seal in the cycle the tag op takes the content, so nothing changes under it.
@@ -404,6 +428,7 @@ module cie_mde_evb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       chain_state_q <= CHAIN_IDLE;
+      chain_gen_q <= '0;
       victim_level_q <= '0;
       page_q <= '0;
       level_q <= '0;
@@ -450,6 +475,7 @@ module cie_mde_evb
           CHAIN_IDLE: begin
             if (reserve_i) begin
               chain_state_q <= CHAIN_RESERVED;
+              chain_gen_q   <= generation_i;
             end
           end
           CHAIN_RESERVED: begin
@@ -603,8 +629,9 @@ module cie_mde_evb
       && (abort_point || drop_i || chain_state_q == CHAIN_DISCARD
       || (chain_state_q == CHAIN_LINK && parent_is_root)
       || (chain_state_q == CHAIN_LINK_WAIT && wait_q == 2'd1));
-  // a discarded chain or a failed write-back
-  assign tree_fail_o = (chain_state_q == CHAIN_DISCARD && !abort_i) || (bresp_meta && bresp_i.error);
+  // a discarded chain or a failed write-back of this generation
+  assign tree_fail_o = (chain_state_q == CHAIN_DISCARD && !abort_i)
+      || (bresp_meta && bresp_i.error && entry_fresh[bresp_entry]);
 
   // working line: fetched beats, or the entry to seal with a node's version raised
   always_ff @(posedge clk_i) begin
@@ -643,6 +670,7 @@ module cie_mde_evb
       write_fault_q <= '0;
       for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
         state_q[e] <= EVB_FREE;
+        entry_gen_q[e] <= '0;
       end
     end else if (drop_i) begin
       issued_q <= '0;
@@ -676,12 +704,14 @@ module cie_mde_evb
         end
       end
 
-      // take the victim, or a parent
+      // take the victim, or a parent, under the chain's generation
       if (evict_valid_i && evict_ready_o) begin
         state_q[free_entry] <= EVB_OPEN;
+        entry_gen_q[free_entry] <= chain_gen_q;
       end
       if (allocate) begin
         state_q[free_entry] <= EVB_OPEN;
+        entry_gen_q[free_entry] <= chain_gen_q;
       end
 
       // seal as the tag op takes the content, linked once the parent holds it
@@ -702,7 +732,7 @@ module cie_mde_evb
       end
       if (bresp_meta) begin
         acked_q[bresp_entry] <= 1'b1;
-        if (bresp_i.error) begin
+        if (bresp_i.error && entry_fresh[bresp_entry]) begin
           write_fault_q[bresp_entry] <= 1'b1;
         end
       end
@@ -750,6 +780,17 @@ module cie_mde_evb
     end
   end
 
-  assign quiet_o = chain_state_q == CHAIN_IDLE && (issued_q & ~acked_q) == '0;
+  // one chain tag op at most is out, and a tree initialization waits for its answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_out_q <= 1'b0;
+    end else if (tag_req_valid_o && tag_req_ready_i) begin
+      tag_out_q <= 1'b1;
+    end else if (tag_answer_valid_i && answer_op.chain && answer_op.generation == chain_gen_q) begin
+      tag_out_q <= 1'b0;
+    end
+  end
+
+  assign quiet_o = chain_state_q == CHAIN_IDLE && (issued_q & ~acked_q) == '0 && !tag_out_q;
 
 endmodule

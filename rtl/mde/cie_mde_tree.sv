@@ -19,6 +19,7 @@ module cie_mde_tree
     // sticky failure and root slot writes
     input logic      tree_fail_i,
     input logic      root_write_i,
+    input tree_gen_t root_generation_i,
     input slot_idx_t root_slot_i,
     input node_tag_t root_tag_i,
 
@@ -29,7 +30,8 @@ module cie_mde_tree
     output logic             busy_o,
     output logic             drop_o,
     output logic      [95:0] epoch_o,
-    output node_tag_t        root_o  [TREE_ARITY]
+    output tree_gen_t        generation_o,
+    output node_tag_t        root_o      [TREE_ARITY]
 );
 
   init_state_e        init_state_q;
@@ -43,10 +45,16 @@ module cie_mde_tree
   logic               drop_q;
   logic               epoch_req_q;
   logic        [95:0] epoch_q;
+  tree_gen_t          generation_q;
+  logic               root_take;
   node_tag_t          root_q       [TREE_ARITY];
 
   assign init_start = init_state_q == INIT_IDLE
       && (regs_mde_tree_cmd_i || (ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(KEY_IDS)));
+
+  // A root write of a chain that started before the last initialization is
+  // dropped, as is any root write while one runs.
+  assign root_take = init_state_q == INIT_IDLE && root_write_i && root_generation_i == generation_q;
 
   // drain, drop the cached metadata, then take a new epoch
   always_comb begin
@@ -87,6 +95,7 @@ module cie_mde_tree
       ready_q <= 1'b0;
       failed_q <= 1'b0;
       epoch_q <= '0;
+      generation_q <= '0;
       for (int unsigned s = 0; s < TREE_ARITY; s++) begin
         root_q[s] <= '0;
       end
@@ -98,6 +107,7 @@ module cie_mde_tree
       open_q <= open_d;
       if (init_start) begin
         ready_q <= 1'b0;
+        generation_q <= generation_q + 1'b1;
       end
       if (init_state_q == INIT_EPOCH && rng_epoch_valid_i) begin
         epoch_q  <= rng_epoch_i;
@@ -110,7 +120,7 @@ module cie_mde_tree
       if (init_state_q == INIT_IDLE && tree_fail_i) begin
         failed_q <= 1'b1;
       end
-      if (init_state_q == INIT_IDLE && root_write_i) begin
+      if (root_take) begin
         root_q[root_slot_i] <= root_tag_i;
       end
     end
@@ -122,6 +132,7 @@ module cie_mde_tree
   assign busy_o = busy_q;
   assign drop_o = drop_q;
   assign epoch_o = epoch_q;
+  assign generation_o = generation_q;
   assign rng_epoch_req_o = epoch_req_q;
   assign root_o = root_q;
 
