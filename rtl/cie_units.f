@@ -55,6 +55,7 @@ rtl/mdc/cie_mdc.sv
 rtl/mde/cie_mde_pkg.sv
 rtl/mde/cie_mde_mem.sv
 rtl/mde/cie_mde_walk.sv
+rtl/mde/cie_mde_walks.sv
 rtl/mde/cie_mde_evb.sv
 rtl/mde/cie_mde_job.sv
 rtl/mde/cie_mde_tree.sv

@@ -868,7 +868,7 @@ module cie_mde_tb;
       if (cycle - start > 20000) begin
         fail($sformatf("%s: requests still in flight after 20000 cycles", what));
         $display("[mde] walk %0d, chain %0d, %0d entries free, commit %0d, tag read %0d",
-                 u_dut.u_walk.state_q, u_dut.u_evb.chain_state_q, u_dut.u_evb.free_count,
+                 u_dut.u_walks.idle, u_dut.u_evb.chain_state_q, u_dut.u_evb.free_count,
                  u_dut.u_job.commit_state_q, u_dut.u_job.read_state_q);
         for (int e = 0; e < ENTRIES; e++) begin
           $display("[mde] entry %0d state %0d page %0d wait %0d", e, entry[e].state, entry[e].page,

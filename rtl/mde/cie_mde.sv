@@ -304,11 +304,25 @@ module cie_mde
   logic                                      read_fetch;
   tag_key_t                                  read_fetch_key;
 
-  // walk
+  // walk slots
   logic                                      walk_idle;
-  logic                                      walk_end;
-  logic                                      walk_fail;
-  page_idx_t                                 walk_page;
+  logic                                      walk_free;
+  walk_idx_t                                 walk_free_slot;
+  logic                                      walk_match;
+  walk_idx_t                                 walk_match_slot;
+  logic                                      walk_match_end;
+  logic                                      commit_match;
+  logic               [ (1<<WALK_IDX_W)-1:0] walk_end;
+  logic               [ (1<<WALK_IDX_W)-1:0] walk_fail;
+  logic                                      walk_any_end;
+  logic                                      wait_joined_q           [        TRACKERS];
+  walk_idx_t                                 wait_slot_q             [        TRACKERS];
+  logic                                      commit_walking_q;
+  walk_idx_t                                 commit_slot_q;
+  logic                                      job_walk_idle;
+  logic                                      job_walk_end;
+  logic                                      job_walk_fail;
+  tree_gen_t                                 generation;
   meta_key_t                                 walk_lookup_key;
   mdc_read_t                                 walk_read_req;
   logic                                      meta_fetch_valid;
@@ -338,7 +352,8 @@ module cie_mde
     for (int unsigned t = 0; t < TRACKERS; t++) begin
       replay_ready[t] = wait_state_q[t] inside {WAIT_RETRY, WAIT_FAULT}
           || (!open && wait_state_q[t] != WAIT_NONE);
-      walk_waiting[t] = wait_entry_q[t].missed && wait_state_q[t] inside {WAIT_RETRY, WAIT_WALK};
+      walk_waiting[t] = wait_entry_q[t].missed && (wait_state_q[t] == WAIT_RETRY
+          || (wait_state_q[t] == WAIT_WALK && !wait_joined_q[t]));
     end
   end
 
@@ -430,8 +445,12 @@ module cie_mde
   assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !engine_read
       && !commit_read;
   assign p1_miss = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_MISS;
-  // A new miss starts no walk while earlier misses wait for their turn.
-  assign p1_walk_start = p1_miss && walk_idle && chain_idle && !(|first_q)
+  // A miss joins the walk of its page, or starts one in a free slot. A new
+  // miss starts no walk while earlier misses wait for a slot, and none starts
+  // during a tree initialization.
+  assign walk_any_end = |walk_end;
+  assign walk_match_end = walk_end[walk_match_slot];
+  assign p1_walk_start = p1_miss && !walk_match && walk_free && !busy && !(|first_q)
       && (p1_req_q.missed || !(|walk_waiting));
 
   always_comb begin
@@ -442,8 +461,11 @@ module cie_mde
         p1_wait = !(p1_read && mdc_read_ready);
       end else if (mdc_lookup_answer.status == LOOKUP_MISS) begin
         p1_wait = 1'b1;
-        p1_wait_state = walk_end || chain_done || (walk_idle && chain_idle && !p1_walk_start) ?
-            WAIT_RETRY : WAIT_WALK;
+        if (p1_walk_start || (walk_match && !walk_match_end)) begin
+          p1_wait_state = WAIT_WALK;
+        end else if (!walk_match && !walk_free && !walk_any_end && !chain_done) begin
+          p1_wait_state = WAIT_WALK;
+        end
       end else begin
         p1_wait = 1'b1;
       end
@@ -577,7 +599,7 @@ module cie_mde
       first_q <= '0;
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (walk_end && wait_state_q[t] == WAIT_WALK && wait_entry_q[t].page == walk_page) begin
+        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_end[wait_slot_q[t]]) begin
           first_q[t] <= 1'b1;
         end
       end
@@ -594,9 +616,12 @@ module cie_mde
       end
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if ((walk_end || chain_done) && wait_state_q[t] == WAIT_WALK) begin
-          wait_state_q[t] <= walk_end && walk_fail && wait_entry_q[t].page == walk_page ?
-              WAIT_FAULT : WAIT_RETRY;
+        // wake the waiters of an ended walk, and those waiting for a slot
+        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_end[wait_slot_q[t]]) begin
+          wait_state_q[t] <= walk_fail[wait_slot_q[t]] ? WAIT_FAULT : WAIT_RETRY;
+        end
+        if (wait_state_q[t] == WAIT_WALK && !wait_joined_q[t] && (walk_any_end || chain_done)) begin
+          wait_state_q[t] <= WAIT_RETRY;
         end
         if (tag_fill_take && wait_state_q[t] == WAIT_TAG
             && wait_entry_q[t].slot == tag_fill.slot) begin
@@ -618,6 +643,19 @@ module cie_mde
       if (p4_wait) begin
         wait_state_q[p4_req_q.idx] <= p4_wait_state;
       end
+    end
+  end
+
+  // slot joined by a waiting miss
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < TRACKERS; t++) begin
+        wait_joined_q[t] <= 1'b0;
+        wait_slot_q[t]   <= '0;
+      end
+    end else if (p1_valid_q && p1_wait) begin
+      wait_joined_q[p1_req_q.idx] <= p1_walk_start || walk_match;
+      wait_slot_q[p1_req_q.idx]   <= p1_walk_start ? walk_free_slot : walk_match_slot;
     end
   end
 
@@ -763,58 +801,74 @@ module cie_mde
   assign mde_ctr_open_o = open;
   assign mde_tree_init_o = drop;
 
-  // counter walk
-  cie_mde_walk u_walk (
-      .clk_i                 (clk_i),
-      .rst_ni                (rst_ni),
-      .ctr_base_i            (regs_mde_cfg_i.ctr_base),
-      .tree_base_i           (regs_mde_cfg_i.tree_base),
-      .root_i                (root),
-      .abort_i               (busy),
-      .start_i               (p1_walk_start || commit_walk_start),
-      .start_page_i          (p1_walk_start ? p1_req_q.page : commit_page),
-      .idle_o                (walk_idle),
-      .end_o                 (walk_end),
-      .fail_o                (walk_fail),
-      .page_o                (walk_page),
-      .lookup_o              (walk_lookup),
-      .lookup_key_o          (walk_lookup_key),
-      .lookup_answer_i       (mdc_lookup_answer),
-      .read_o                (walk_read),
-      .read_req_o            (walk_read_req),
-      .read_ready_i          (mdc_read_ready),
-      .read_answer_i         (mdc_read_answer),
-      .fill_valid_o          (mdc_fill_valid),
-      .fill_o                (mdc_fill),
-      .fill_ready_i          (mdc_fill_ready),
-      .evb_probe_o           (evb_probe),
-      .evb_probe_slot_o      (evb_probe_slot),
-      .evb_hit_i             (evb_hit),
-      .evb_entry_i           (evb_entry),
-      .evb_slot_tag_i        (evb_slot_tag),
-      .evb_valid_i           (evb_valid),
-      .evb_room_i            (evb_room),
-      .evb_reserve_o         (evb_reserve),
-      .fill_done_o           (fill_done),
-      .evict_take_i          (mdc_evict_valid && mdc_evict_ready),
-      .fetch_valid_o         (walk_fetch_valid),
-      .fetch_o               (walk_fetch),
-      .fetch_ready_i         (meta_fetch_ready && !chain_fetch_valid),
-      .rbeat_valid_i         (mem_mde_rbeat_valid_i),
-      .rbeat_i               (mem_mde_rbeat_i),
-      .mde_tag_req_valid_o   (walk_tag_valid),
-      .tag_mde_req_ready_i   (tag_mde_req_ready_i && !chain_tag_valid),
-      .mde_tag_req_o         (walk_tag_req),
-      .tag_mde_answer_valid_i(tag_mde_answer_valid_i),
-      .tag_mde_answer_i      (tag_mde_answer_i),
-      .key_req_valid_o       (walk_key_valid),
-      .key_req_ready_i       (key_mde_req_ready_i && !chain_key_valid),
-      .key_req_o             (walk_key_req),
-      .fault_valid_o         (walk_fault_valid),
-      .fault_o               (walk_fault),
-      .fault_take_i          (!mem_fault_valid)
+  // The tree generation is zero until the tree state provides one.
+  assign generation = '0;
+
+  // walk slots
+  cie_mde_walks u_walks (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ctr_base_i        (regs_mde_cfg_i.ctr_base),
+      .tree_base_i       (regs_mde_cfg_i.tree_base),
+      .root_i            (root),
+      .abort_i           (busy),
+      .generation_i      (generation),
+      .start_i           (p1_walk_start || commit_walk_start),
+      .start_page_i      (p1_walk_start ? p1_req_q.page : commit_page),
+      .free_o            (walk_free),
+      .free_slot_o       (walk_free_slot),
+      .miss_page_i       (p1_req_q.page),
+      .miss_match_o      (walk_match),
+      .miss_slot_o       (walk_match_slot),
+      .commit_page_i     (commit_page),
+      .commit_match_o    (commit_match),
+      .idle_o            (walk_idle),
+      .end_o             (walk_end),
+      .fail_o            (walk_fail),
+      .lookup_o          (walk_lookup),
+      .lookup_key_o      (walk_lookup_key),
+      .lookup_block_i    (chain_lookup),
+      .lookup_answer_i   (mdc_lookup_answer),
+      .read_o            (walk_read),
+      .read_req_o        (walk_read_req),
+      .read_block_i      (chain_read),
+      .read_ready_i      (mdc_read_ready),
+      .read_answer_i     (mdc_read_answer),
+      .fill_valid_o      (mdc_fill_valid),
+      .fill_o            (mdc_fill),
+      .fill_ready_i      (mdc_fill_ready),
+      .evb_probe_slot_o  (evb_probe_slot),
+      .evb_hit_i         (evb_hit),
+      .evb_entry_i       (evb_entry),
+      .evb_slot_tag_i    (evb_slot_tag),
+      .evb_valid_i       (evb_valid),
+      .evb_room_i        (evb_room),
+      .evb_reserve_o     (evb_reserve),
+      .fill_done_o       (fill_done),
+      .evict_take_i      (mdc_evict_valid && mdc_evict_ready),
+      .evict_key_i       (mdc_evict.key),
+      .chain_lookup_i    (chain_lookup),
+      .chain_lookup_key_i(chain_lookup_key),
+      .chain_idle_i      (chain_idle),
+      .fetch_valid_o     (walk_fetch_valid),
+      .fetch_o           (walk_fetch),
+      .fetch_ready_i     (meta_fetch_ready && !chain_fetch_valid),
+      .rbeat_valid_i     (mem_mde_rbeat_valid_i),
+      .rbeat_i           (mem_mde_rbeat_i),
+      .tag_req_valid_o   (walk_tag_valid),
+      .tag_req_ready_i   (tag_mde_req_ready_i && !chain_tag_valid),
+      .tag_req_o         (walk_tag_req),
+      .tag_answer_valid_i(tag_mde_answer_valid_i),
+      .tag_answer_i      (tag_mde_answer_i),
+      .key_req_valid_o   (walk_key_valid),
+      .key_req_ready_i   (key_mde_req_ready_i && !chain_key_valid),
+      .key_req_o         (walk_key_req),
+      .fault_valid_o     (walk_fault_valid),
+      .fault_o           (walk_fault),
+      .fault_take_i      (!mem_fault_valid)
   );
 
+  assign evb_probe = walk_lookup;
   assign evb_probe_key = walk_lookup_key;
 
   // eviction buffer and write-back chains
@@ -994,6 +1048,24 @@ module cie_mde
           meta_write: count_meta_write
       };
 
+  // The commit's walk takes a free slot when no walk has its page, and its
+  // end is the end of that slot. Any other end wakes a waiting commit.
+  assign job_walk_idle = walk_free && !commit_match && !busy;
+  assign job_walk_end = commit_walking_q ? walk_end[commit_slot_q] : walk_any_end;
+  assign job_walk_fail = walk_fail[commit_slot_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_walking_q <= 1'b0;
+      commit_slot_q <= '0;
+    end else if (commit_walk_start) begin
+      commit_walking_q <= 1'b1;
+      commit_slot_q <= walk_free_slot;
+    end else if (walk_end[commit_slot_q]) begin
+      commit_walking_q <= 1'b0;
+    end
+  end
+
   // commit and tag line read of the re-encryption job
   cie_mde_job u_job (
       .clk_i                          (clk_i),
@@ -1025,9 +1097,9 @@ module cie_mde
       .commit_release_o               (commit_release),
       .commit_line_o                  (commit_line),
       .commit_owns_slices_o           (commit_owns_slices),
-      .walk_idle_i                    (walk_idle),
-      .walk_end_i                     (walk_end),
-      .walk_fail_i                    (walk_fail),
+      .walk_idle_i                    (job_walk_idle),
+      .walk_end_i                     (job_walk_end),
+      .walk_fail_i                    (job_walk_fail),
       .walk_start_i                   (p1_walk_start),
       .chain_idle_i                   (chain_idle),
       .chain_done_i                   (chain_done),

@@ -4,7 +4,9 @@ module cie_mde_walk
   import cie_pkg::*;
   import cie_mdc_pkg::*;
   import cie_mde_pkg::*;
-(
+#(
+    parameter walk_idx_t SLOT = '0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -12,17 +14,22 @@ module cie_mde_walk
     input addr_t tree_base_i,
     input node_tag_t root_i[TREE_ARITY],
     input logic abort_i,
+    input tree_gen_t generation_i,
 
-    // start and end, one walk at a time
+    // start and end of this slot's walk
     input  logic      start_i,
     input  page_idx_t start_page_i,
     output logic      idle_o,
     output logic      end_o,
     output logic      fail_o,
     output page_idx_t page_o,
+    output level_t    level_o,
+    output level_t    reach_o,
+    input  logic      stale_i,
 
-    // metadata cache: the lookup and read ports when owned, and the fill port
+    // metadata cache: the lookup and read ports when granted, and the fill port
     output logic               lookup_o,
+    input  logic               lookup_grant_i,
     output meta_key_t          lookup_key_o,
     // no line is held, so the held flag of an answer is not read
     /* verilator lint_off UNUSEDSIGNAL */
@@ -32,12 +39,12 @@ module cie_mde_walk
     output mdc_read_t          read_req_o,
     input  logic               read_ready_i,
     input  mdc_read_answer_t   read_answer_i,
+    output logic               fill_want_o,
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
 
     // eviction buffer: its probe answer, and room for the victim of a fill
-    output logic                        evb_probe_o,
     output slot_idx_t                   evb_probe_slot_o,
     input  logic                        evb_hit_i,
     input  evb_idx_t                    evb_entry_i,
@@ -46,14 +53,17 @@ module cie_mde_walk
     input  logic                        evb_room_i,
     output logic                        evb_reserve_o,
     output logic                        fill_done_o,
-    input  logic                        evict_take_i,
 
-    // metadata line fetches
+    // metadata line fetches, by level, and the beats of this slot's fetches
     output logic       fetch_valid_o,
-    output mem_req_t   fetch_o,
+    output level_t     fetch_level_o,
     input  logic       fetch_ready_i,
     input  logic       rbeat_valid_i,
+    input  level_t     rbeat_level_i,
+    // the ID of a beat is read where it is routed
+    /* verilator lint_off UNUSEDSIGNAL */
     input  mem_rbeat_t rbeat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // tags of fetched lines
     output logic             mde_tag_req_valid_o,
@@ -108,7 +118,11 @@ module cie_mde_walk
   logic                           pristine_q;
   logic                           fail_q;
   logic                           fetching_q;
-  logic                           evicted_q;
+  logic                           stale_q;
+  logic                           stale;
+  level_t                         reach_q;
+  tree_gen_t                      generation_q;
+  logic                           current;
   level_t                         fetch_level_q;
   evb_idx_t                       held_entry_q;
 
@@ -127,6 +141,8 @@ module cie_mde_walk
   node_tag_t                      tag_q          [    LEVELS];
   level_t                         rbeat_level;
   logic                           rbeat_meta;
+  mde_tag_op_t                    answer_op;
+  mde_tag_op_t                    tag_op;
   level_vec_t                     tag_candidates;
   level_t                         tag_level;
   logic                           tag_take;
@@ -157,16 +173,18 @@ module cie_mde_walk
   assign end_o = state_q == WALK_END;
   assign fail_o = fail_q;
   assign page_o = page_q;
-  assign lookup_o = state_q == WALK_PROBE;
-  assign evb_probe_o = state_q == WALK_PROBE;
+  assign level_o = level_q;
+  assign reach_o = reach_q;
+  assign lookup_o = state_q == WALK_PROBE && !abort_i && !stale;
   assign evb_probe_slot_o = parent_slot(level_q - 1'b1, page_q);
   assign lookup_key_o = level_key(level_q, page_q);
-  assign read_o = state_q == WALK_READ;
+  assign read_o = state_q == WALK_READ && !stale;
   assign read_req_o = '{line: line_q, key: level_key(level_q, page_q), slices: '1};
 
   // Fill a verified line, or a pristine one as zeros. Every fill waits for
   // room in the eviction buffer, reserves it, and may then evict a dirty line.
-  assign fill_valid_o = state_q == WALK_FILL && evb_room_i;
+  assign fill_want_o = state_q == WALK_FILL && !stale;
+  assign fill_valid_o = fill_want_o && evb_room_i;
   assign evb_reserve_o = fill_valid_o && fill_ready_i;
   assign fill_done_o = state_q == WALK_FILL_WAIT && fill_ready_i;
   assign fill_o = '{
@@ -177,15 +195,11 @@ module cie_mde_walk
       };
 
   // fetch every missing level, the highest first
-  assign fetch_valid_o = fetching_q && !fail_q;
-  assign fetch_o = '{
-          id: {MEM_CLASS_META, MEM_ID_INDEX_W'(fetch_level_q)},
-          line_addr: meta_line_addr(ctr_base_i, tree_base_i, level_key(fetch_level_q, page_q)),
-          write: 1'b0
-      };
+  assign fetch_valid_o = fetching_q && !fail_q && !stale;
+  assign fetch_level_o = fetch_level_q;
 
-  assign rbeat_meta = rbeat_valid_i && rbeat_i.id[MEM_ID_W-1-:4] == {MEM_CLASS_META, 2'b00};
-  assign rbeat_level = level_t'(rbeat_i.id[LEVEL_W-1:0]);
+  assign rbeat_meta = rbeat_valid_i;
+  assign rbeat_level = rbeat_level_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -310,12 +324,14 @@ module cie_mde_walk
   assign mde_tag_req_valid_o = |tag_candidates;
   assign tag_take = mde_tag_req_valid_o && tag_mde_req_ready_i;
 
+  assign tag_op = '{chain: 1'b0, generation: generation_q, slot: SLOT, level: tag_level};
+
   always_comb begin
     logic [LINE_W-1:0] line;
     line = data_q[tag_level];
     mde_tag_req_o = '{
         chain: 1'b0,
-        op: META_TAG_OP_W'(tag_level),
+        op: tag_op,
         kind: tag_level == '0 ? META_BLOCK : META_NODE,
         object: '0,
         epoch: '0,
@@ -333,8 +349,11 @@ module cie_mde_walk
     end
   end
 
-  assign answer_level = level_t'(tag_mde_answer_i.op);
-  assign walk_answer  = tag_mde_answer_valid_i && !tag_mde_answer_i.op[META_TAG_OP_W-1];
+  // answers of this slot and generation only
+  assign answer_op = mde_tag_op_t'(tag_mde_answer_i.op);
+  assign answer_level = answer_op.level;
+  assign walk_answer = tag_mde_answer_valid_i && !answer_op.chain && answer_op.slot == SLOT
+      && answer_op.generation == generation_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -375,6 +394,35 @@ module cie_mde_walk
   );
   assign settled = out_q == '0 && tag_sent_q == (tag_done_q & tag_sent_q) && !fetching_q;
 
+  // A line that another walk installs, or that a write-back chain takes, at
+  // or below the highest level this walk has reached makes its lines stale.
+  // It then installs nothing more and ends without a fault, and its waiters
+  // look up again.
+  assign current = generation_q == generation_i;
+  assign stale = stale_q || stale_i || !current;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= 1'b0;
+      reach_q <= '0;
+      generation_q <= '0;
+    end else begin
+      if (state_q == WALK_IDLE && start_i) begin
+        stale_q <= 1'b0;
+        reach_q <= '0;
+        generation_q <= generation_i;
+      end else if (state_q == WALK_HELD && !evb_valid_i[held_entry_q]) begin
+        stale_q <= 1'b0;
+      end else if (stale_i && state_q != WALK_HELD) begin
+        stale_q <= 1'b1;
+      end
+      if (state_q == WALK_ANSWER && level_q >= reach_q && !evb_hit_i
+          && lookup_answer_i.status == LOOKUP_MISS && level_q != level_t'(TOP_LEVEL)) begin
+        reach_q <= level_q + 1'b1;
+      end
+    end
+  end
+
   // Walk: probe upward to the first cached level or the root. A zero slot
   // makes every level below pristine, created as zero lines without a fetch.
   // Otherwise every missing level is fetched at once and verified from the
@@ -394,9 +442,8 @@ module cie_mde_walk
       fault_valid_q <= 1'b0;
       fault_q       <= '0;
       held_entry_q  <= '0;
-      evicted_q     <= 1'b0;
     end else begin
-      if (fault_valid_q && fault_take_i) begin
+      if (fault_valid_q && (fault_take_i || !current)) begin
         fault_valid_q <= 1'b0;
       end
       if (fetch_valid_o && fetch_ready_i) begin
@@ -420,12 +467,16 @@ module cie_mde_walk
           if (abort_i) begin
             state_q <= WALK_DRAIN;
             fail_q  <= 1'b1;
-          end else begin
+          end else if (stale) begin
+            state_q <= WALK_DRAIN;
+          end else if (lookup_grant_i) begin
             state_q <= WALK_ANSWER;
           end
         end
         WALK_ANSWER: begin
-          if (evb_hit_i) begin
+          if (stale) begin
+            state_q <= WALK_DRAIN;
+          end else if (evb_hit_i) begin
             // a line held in the eviction buffer serves reads only
             if (level_q == '0) begin
               state_q <= WALK_HELD;
@@ -477,13 +528,17 @@ module cie_mde_walk
           end
         end
         WALK_READ: begin
-          if (read_ready_i) begin
+          if (stale) begin
+            state_q <= WALK_DRAIN;
+          end else if (read_ready_i) begin
             state_q <= WALK_SLOT;
           end
         end
         WALK_SLOT: begin
           // the slot of the first cached level, or of the root, for the level below
-          if (!top_root_q && !read_answer_i.hit) begin
+          if (stale) begin
+            state_q <= WALK_DRAIN;
+          end else if (!top_root_q && !read_answer_i.hit) begin
             state_q <= WALK_PROBE;
             level_q <= '0;
           end else begin
@@ -500,7 +555,9 @@ module cie_mde_walk
           end
         end
         WALK_VERIFY: begin
-          if (verify_ready) begin
+          if (stale) begin
+            state_q <= WALK_DRAIN;
+          end else if (verify_ready) begin
             if (verify_error || verify_no_key || !verify_match) begin
               state_q <= WALK_DRAIN;
               fail_q <= 1'b1;
@@ -535,20 +592,17 @@ module cie_mde_walk
           if (abort_i && !evb_room_i) begin
             state_q <= WALK_DRAIN;
             fail_q  <= 1'b1;
+          end else if (stale) begin
+            state_q <= WALK_DRAIN;
           end else if (fill_valid_o && fill_ready_i) begin
-            state_q   <= WALK_FILL_WAIT;
-            evicted_q <= 1'b0;
+            state_q <= WALK_FILL_WAIT;
           end
         end
         WALK_FILL_WAIT: begin
-          if (evict_take_i) begin
-            evicted_q <= 1'b1;
-          end
-          // After a dirty victim has left, the walk installs nothing more,
-          // because its chain may have brought a level below into the
-          // eviction buffer. The lookups look up again and walk from there.
+          // A dirty victim's chain runs before the next fill, which waits for
+          // room, and makes the walk stale if it takes a line of this path.
           if (fill_ready_i) begin
-            if (level_q == '0 || evicted_q) begin
+            if (level_q == '0 || stale) begin
               state_q <= WALK_DRAIN;
             end else begin
               level_q <= level_q - 1'b1;
@@ -580,7 +634,7 @@ module cie_mde_walk
     end
   end
 
-  assign fault_valid_o = fault_valid_q;
+  assign fault_valid_o = fault_valid_q && current;
   assign fault_o = fault_q;
 
 endmodule
