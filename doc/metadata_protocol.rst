@@ -276,6 +276,59 @@ commit. A write dropped by a zeroize or the key-wait limit has not advanced
 its minor, so the line keeps its previous data.
 
 
+Walks in the RTL
+================
+
+The RTL runs up to ``WALK_SLOTS`` walks at once (8 on the large build, 4 on
+the small one), in ``rtl/mde/cie_mde_walks.sv``. A lookup that misses its
+counter block joins the walk of its page if one is running, and otherwise
+starts a walk in a free slot. It never waits behind the walk of another
+page. A miss that finds every slot busy waits for the next walk to end and
+looks up again. No walk starts while a tree initialization runs, and a walk
+in flight when it starts stops without a fault.
+
+The walks share the ports of the engine. The cache lookup and the eviction
+buffer probe, the cache read, the fill and the eviction buffer reservation,
+the fetch, tag, key and fault ports are each given to one walk per cycle in
+round-robin order. The write-back chain comes first on the lookup, read,
+fetch, tag and key ports. A tag op carries the walk's slot, the level and the
+tree generation that the walk took when it started, and a walk takes only the
+answers with its own slot and generation. The generation is held at zero
+until the tree state provides one.
+
+A walk fetches through a table of pending fetches with ``4 x WALK_SLOTS``
+entries, whose index is the memory ID of the fetch (ID class
+``MEM_CLASS_META``, index below 32). A walk that asks for a line already in
+the table before its first beat has arrived joins that entry and sends no
+memory request, and every walk waiting on the entry takes its beats. A walk
+still sends at most one fetch and one tag op for each level.
+
+Walks run beside the write-back chain. Because two walks, or a walk and the
+chain, must never install two copies of one line, a walk becomes stale when
+either of these touches a line of its path at or below the highest level it
+has probed:
+
+- another walk installs a line in the cache, or
+- the running chain takes its victim or probes a level. The chain's
+  footprint is its page and the levels from its victim up to its highest
+  probe, and it lasts until the chain ends.
+
+A stale walk sends no more fetches or lookups, installs nothing more and
+ends without a fault once its fetches and tag ops have been answered. Its
+waiting lookups then look up again and find the line in the cache or the
+eviction buffer, or start a new walk. The model's rule for a shared node
+fetch (the walk reads the node from the chain's entry) is met in this
+stricter form, and the table does not serve chain fetches. A fill reserves
+room in the eviction buffer and needs the chain to be idle, so fills and
+chains never overlap. A walk whose fill evicts a dirty victim goes on
+installing its lower levels unless the victim's chain makes it stale.
+
+A counter block found in the eviction buffer still makes the walk wait until
+the entry retires and probe again, and a walk asks for a level's key when
+the line's first beat arrives, because the key's epoch is the line's major
+or version.
+
+
 Design review coverage
 ======================
 
@@ -455,8 +508,8 @@ What the models leave out
   and ``msg_keys`` has no replay and no memory error.
 - Only one L1 node lies under the root, so chains are at most two entries
   long and no chain climbs through a second cached level.
-- The walk slot count and the priority of chain fetches over walk fetches
-  are not modelled, and the key-wait limit is a timeout that can fire at any
+- The walk slot count, the stale rule of the RTL's walks and the priority
+  of chain fetches over walk fetches are not modelled, and the key-wait limit is a timeout that can fire at any
   time. Starvation is not checked, only that a state without requests in
   flight stays reachable.
 - Key derivation in the message model is abstract (it succeeds while the key

@@ -253,6 +253,7 @@ module cie_mde_tb;
   int unsigned meta_reads_of[line_addr_t];
   int unsigned mem_ready_percent;
   int unsigned read_delay;
+  int unsigned bresp_delay;
 
   typedef struct {
     mem_id_t id;
@@ -784,7 +785,7 @@ module cie_mde_tb;
             end
           end
         if (write.beat == BEATS - 1) begin
-          write.due = cycle + longint'($urandom_range(3, 20));
+          write.due = cycle + longint'($urandom_range(3, 20)) + longint'(bresp_delay);
           mem_bresp_q.push_back(write);
           void'(mem_write_q.pop_front());
         end else begin
@@ -849,6 +850,59 @@ module cie_mde_tb;
   task automatic tick(int unsigned n = 1);
     repeat (n) @(negedge clk);
   endtask
+
+  // walk slots in use and eviction buffer hits of walk probes
+  int unsigned walks_busy_max;
+  int unsigned evb_walk_hits;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (WALK_SLOTS - $countones(u_dut.u_walks.idle) > walks_busy_max) begin
+        walks_busy_max = WALK_SLOTS - $countones(u_dut.u_walks.idle);
+      end
+      if (u_dut.evb_hit && u_dut.u_evb.chain_state_q != cie_mde_pkg::CHAIN_ANSWER) evb_walk_hits++;
+    end
+  end
+
+  // start a lookup on an idle entry without waiting for it
+  bit launched[ENTRIES];
+
+  task automatic launch(page_idx_t page, line_idx_t line, bit write);
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry[e].state == ENTRY_IDLE) begin
+        launched[e] = 1'b1;
+        entry[e].state = ENTRY_LOOKUP;
+        entry[e].write = write;
+        entry[e].page = page;
+        entry[e].line = line;
+        entry[e].status = CTR_OK;
+        line_busy[page][line] = 1'b1;
+        return;
+      end
+    end
+    fail("no idle entry to launch a lookup");
+  endtask
+
+  // wait until every launched lookup has ended, and count the failed ones
+  task automatic wait_entries(string what, output int unsigned not_ok);
+    longint unsigned start = cycle;
+    while (!entries_idle()) begin
+      tick();
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: lookups still open after 20000 cycles", what));
+        break;
+      end
+    end
+    not_ok = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      not_ok += 32'(launched[e] && entry[e].status != CTR_OK);
+      launched[e] = 1'b0;
+    end
+  endtask
+
+  function automatic int unsigned reads_of(line_addr_t line_addr);
+    return meta_reads_of.exists(line_addr) ? meta_reads_of[line_addr] : 0;
+  endfunction
 
   function automatic bit entries_idle();
     for (int e = 0; e < ENTRIES; e++) begin
@@ -1582,6 +1636,9 @@ module cie_mde_tb;
     one_op(page_idx_t'(page), 5, 1'b0, status);
     check(status == CTR_OK, "read of the image page failed");
     check(meta_writes > writes, "no dirty line left the node's set");
+    // the walk goes on past the eviction and installs the block it fetched
+    check(reads_of(block_addr(page_idx_t'(page))) == 1, $sformatf(
+          "block fetched %0d times, expected once", reads_of(block_addr(page_idx_t'(page)))));
     for (int w = 0; w < MDC_WAYS; w++) begin
       if (meta_written.exists(block_addr(page_idx_t'(node_set + w * MDC_SETS)))) begin
         $display("[mde] walk_dirty_victim: page %0d written back", node_set + w * MDC_SETS);
@@ -1602,6 +1659,168 @@ module cie_mde_tb;
       check(status == CTR_OK, $sformatf("read-back of page %0d failed", node_set + w * MDC_SETS));
     end
     test_end("walk_dirty_victim", checks_before);
+  endtask
+
+  // Pages in different top subtrees walk at once, each fetching its own path.
+  task automatic test_parallel_walks();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$];
+    int unsigned not_ok;
+    test_begin("parallel_walks");
+    for (int k = 0; k < WALK_SLOTS; k++) begin
+      image_pages.push_back(page_idx_t'((k << (PAGES_LOG2 - 3)) | (5 * k + 1)));
+    end
+    image_tree(image_pages);
+    meta_reads_of.delete();
+    walks_busy_max = 0;
+    foreach (image_pages[i]) begin
+      launch(image_pages[i], line_idx_t'(3 * i), 1'b0);
+    end
+    wait_entries("parallel_walks", not_ok);
+    check(not_ok == 0, $sformatf("%0d parallel walks not answered CTR_OK", not_ok));
+    check(walks_busy_max == WALK_SLOTS, $sformatf(
+          "at most %0d walks at once, expected %0d", walks_busy_max, WALK_SLOTS));
+    // A fill of one walk may evict a line that another has just installed in
+    // the same set, so a level can be fetched again by a later walk.
+    foreach (image_pages[i]) begin
+      for (int level = 0; level <= TREE_LEVELS; level++) begin
+        line_addr_t line_addr = level == 0 ? block_addr(
+            image_pages[i]
+        ) : node_addr(
+            level, image_pages[i]
+        );
+        check(reads_of(line_addr) >= 1, $sformatf(
+              "level %0d of page %0d never fetched", level, image_pages[i]));
+      end
+    end
+    test_end("parallel_walks", checks_before);
+  endtask
+
+  // Two pages under one L1 node walk together, and the second walk's fetch
+  // of each shared node joins the first one's.
+  task automatic test_shared_node_join();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{24, 25};
+    int unsigned not_ok;
+    test_begin("shared_node_join");
+    image_tree(image_pages);
+    meta_reads_of.delete();
+    read_delay = 60;
+    launch(24, 4, 1'b0);
+    launch(25, 9, 1'b1);
+    wait_entries("shared_node_join", not_ok);
+    read_delay = 0;
+    check(not_ok == 0, $sformatf("%0d lookups of the two pages failed", not_ok));
+    for (int level = 1; level <= TREE_LEVELS; level++) begin
+      check(reads_of(node_addr(level, 24)) == 1, $sformatf(
+            "shared level %0d node fetched %0d times, expected once",
+            level,
+            reads_of(
+                node_addr(level, 24)
+            )
+            ));
+    end
+    check(reads_of(block_addr(24)) == 1 && reads_of(block_addr(25)) == 1, $sformatf(
+          "blocks fetched %0d and %0d times, expected once each",
+          reads_of(
+              block_addr(24)
+          ),
+          reads_of(
+              block_addr(25)
+          )
+          ));
+    test_end("shared_node_join", checks_before);
+  endtask
+
+  // A block held in the eviction buffer while its write-back waits for its
+  // response is walked again only after the entry retires.
+  task automatic test_evb_held_block();
+    int unsigned checks_before = checks;
+    int unsigned hits;
+    int unsigned not_ok;
+    test_begin("evb_held_block");
+    tree_initialize(1'b0);
+    dirty_set(9);
+    hits = evb_walk_hits;
+    bresp_delay = 150;
+    launch(page_idx_t'(9 + MDC_WAYS * MDC_SETS), 1, 1'b1);
+    for (int c = 0; c < 2000 && u_dut.evb_valid == '0; c++) begin
+      tick();
+    end
+    check(u_dut.evb_valid != '0, "no dirty block entered the eviction buffer");
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      launch(page_idx_t'(9 + w * MDC_SETS), 2, 1'b0);
+    end
+    wait_entries("evb_held_block", not_ok);
+    bresp_delay = 0;
+    check(not_ok == 0, $sformatf("%0d lookups beside the held block failed", not_ok));
+    check(evb_walk_hits > hits, "no walk probe found the block in the eviction buffer");
+    for (int w = 0; w <= MDC_WAYS; w++) begin
+      ctr_status_e status;
+      one_op(page_idx_t'(9 + w * MDC_SETS), 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of page %0d failed", 9 + w * MDC_SETS));
+    end
+    test_end("evb_held_block", checks_before);
+  endtask
+
+  // The chain of a dirty block climbs into its pristine L1 node while walks
+  // of sibling pages under that node create it too. Only one copy may
+  // survive, so the block must verify once everything has been written back.
+  task automatic test_walk_chain_pristine_node();
+    int unsigned checks_before = checks;
+    int unsigned page = 24;
+    int unsigned faults;
+    int unsigned not_ok;
+    int unsigned stale_walks = 0;
+    bit sibling_started = 1'b0;
+    ctr_status_e status;
+    test_begin("walk_chain_pristine_node");
+    tree_initialize(1'b0);
+    one_op(page_idx_t'(page), 3, 1'b1, status);
+    check(status == CTR_OK, "write to the first page failed");
+    // push the pristine L1 node out with pages whose L1 nodes share its set
+    for (int k = 1; k <= 2 * MDC_WAYS; k++) begin
+      one_op(page_idx_t'(page + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
+    end
+    faults = faults_seen;
+    // push the dirty block out, and start a sibling walk as its chain starts
+    for (int j = 1; j <= 8 * MDC_WAYS && !sibling_started; j++) begin
+      launch(page_idx_t'(page + MDC_SETS * j), 1, 1'b1);
+      for (int c = 0; c < 300 && !entries_idle(); c++) begin
+        if (!sibling_started && u_dut.mdc_evict_valid && u_dut.mdc_evict_ready
+            && u_dut.mdc_evict.key == cie_mde_pkg::level_key(
+                '0, page_idx_t'(page)
+            )) begin
+          launch(page_idx_t'(page + 1), 5, 1'b1);
+          sibling_started = 1'b1;
+        end
+        tick();
+        stale_walks += $countones(u_dut.u_walks.stale & ~u_dut.u_walks.idle);
+      end
+    end
+    check(sibling_started, "the dirty block never left the cache");
+    wait_entries("walk_chain_pristine_node", not_ok);
+    check(not_ok == 0, $sformatf("%0d lookups beside the chain failed", not_ok));
+    $display("[mde] walk_chain_pristine_node: %0d walk cycles stale", stale_walks);
+    check(stale_walks > 0, "the sibling walk never met the block's chain");
+    // write everything back through traffic elsewhere, then read the pages again
+    write_percent = 70;
+    pages = 4 * MDC_LINES;
+    page_base = page_idx_t'(1) << (PAGES_LOG2 - 1);
+    new_ops = 1'b1;
+    tick(8000);
+    drain("traffic after the pristine node");
+    page_base = '0;
+    for (int p = 0; p < 8; p++) begin
+      for (int l = 0; l <= 2 * MDC_WAYS; l++) begin
+        one_op(page_idx_t'(page + p), line_idx_t'(l), 1'b0, status);
+        check(status == CTR_OK, $sformatf("read-back of page %0d line %0d failed", page + p, l));
+      end
+    end
+    check(faults_seen == faults && !tree_failed, $sformatf(
+          "%0d faults, tree failed %0d", faults_seen - faults, tree_failed));
+    test_end("walk_chain_pristine_node", checks_before);
   endtask
 
   // A write-back answered with an error fails the tree.
@@ -1692,6 +1911,7 @@ module cie_mde_tb;
     tagger_no_key = 1'b0;
     major_offset = '0;
     read_delay = 0;
+    bresp_delay = 0;
     lookup_valid = 1'b0;
     incr_valid = 1'b0;
     tag_valid = 1'b0;
@@ -1741,6 +1961,10 @@ module cie_mde_tb;
     test_chain_discard();
     test_writeback_error();
     test_walk_dirty_victim();
+    test_parallel_walks();
+    test_shared_node_join();
+    test_evb_held_block();
+    test_walk_chain_pristine_node();
     test_no_space();
     test_tag_errors();
     test_init_under_traffic(4);

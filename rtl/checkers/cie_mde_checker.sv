@@ -3,35 +3,44 @@
 module cie_mde_checker
   import cie_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            trk_mde_lookup_valid_i,
-    input logic                            mde_trk_lookup_ready_o,
-    input logic                            trk_mde_incr_valid_i,
-    input logic                            mde_trk_incr_ready_o,
-    input logic                            mde_trk_incr_answer_valid_o,
-    input logic                            mde_trk_answer_valid_o,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic trk_mde_lookup_valid_i,
+    input logic mde_trk_lookup_ready_o,
+    input logic trk_mde_incr_valid_i,
+    input logic mde_trk_incr_ready_o,
+    input logic mde_trk_incr_answer_valid_o,
+    input logic mde_trk_answer_valid_o,
     // Only the status of an answer is checked here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input ctr_lookup_t                     trk_mde_lookup_i,
-    input ctr_answer_t                     mde_trk_answer_o,
-    input ctr_incr_answer_t                mde_trk_incr_answer_o,
-    input mem_req_t                        mde_mem_req_o,
+    input ctr_lookup_t trk_mde_lookup_i,
+    input ctr_answer_t mde_trk_answer_o,
+    input ctr_incr_answer_t mde_trk_incr_answer_o,
+    input mem_req_t mde_mem_req_o,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                            trk_mde_ctr_held_i,
-    input logic                            mde_mem_req_valid_o,
-    input logic                            mde_tree_ready_o,
-    input logic                            mde_tree_init_busy_o,
-    input logic                            mde_tree_failed_o,
-    input logic                            mde_ctr_open_o,
-    input logic                            mde_tree_init_o,
-    input logic                            mde_rng_epoch_req_o,
-    input logic                            rng_mde_epoch_valid_i,
-    input logic                            mde_fault_valid_o,
-    input logic                            mdc_evict_valid,
-    input logic                            mdc_evict_ready,
-    input logic                            evb_hit,
-    input cie_mdc_pkg::mdc_lookup_status_e mdc_lookup_answer_status
+    input logic trk_mde_ctr_held_i,
+    input logic mde_mem_req_valid_o,
+    input logic mde_tree_ready_o,
+    input logic mde_tree_init_busy_o,
+    input logic mde_tree_failed_o,
+    input logic mde_ctr_open_o,
+    input logic mde_tree_init_o,
+    input logic mde_rng_epoch_req_o,
+    input logic rng_mde_epoch_valid_i,
+    input logic mde_fault_valid_o,
+    input logic mdc_evict_valid,
+    input logic mdc_evict_ready,
+    input logic evb_hit,
+    input cie_mdc_pkg::mdc_lookup_status_e mdc_lookup_answer_status,
+    input logic walk_start,
+    input cie_mde_pkg::walk_idx_t walk_free_slot,
+    input logic [(1<<cie_mde_pkg::WALK_IDX_W)-1:0] walk_end,
+    input logic chain_done,
+    input logic walk_free,
+    input logic chain_idle,
+    input logic evb_room,
+    input logic mdc_fill_valid,
+    input logic waits_empty
 );
   import cie_mdc_pkg::*;
 
@@ -122,6 +131,93 @@ module cie_mde_checker
       evb_hit |-> mdc_lookup_answer_status != LOOKUP_HIT)
   else $error("metadata line held in both the cache and the eviction buffer");
 
+  // Walk and chain times
+  // Simulation-only: the mean cycles from a walk's start to its end and from
+  // a chain's victim to its end, printed at the end of every run that had one.
+  localparam int unsigned WALK_CODES = 1 << cie_mde_pkg::WALK_IDX_W;
+
+  longint unsigned profile_cycle_q;
+  longint unsigned walk_start_q[WALK_CODES];
+  longint unsigned walk_sum_q;
+  longint unsigned walk_count_q;
+  longint unsigned chain_start_q;
+  bit chain_open_q;
+  longint unsigned chain_sum_q;
+  longint unsigned chain_count_q;
+
+  initial begin
+    profile_cycle_q = 0;
+    walk_sum_q = 0;
+    walk_count_q = 0;
+    chain_start_q = 0;
+    chain_open_q = 1'b0;
+    chain_sum_q = 0;
+    chain_count_q = 0;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      profile_cycle_q <= profile_cycle_q + 1;
+      for (int unsigned s = 0; s < WALK_CODES; s++) begin
+        if (walk_end[s]) begin
+          walk_sum_q   <= walk_sum_q + (profile_cycle_q - walk_start_q[s]);
+          walk_count_q <= walk_count_q + 1;
+        end
+      end
+      if (walk_start) begin
+        walk_start_q[walk_free_slot] <= profile_cycle_q;
+      end
+      if (chain_done && chain_open_q) begin
+        chain_sum_q   <= chain_sum_q + (profile_cycle_q - chain_start_q);
+        chain_count_q <= chain_count_q + 1;
+        chain_open_q  <= 1'b0;
+      end
+      if (mdc_evict_valid && mdc_evict_ready) begin
+        chain_start_q <= profile_cycle_q;
+        chain_open_q  <= 1'b1;
+      end
+    end
+  end
+
+  // Walk and chain trace, with +mde_trace, and a status line every 10,000 cycles
+  bit trace_on;
+
+  initial trace_on = $test$plusargs("mde_trace");
+
+  always @(posedge clk_i) begin
+    if (rst_ni && trace_on) begin
+      if (walk_start) begin
+        $display("[mde] %0d walk start slot %0d", profile_cycle_q, walk_free_slot);
+      end
+      for (int unsigned s = 0; s < WALK_CODES; s++) begin
+        if (walk_end[s]) begin
+          $display("[mde] %0d walk end slot %0d after %0d", profile_cycle_q, s,
+                   profile_cycle_q - walk_start_q[s]);
+        end
+      end
+      if (mdc_evict_valid && mdc_evict_ready) begin
+        $display("[mde] %0d chain start", profile_cycle_q);
+      end
+      if (chain_done) begin
+        $display("[mde] %0d chain end", profile_cycle_q);
+      end
+      if (profile_cycle_q % 10000 == 0) begin
+        $display("[mde] %0d status: slot free %0d, chain idle %0d, room %0d, fill %0d, %s %0d %0d",
+                 profile_cycle_q, walk_free, chain_idle, evb_room, mdc_fill_valid,
+                 "waits empty, lookup valid", waits_empty, trk_mde_lookup_valid_i);
+      end
+    end
+  end
+
+  final begin
+    if (walk_count_q != 0 || chain_count_q != 0) begin
+      $display("PERF %s metadata walks %0d, mean %0.1f cycles, chains %0d, mean %0.1f cycles",
+               (BUILD_ID == 0) ? "large" : "small", walk_count_q,
+               (walk_count_q != 0) ? real'(walk_sum_q) / real'(walk_count_q) : 0.0, chain_count_q,
+               (chain_count_q != 0) ? real'(chain_sum_q) / real'(chain_count_q) : 0.0);
+    end
+  end
+
 endmodule
 
 bind cie_mde cie_mde_checker u_mde_checker (
@@ -150,5 +246,14 @@ bind cie_mde cie_mde_checker u_mde_checker (
     .mdc_evict_valid            (mdc_evict_valid),
     .mdc_evict_ready            (mdc_evict_ready),
     .evb_hit                    (evb_hit),
-    .mdc_lookup_answer_status   (mdc_lookup_answer.status)
+    .mdc_lookup_answer_status   (mdc_lookup_answer.status),
+    .walk_start                 (p1_walk_start || commit_walk_start),
+    .walk_free_slot             (walk_free_slot),
+    .walk_end                   (walk_end),
+    .chain_done                 (chain_done),
+    .walk_free                  (walk_free),
+    .chain_idle                 (chain_idle),
+    .evb_room                   (evb_room),
+    .mdc_fill_valid             (mdc_fill_valid),
+    .waits_empty                (waits_empty)
 );

@@ -271,6 +271,7 @@ module cie_mde
   logic                                      meta_write_valid;
   meta_write_t                               meta_write;
   logic                                      meta_write_ready;
+  logic                                      meta_write_hold;
   logic                                      walk_tag_valid;
   meta_tag_req_t                             walk_tag_req;
   logic                                      chain_tag_valid;
@@ -315,6 +316,8 @@ module cie_mde
   logic               [ (1<<WALK_IDX_W)-1:0] walk_end;
   logic               [ (1<<WALK_IDX_W)-1:0] walk_fail;
   logic                                      walk_any_end;
+  logic                                      walk_lookup_q;
+  logic                                      walk_lookup_block;
   logic                                      wait_joined_q           [        TRACKERS];
   walk_idx_t                                 wait_slot_q             [        TRACKERS];
   logic                                      commit_walking_q;
@@ -827,7 +830,7 @@ module cie_mde
       .fail_o            (walk_fail),
       .lookup_o          (walk_lookup),
       .lookup_key_o      (walk_lookup_key),
-      .lookup_block_i    (chain_lookup),
+      .lookup_block_i    (walk_lookup_block),
       .lookup_answer_i   (mdc_lookup_answer),
       .read_o            (walk_read),
       .read_req_o        (walk_read_req),
@@ -855,6 +858,8 @@ module cie_mde
       .fetch_ready_i     (meta_fetch_ready && !chain_fetch_valid),
       .rbeat_valid_i     (mem_mde_rbeat_valid_i),
       .rbeat_i           (mem_mde_rbeat_i),
+      .write_addr_i      (meta_write.line_addr),
+      .write_hold_o      (meta_write_hold),
       .tag_req_valid_o   (walk_tag_valid),
       .tag_req_ready_i   (tag_mde_req_ready_i && !chain_tag_valid),
       .tag_req_o         (walk_tag_req),
@@ -869,6 +874,19 @@ module cie_mde
   );
 
   assign evb_probe = walk_lookup;
+
+  // Walk probes leave every other cycle to the tracker's lookups and the
+  // replays while these wait, so that many walks cannot hold them off.
+  assign walk_lookup_block = chain_lookup
+      || (walk_lookup_q && (trk_mde_lookup_valid_i || |replay_ready));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_lookup_q <= 1'b0;
+    end else begin
+      walk_lookup_q <= walk_lookup;
+    end
+  end
   assign evb_probe_key = walk_lookup_key;
 
   // eviction buffer and write-back chains
@@ -916,7 +934,7 @@ module cie_mde
       .rbeat_i           (mem_mde_rbeat_i),
       .write_valid_o     (meta_write_valid),
       .write_o           (meta_write),
-      .write_ready_i     (meta_write_ready),
+      .write_ready_i     (meta_write_ready && !meta_write_hold),
       .bresp_valid_i     (mem_mde_bresp_valid_i),
       .bresp_i           (mem_mde_bresp_i),
       .tag_req_valid_o   (chain_tag_valid),
@@ -1031,7 +1049,7 @@ module cie_mde
       .meta_fetch_valid_i(meta_fetch_valid),
       .meta_fetch_i(meta_fetch),
       .meta_fetch_ready_o(meta_fetch_ready),
-      .meta_write_valid_i(meta_write_valid),
+      .meta_write_valid_i(meta_write_valid && !meta_write_hold),
       .meta_write_i(meta_write),
       .meta_write_ready_o(meta_write_ready),
       .count_meta_fetch_o(count_meta_fetch),

@@ -26,6 +26,8 @@ module cie_mde_walk
     output level_t    level_o,
     output level_t    reach_o,
     input  logic      stale_i,
+    input  logic      installed_i,
+    input  level_t    installed_level_i,
 
     // metadata cache: the lookup and read ports when granted, and the fill port
     output logic               lookup_o,
@@ -119,6 +121,8 @@ module cie_mde_walk
   logic                           fail_q;
   logic                           fetching_q;
   logic                           stale_q;
+  logic                           skip_q;
+  logic                           installed;
   logic                           stale;
   level_t                         reach_q;
   tree_gen_t                      generation_q;
@@ -133,6 +137,7 @@ module cie_mde_walk
   level_vec_t                     tag_sent_q;
   level_vec_t                     tag_done_q;
   level_vec_t                     no_key_q;
+  level_vec_t                     installed_q;
   level_vec_t                     key_want_q;
   level_t                         key_level;
   logic                           key_take;
@@ -183,10 +188,10 @@ module cie_mde_walk
 
   // Fill a verified line, or a pristine one as zeros. Every fill waits for
   // room in the eviction buffer, reserves it, and may then evict a dirty line.
-  assign fill_want_o = state_q == WALK_FILL && !stale;
+  assign fill_want_o = state_q == WALK_FILL && !stale && !installed;
   assign fill_valid_o = fill_want_o && evb_room_i;
   assign evb_reserve_o = fill_valid_o && fill_ready_i;
-  assign fill_done_o = state_q == WALK_FILL_WAIT && fill_ready_i;
+  assign fill_done_o = state_q == WALK_FILL_WAIT && fill_ready_i && !skip_q;
   assign fill_o = '{
           key: level_key(level_q, page_q),
           dirty: 1'b0,
@@ -401,6 +406,21 @@ module cie_mde_walk
   assign current = generation_q == generation_i;
   assign stale = stale_q || stale_i || !current;
 
+  // Another walk that installs a line of this path after it was fetched here
+  // installed the same content, verified against the same slot, so the walk
+  // skips that fill. Before the walk has chosen its levels it ends instead.
+  assign installed = installed_q[level_q] || (installed_i && installed_level_i == level_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      installed_q <= '0;
+    end else if (state_q == WALK_IDLE) begin
+      installed_q <= '0;
+    end else if (installed_i) begin
+      installed_q[installed_level_i] <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_q <= 1'b0;
@@ -414,6 +434,9 @@ module cie_mde_walk
       end else if (state_q == WALK_HELD && !evb_valid_i[held_entry_q]) begin
         stale_q <= 1'b0;
       end else if (stale_i && state_q != WALK_HELD) begin
+        stale_q <= 1'b1;
+      end else if (installed_i && state_q inside {WALK_PROBE, WALK_ANSWER, WALK_READ, WALK_SLOT})
+          begin
         stale_q <= 1'b1;
       end
       if (state_q == WALK_ANSWER && level_q >= reach_q && !evb_hit_i
@@ -442,6 +465,7 @@ module cie_mde_walk
       fault_valid_q <= 1'b0;
       fault_q       <= '0;
       held_entry_q  <= '0;
+      skip_q        <= 1'b0;
     end else begin
       if (fault_valid_q && (fault_take_i || !current)) begin
         fault_valid_q <= 1'b0;
@@ -594,14 +618,18 @@ module cie_mde_walk
             fail_q  <= 1'b1;
           end else if (stale) begin
             state_q <= WALK_DRAIN;
+          end else if (installed) begin
+            state_q <= WALK_FILL_WAIT;
+            skip_q  <= 1'b1;
           end else if (fill_valid_o && fill_ready_i) begin
             state_q <= WALK_FILL_WAIT;
+            skip_q  <= 1'b0;
           end
         end
         WALK_FILL_WAIT: begin
           // A dirty victim's chain runs before the next fill, which waits for
           // room, and makes the walk stale if it takes a line of this path.
-          if (fill_ready_i) begin
+          if (fill_ready_i || skip_q) begin
             if (level_q == '0 || stale) begin
               state_q <= WALK_DRAIN;
             end else begin

@@ -65,6 +65,8 @@ module cie_mde_walks
     input  logic       fetch_ready_i,
     input  logic       rbeat_valid_i,
     input  mem_rbeat_t rbeat_i,
+    input  line_addr_t write_addr_i,
+    output logic       write_hold_o,
 
     // tags, keys and faults, after the chain's
     output logic             tag_req_valid_o,
@@ -156,6 +158,7 @@ module cie_mde_walks
   level_t        level           [   WALK_SLOTS];
   level_t        reach           [   WALK_SLOTS];
   slot_vec_t     stale;
+  slot_vec_t     installed;
   slot_vec_t     lookup_want;
   slot_vec_t     lookup_grant;
   meta_key_t     lookup_key      [   WALK_SLOTS];
@@ -203,6 +206,7 @@ module cie_mde_walks
   fetch_vec_t    entry_valid_q;
   fetch_vec_t    entry_started_q;
   meta_key_t     entry_key_q     [FETCH_ENTRIES];
+  line_addr_t    entry_addr_q    [FETCH_ENTRIES];
   level_t        entry_level_q   [FETCH_ENTRIES];
   slot_vec_t     entry_waiters_q [FETCH_ENTRIES];
   fetch_vec_t    join_match;
@@ -249,6 +253,8 @@ module cie_mde_walks
         .level_o               (level[s]),
         .reach_o               (reach[s]),
         .stale_i               (stale[s]),
+        .installed_i           (installed[s]),
+        .installed_level_i     (fill_level_q),
         .lookup_o              (lookup_want[s]),
         .lookup_grant_i        (lookup_grant[s]),
         .lookup_key_o          (lookup_key[s]),
@@ -420,6 +426,15 @@ module cie_mde_walks
     end
   end
 
+  // A chain's write-back of a line waits while a walk's fetch of it is out,
+  // because memory may order the two either way.
+  always_comb begin
+    write_hold_o = 1'b0;
+    for (int unsigned e = 0; e < FETCH_ENTRIES; e++) begin
+      write_hold_o |= entry_valid_q[e] && entry_addr_q[e] == write_addr_i;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       entry_valid_q   <= '0;
@@ -450,6 +465,7 @@ module cie_mde_walks
   always_ff @(posedge clk_i) begin
     if (fetch_issue) begin
       entry_key_q[free_entry]   <= fetch_key;
+      entry_addr_q[free_entry]  <= fetch_o.line_addr;
       entry_level_q[free_entry] <= fetch_level[fetch_pick];
     end
   end
@@ -494,21 +510,16 @@ module cie_mde_walks
     end
   end
 
-  // A walk is stale once the chain's footprint or another walk's fill meets
-  // a line at or below the highest level it has reached.
+  // A walk is stale once the chain's footprint meets a line at or below the
+  // highest level it has reached. Another walk's fill of such a line is
+  // passed on as installed.
   always_comb begin
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
       level_t top;
       top = reach[s] < chain_high_q ? reach[s] : chain_high_q;
-      stale[s] = 1'b0;
-      if (chain_valid_q && top >= chain_low_q && same_line(page[s], chain_page_q, top)) begin
-        stale[s] = 1'b1;
-      end
-      if (fill_take_q && pick_t'(s) != fill_slot_q && fill_level_q <= reach[s] && same_line(
-              page[s], fill_page_q, fill_level_q
-          )) begin
-        stale[s] = 1'b1;
-      end
+      stale[s] = chain_valid_q && top >= chain_low_q && same_line(page[s], chain_page_q, top);
+      installed[s] = fill_take_q && pick_t'(s) != fill_slot_q && fill_level_q <= reach[s]
+          && same_line(page[s], fill_page_q, fill_level_q);
     end
   end
 
