@@ -962,7 +962,12 @@ tag that is all zero is stored, and compared, as ``01 00 00 00 00 00 00``.
 
 A counter block or node is verified against the tag in its parent (or the
 root) before it is used, and it is kept in the metadata cache only once it
-has been verified. When a dirty counter block or node is written back, its
+has been verified. The engine walks up to ``WALK_SLOTS`` counter blocks at
+once, each from its first cached level or the root. A request whose counter
+block misses waits for the walk of that block, and a second request for
+the block joins the walk under way. It waits for the walk of another page
+only while every walk slot is busy.
+When a dirty counter block or node is written back, its
 tag is computed again (a node first increments its version) and stored in
 its parent, which in turn becomes dirty. When the engine writes counter
 blocks, nodes and tag lines back to DRAM is not specified, so a test can
