@@ -1042,7 +1042,10 @@ A counter-mode write increments the line's minor counter in the cached
 counter block, encrypts the line under the new counter, places the tag in
 its tag line, and writes the ciphertext to memory with every strobe set.
 The first write to a line at (major 0, minor 0) therefore uses minor 1. The
-B for the line is given after memory's B for the data write.
+B for the line is given after memory's B for the data write and after the
+metadata engine has taken the line's tag. Until both have happened the write
+holds its counter value, so a tree initialization waits for it and never
+drops the tag of a write that it lets complete.
 
 A partial write first reads and verifies the line under its current
 counter, decrypts it and merges the new bytes, then increments the counter
@@ -1054,6 +1057,17 @@ with SLVERR, memory is not written and the counter is not incremented.
 A write takes its counter value only when its session key is present in the
 page-key cache and its encryption can start. From then on it completes,
 whatever happens to its key ID.
+
+A write looks up its counter once all of its write data has arrived. The
+tracker keeps the page and major of recent write counter answers, one for
+each value of the low four bits of the page number. A write to a page held
+there also looks up its session key at once, under the kept major, instead
+of waiting for its own counter answer. The counter answer then confirms the major. If the
+major has changed, the key is released and the write looks up its counter
+and its key again, one after the other. Either way the write takes its minor
+only with the session key of its answered major pinned. The early lookup can
+derive the key of a major that the page has left, and a key-wait time-out of
+that lookup fails the write like any other.
 
 Minor counter overflow
 ----------------------

@@ -94,6 +94,7 @@ module cie_trk_tb;
   logic mde_trk_tag_ready;
   ctr_tag_write_t trk_mde_tag;
   logic trk_mde_ctr_held;
+  logic [KEY_IDS-1:0] key_ctr_valid;
   logic trk_mde_commit_valid;
   logic mde_trk_commit_ready;
   ctr_commit_t trk_mde_commit;
@@ -229,7 +230,7 @@ module cie_trk_tb;
       .trk_cnt_write_o                (trk_cnt_write),
       .ks_zeroize_valid_i             (zeroize_valid),
       .ks_zeroize_slot_i              (zeroize_slot),
-      .ks_trk_ctr_valid_i             ('1),
+      .ks_trk_ctr_valid_i             (key_ctr_valid),
       .trk_aes_valid_o                (trk_aes_valid),
       .trk_aes_decrypt_o              (trk_aes_decrypt),
       .trk_aes_key_o                  (trk_aes_key),
@@ -1059,6 +1060,75 @@ module cie_trk_tb;
     check_stored(line, KEY_NORMAL);
     drain();
     check(faults.size() == 0, "a retry raised a fault");
+    end_test();
+  endtask
+
+  // The metadata engine refuses tags for a while, so memory's B comes first.
+  // The write must hold its counter and its response until its tag is taken.
+  task automatic test_tag_take_after_b();
+    bit error;
+    bit done;
+    line_addr_t line;
+    int unsigned tags_before;
+    begin_test("ctr_tag_take_after_b");
+    faults.delete();
+    line = line_addr_t'(34'h3280);
+    plain_of[line] = random_line();
+    tags_before = tag_writes;
+    mde_trk_tag_ready <= 1'b0;
+    done = 1'b0;
+    fork
+      begin
+        write_line_task(line, axi_id_t'(12), KEY_NORMAL, plain_of[line], all_strobes(), error);
+        done = 1'b1;
+      end
+      begin
+        // hold the tag past the write's B
+        repeat (4 * int'(MEM_LATENCY)) @(posedge clk);
+        check(mem_b_pending.size() == 0 && mem_writes.size() == 0,
+              "the write's memory B did not come while the tag was held");
+        check(!done, "a write was answered before its tag was taken");
+        check(trk_mde_ctr_held, "a write without a taken tag did not hold its counter");
+        mde_trk_tag_ready <= 1'b1;
+      end
+    join
+    check(!error && tag_writes == tags_before + 1, "the write did not complete with one tag");
+    check_stored(line, KEY_NORMAL);
+    drain();
+    check(faults.size() == 0, "a held tag raised a fault");
+    end_test();
+  endtask
+
+  // A tree initialization clears the counter-mode working keys. A write that
+  // has not sent its increment by then fails and never increments.
+  task automatic test_key_loss_before_increment();
+    bit error;
+    line_addr_t line;
+    int unsigned increments_before;
+    int unsigned accesses_before;
+    begin_test("ctr_key_loss_before_increment");
+    faults.delete();
+    line = line_addr_t'(34'h32c0);
+    increments_before = increments;
+    accesses_before = mem_accesses;
+    mde_trk_lookup_ready <= 1'b0;
+    fork
+      write_line_task(line, axi_id_t'(13), KEY_NORMAL, random_line(), all_strobes(), error);
+      begin
+        // drop the key while the counter lookup waits, then bring both back
+        repeat (20) @(posedge clk);
+        key_ctr_valid[KEY_NORMAL] <= 1'b0;
+        repeat (4) @(posedge clk);
+        mde_trk_lookup_ready <= 1'b1;
+        repeat (20) @(posedge clk);
+        key_ctr_valid[KEY_NORMAL] <= 1'b1;
+      end
+    join
+    check(error, "a write whose key was lost before its increment was not refused");
+    check(increments == increments_before, "a write incremented after its key was lost");
+    check(mem_accesses == accesses_before, "a write whose key was lost reached memory");
+    drain();
+    check(faults.size() == 0, "a lost key raised a fault");
     end_test();
   endtask
 
@@ -2100,6 +2170,7 @@ module cie_trk_tb;
     mde_trk_lookup_ready = 1'b1;
     mde_trk_incr_ready = 1'b1;
     mde_trk_tag_ready = 1'b1;
+    key_ctr_valid = '1;
     mde_trk_commit_ready = 1'b1;
     mde_trk_tag_read_ready = 1'b1;
     pkc_delay = PKC_LATENCY;
@@ -2123,6 +2194,8 @@ module cie_trk_tb;
     test_tamper();
     test_memory_error();
     test_increment_retry();
+    test_tag_take_after_b();
+    test_key_loss_before_increment();
     test_refusals();
     test_concurrent();
     test_zeroize();

@@ -38,6 +38,12 @@ module cie_tracker_checker
     input trk_vec_t                   check_pass,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                       pkc_trk_answer_valid_i,
+    input logic                       trk_pkc_lookup_valid_o,
+    input logic                       pkc_trk_lookup_ready_i,
+    // only the entry, kind and major of a key lookup are checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pkc_lookup_t                trk_pkc_lookup_o,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // scheduling events
     input logic     reserve,
@@ -81,26 +87,27 @@ module cie_tracker_checker
 
     // counter mode, only the index, status and fault type of answers and faults are checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic             trk_mde_lookup_valid_o,
-    input logic             mde_trk_lookup_ready_i,
-    input ctr_lookup_t      trk_mde_lookup_o,
-    input logic             mde_trk_answer_valid_i,
-    input ctr_answer_t      mde_trk_answer_i,
-    input logic             trk_mde_incr_valid_o,
-    input logic             mde_trk_incr_ready_i,
-    input ctr_incr_t        trk_mde_incr_o,
-    input logic             mde_trk_incr_answer_valid_i,
-    input ctr_incr_answer_t mde_trk_incr_answer_i,
-    input logic             trk_mde_tag_valid_o,
-    input logic             mde_trk_tag_ready_i,
-    input ctr_tag_write_t   trk_mde_tag_o,
-    input logic             trk_mde_ctr_held_o,
-    input trk_vec_t         incr_grant,
-    input trk_vec_t         tag_grant,
-    input trk_vec_t         fault_grant,
-    input rresp_side_t      rresp_out_side,
-    input logic             trk_fault_valid_o,
-    input fault_event_t     trk_fault_o,
+    input logic                           trk_mde_lookup_valid_o,
+    input logic                           mde_trk_lookup_ready_i,
+    input ctr_lookup_t                    trk_mde_lookup_o,
+    input logic                           mde_trk_answer_valid_i,
+    input ctr_answer_t                    mde_trk_answer_i,
+    input logic                           trk_mde_incr_valid_o,
+    input logic                           mde_trk_incr_ready_i,
+    input ctr_incr_t                      trk_mde_incr_o,
+    input logic                           mde_trk_incr_answer_valid_i,
+    input ctr_incr_answer_t               mde_trk_incr_answer_i,
+    input logic                           trk_mde_tag_valid_o,
+    input logic                           mde_trk_tag_ready_i,
+    input ctr_tag_write_t                 trk_mde_tag_o,
+    input logic                           trk_mde_ctr_held_o,
+    input trk_vec_t                       incr_grant,
+    input logic             [KEY_IDS-1:0] ks_trk_ctr_valid_i,
+    input trk_vec_t                       tag_grant,
+    input trk_vec_t                       fault_grant,
+    input rresp_side_t                    rresp_out_side,
+    input logic                           trk_fault_valid_o,
+    input fault_event_t                   trk_fault_o,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // re-encryption job
@@ -147,6 +154,7 @@ module cie_tracker_checker
   trk_vec_t entry_no_mem;
   trk_vec_t answer_sel;
   trk_vec_t insert_xts;
+  trk_vec_t insert_ctr_write;
   trk_vec_t started_q;
   trk_vec_t mem_done_q;
   trk_vec_t picked_q;
@@ -179,6 +187,11 @@ module cie_tracker_checker
   assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
   assign insert_xts = (insert && !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS)) ?
       decode(
+      insert_idx
+  ) : '0;
+
+  assign insert_ctr_write = (insert && !insert_no_mem && lkp_trk_req_i.req.write &&
+                             (lkp_trk_req_i.attr.policy == POLICY_CTR)) ? decode(
       insert_idx
   ) : '0;
 
@@ -498,6 +511,13 @@ module cie_tracker_checker
   trk_vec_t incr_sent_q;
   trk_vec_t incr_ok_q;
   trk_vec_t tag_sent_q;
+  trk_vec_t tag_taken_q;
+  key_id_t key_id_q[TRACKERS];
+  trk_vec_t key_gone_q;
+  trk_vec_t mem_b_seen_q;
+  logic tag_owner_valid_q;
+  trk_idx_t tag_owner_q;
+  trk_vec_t tag_take_sel;
   trk_vec_t fault_sent_q;
   trk_vec_t ctr_answer_sel;
   trk_vec_t ctr_lookup_sel;
@@ -514,7 +534,7 @@ module cie_tracker_checker
       no_mem_vec[i] = entry_ctl[i].no_mem;
       error_vec[i] = entry_ctl[i].error;
       held_vec[i] = entry_ctl[i].inserted && entry_ctl[i].ctr && entry_ctl[i].write &&
-                    entry_ctl[i].incr_done && !entry_ctl[i].mem_done;
+                    incr_ok_q[i] && !entry_ctl[i].no_mem && !(mem_b_seen_q[i] && tag_taken_q[i]);
     end
   end
 
@@ -523,11 +543,49 @@ module cie_tracker_checker
   assign incr_twice = mde_trk_incr_answer_valid_i && (mde_trk_incr_answer_i.status == CTR_INCR_OK) &&
                       incr_ok_q[mde_trk_incr_answer_i.idx];
   assign tag_twice = (tag_grant & tag_sent_q) != '0;
+  assign tag_take_sel = (trk_mde_tag_valid_o && mde_trk_tag_ready_i && tag_owner_valid_q) ? decode(
+      tag_owner_q
+  ) : '0;
+
+  // follow which entry owns the tag register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_owner_valid_q <= 1'b0;
+      tag_owner_q <= '0;
+    end else if (tag_grant != '0) begin
+      tag_owner_valid_q <= 1'b1;
+      tag_owner_q <= encode(tag_grant);
+    end else if (!trk_mde_tag_valid_o || mde_trk_tag_ready_i) begin
+      tag_owner_valid_q <= 1'b0;
+    end
+  end
   assign ctr_lookup_sel = (trk_mde_lookup_valid_o && mde_trk_lookup_ready_i) ? decode(
       trk_mde_lookup_o.idx
   ) : '0;
   assign ctr_answer_unasked = (ctr_answer_sel & ~(ctr_sent_q | ctr_lookup_sel)) != '0;
   assign incr_answer_unasked = (incr_answer_sel & ~incr_sent_q) != '0;
+
+  // Mark counter-mode entries whose key ID lost its counter-mode working
+  // key. A tree initialization clears that key before the tree opens again.
+  always_ff @(posedge clk_i) begin
+    if (insert) begin
+      key_id_q[insert_idx] <= lkp_trk_req_i.attr.key_id;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_gone_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (reserve && (trk_fe_alloc_idx_o == trk_idx_t'(i))) begin
+          key_gone_q[i] <= 1'b0;
+        end else if (inserted_q[i] && ctr_vec[i] && !ks_trk_ctr_valid_i[key_id_q[i]]) begin
+          key_gone_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
 
   // count lookups, increments and tags of each entry's life
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -536,6 +594,8 @@ module cie_tracker_checker
       incr_sent_q <= '0;
       incr_ok_q <= '0;
       tag_sent_q <= '0;
+      tag_taken_q <= '0;
+      mem_b_seen_q <= '0;
       fault_sent_q <= '0;
     end else begin
       for (int unsigned i = 0; i < TRACKERS; i++) begin
@@ -544,6 +604,8 @@ module cie_tracker_checker
           incr_sent_q[i] <= 1'b0;
           incr_ok_q[i] <= 1'b0;
           tag_sent_q[i] <= 1'b0;
+          tag_taken_q[i] <= 1'b0;
+          mem_b_seen_q[i] <= 1'b0;
           fault_sent_q[i] <= 1'b0;
         end else begin
           if (ctr_answer_sel[i]) begin
@@ -563,6 +625,12 @@ module cie_tracker_checker
           if (tag_grant[i]) begin
             tag_sent_q[i] <= 1'b1;
           end
+          if (tag_take_sel[i]) begin
+            tag_taken_q[i] <= 1'b1;
+          end
+          if (mem_bdone[i] && (mem_trk_bresp_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA)) begin
+            mem_b_seen_q[i] <= 1'b1;
+          end
           if (fault_grant[i]) begin
             fault_sent_q[i] <= 1'b1;
           end
@@ -578,7 +646,66 @@ module cie_tracker_checker
 
   a_lookup_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts))) == '0);
+    (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts | insert_ctr_write))) == '0);
+
+  // A write may look up its page key before its counter answer, under a
+  // guessed major. It increments only under the major of its counter answer,
+  // with the key of that major looked up and pinned.
+  major_t key_major_q[TRACKERS];
+  major_t answer_major_q[TRACKERS];
+  longint unsigned early_lookups_q;
+  longint unsigned stale_lookups_q;
+  trk_vec_t early_q;
+  logic key_lookup_take;
+  logic incr_take;
+  logic reenc_lookup_q;
+
+  assign key_lookup_take = trk_pkc_lookup_valid_o && pkc_trk_lookup_ready_i && !reenc_lookup_q;
+  assign incr_take = trk_mde_incr_valid_o && mde_trk_incr_ready_i;
+
+  // the job's lookups go out under its trigger, so tell them apart by their grant
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reenc_lookup_q <= 1'b0;
+    end else if (!trk_pkc_lookup_valid_o || pkc_trk_lookup_ready_i) begin
+      reenc_lookup_q <= reenc_lookup_grant && (lookup_grant == '0);
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      early_q <= '0;
+    end else begin
+      if (key_lookup_take && trk_pkc_lookup_o.ctr) begin
+        key_major_q[trk_pkc_lookup_o.idx] <= trk_pkc_lookup_o.major;
+        if (!entry_ctl[trk_pkc_lookup_o.idx].ctr_answered && entry_ctl[trk_pkc_lookup_o.idx].write) begin
+          early_lookups_q <= early_lookups_q + 1;
+          early_q[trk_pkc_lookup_o.idx] <= 1'b1;
+        end
+      end
+      if (mde_trk_answer_valid_i && (mde_trk_answer_i.status == CTR_OK)) begin
+        answer_major_q[mde_trk_answer_i.idx] <= mde_trk_answer_i.major;
+        if (early_q[mde_trk_answer_i.idx] &&
+            (key_major_q[mde_trk_answer_i.idx] != mde_trk_answer_i.major)) begin
+          stale_lookups_q <= stale_lookups_q + 1;
+        end
+      end
+      if (mde_trk_answer_valid_i) begin
+        early_q[mde_trk_answer_i.idx] <= 1'b0;
+      end
+    end
+  end
+
+  a_incr_under_answer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    incr_take |-> (trk_mde_incr_o.major == answer_major_q[trk_mde_incr_o.idx]) &&
+                  (trk_mde_incr_o.major == key_major_q[trk_mde_incr_o.idx]) &&
+                  pinned_q[trk_mde_incr_o.idx]);
+
+  initial begin
+    early_lookups_q = 0;
+    stale_lookups_q = 0;
+  end
 
   // Plaintext of a counter-mode line leaves only once its tag check has
   // passed, at the earliest in the cycle of the check, and no beat of an
@@ -637,10 +764,19 @@ module cie_tracker_checker
   a_ctr_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (held_vec != '0) |-> trk_mde_ctr_held_o);
 
-  // a counter-mode write completes only after its tag went out
+  // A counter-mode entry never looks up its counter or increments after its
+  // key ID lost its counter-mode working key, so no request accepted before
+  // a tree initialization takes a counter of the next tree.
+  a_no_counter_after_key_loss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ((ctr_grant | incr_grant) & key_gone_q) == '0);
+
+  // A counter-mode write completes only after the metadata engine took its
+  // tag, and holds its counter until then, so no tree initialization can
+  // start between its increment and the take.
   a_ctr_b_after_tag :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (bresp_grant & ctr_vec & ~no_mem_vec & ~tag_sent_q) == '0);
+    (bresp_grant & ctr_vec & ~no_mem_vec & ~tag_taken_q) == '0);
 
   // only the tracker's fault types
   a_fault_kind :
@@ -900,7 +1036,7 @@ module cie_tracker_checker
   localparam int unsigned CMARK_RESPONSE = 12;
   localparam int unsigned CMARK_FREE = 13;
   localparam int unsigned CMARKS = 14;
-  localparam int unsigned STREAM_GAP = 32;
+  localparam int unsigned STREAM_GAP = 2;
   localparam longint unsigned STREAM_MIN_LINES = 2048;
 
   typedef logic [CMARKS-1:0] cmark_vec_t;
@@ -970,23 +1106,26 @@ module cie_tracker_checker
 
   function automatic void print_ctr_profile();
     string line;
+    string kind;
     if (profile_on && (cprofile_count_q >= STREAM_MIN_LINES)) begin
+      kind = "writes";
+      if (stream_reads_q != 0) begin
+        kind = "mix";
+      end
       line = $sformatf(
           "PERF %s counter-mode write entry, %s stream, %0d entries, mean cycle after reservation:",
           (BUILD_ID == 0) ? "large" : "small",
-          (stream_reads_q != 0) ? "mix" : "writes",
+          kind,
           cprofile_count_q
       );
       for (int unsigned m = 0; m < CMARKS; m++) begin
         line = {
           line,
-          $sformatf(
-              " %s %0.1f%s",
-              cmark_name[m],
-              real'(cmark_sum_q[m]) / real'(cprofile_count_q),
-              (m == CMARKS - 1) ? "" : ","
-          )
+          $sformatf(" %s %0.1f", cmark_name[m], real'(cmark_sum_q[m]) / real'(cprofile_count_q))
         };
+        if (m != CMARKS - 1) begin
+          line = {line, ","};
+        end
       end
       $display("%s", line);
     end
@@ -1065,6 +1204,11 @@ module cie_tracker_checker
 
   final begin
     print_ctr_profile();
+    if (profile_on && (early_lookups_q != 0)) begin
+      $display(
+          "PERF %s early page-key lookups of counter-mode writes: %0d, %0d under a stale major",
+          (BUILD_ID == 0) ? "large" : "small", early_lookups_q, stale_lookups_q);
+    end
   end
 
   // re-encryption job

@@ -176,12 +176,19 @@ module cie_tracker
   trk_idx_t raw_beat_idx;
   logic mem_bresp;
   trk_idx_t mem_bresp_idx;
+  trk_vec_t bresp_entry_q;
+  logic bresp_error_q;
+  logic side_done_q;
+  trk_idx_t side_done_idx_q;
+  data_tag_t side_j0_q;
 
   trk_vec_t lookup_cand;
   trk_vec_t lookup_grant;
   logic lookup_grant_valid;
   trk_idx_t lookup_grant_idx;
   key_id_t lookup_grant_key_id;
+  logic lookup_grant_insert;
+  major_t guess_major;
   logic lookup_issue_en;
   logic lookup_valid_q;
   pkc_lookup_t lookup_q;
@@ -279,6 +286,9 @@ module cie_tracker
   trk_vec_t tag_grant;
   logic tag_grant_valid;
   trk_idx_t tag_grant_idx;
+  logic tag_entry_q;
+  trk_idx_t tag_idx_q;
+  trk_vec_t tag_taken_q;
   logic tag_issue_en;
   logic tag_valid_q;
   ctr_tag_write_t tag_q;
@@ -397,9 +407,8 @@ module cie_tracker
       .raw_beat_i          (raw_beat),
       .raw_beat_idx_i      (raw_beat_idx),
       .land_i              (land),
-      .mem_bresp_i         (mem_bresp),
-      .mem_bresp_idx_i     (mem_bresp_idx),
-      .mem_bresp_error_i   (mem_trk_bresp_i.error),
+      .mem_bresp_sel_i     (bresp_entry_q),
+      .mem_bresp_error_i   (bresp_error_q),
       .lookup_grant_i      (lookup_grant),
       .answer_i            (pkc_trk_answer_valid_i),
       .answer_data_i       (pkc_trk_answer_i),
@@ -408,8 +417,8 @@ module cie_tracker
       .zeroize_slot_i      (ks_zeroize_slot_i),
       .key_ctr_valid_i     (ks_trk_ctr_valid_i),
       .tweak_grant_i       (tweak_grant),
-      .tweak_done_i        (tweak_done),
-      .tweak_done_idx_i    (tweak_done_idx),
+      .tweak_done_i        (side_done_q),
+      .tweak_done_idx_i    (side_done_idx_q),
       .enc_grant_i         (enc_grant),
       .op_last_i           (op_last),
       .op_last_idx_i       (op_last_idx),
@@ -423,13 +432,14 @@ module cie_tracker
       .incr_answer_i       (mde_trk_incr_answer_valid_i),
       .incr_answer_data_i  (mde_trk_incr_answer_i),
       .tag_grant_i         (tag_grant),
+      .tag_taken_i         (tag_taken_q),
       .fault_grant_i       (fault_grant),
       .ks_land_i           (ks_land),
       .ks_land_idx_i       (ks_land_idx),
       .ks_land_last_i      (ks_land_beat == beat_idx_t'(BEATS - 1)),
-      .j0_i                (tweak_done),
-      .j0_idx_i            (tweak_done_idx),
-      .j0_value_i          (side_trk_data_i[127-:TAG_HALF]),
+      .j0_i                (side_done_q),
+      .j0_idx_i            (side_done_idx_q),
+      .j0_value_i          (side_j0_q),
       .hash_i              (hash_result),
       .hash_idx_i          (trk_idx_t'(ghash_trk_result_i.tag)),
       .hash_value_i        (ghash_trk_result_i.hash[127-:TAG_HALF]),
@@ -461,6 +471,7 @@ module cie_tracker
       .residual_o          (residual),
       .check_pass_o        (check_pass),
       .ctr_held_o          (ctr_held),
+      .guess_major_o       (guess_major),
       .entry_free_o        (entry_free),
       .entry_ctl_o         (entry_ctl),
       .entry_info_o        (entry_info),
@@ -652,6 +663,21 @@ module cie_tracker
   assign mem_bresp = mem_trk_bresp_valid_i && (mem_trk_bresp_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA);
   assign mem_bresp_idx = trk_idx_t'(mem_trk_bresp_i.id[MEM_ID_INDEX_W-1:0]);
 
+  // Register the decoded B entry, so that the entries take their B from flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bresp_entry_q <= '0;
+    end else begin
+      bresp_entry_q <= mem_bresp ? decode(mem_bresp_idx) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (mem_bresp) begin
+      bresp_error_q <= mem_trk_bresp_i.error;
+    end
+  end
+
   // send key lookups, one per cycle, the job's in a cycle no entry sends one
   assign lookup_issue_en = !lookup_valid_q || pkc_trk_lookup_ready_i;
   assign reenc_lookup_grant = reenc_lookup_valid && lookup_issue_en && !lookup_grant_valid;
@@ -674,18 +700,26 @@ module cie_tracker
   end
 
   // An entry inserted in this cycle looks up its key straight from the
-  // request. Only XTS entries do that, counter-mode ones wait for their counter.
+  // request. XTS entries do that, and so do counter-mode writes that guess
+  // their major, while other counter-mode entries wait for their counter.
   assign lookup_grant_idx = encode(lookup_grant);
-  assign lookup_grant_key_id = (lkp_trk_req_valid_i && (lkp_trk_req_i.req.idx == lookup_grant_idx)) ?
-      lkp_trk_req_i.attr.key_id : entry_info[lookup_grant_idx].key_id;
+  assign lookup_grant_insert = lkp_trk_req_valid_i && (lkp_trk_req_i.req.idx == lookup_grant_idx);
+  assign lookup_grant_key_id = lookup_grant_insert ? lkp_trk_req_i.attr.key_id :
+      entry_info[lookup_grant_idx].key_id;
 
   always_ff @(posedge clk_i) begin
     if (lookup_issue_en && lookup_grant_valid) begin
       lookup_q.idx <= lookup_grant_idx;
       lookup_q.key_id <= lookup_grant_key_id;
-      lookup_q.ctr <= entry_ctl[lookup_grant_idx].ctr;
-      lookup_q.page <= page_addr_t'(entry_info[lookup_grant_idx].line_addr >> LINE_INDEX_W);
-      lookup_q.major <= entry_info[lookup_grant_idx].major;
+      if (lookup_grant_insert) begin
+        lookup_q.ctr   <= (lkp_trk_req_i.attr.policy == POLICY_CTR);
+        lookup_q.page  <= page_addr_t'(lkp_trk_req_i.req.line_addr >> LINE_INDEX_W);
+        lookup_q.major <= guess_major;
+      end else begin
+        lookup_q.ctr   <= entry_ctl[lookup_grant_idx].ctr;
+        lookup_q.page  <= page_addr_t'(entry_info[lookup_grant_idx].line_addr >> LINE_INDEX_W);
+        lookup_q.major <= entry_info[lookup_grant_idx].major;
+      end
     end else if (reenc_lookup_grant) begin
       lookup_q <= reenc_lookup;
     end
@@ -803,6 +837,23 @@ module cie_tracker
       .side_trk_data_i         (side_trk_data_i),
       .side_trk_tag_i          (side_trk_tag_i)
   );
+
+  // Register side-lane results before they reach the entries. The tweak
+  // buffers take the tweak a cycle earlier, so it is stored before its flag.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_done_q <= 1'b0;
+    end else begin
+      side_done_q <= tweak_done;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tweak_done) begin
+      side_done_idx_q <= tweak_done_idx;
+      side_j0_q <= side_trk_data_i[127-:TAG_HALF];
+    end
+  end
 
   // land lane results and direct beats through one write port
   cie_tracker_land u_land (
@@ -1013,7 +1064,7 @@ module cie_tracker
       if (bresp_grant[i]) begin
         bresp_grant_line.line.id = bresp_grant_line.line.id | entry_info[i].id;
         bresp_grant_line.line.error = bresp_grant_line.line.error | entry_ctl[i].error |
-            (mem_bresp && (mem_bresp_idx == trk_idx_t'(i)) && mem_trk_bresp_i.error);
+            (bresp_entry_q[i] && bresp_error_q);
         bresp_grant_line.line.burst_last = bresp_grant_line.line.burst_last |
             entry_info[i].desc.burst_last;
         bresp_grant_line.attributed = bresp_grant_line.attributed | entry_info[i].attributed;
@@ -1075,14 +1126,12 @@ module cie_tracker
 
   always_ff @(posedge clk_i) begin
     if (ctr_issue_en && ctr_grant_valid) begin
-      ctr_q.idx <= ctr_grant_idx;
-      ctr_q.page <= page_idx_t'(entry_info[ctr_grant_idx].line_addr >> LINE_INDEX_W);
-      ctr_q.line <= line_idx_t'(entry_info[ctr_grant_idx].line_addr);
-      // A write looks up like a read, which returns the stored tag, unless its
-      // data is complete and covers the whole line, because a partial write
-      // must check the line before it merges.
-      ctr_q.write <= entry_ctl[ctr_grant_idx].write && entry_ctl[ctr_grant_idx].wdata_done &&
-          !entry_ctl[ctr_grant_idx].partial;
+      ctr_q.idx   <= ctr_grant_idx;
+      ctr_q.page  <= page_idx_t'(entry_info[ctr_grant_idx].line_addr >> LINE_INDEX_W);
+      ctr_q.line  <= line_idx_t'(entry_info[ctr_grant_idx].line_addr);
+      // A write looks up once its data is in. A partial write looks up like a
+      // read, which returns the stored tag it must check before it merges.
+      ctr_q.write <= entry_ctl[ctr_grant_idx].write && !entry_ctl[ctr_grant_idx].partial;
     end
   end
 
@@ -1153,6 +1202,25 @@ module cie_tracker
       tag_q.tag  <= swap_tag(residual[tag_grant_idx]);
     end else if (reenc_tag_grant) begin
       tag_q <= reenc_tag;
+    end
+  end
+
+  // Mark the entry whose tag the metadata engine took, a cycle after the take.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_entry_q <= 1'b0;
+      tag_taken_q <= '0;
+    end else begin
+      if (tag_issue_en) begin
+        tag_entry_q <= tag_grant_valid;
+      end
+      tag_taken_q <= (tag_valid_q && mde_trk_tag_ready_i && tag_entry_q) ? decode(tag_idx_q) : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tag_issue_en && tag_grant_valid) begin
+      tag_idx_q <= tag_grant_idx;
     end
   end
 

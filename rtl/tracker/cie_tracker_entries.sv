@@ -31,8 +31,7 @@ module cie_tracker_entries
     input logic     raw_beat_i,
     input trk_idx_t raw_beat_idx_i,
     input land_t    land_i,
-    input logic     mem_bresp_i,
-    input trk_idx_t mem_bresp_idx_i,
+    input trk_vec_t mem_bresp_sel_i,
     input logic     mem_bresp_error_i,
 
     // key steps
@@ -63,6 +62,7 @@ module cie_tracker_entries
     input logic             incr_answer_i,
     input ctr_incr_answer_t incr_answer_data_i,
     input trk_vec_t         tag_grant_i,
+    input trk_vec_t         tag_taken_i,
     input trk_vec_t         fault_grant_i,
     input logic             ks_land_i,
     input trk_idx_t         ks_land_idx_i,
@@ -107,6 +107,7 @@ module cie_tracker_entries
     output data_tag_t   [TRACKERS-1:0] residual_o,
     output trk_vec_t                   check_pass_o,
     output logic                       ctr_held_o,
+    output major_t                     guess_major_o,
     output trk_vec_t                   entry_free_o,
     output entry_ctl_t  [TRACKERS-1:0] entry_ctl_o,
     output entry_info_t [TRACKERS-1:0] entry_info_o,
@@ -143,11 +144,15 @@ module cie_tracker_entries
   trk_vec_t enc_in_order;
   trk_vec_t answered_vec;
   trk_vec_t mem_eligible;
+  trk_vec_t enc_mem_ready;
 
   trk_vec_t rmw_phase;
   trk_vec_t busy;
+  trk_vec_t busy_mem;
+  trk_vec_t busy_crypto;
   trk_vec_t finished;
   trk_vec_t zeroize_hit;
+  trk_vec_t key_lost;
   trk_vec_t answer_sel;
   trk_vec_t answer_ready;
   trk_vec_t late_cand;
@@ -179,6 +184,17 @@ module cie_tracker_entries
   trk_vec_t commit_sel;
   trk_vec_t fail_sel;
 
+  logic guess_load_q;
+  trk_idx_t guess_idx_q;
+  page_addr_t guess_load_page;
+  logic [MAJOR_GUESSES-1:0] guess_valid_q;
+  page_addr_t guess_page_q[MAJOR_GUESSES];
+  major_t guess_major_q[MAJOR_GUESSES];
+  page_addr_t insert_page;
+  guess_slot_t insert_slot;
+  logic insert_guess;
+  logic guess_miss;
+
   logic pass_r_valid;
   trk_idx_t pass_r_idx;
   logic pass_b_valid;
@@ -204,7 +220,7 @@ module cie_tracker_entries
   assign land_sel = land_i.valid ? decode(land_i.idx) : '0;
   assign land_last = (land_i.beat == beat_idx_t'(BEATS - 1));
   assign rbeat_sel = mem_rbeat_i ? decode(mem_rbeat_idx_i) : '0;
-  assign bresp_sel = mem_bresp_i ? decode(mem_bresp_idx_i) : '0;
+  assign bresp_sel = mem_bresp_sel_i;
   assign op_last_sel = op_last_i ? decode(op_last_idx_i) : '0;
   assign ctr_answer_sel = ctr_answer_i ? decode(ctr_answer_data_i.idx) : '0;
   assign incr_answer_sel = incr_answer_i ? decode(incr_answer_data_i.idx) : '0;
@@ -215,6 +231,16 @@ module cie_tracker_entries
   assign commit_sel = reenc_commit_i ? decode(reenc_trigger_i) : '0;
   assign fail_sel = reenc_fail_i ? decode(reenc_trigger_i) : '0;
   assign ctr_answer_zero = (ctr_answer_data_i.major == '0) && (ctr_answer_data_i.minor == '0);
+
+  // A counter-mode write on the page of the last write answer looks up its
+  // key at once under that answer's major. Its own counter answer confirms
+  // the major, and a key taken under another one is released and looked up again.
+  assign insert_page = page_addr_t'(insert_req.line_addr >> LINE_INDEX_W);
+  assign insert_slot = guess_slot_t'(insert_page);
+  assign insert_guess = insert_ctr && insert_req.write && guess_valid_q[insert_slot] &&
+                        (insert_page == guess_page_q[insert_slot]);
+  assign guess_miss = ctr_answer_ok && (ctr_answer_data_i.major != info_q[ctr_answer_data_i.idx].major);
+  assign guess_major_o = guess_major_q[insert_slot];
 
   // gather flag vectors
   always_comb begin
@@ -285,7 +311,8 @@ module cie_tracker_entries
                           (!ctl_q[i].line_pred_valid || (ctl_q[i].line_pred_read && pred_started[i]));
       end else if (rmw_phase[i]) begin
         mem_eligible[i] = ctl_q[i].wdata_done && !ctl_q[i].line_pred_valid &&
-                          (ctl_q[i].xts ? ctl_q[i].tweak_done : ctl_q[i].key_ready);
+                          (ctl_q[i].xts ? ctl_q[i].tweak_done
+                                        : (ctl_q[i].key_ready && ctl_q[i].ctr_answered));
       end else begin
         mem_eligible[i] = !ctl_q[i].started && !ctl_q[i].line_pred_valid &&
                           ((ctl_q[i].xts || ctl_q[i].ctr) ? ctl_q[i].enc_started
@@ -300,43 +327,59 @@ module cie_tracker_entries
                             (line_match == '0) &&
                             (!insert_req.write || wdata_done_vec[insert_req.idx] ||
                              (wdata_done_i && (wdata_done_idx_i == insert_req.idx)));
-  assign mem_ready_d = (mem_eligible & ~mem_grant_i & ~zeroize_hit) |
+  // An encrypted write asks for memory in the cycle after its encryption is picked.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      enc_mem_ready[i] = enc_grant_i[i] && ctl_q[i].inserted && ctl_q[i].write && !ctl_q[i].no_mem &&
+                         !rmw_phase[i] && !ctl_q[i].started && !ctl_q[i].line_pred_valid &&
+                         !ctl_q[i].enc_started && (ctl_q[i].xts || ctl_q[i].incr_done);
+    end
+  end
+
+  assign mem_ready_d = ((mem_eligible | enc_mem_ready) & ~mem_grant_i & ~zeroize_hit) |
                        (insert_mem_ready ? insert_sel : '0);
 
   // key and crypto candidates
   // A counter-mode entry looks up its counter once older writes on its line
-  // are done, then its page key. A read behind a read waits until that read
-  // has its counter, which it took only after the older writes. A write increments only with its key pinned
-  // and its data in, and a partial write only after its read verified. The
-  // J0 goes on the side lane like a tweak, the keystream on the data lanes,
-  // and a write hashes its ciphertext once it has landed.
+  // are done, then its page key. A write waits for its data before its
+  // counter lookup, and a write that guessed its major looks up its key
+  // beside it. A read behind a read waits until that read has its counter,
+  // which it took only after the older writes. A write increments only with
+  // its key pinned, its counter answered and its data in, and a partial write
+  // only after its read verified. The J0 goes on the side lane like a tweak,
+  // the keystream on the data lanes, and a write hashes its ciphertext once
+  // it has landed. A write returns its pin once its tag is computed.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       ctr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && !ctl_q[i].no_mem && !ctl_q[i].ctr_sent &&
-                      !reenc_hold_i[i] &&
+                      !reenc_hold_i[i] && !ctl_q[i].retry && key_ctr_valid_i[info_q[i].key_id] &&
+                      (!ctl_q[i].write || ctl_q[i].wdata_done) &&
                       (!ctl_q[i].line_pred_valid ||
                        (!ctl_q[i].write && ctl_q[i].line_pred_read &&
                         (pred_started[i] || pred_answered[i])));
       lookup_cand_o[i] = (ctl_q[i].inserted && ctl_q[i].xts && !ctl_q[i].lookup_sent) ||
-                         (insert_sel[i] && insert_xts) ||
+                         (insert_sel[i] && (insert_xts || (insert_guess && reenc_idle_i))) ||
                          (ctl_q[i].inserted && ctl_q[i].ctr && !ctl_q[i].no_mem &&
-                          ctl_q[i].ctr_answered && !ctl_q[i].lookup_sent && !ctl_q[i].retry);
+                          (ctl_q[i].ctr_answered || (ctl_q[i].major_guess && !reenc_hold_i[i])) &&
+                          !ctl_q[i].lookup_sent && !ctl_q[i].retry);
       incr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].write && !ctl_q[i].no_mem &&
-                       ctl_q[i].key_ready && ctl_q[i].wdata_done && !ctl_q[i].incr_sent &&
-                       !ctl_q[i].retry && !reenc_hold_i[i] &&
+                       ctl_q[i].key_ready && ctl_q[i].ctr_answered && ctl_q[i].wdata_done &&
+                       !ctl_q[i].incr_sent &&
+                       !ctl_q[i].retry && !reenc_hold_i[i] && key_ctr_valid_i[info_q[i].key_id] &&
                        !(!reenc_idle_i && (info_q[i].minor == '1)) &&
                        !(zeroize_i && (slot_t'(info_q[i].key_id) == zeroize_slot_i)) &&
                        (!ctl_q[i].partial || ctl_q[i].ctr_zero ||
                         (ctl_q[i].tag_checked && ctl_q[i].rmw_done && ctl_q[i].ks_done));
       unpin_cand_o[i] = ctl_q[i].pinned &&
                         ((ctl_q[i].ops_done && !ctl_q[i].ctr) || finished[i] ||
-                         (ctl_q[i].retry && !busy[i]));
+                         (ctl_q[i].retry && !busy[i]) ||
+                         (ctl_q[i].write && ctl_q[i].incr_done && ctl_q[i].tag_checked));
       if (ctl_q[i].ctr) begin
         tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].key_ready &&
                           !ctl_q[i].tweak_issued &&
                           (!ctl_q[i].write || ctl_q[i].incr_done ||
-                           (ctl_q[i].wdata_done && ctl_q[i].partial && !ctl_q[i].ctr_zero &&
-                            !ctl_q[i].incr_sent));
+                           (ctl_q[i].wdata_done && ctl_q[i].partial && ctl_q[i].ctr_answered &&
+                            !ctl_q[i].ctr_zero && !ctl_q[i].incr_sent));
       end else begin
         tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem &&
                           (ctl_q[i].key_ready || answer_ready[i]) && !ctl_q[i].tweak_issued;
@@ -350,7 +393,8 @@ module cie_tracker_entries
                       (ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].ctr && ctl_q[i].key_ready &&
                        !ctl_q[i].ks_issued &&
                        (!ctl_q[i].write || (ctl_q[i].wdata_done && ctl_q[i].partial &&
-                                            !ctl_q[i].ctr_zero && !ctl_q[i].incr_sent))) ||
+                                            ctl_q[i].ctr_answered && !ctl_q[i].ctr_zero &&
+                                            !ctl_q[i].incr_sent))) ||
                       (ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].incr_done &&
                        !ctl_q[i].enc_started) ||
                       (ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].cipher_done &&
@@ -374,35 +418,39 @@ module cie_tracker_entries
                       ((!ctl_q[i].write && ctl_q[i].started) ||
                        (ctl_q[i].write && ctl_q[i].rmw_started && !ctl_q[i].incr_done) ||
                        ctl_q[i].hash_started);
-      busy[i] = (ctl_q[i].started && !ctl_q[i].mem_done &&
-                 !(ctl_q[i].no_mem && ctl_q[i].raw_held && !ctl_q[i].late_started)) ||
-                (ctl_q[i].rmw_started && !ctl_q[i].rmw_done) ||
-                (ctl_q[i].xts && !ctl_q[i].key_answered) ||
-                (ctl_q[i].ctr && ctl_q[i].ctr_sent && !ctl_q[i].ctr_answered) ||
-                (ctl_q[i].ctr && ctl_q[i].lookup_sent && !ctl_q[i].key_answered) ||
-                (ctl_q[i].incr_sent && !ctl_q[i].incr_done && !ctl_q[i].retry && !ctl_q[i].no_mem) ||
-                (ctl_q[i].ks_issued && !ctl_q[i].ks_done) ||
-                (ctl_q[i].tweak_issued && !ctl_q[i].tweak_done) ||
-                (ctl_q[i].enc_started && !ctl_q[i].cipher_done) || ghash_wait[i];
+      busy_mem[i] = ctl_q[i].started && !ctl_q[i].mem_done &&
+                    !(ctl_q[i].no_mem && ctl_q[i].raw_held && !ctl_q[i].late_started);
+      busy_crypto[i] = (ctl_q[i].rmw_started && !ctl_q[i].rmw_done) ||
+                       (ctl_q[i].xts && !ctl_q[i].key_answered) ||
+                       (ctl_q[i].ctr && ctl_q[i].ctr_sent && !ctl_q[i].ctr_answered) ||
+                       (ctl_q[i].ctr && ctl_q[i].lookup_sent && !ctl_q[i].key_answered) ||
+                       (ctl_q[i].incr_sent && !ctl_q[i].incr_done && !ctl_q[i].retry &&
+                        !ctl_q[i].no_mem) ||
+                       (ctl_q[i].ks_issued && !ctl_q[i].ks_done) ||
+                       (ctl_q[i].tweak_issued && !ctl_q[i].tweak_done) ||
+                       (ctl_q[i].enc_started && !ctl_q[i].cipher_done) || ghash_wait[i];
+      busy[i] = busy_mem[i] || busy_crypto[i];
       if (!ctl_q[i].ctr) begin
         settled[i] = 1'b1;
       end else if (ctl_q[i].write) begin
-        settled[i] = !busy[i] && ctl_q[i].tag_sent;
+        settled[i] = !busy_crypto[i] && ctl_q[i].tag_taken;
       end else begin
         settled[i] = !busy[i] && ctl_q[i].ks_done && ctl_q[i].tweak_done &&
                      (ctl_q[i].tag_checked || ctl_q[i].error);
       end
-      finished[i] = ((ctl_q[i].mem_done || bresp_sel[i]) && settled[i]) ||
-                    (ctl_q[i].no_mem && !busy[i]);
+      finished[i] = ((ctl_q[i].mem_done || bresp_sel[i]) && settled[i]) || (ctl_q[i].no_mem && !busy[i]);
     end
   end
 
   // A read holds its counter from its answer until its fetch is done, and a
-  // write from its increment until memory's B.
+  // write from its increment until both memory's B and the metadata engine's
+  // take of its tag. The B can come first, and a tree initialization that
+  // started in between would take the tag under the next tree.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       held[i] = ctl_q[i].inserted && ctl_q[i].ctr &&
-                (ctl_q[i].write ? (ctl_q[i].incr_done && !ctl_q[i].mem_done && !ctl_q[i].no_mem)
+                (ctl_q[i].write ? (ctl_q[i].incr_done && !ctl_q[i].no_mem &&
+                                   !(ctl_q[i].mem_done && ctl_q[i].tag_taken))
                                 : (ctl_q[i].ctr_answered && !ctl_q[i].ctr_zero &&
                                    !ctl_q[i].no_mem && !ctl_q[i].mem_done));
     end
@@ -460,6 +508,18 @@ module cie_tracker_entries
     end
   end
 
+  // A tree initialization clears every counter-mode working key before the
+  // tree opens again. A read that has not sent its counter lookup and a write
+  // that has not sent its increment fail once their key is gone, because a
+  // later lookup would be answered from the next tree.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      key_lost[i] = ctl_q[i].inserted && ctl_q[i].ctr && !ctl_q[i].no_mem &&
+                    !key_ctr_valid_i[info_q[i].key_id] &&
+                    (ctl_q[i].write ? !ctl_q[i].incr_sent : !ctl_q[i].ctr_sent);
+    end
+  end
+
   // hand the head of each ID chain to the successor of a granted entry
   always_comb begin
     pass_r_valid = 1'b0;
@@ -502,6 +562,7 @@ module cie_tracker_entries
         ctl_d[i].line_tail = !insert_no_mem;
         ctl_d[i].line_pred_valid = (line_match != '0);
         ctl_d[i].line_pred_read = line_pred_read;
+        ctl_d[i].major_guess = insert_guess;
       end
 
       // write data may complete before or after insert
@@ -543,8 +604,14 @@ module cie_tracker_entries
       if (ctr_grant_i[i]) begin
         ctl_d[i].ctr_sent = 1'b1;
       end
-      if (ctr_answer_sel[i]) begin
+      if (ctr_answer_sel[i] && ctl_q[i].major_guess && guess_miss &&
+          (ctl_q[i].lookup_sent || lookup_grant_i[i])) begin
+        ctl_d[i].major_guess = 1'b0;
+        ctl_d[i].ctr_sent = 1'b0;
+        ctl_d[i].retry = 1'b1;
+      end else if (ctr_answer_sel[i]) begin
         ctl_d[i].ctr_answered = 1'b1;
+        ctl_d[i].major_guess  = 1'b0;
         if (!ctr_answer_ok) begin
           ctl_d[i].error  = 1'b1;
           ctl_d[i].no_mem = 1'b1;
@@ -679,7 +746,7 @@ module cie_tracker_entries
       if (land_sel[i] && land_i.encrypt && land_last) begin
         ctl_d[i].cipher_done = 1'b1;
       end
-      if (mem_bresp_i && (mem_bresp_idx_i == trk_idx_t'(i))) begin
+      if (bresp_sel[i]) begin
         ctl_d[i].error = ctl_q[i].error || mem_bresp_error_i;
         ctl_d[i].mem_done = 1'b1;
       end
@@ -707,6 +774,9 @@ module cie_tracker_entries
       if (tag_grant_i[i]) begin
         ctl_d[i].tag_sent = 1'b1;
       end
+      if (tag_taken_i[i]) begin
+        ctl_d[i].tag_taken = 1'b1;
+      end
 
       // fault log
       if (fault_set[i]) begin
@@ -716,8 +786,8 @@ module cie_tracker_entries
         ctl_d[i].fault_pending = 1'b0;
       end
 
-      // zeroize
-      if (zeroize_hit[i]) begin
+      // zeroize and lost keys
+      if (zeroize_hit[i] || key_lost[i]) begin
         ctl_d[i].error  = 1'b1;
         ctl_d[i].no_mem = 1'b1;
       end
@@ -848,10 +918,36 @@ module cie_tracker_entries
     end
   end
 
+  assign guess_load_page = page_addr_t'(info_q[guess_idx_q].line_addr >> LINE_INDEX_W);
+
+  // keep the page and major of recent write counter answers, one per slot
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      guess_load_q  <= 1'b0;
+      guess_valid_q <= '0;
+    end else begin
+      guess_load_q <= ctr_answer_i && ctr_answer_ok && write_vec[ctr_answer_data_i.idx];
+      if (guess_load_q) begin
+        guess_valid_q[guess_slot_t'(guess_load_page)] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctr_answer_i) begin
+      guess_idx_q <= ctr_answer_data_i.idx;
+    end
+    if (guess_load_q) begin
+      guess_page_q[guess_slot_t'(guess_load_page)]  <= guess_load_page;
+      guess_major_q[guess_slot_t'(guess_load_page)] <= info_q[guess_idx_q].major;
+    end
+  end
+
   // entry fields and links
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (insert_sel[i]) begin
+        info_q[i].major <= guess_major_o;
         info_q[i].line_addr <= insert_req.line_addr;
         info_q[i].id <= insert_req.id;
         info_q[i].key_id <= insert_req_i.attr.key_id;

@@ -13,6 +13,12 @@ package cie_tracker_pkg;
   // their ciphertext, about 12 cycles at up to one line per cycle.
   localparam int unsigned WRITE_QUEUE_DEPTH = 16;
 
+  // Pages whose last write major is kept for early key lookups, one slot per
+  // value of the low page bits
+  localparam int unsigned MAJOR_GUESSES = 16;
+
+  typedef logic [$clog2(MAJOR_GUESSES)-1:0] guess_slot_t;
+
   // Read runs past their first internal beat whose last R beat has not left.
   // The front end holds one line and two R beats, so at most three wait.
   localparam int unsigned RRUN_QUEUE_DEPTH = 4;
@@ -72,6 +78,7 @@ package cie_tracker_pkg;
     logic ctr;
     logic ctr_sent;
     logic ctr_answered;
+    logic major_guess;
     logic ctr_zero;
     logic incr_sent;
     logic incr_done;
@@ -81,6 +88,7 @@ package cie_tracker_pkg;
     logic hash_started;
     logic tag_checked;
     logic tag_sent;
+    logic tag_taken;
     logic fault_pending;
     logic gated;
     logic overflow;

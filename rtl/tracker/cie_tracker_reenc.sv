@@ -186,6 +186,9 @@ module cie_tracker_reenc
   logic trigger_gone_q;
 
   trk_vec_t on_page;
+  trk_vec_t hold_q;
+  trk_vec_t inserted_vec;
+  trk_vec_t inserted_q;
   trk_vec_t unsafe;
   logic drained;
   logic trigger_zeroized;
@@ -308,7 +311,27 @@ module cie_tracker_reenc
   end
 
   assign drained = (unsafe == '0);
-  assign hold_o = on_page;
+  // Hold the entries on the page from a register, and only while a job runs.
+  // An entry inserted in the previous cycle is not in that register yet, so it
+  // is held while any job runs. Entries that take a counter in the first cycle
+  // of a job are counted by the drain like any other.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      inserted_vec[i] = entry_ctl_i[i].inserted;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      inserted_q <= '0;
+    end else begin
+      hold_q <= on_page;
+      inserted_q <= inserted_vec;
+    end
+  end
+
+  assign hold_o = (state_q != JOB_IDLE) ? (hold_q | (inserted_vec & ~inserted_q)) : '0;
   assign trigger_zeroized = zeroize_i && (zeroize_slot_i == slot_t'(key_id_q));
   assign trigger_failed = entry_ctl_i[trigger_q].error || entry_ctl_i[trigger_q].no_mem;
 

@@ -167,6 +167,9 @@ module cie_tracker_xts
   logic key_rd_en;
   trk_idx_t key_rd_idx;
   key256_t ctr_key;
+  trk_vec_t side_key_vec;
+  logic key_bypass_q;
+  key256_t side_key_q;
 
   logic hq_push;
   logic hq_valid;
@@ -381,13 +384,35 @@ module cie_tracker_xts
     end
   end
 
+  // The page key read for a J0 is also kept for one cycle, so that a write
+  // op picked in the cycle of that read need not wait for the key buffer.
+  // Its entry is marked in a one-hot register, which the candidates read
+  // without a decode.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      side_key_vec <= '0;
+      key_bypass_q <= 1'b0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        side_key_vec[i] <= tweak_grant_o[i] && entry_ctl_i[i].ctr;
+      end
+      key_bypass_q <= key_rd_en && side_key_vec[key_rd_idx];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (side_valid_q && side_ctr_q) begin
+      side_key_q <= pkc_trk_issue_key_i;
+    end
+  end
+
   // Split the candidates. Keystream ops have a sequencer of their own, which
   // takes the lanes in cycles that the landing ops leave free. A write whose
   // ciphertext has landed is hashed from the hash queue and takes no lane,
   // so its pick is only marked. Keystream and write ops wait for their page key.
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
-      key_ok[i] = key_held_q[i] && entry_ctl_i[i].tweak_issued;
+      key_ok[i] = (key_held_q[i] || side_key_vec[i]) && entry_ctl_i[i].tweak_issued;
       hash_vec[i] = entry_ctl_i[i].ctr && entry_ctl_i[i].incr_done && entry_ctl_i[i].enc_started;
       ks_vec[i] = entry_ctl_i[i].ctr && !entry_ctl_i[i].incr_done;
       lane_cand[i] = enc_cand_i[i] && !hash_vec[i] && !ks_vec[i] &&
@@ -650,7 +675,7 @@ module cie_tracker_xts
 
   always_comb begin
     if (iss_ctr_q) begin
-      trk_aes_key_o = ctr_key;
+      trk_aes_key_o = key_bypass_q ? side_key_q : ctr_key;
     end else if (iss_encrypt_q) begin
       trk_aes_key_o = pkc_trk_data_key_i.key;
     end else begin
