@@ -327,7 +327,6 @@ module cie_mde
   logic                                      job_walk_idle;
   logic                                      job_walk_end;
   logic                                      job_walk_fail;
-  tree_gen_t                                 generation;
   meta_key_t                                 walk_lookup_key;
   mdc_read_t                                 walk_read_req;
   logic                                      meta_fetch_valid;
@@ -808,8 +807,6 @@ module cie_mde
   assign mde_ctr_open_o = open;
   assign mde_tree_init_o = drop;
 
-  // The tree generation is zero until the tree state provides one.
-  assign generation = '0;
 
   // walk slots
   cie_mde_walks u_walks (
