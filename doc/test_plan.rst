@@ -934,7 +934,11 @@ Nothing is asserted about when an entry takes its next line.
 To show that the bound checker can fail in simulation, M45 (the tracker
 stream's read valid reset to one) was applied to a scratch copy and the
 small build's bypass_smoke run on it. It stopped at 30 ns on
-``p_line_once_r``, a read beat with no open line of its ID.
+``p_line_once_r``, a read beat with no open line of its ID. With both
+checkers bound, every case of ``dv/tests/cases/tests.txt`` that is not a
+known failure (83 runs per build) passed on plain testbenches
+(``TB_COVERAGE=0``) of both builds, each run through ``dv/tb/run_test.sh``.
+The known failures were not run with the tracker-level checker bound.
 
 Two parts hold only under the stand-ins
 and are switched off in simulation: the tag compare of the release
