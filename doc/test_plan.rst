@@ -1116,7 +1116,8 @@ included.
 
 A release run by hand at depth 4 passed its base case and failed its
 induction step in one minute on the release assertion, again from such a
-free state.
+free state. A release run by hand with ``abc pdr`` in place of k-induction
+reached frame 5 without converging and stopped at its 30-minute limit.
 No property is proved without a bound. An induction that closes would need
 invariants tying the checker's open lines to the tracker's entries, its
 response queues and the front end's burst state, which this harness does
