@@ -934,7 +934,11 @@ Nothing is asserted about when an entry takes its next line.
 To show that the bound checker can fail in simulation, M45 (the tracker
 stream's read valid reset to one) was applied to a scratch copy and the
 small build's bypass_smoke run on it. It stopped at 30 ns on
-``p_line_once_r``, a read beat with no open line of its ID.
+``p_line_once_r``, a read beat with no open line of its ID. With both
+checkers bound, every case of ``dv/tests/cases/tests.txt`` that is not a
+known failure (83 runs per build) passed on plain testbenches
+(``TB_COVERAGE=0``) of both builds, each run through ``dv/tb/run_test.sh``.
+The known failures were not run with the tracker-level checker bound.
 
 Two parts hold only under the stand-ins
 and are switched off in simulation: the tag compare of the release
@@ -1112,7 +1116,8 @@ included.
 
 A release run by hand at depth 4 passed its base case and failed its
 induction step in one minute on the release assertion, again from such a
-free state.
+free state. A release run by hand with ``abc pdr`` in place of k-induction
+reached frame 5 without converging and stopped at its 30-minute limit.
 No property is proved without a bound. An induction that closes would need
 invariants tying the checker's open lines to the tracker's entries, its
 response queues and the front end's burst state, which this harness does
