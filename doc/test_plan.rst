@@ -1076,14 +1076,18 @@ generate loop into one, so every point is written out on its own.
        of its ID are held), ``cp_every_entry_in_use``
    * - The write-run queue of the front end full
      - ``cie_axi_front_wdata``
-     - ``cp_write_run_queue_full``: a run offered while the queue refuses it
+     - ``cp_write_run_queue_full``: the queue refuses runs because it holds
+       16. The split offers a write run only while the queue has room, so
+       the point watches the queue's ready and not a refused offer.
    * - Memory SLVERR and DECERR on reads and writes, R data interleaved
        across IDs, B responses out of order
      - ``cie_top``
      - ``cp_mem_read_slverr``, ``cp_mem_read_decerr``,
        ``cp_mem_write_slverr``, ``cp_mem_write_decerr``,
        ``cp_mem_read_interleaved``, ``cp_mem_write_b_out_of_order`` (a B
-       whose write is not the oldest one outstanding)
+       whose write is not the oldest one outstanding). The interleave point
+       exists only in the small build, because a large-build line is one
+       memory beat and leaves no burst open for another ID to enter.
    * - Reset with requests in flight in every tracker state
      - ``cie_tracker``
      - ``cp_reset_with_<flag>``, one for each control flag of an entry: the
@@ -1103,14 +1107,60 @@ generate loop into one, so every point is written out on its own.
      - ``cp_read_*``, one for each register and key share word, and for the
        region registers the first and the last region
 
-On this tree ``make coverage``, after one ``make test``, finds 174 of the
-196 points of the large build and 171 of the 192 of the small build hit. Both
-builds miss the write-run queue full point, reads of LOCKDOWN_EN_LO,
-LOCKDOWN_EN_HI, TAG_BASE_LO, TAG_BASE_HI, TREE_BASE_HI and PROT_BASE_HI, and
-reads of 14 of the 16 key share words (only KEY_SHARE0_0 and KEY_SHARE1_7 are
-read). The large build also misses R data interleaved across IDs. The same
-run gives these line and branch figures, against a threshold of 90% for
-each build.
+These top-level tests were written for points and branches that the rest
+of the suite left open. Each one checks its results against the reference
+model, and the cycle counts are those of one run on each build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 56 20
+
+   * - Test
+     - What it checks
+     - Cycles (large, small)
+   * - reg_read_every_register
+     - The reset value of every readable register, then random writes to
+       the base pairs (read back aligned to their area, with the enable,
+       as the register model predicts), to LOCKDOWN_EN (only bits of
+       existing key IDs), DEFAULT_POLICY, IRQ_ENABLE, KEY_WAIT_LIMIT and
+       the health test settings, and byte-strobe writes to ENTROPY_CFG. The
+       sixteen key share words read as zero before and after a LOAD, and
+       the key they held (loaded with a 256-cycle reseed interval) then
+       decrypts unwritten XTS lines and writes the expected ciphertext.
+     - 4,670 (fails, see below), 4,239
+   * - write_data_held_back
+     - A 20-line burst and four single-line writes whose W beats are held
+       for 400 cycles, which fills the 16-entry write-run queue. No write
+       completes before its data, and every line reads back as written,
+       once with W released at once and once at 30% of cycles.
+     - 1,347, 1,985
+   * - ctr_page_key_churn
+     - One counter-mode write on each of eight more pages than the page-key
+       cache's shared entries hold, then every page read back and the first
+       16 again, with CNT_KEY_MISSES at least one per page.
+     - 140,002, 50,731
+   * - meta_one_set_writeback
+     - Writes to six pages whose counter blocks fall in one set of the
+       4-way metadata cache, two rounds, each followed by reads of the
+       written line and an unwritten one. The data and the DRAM image
+       match the model, no fault is logged and STATUS.tree_failed stays
+       clear.
+     - 14,318, 15,835
+
+The figures below come from one top-level run of this tree on two job
+slots (``make test-top TB_JOBS=2``), followed by ``make coverage``. The
+large build's known failures were stopped at 2,000 cycles
+(``KNOWN_FAILURE_CYCLE_CAP=2000``) instead of 150,000 to fit the run into
+the time available, which changes no figure, because a failed run is not
+counted either way. Of the 195 points of the large build 175 are hit, and
+all 192 of the small build. The 20 points that the large build misses are
+reads of LOCKDOWN_EN_LO, LOCKDOWN_EN_HI, TAG_BASE_LO, TAG_BASE_HI,
+TREE_BASE_HI and PROT_BASE_HI and of 14 key share words, which only
+reg_read_every_register makes. That test fails on the large build, because
+the C reference model keeps the bits of TAG_BASE_HI and PROT_BASE_HI that
+lie below the alignment of their areas, where the interface specification
+and the register file read them as zero. The thresholds are 90% for each
+build.
 
 .. list-table::
    :header-rows: 1
@@ -1120,19 +1170,30 @@ each build.
      - Large build
      - Small build
    * - Lines
-     - 92.0% (4,359 of 4,739)
-     - 91.8% (4,367 of 4,755)
+     - 96.3% (4,713 of 4,896)
+     - 96.6% (4,744 of 4,912)
    * - Branches
-     - 87.6% (2,306 of 2,631), missed
-     - 87.7% (2,306 of 2,628), missed
+     - 94.4% (2,499 of 2,648)
+     - 95.2% (2,519 of 2,645)
+   * - Cover points
+     - 175 of 195, missed
+     - 192 of 192
    * - Units under 90%
-     - ``aes`` branches 76.4%, ``mde`` lines 74.8% and branches 66.7%,
-       ``pkc`` lines 89.7% and branches 82.3%
-     - ``aes`` branches 76.4%, ``mde`` lines 74.5% and branches 67.2%,
-       ``pkc`` lines 88.0% and branches 79.9%
+     - ``mde`` lines 88.2% and branches 82.8%
+     - ``mde`` lines 88.0% and branches 84.2%
+   * - Page-key cache, lines and branches
+     - 98.0% and 94.8%
+     - 98.3% and 95.4%
 
-Only the 81 passing runs of each build are counted. The 20 known failures of
-each build, which hold most of the write-back traffic, are not.
+The 86 passing runs of the large build and the 87 of the small build are
+counted. The 24 known failures of each build, which hold most of the
+write-back traffic, and the large build's reg_read_every_register are not.
+Every branch arm left out of the AES pipeline's figures is fixed by a
+parameter (the side lane's stages are built without decryption, and only
+stage 7 is the last), so no stimulus reaches it and no unit-testbench case
+was added for it. The write-run queue point was rewritten, because its old
+condition, a run offered while the queue refuses it, cannot hold. The
+memory R interleave point exists only in the small build.
 
 Planned tests
 =============

@@ -91,7 +91,7 @@ Built and tested:
 | Leakage of the masked derivation unit, 50,000 fixed-vs-random-key traces, max \|t\| first order over the whole job and before the result cycle (threshold 4.5) | 14.22 and 3.18 | 15.55 and 3.57 | `make leakage` |
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| over the whole job and before the result cycle | 9.85 and 3.45 | not run (d = 1) | `make leakage` |
 | Leakage, zero-mask control, max \|t\| (must exceed 4.5) | 596.86 | 596.86 | `make leakage` |
-| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 91.9% and 87.4%, 174 of 196 | 95.5% and 91.7%, 171 of 192 | `make coverage` |
+| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 96.3% and 94.4%, 175 of 195, points missed | 96.6% and 95.2%, 192 of 192 | `make coverage` (after `make test-top TB_JOBS=2`) |
 | Formal proofs at reduced sizes (8 trackers, 2 AXI IDs, 128-bit data path) | release ordering, per-ID order and one response per request bounded to depth 16, one-burst order to 20, tracker step bound to 36, no unbounded proof | same proofs | `make formal` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
@@ -126,7 +126,7 @@ CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make cove
 
 The top-level testbench is built with Verilator's line coverage and the cover modules of `dv/coverage` by default, so the runs of `make test` collect the coverage and `make coverage` only merges and reports it. A second coverage pass over the suite would cost more than the instrumentation does. In paired runs of three small-build tests (random_traffic, xts_traffic and ctr_random_mixed, each started through `dv/tb/run_test.sh` on both testbenches at once on a shared machine), the coverage build took 1.36 to 1.56 times the CPU time of a plain one. Its build took 453 s against 407 s for the plain one (`make tb-build-small` on two jobs, shared machine). `make mutants` uses the same build, so its copies find their objects in the compiler cache and no plain testbench is built. `TB_COVERAGE=0` builds a plain testbench in `build/tb/<build>/obj-plain`, for example for `make perf`. With coverage, `make test TEST_JOBS=2` took 4,309 s on a shared machine, set by the top-level suite of both builds with their coverage builds, and `make coverage` took 6 s. `.ci/run` as a whole has not been timed with coverage and formal.
 
-Each passing top-level run writes `build/tb/<build>/results/<test>.<seed>.dat`. Failed runs, known failures included, are not counted. `make coverage` merges the files of each build with `verilator_coverage` and prints lines and branches per unit (`rtl/<unit>/`) and per build, then every cover point missed. A line is hit when any block or branch arm that holds it ran, and every arm of an `if`, `case` or conditional operator is a branch. The merged data, annotated sources, the hit count of each cover point and a list of every missed line, branch and point are kept in `build/coverage/<build>/`. Code left out of the figures is listed with its reason in `dv/coverage/exclusions.txt`, from which the build's Verilator `coverage_off` lines are made.
+Each passing top-level run writes `build/tb/<build>/results/<test>.<seed>.dat`. Failed runs, known failures included, are not counted. `make coverage` merges the files of each build with `verilator_coverage` and prints lines and branches per unit (`rtl/<unit>/`) and per build, then every cover point missed. A line is hit when any block or branch arm that holds it ran, and every arm of an `if`, `case` or conditional operator is a branch. The merged data, annotated sources, the hit count of each cover point and a list of every missed line, branch and point are kept in `build/coverage/<build>/`. Code left out of the figures is listed with its reason in `dv/coverage/exclusions.txt`, from which the build's Verilator `coverage_off` lines are made. An entry can also name a module variant, the name Verilator gives one parameterization of a module, and a branch arm. Verilator cannot switch off such a narrow piece, so the report drops it instead. These entries leave out arms that a parameter fixes, such as the decryption arms of the AES side lane, which is built without decryption.
 
 The top-level test runs are the largest part of `make test`. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ of the top-level testbench keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long. The page-key cache, masked derivation unit, randomness unit, register file and tracker testbenches run for a few seconds, so their generated C++ is compiled at -O0 (`UNIT_OPT_FLAGS`). That roughly halves their build time and lengthens their runs by less than it saves.
 
@@ -170,4 +170,4 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes after the cycle of the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded (abc pdr had not converged after about six minutes). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation only the LLC-level properties run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows each line by its tracker entry, but the tracker frees an entry once the line's read data has moved to its response stage, so under R backpressure an entry takes a new line while the checker still holds the old one open. Bound into the top-level runs, it stopped every large-build test and mixed_return_paths on the small build on its insertion check, so it is not bound, its properties are checked only by `make formal`, and the once property's insertion clause states more than the specification asks.
-- `make coverage` misses its branch threshold on the large build and some cover points on both builds. In the `.ci/run` of this tree, lines reach 91.9% (large) and 95.5% (small), branches 87.4% (large, against 90%) and 91.7% (small), and 174 of 196 and 171 of 192 cover points are hit. The units under 90% are the AES pipeline's branches (76.4% on both builds), the metadata engine (75.9% of lines and 68.1% of branches on the large build, 85.2% and 79.6% on the small one) and the page-key cache on the large build (88.9% of lines, 80.3% of branches). Only passing runs are counted, so the write-back traffic of the 24 known failures of each build is not. Cover points not hit: the front end's write-run queue full, reads of LOCKDOWN_EN_LO/HI, TAG_BASE_LO/HI, TREE_BASE_HI, PROT_BASE_HI and 14 of the 16 key share words on both builds, and on the large build memory R data interleaved across IDs. CI prints these as a coverage miss and does not stop.
+- `make coverage` misses cover points on the large build. In a top-level run of this tree (`make test-top TB_JOBS=2`, with the large build's known failures stopped at 2,000 cycles to save time, which changes no figure because failed runs are not counted), lines reach 96.3% (large) and 96.6% (small), branches 94.4% and 95.2%, and 175 of 195 and 192 of 192 cover points are hit. The large build misses the reads of LOCKDOWN_EN_LO/HI, TAG_BASE_LO/HI, TREE_BASE_HI, PROT_BASE_HI and 14 of the 16 key share words, because the only test that makes them, reg_read_every_register, fails there. The C reference model (`dv/model/cie_regs.c`) keeps TAG_BASE_HI bit 0 and PROT_BASE_HI bits 3:0, which lie below the alignment of their 2^33-byte and 2^36-byte areas, while the interface specification and the register file read them as zero, so the scoreboard reports 7 errors. The test is listed in `dv/tests/cases/known_failures.txt` and passes on the small build. The metadata engine is the only unit under 90% (88.2% of lines and 82.8% of branches on the large build, 88.0% and 84.2% on the small one), because the 24 known failures of each build, which hold most of the write-back traffic, are not counted. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out of the figures with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
