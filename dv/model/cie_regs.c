@@ -508,6 +508,13 @@ static uint32_t area_lo_mask(int area)
   return (shift >= 32 ? 0u : ~((1u << shift) - 1)) | 1u;
 }
 
+static uint32_t area_hi_mask(int area)
+{
+  unsigned shift = area_log2(area);
+
+  return shift <= 32 ? 0xffu : 0xffu & ~((1u << (shift - 32)) - 1);
+}
+
 static int area_hit(int area, uint64_t addr)
 {
   unsigned shift = area_log2(area);
@@ -1149,7 +1156,7 @@ static reg_info_t reg_decode(unsigned addr)
     info.writable = 1;
     info.lookup_setting = 1;
     info.storage = high ? &regs.area_hi[area] : &regs.area_lo[area];
-    info.write_mask = high ? 0xffu : area_lo_mask(area);
+    info.write_mask = high ? area_hi_mask(area) : area_lo_mask(area);
     return info;
   }
 
