@@ -822,7 +822,9 @@ neither as killed nor as waived.
 Each draw names its seed, its files and the unit testbench that must catch
 its rows. The rows of the metadata engine, the metadata cache, the
 re-encryption job and the register file's lockdown, fault log and counters
-(M66 to M79) were drawn from the tree at that time as follows.
+(M66 to M79), and those of the page-key cache's derivation queues, chain
+turn, reserved tree-key share and prefetch port (M80 to M86), were drawn
+from the tree at that time as follows.
 
 .. list-table::
    :header-rows: 1
@@ -855,10 +857,41 @@ re-encryption job and the register file's lockdown, fault log and counters
      - M76 to M79
      - ``regs``
      - 4 killed
+   * - labradorite
+     - ``rtl/pkc/cie_pkc_queue.sv``, lines of the two derivation queues
+     - M80, M81
+     - ``pkc``
+     - 1 killed, M81 open
+   * - anorthite
+     - ``rtl/pkc/cie_pkc_queue.sv``, lines of the chain-first turn
+     - M82
+     - ``pkc``
+     - 1 killed
+   * - sanidine
+     - ``rtl/pkc/cie_pkc.sv``, lines of the reserved tree-key share
+     - M83, M84
+     - ``pkc``
+     - 1 killed, M84 open
+   * - microcline
+     - ``rtl/pkc/cie_pkc.sv``, lines of the prefetch port
+     - M85, M86
+     - ``pkc``
+     - 1 killed, M85 open
 
 For example, the first draw is
 ``python3 dv/mutants/draw.py --seed tourmaline --count 4 --test mde`` with
-the four files. M66 survived the metadata engine testbench until it was
+the four files. The page-key cache draws took two rows each with
+``--match`` set to the names of the feature's signals (for the queues,
+``(order|chain)_(push|head|tail|count|member)`` and ``push_(valid|chain|entry)``
+on lines without ``pop_`` or ``chain_run``, for the turn,
+``chain_run|pop_chain|pop_order|CHAIN_RUN``, for the share,
+``reserved|upper_|RESERVE``, and for the port, ``prefetch|mde_key_req``).
+Every line of the turn counts as control logic, so its data half drew
+nothing and it has one row. They were drawn from the cache after its
+derivation queues and derivation job were split into ``cie_pkc_queue.sv``
+and ``cie_pkc_derive.sv``. That split moved M41, M55, M56 and M57, which
+``run.py --follow`` found, and M42, which was set by hand on the pin and
+flag loop that it held before. M66 survived the metadata engine testbench until it was
 made to compare the engine's fetch and write counts with the requests its
 memory model takes.
 
@@ -876,7 +909,60 @@ any of these six surviving, so they were not put back.
 
 A row may change its catching test to a faster one that kills it, and
 never its fault. M30 is caught by the register file testbench's partial-strobe
-test instead of a top-level test. M43 left the table when the page-key
+test instead of a top-level test. The tracker testbench runs all 23 of its
+tests in every row, and its build compiles at -O0, so its large build alone
+runs for about 150 CPU seconds. Seven of its rows moved to top-level tests,
+each of which kills its row and passes without the fault. The CPU times
+below come from ``make mutants``, the old ones from the whole run on three
+job slots and the new ones from runs of these rows alone beside it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 16 16 16
+
+   * - Row
+     - New catching test
+     - Old CPU s
+     - New CPU s
+     - Verdict
+   * - M62
+     - ``ctr_smoke``, small build
+     - 103
+     - 37
+     - killed
+   * - M63
+     - ``ctr_smoke``, large build
+     - 421
+     - 56
+     - killed
+   * - M64
+     - ``ctr_smoke``, small build
+     - 106
+     - 39
+     - killed
+   * - M65
+     - ``mixed_return_paths``, large build
+     - 228
+     - 56
+     - killed
+   * - M72
+     - ``ctr_overflow_two_writes``, small build
+     - 78
+     - 45
+     - killed
+   * - M73
+     - ``ctr_overflow_two_writes``, large build
+     - 205
+     - 88
+     - killed
+   * - M75
+     - ``ctr_overflow_two_writes``, large build
+     - 211
+     - 76
+     - killed
+
+``ctr_smoke`` does not catch M65. The tracker testbench keeps M20, M26 and
+M74, which survive it and run it in full. M43 left the table when the page-key
 cache's derivation pick was rewritten to load from registered state.
 
 Formal proofs
