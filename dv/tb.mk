@@ -29,9 +29,12 @@ TB_DEPENDS := $(TB_SOURCES) $(wildcard dv/tb/*.svh dv/model/*.c dv/model/*.h) \
 TB_RTL_LISTS = -f rtl/cie_$(1).f -f rtl/cie_checkers.f
 # the tree epoch probe needs the metadata engine
 TB_DEFINES := $(if $(wildcard rtl/mde),+define+CIE_TB_HAS_MDE)
+# Extra Verilator flags of one build, for example the -O0 compile of a
+# mutant copy that finds almost nothing in the compiler cache.
+TB_OPT_FLAGS ?=
 # One C++ file per generated class file rather than a few large groups, so
 # that a one-line RTL change recompiles only the files it touches.
-TB_VFLAGS = $(TB_DEFINES) --output-groups 0 --binary $(VERILATOR_RUNTIME_FLAGS) --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
+TB_VFLAGS = $(TB_DEFINES) --output-groups 0 --binary $(VERILATOR_RUNTIME_FLAGS) $(TB_OPT_FLAGS) --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique --top-module cie_tb \
   -Idv/tb -CFLAGS -I$(CURDIR)/dv/model -LDFLAGS -lcrypto $(wildcard rtl/lint/waivers.vlt) \
   $(if $(TB_COVERAGE_ON),$(COV_VFLAGS))
 

@@ -240,6 +240,23 @@ def cache_results(base):
     return f", {hits} of {len(results)} objects cached"
 
 
+# A copy whose fault changes what every object includes finds almost nothing
+# in the compiler cache. Such rows are listed with the letter R after their
+# time in row_seconds.tsv, and their copies compile at -O0, which takes
+# about half as long and lengthens their short runs by less.
+FULL_REBUILD_FLAGS = 'TB_OPT_FLAGS=-MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0"'
+
+
+def full_rebuilds():
+    rows = set()
+    if SECONDS_FILE.exists():
+        for line in SECONDS_FILE.read_text().splitlines():
+            fields = line.split()
+            if not line.startswith("#") and len(fields) > 2 and fields[2] == "R":
+                rows.add(fields[0])
+    return rows
+
+
 def run_timed(fields):
     start = time.monotonic()
     usage = {}
@@ -305,7 +322,8 @@ def run_one(fields, usage):
             verdict = "SURVIVED"
         else:
             verdict = "KILLED"
-    elif make(copy, log, f"tb-build-{build}", f"TB_BUILD_JOBS={BUILD_JOBS}", usage=usage,
+    elif make(copy, log, f"tb-build-{build}", f"TB_BUILD_JOBS={BUILD_JOBS}",
+              *([FULL_REBUILD_FLAGS] if ident in full_rebuilds() else []), usage=usage,
               step="build") != 0:
         verdict = "NOBUILD"
     else:

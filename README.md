@@ -132,7 +132,7 @@ The top-level test runs are the largest part of `make test`. The Verilator runti
 
 A test listed in `dv/tests/cases/known_failures.txt` is stopped at 150,000 cycles and reported as a known failure, because most of the listed tests run until a progress check fires, which can take several hundred thousand cycles. Set `KNOWN_FAILURE_CYCLE_CAP=0` to run them to their own cycle budget. A listed test that passes within the cap is counted as passed.
 
-The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`). Before the copies, `make mutants` builds the tree's own top-level testbenches, and runs each unit testbench that a row needs on the tree unless a build of it is already newer than the sources, which also shows that the bench passes without a fault. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. Rows start longest first, by their wall-clock time in the last whole run, kept in `dv/mutants/row_seconds.tsv`. `run.py` writes these times to `build/mutants/row_seconds.tsv` after every run, and you copy that file over the committed one after a whole run. A row that is not listed starts by the length of its kind (eqy proof, tracker testbench, top-level test, other unit testbench). `make mutants` runs one row per core (`MUTANT_JOBS` to change). It prints each verdict as the row ends with its wall-clock time, the CPU time of its build and run (or of its unit testbench, or its proof) and how many objects its copy took from the compiler cache, and keeps the verdicts in table order in `build/mutants/summary.txt`. Its last lines give the CPU time by step and the count of each verdict. A unit testbench run is stopped after 1,800 s (`MUTANT_UNIT_TIMEOUT`) and an eqy proof after 3,600 s (`MUTANT_PROOF_TIMEOUT`, run with two eqy jobs, `MUTANT_PROOF_JOBS`), and neither counts as a kill or a proof.
+The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`). Before the copies, `make mutants` builds the tree's own top-level testbenches, and runs each unit testbench that a row needs on the tree unless a build of it is already newer than the sources, which also shows that the bench passes without a fault. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. Rows start longest first, by their wall-clock time in the last whole run, kept in `dv/mutants/row_seconds.tsv`, where an R marks a row whose copy finds almost nothing in the compiler cache and is compiled at -O0. `run.py` writes these times to `build/mutants/row_seconds.tsv` after every run, and you copy that file over the committed one after a whole run. A row that is not listed starts by the length of its kind (eqy proof, tracker testbench, top-level test, other unit testbench). `make mutants` runs one row per core (`MUTANT_JOBS` to change). It prints each verdict as the row ends with its wall-clock time, the CPU time of its build and run (or of its unit testbench, or its proof) and how many objects its copy took from the compiler cache, and keeps the verdicts in table order in `build/mutants/summary.txt`. Its last lines give the CPU time by step and the count of each verdict. A unit testbench run is stopped after 1,800 s (`MUTANT_UNIT_TIMEOUT`) and an eqy proof after 3,600 s (`MUTANT_PROOF_TIMEOUT`, run with two eqy jobs, `MUTANT_PROOF_JOBS`), and neither counts as a kill or a proof.
 
 When the RTL changes, a row's line is found again by its text if that text is in the file exactly once. A row whose text is on several lines is reported as MOVED, and one whose text is gone as GONE, and both fail the run. `python3 dv/mutants/run.py --check` lists every row's state without running anything, and `--follow` also writes the new line numbers of the rows found once into the table. You must set the line of a MOVED row by hand, on the line that now does the same job.
 
@@ -148,7 +148,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI's phase times have not been taken again since the mutant phase changed. The last `.ci/run` on a clean clone, on this 8-core machine with nothing else running, took 1,858 s: lint 25 s, elaboration 117 s beside lint and test, `make test` 737 s (5,537 CPU seconds), `make coverage` 3 s, `make formal` 141 s and `make mutants` 1,304 s (9,573 CPU seconds, 72 rows). `make formal` now runs beside `make mutants`. On this tree a whole `make mutants MUTANT_JOBS=3` of the 79 rows, on the shared machine at a load average of about 20, took 2,984 s and 7,269 CPU seconds: 4,202 for the top-level testbench builds of the copies, 25 for their test runs, 2,595 for the unit testbench rows and 422 for the eqy proofs. Most copies of the top-level testbench take all but one to three of its 149 (small) or 183 (large) objects from the compiler cache and build in 33 to 65 CPU seconds. The copies of M05, M21, M42, M46 and M47 find only 12 objects there and recompile the rest, at 486 to 764 CPU seconds each, which is three quarters of the build time. Compiling such a copy at -O0 would roughly halve that, but it is not done yet. The cause of the 400 s to 680 s top-level rows of the clean-clone run was not found: a copy of this tree built the way `make mutants` builds it takes every object from the cache.
+- CI's phase times have not been taken again since the mutant phase changed. The last `.ci/run` on a clean clone, on this 8-core machine with nothing else running, took 1,858 s: lint 25 s, elaboration 117 s beside lint and test, `make test` 737 s (5,537 CPU seconds), `make coverage` 3 s, `make formal` 141 s and `make mutants` 1,304 s (9,573 CPU seconds, 72 rows). `make formal` now runs beside `make mutants`. On this tree a whole `make mutants MUTANT_JOBS=3` of the 79 rows, on the shared machine at a load average of about 20, took 2,984 s and 7,269 CPU seconds: 4,202 for the top-level testbench builds of the copies, 25 for their test runs, 2,595 for the unit testbench rows and 422 for the eqy proofs. Most copies of the top-level testbench take all but one to three of its 149 (small) or 183 (large) objects from the compiler cache and build in 33 to 65 CPU seconds. The copies of M05, M21, M42, M46 and M47 found only 12 objects there and recompiled the rest, at 486 to 764 CPU seconds each, three quarters of the build time. These rows are now marked R in `dv/mutants/row_seconds.tsv` (by hand, from the cache counts that `make mutants` prints), and their copies compile at -O0 (`TB_OPT_FLAGS`). M05 then built in 344 CPU seconds instead of 751 and was still killed, in a one-row run. The other four were not run again at -O0. The cause of the 400 s to 680 s top-level rows of the clean-clone run was not found: a copy of this tree built the way `make mutants` builds it takes every object from the cache.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Not built yet: the walk slots, the pending-fetch table, chains beside walks and the tree generation. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk asks for a level's tag key when that line's first beat arrives, not when the walk starts, because the key's epoch is the line's major or version. A walk whose node fill evicted a dirty victim installs nothing more, and its lookups walk again. A LOAD into the tree key slot is refused, but walks and chains in flight through a tree initialization are not stopped by a generation. `cie_pkc.sv` has grown to about 1,250 lines with the derivation queues and is not yet split.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most at the tracker checker's progress assertion, now set to the specification's longest key wait. The stalls of walk_vs_sibling_eviction and murphi_tree_failed on the small build came from writes that could never finish: a write's lookup brought its counter block in clean, the write then waited long for its page key, later fills evicted the clean block, and the increment answered RETRY, so the tracker gave back its page key and looked up again through a new walk behind the running chain (all 13 increments between cycles 53,572 and 66,484 of walk_vs_sibling_eviction answered RETRY). A write's lookup now keeps its block from eviction until its increment, which raised the OK increments of that test (35 to 51 between cycles 45,000 and 100,000), but it still fails: on the engine's tree the small build stops between cycles 100,549 and 151,392 and the large build between 107,387 and 158,989 at the progress assertion. With the page-key cache's new derivation order alone, meta_footprint_random on the small build (seed stibnite) ran to cycle 161,206 where the previous tree stopped at 116,685. The remaining limit is one walk or chain at a time with a derivation for every level. These figures were taken with `make test-one` and `KNOWN_FAILURE_CYCLE_CAP=0` on the branches before they were merged. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). On the small build the scattered pressure of the first three does not reach the eviction they need within their rounds, tree_key_load_refused now sees its LOAD refused with PSLVERR and then stops at the testbench's 20,000-cycle response limit with five reads outstanding (cycle 183,528), meta_tree_init_during_chains stops the same way at cycle 303,826, and after a tree-slot zeroize under chains the engine logs a type 7 entry where no fault is specified.
