@@ -236,7 +236,7 @@ Testbench
 Limits
 ======
 
-- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It takes 25,923 µm² of standard cells and 16 macros, of which the cache is 8,198 µm², and misses 2222 ps by 351.8 ps after repair, on 12 endpoints. The worst paths run from the tree's open flag through the acceptance of an increment into the cache's victim choice (``victim_way_q``, ``victim_rr_q`` and the fill state), because a line with an update in the same cycle is not a victim. The others run from the memory port's ready to the fetch and write counters and from the tag array's state to ``mde_trk_tag_ready_o``. The update merge is not among the failing endpoints. The large build has not been synthesized.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It takes 26,253 µm² of standard cells and 16 macros, of which the cache is 8,205 µm², and misses 2222 ps by 240.1 ps after repair, on 4 endpoints, all of them at the unit's ports: from the memory port's ready to the fetch and write counters (3 endpoints, port to port) and from the tag array's state to ``mde_trk_tag_ready_o`` (−172.8 ps). Paths between registers meet 2222 ps with 18.3 ps to spare. Before the victim check and the in-place increment, the same run missed by 370.2 ps on 12 endpoints, 8 of them between registers, from the tree's open flag through the acceptance of an increment into the cache's victim choice. The large build has not been synthesized.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
 - One walk or one chain runs at a time, so misses and evictions are served one after another. There are no walk slots and no pending-fetch table, which a single walk that never overlaps a chain does not need. A walk whose fill evicts a dirty line ends there, and its lookups walk again from the levels it has installed, because the victim's chain may have brought a lower level into the eviction buffer.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
