@@ -231,12 +231,12 @@ Testbench
 
 ``make test-mdc`` builds ``dv/mdc/cie_mdc_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mdc_seeds.txt``. The bench keeps its own model of the lines on chip, the newest value of every tag and the memory copy, and checks every answer against it. Directed tests name the rule they check. Add ``+trace`` to a run to print every request and answer.
 
-``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference. A random test over a footprint of four times the cache's lines runs with continuous evictions and write-back chains, and every line it wrote is read back through walks that verify the written blocks and nodes. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench.
+``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference. A random test over a footprint of four times the cache's lines runs with continuous evictions and write-back chains, and every line it wrote is read back through walks that verify the written blocks and nodes. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench. Two tests cover the tree generation: one puts a tag answer of the previous generation ahead of each of a chain's real answers, and one starts a tree initialization (by TREE_CMD and by a tree-slot zeroize) while a chain waits for its tag answer, holds that answer for 300 cycles, and checks that the initialization waits for it and that no root write, metadata write or fault follows.
 
 Limits
 ======
 
-- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It takes 25,923 µm² of standard cells and 16 macros, of which the cache is 8,198 µm², and misses 2222 ps by 351.8 ps after repair, on 12 endpoints. The worst paths run from the tree's open flag through the acceptance of an increment into the cache's victim choice (``victim_way_q``, ``victim_rr_q`` and the fill state), because a line with an update in the same cycle is not a victim. The others run from the memory port's ready to the fetch and write counters and from the tag array's state to ``mde_trk_tag_ready_o``. The update merge is not among the failing endpoints. The large build has not been synthesized.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It takes 26,253 µm² of standard cells and 16 macros, of which the cache is 8,205 µm², and misses 2222 ps by 240.1 ps after repair, on 4 endpoints, all of them at the unit's ports: from the memory port's ready to the fetch and write counters (3 endpoints, port to port) and from the tag array's state to ``mde_trk_tag_ready_o`` (−172.8 ps). Paths between registers meet 2222 ps with 18.3 ps to spare. Before the victim check and the in-place increment, the same run missed by 370.2 ps on 12 endpoints, 8 of them between registers, from the tree's open flag through the acceptance of an increment into the cache's victim choice. The large build has not been synthesized.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
 - One walk or one chain runs at a time, so misses and evictions are served one after another. There are no walk slots and no pending-fetch table, which a single walk that never overlaps a chain does not need. A walk whose fill evicts a dirty line ends there, and its lookups walk again from the levels it has installed, because the victim's chain may have brought a lower level into the eviction buffer.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
