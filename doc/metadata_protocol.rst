@@ -318,10 +318,25 @@ ends without a fault once its fetches and tag ops have been answered. Its
 waiting lookups then look up again and find the line in the cache or the
 eviction buffer, or start a new walk. The model's rule for a shared node
 fetch (the walk reads the node from the chain's entry) is met in this
-stricter form, and the table does not serve chain fetches. A fill reserves
-room in the eviction buffer and needs the chain to be idle, so fills and
-chains never overlap. A walk whose fill evicts a dirty victim goes on
-installing its lower levels unless the victim's chain makes it stale.
+stricter form, and the table does not serve chain fetches. A walk whose
+fill evicts a dirty victim goes on installing its lower levels unless the
+victim's chain makes it stale.
+
+A walk that has chosen its levels and then sees another walk install one of
+them skips that fill, because both copies come from the same DRAM line and
+were verified against the same slot. A walk still probing ends instead.
+Fills are taken one at a time, and the next one only after the other walks
+have seen the last one installed.
+
+A fill reserves room in the eviction buffer for the chain of a dirty
+victim, which needs the chain to be idle. While a chain runs, a walk may
+still fill with ``keep_dirty`` set, and the cache refuses the fill if the
+set has no free or clean way. After a refusal the walk waits for room. Such
+a fill is not taken in the cycle of a chain probe, which could miss the
+line and bring a second copy into the buffer, nor into the set of the
+chain's highest level, whose cached ancestor the chain updates. A chain's
+write-back of a line waits while a walk's fetch of that line is
+outstanding.
 
 A counter block found in the eviction buffer still makes the walk wait until
 the entry retires and probe again, and a walk asks for a level's key when

@@ -164,10 +164,7 @@ module cie_mde
   mdc_read_answer_t                          mdc_read_answer;
   logic                                      mdc_fill_valid;
   logic                                      mdc_fill_ready;
-  // Fills never keep a dirty victim, so none is refused.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                      mdc_fill_refused;
-  /* verilator lint_on UNUSEDSIGNAL */
   mdc_fill_t                                 mdc_fill;
   logic                                      mdc_invalidate;
   logic                                      tag_fill_valid;
@@ -840,6 +837,7 @@ module cie_mde
       .fill_valid_o      (mdc_fill_valid),
       .fill_o            (mdc_fill),
       .fill_ready_i      (mdc_fill_ready),
+      .fill_refused_i    (mdc_fill_refused),
       .evb_probe_slot_o  (evb_probe_slot),
       .evb_hit_i         (evb_hit),
       .evb_entry_i       (evb_entry),

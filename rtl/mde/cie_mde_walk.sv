@@ -42,6 +42,11 @@ module cie_mde_walk
     input  logic               read_ready_i,
     input  mdc_read_answer_t   read_answer_i,
     output logic               fill_want_o,
+    output logic               fill_wait_o,
+    output logic               fill_installed_o,
+    input  logic               fill_try_i,
+    output logic               refused_o,
+    input  logic               fill_refused_i,
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
@@ -122,6 +127,8 @@ module cie_mde_walk
   logic                           fetching_q;
   logic                           stale_q;
   logic                           skip_q;
+  logic                           unreserved_q;
+  logic                           refused_q;
   logic                           installed;
   logic                           stale;
   level_t                         reach_q;
@@ -189,13 +196,16 @@ module cie_mde_walk
   // Fill a verified line, or a pristine one as zeros. Every fill waits for
   // room in the eviction buffer, reserves it, and may then evict a dirty line.
   assign fill_want_o = state_q == WALK_FILL && !stale && !installed;
-  assign fill_valid_o = fill_want_o && evb_room_i;
-  assign evb_reserve_o = fill_valid_o && fill_ready_i;
-  assign fill_done_o = state_q == WALK_FILL_WAIT && fill_ready_i && !skip_q;
+  assign fill_valid_o = fill_want_o && (evb_room_i || (fill_try_i && !refused_q));
+  assign evb_reserve_o = fill_valid_o && fill_ready_i && evb_room_i;
+  assign fill_wait_o = state_q == WALK_FILL_WAIT && !skip_q;
+  assign refused_o = refused_q;
+  assign fill_done_o = fill_wait_o && fill_ready_i && !unreserved_q;
+  assign fill_installed_o = fill_wait_o && fill_ready_i;
   assign fill_o = '{
           key: level_key(level_q, page_q),
           dirty: 1'b0,
-          keep_dirty: 1'b0,
+          keep_dirty: !evb_room_i,
           data: pristine_q ? '0 : data_q[level_q]
       };
 
@@ -466,6 +476,8 @@ module cie_mde_walk
       fault_q       <= '0;
       held_entry_q  <= '0;
       skip_q        <= 1'b0;
+      unreserved_q  <= 1'b0;
+      refused_q     <= 1'b0;
     end else begin
       if (fault_valid_q && (fault_take_i || !current)) begin
         fault_valid_q <= 1'b0;
@@ -479,6 +491,7 @@ module cie_mde_walk
       end
       unique case (state_q)
         WALK_IDLE: begin
+          refused_q <= 1'b0;
           if (start_i) begin
             state_q    <= WALK_PROBE;
             page_q     <= start_page_i;
@@ -623,13 +636,20 @@ module cie_mde_walk
             skip_q  <= 1'b1;
           end else if (fill_valid_o && fill_ready_i) begin
             state_q <= WALK_FILL_WAIT;
-            skip_q  <= 1'b0;
+            skip_q <= 1'b0;
+            unreserved_q <= !evb_room_i;
           end
         end
         WALK_FILL_WAIT: begin
-          // A dirty victim's chain runs before the next fill, which waits for
-          // room, and makes the walk stale if it takes a line of this path.
-          if (fill_ready_i || skip_q) begin
+          // A fill without room that would evict a dirty line is refused, and
+          // the walk then waits for room. A dirty victim's chain runs before
+          // the next fill and makes the walk stale if it takes a line of
+          // this path.
+          if (unreserved_q && fill_refused_i) begin
+            state_q   <= WALK_FILL;
+            refused_q <= 1'b1;
+          end else if (fill_ready_i || skip_q) begin
+            refused_q <= 1'b0;
             if (level_q == '0 || stale) begin
               state_q <= WALK_DRAIN;
             end else begin

@@ -41,6 +41,7 @@ module cie_mde_walks
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
+    input  logic               fill_refused_i,
 
     // eviction buffer probe and reservation
     output slot_idx_t                   evb_probe_slot_o,
@@ -167,7 +168,14 @@ module cie_mde_walks
   slot_vec_t     read_grant;
   mdc_read_t     read_req        [   WALK_SLOTS];
   slot_vec_t     fill_want;
+  slot_vec_t     fill_request;
+  slot_vec_t     fill_refused;
+  slot_vec_t     try_ok;
   slot_vec_t     fill_grant;
+  slot_vec_t     fill_wait;
+  slot_vec_t     fill_installed;
+  logic          fill_try;
+  pick_t         install_pick;
   slot_vec_t     fill_valid;
   mdc_fill_t     fill            [   WALK_SLOTS];
   slot_vec_t     reserve;
@@ -264,6 +272,11 @@ module cie_mde_walks
         .read_ready_i          (read_ready_i && read_grant[s]),
         .read_answer_i         (read_answer_i),
         .fill_want_o           (fill_want[s]),
+        .fill_wait_o           (fill_wait[s]),
+        .fill_installed_o      (fill_installed[s]),
+        .fill_try_i            (fill_try && fill_grant[s]),
+        .refused_o             (fill_refused[s]),
+        .fill_refused_i        (fill_refused_i),
         .fill_valid_o          (fill_valid[s]),
         .fill_o                (fill[s]),
         .fill_ready_i          (fill_ready_i && (fill_grant[s] || !fill_want[s])),
@@ -320,7 +333,7 @@ module cie_mde_walks
   // round-robin grants, after the chain's on the shared ports
   assign lookup_pick = slot_next(lookup_want, lookup_last_q);
   assign read_pick = slot_next(read_want, read_last_q);
-  assign fill_pick = slot_next(fill_want, fill_last_q);
+  assign fill_pick = slot_next(fill_request, fill_last_q);
   assign fetch_pick = slot_next(fetch_want, fetch_last_q);
   assign tag_pick = slot_next(tag_want, tag_last_q);
   assign key_pick = slot_next(key_want, key_last_q);
@@ -336,7 +349,7 @@ module cie_mde_walks
     fault_grant = '0;
     lookup_grant[lookup_pick] = |lookup_want && !lookup_block_i;
     read_grant[read_pick] = |read_want && !read_block_i;
-    fill_grant[fill_pick] = |fill_want;
+    fill_grant[fill_pick] = |fill_request && !(|fill_wait) && !fill_take_q;
     fetch_grant[fetch_pick] = |fetch_want;
     tag_grant[tag_pick] = |tag_want;
     key_grant[key_pick] = |key_want;
@@ -492,21 +505,44 @@ module cie_mde_walks
     end
   end
 
-  // No second fill is taken before the first one's reservation ends, so the
-  // other walks see a fill one cycle late.
+  // Without room in the eviction buffer a walk may still fill a line whose
+  // set has a free or clean way, and the cache refuses the fill otherwise.
+  // Such a fill is not taken in the cycle of a chain probe, which would miss
+  // the line, nor into the set of the chain's highest level, because the
+  // chain updates the slot of its cached ancestor there.
+  always_comb begin
+    // only the set bits of the two keys are compared
+    /* verilator lint_off UNUSEDSIGNAL */
+    meta_key_t ancestor;
+    meta_key_t filled;
+    /* verilator lint_on UNUSEDSIGNAL */
+    ancestor = level_key(chain_high_q, chain_page_q);
+    for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
+      filled = level_key(level[s], page[s]);
+      try_ok[s] = !chain_lookup_i && !fill_refused[s] && !(chain_valid_q
+          && filled.index[MDC_SET_W-1:0] == ancestor.index[MDC_SET_W-1:0]);
+    end
+    fill_request = fill_want & (evb_room_i ? '1 : try_ok);
+    fill_try = !evb_room_i;
+  end
+
+  // One fill at a time, and the next only once the other walks have seen the
+  // last one installed.
+  assign install_pick = slot_first(fill_installed);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_take_q <= 1'b0;
     end else begin
-      fill_take_q <= fill_valid_o && fill_ready_i;
+      fill_take_q <= |fill_installed;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fill_valid_o && fill_ready_i) begin
-      fill_slot_q  <= fill_pick;
-      fill_page_q  <= page[fill_pick];
-      fill_level_q <= level[fill_pick];
+    if (|fill_installed) begin
+      fill_slot_q  <= install_pick;
+      fill_page_q  <= page[install_pick];
+      fill_level_q <= level[install_pick];
     end
   end
 
