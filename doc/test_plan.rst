@@ -638,6 +638,31 @@ with the channel, and the memory B alone takes about 45 of them.
 On the small build an entry is freed 118.7 cycles after its reservation on
 average, but that stream is bound by the channel, not by the 24 entries.
 
+The metadata engine checker prints, at the end of every top-level run that
+walked or wrote back metadata, the number of walks and of write-back chains
+with their mean time in cycles. A walk is timed from its start in a slot to
+its end, so a walk that became stale and ended early counts with its short
+time. A chain is timed from the cycle its victim enters the eviction buffer
+to its end. Give ``+mde_trace`` to the testbench binary to print every walk
+and chain as it starts and ends, with a status line every 10,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run, small build
+     - Walks, mean cycles
+     - Chains, mean cycles
+   * - ``perf_ctr_distinct`` (passed, 259,128 cycles)
+     - 298, 433.4
+     - 60, 1,747.3
+
+These figures come from the small build's testbench run on its own with
+``dv/tb/run_test.sh`` and ``KNOWN_FAILURE_CYCLE_CAP=0``, the way ``make
+test-one BUILD=small TEST=perf_ctr_distinct`` runs it. The large build and
+the write-back tests that stop at the progress assertion print no figures,
+because a stopped run ends before the checker's final report.
+
 Leakage
 =======
 
