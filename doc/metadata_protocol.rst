@@ -301,7 +301,10 @@ entries, whose index is the memory ID of the fetch (ID class
 ``MEM_CLASS_META``, index below 32). A walk that asks for a line already in
 the table before its first beat has arrived joins that entry and sends no
 memory request, and every walk waiting on the entry takes its beats. A walk
-still sends at most one fetch and one tag op for each level.
+still sends at most one fetch and one tag op for each level. A fetch offered
+to memory stays offered, unchanged, until memory takes it, and a chain's
+parent fetch waits behind it. If its walk has stopped meanwhile, the fetch
+is issued without a waiter and its beats are dropped.
 
 Walks run beside the write-back chain. Because two walks, or a walk and the
 chain, must never install two copies of one line, a walk becomes stale when

@@ -656,12 +656,24 @@ and chain as it starts and ends, with a status line every 10,000 cycles.
    * - ``perf_ctr_distinct`` (passed, 259,128 cycles)
      - 298, 433.4
      - 60, 1,747.3
+   * - ``meta_walk_chain_pristine_node`` (failed at cycle 654,119, its block
+       not written back under pressure, which is a known failure)
+     - 7,803, 301.6
+     - 152, 4,273.9
+   * - ``walk_vs_sibling_eviction`` with ``+mde_trace``, counted from the
+       trace up to the progress assertion near cycle 133,500
+     - 1,448, 303.6 (44 that installed lines, 9,526.8)
+     - 22, 5,041.8
 
 These figures come from the small build's testbench run on its own with
 ``dv/tb/run_test.sh`` and ``KNOWN_FAILURE_CYCLE_CAP=0``, the way ``make
-test-one BUILD=small TEST=perf_ctr_distinct`` runs it. The large build and
-the write-back tests that stop at the progress assertion print no figures,
-because a stopped run ends before the checker's final report.
+test-one BUILD=small TEST=<test>`` runs it, on the walk slots before a walk
+fetch offered to memory was held until taken. The large build was not run.
+A write-back test that stops at the progress assertion prints no figures,
+because a stopped run ends before the checker's final report, so the last
+row was counted from the trace. Most walks in these runs are short ones that
+became stale while the chain ran, and the chains are long because every
+chain level waits for its tag-key derivation.
 
 Leakage
 =======

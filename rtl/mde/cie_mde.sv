@@ -269,6 +269,8 @@ module cie_mde
   meta_write_t                               meta_write;
   logic                                      meta_write_ready;
   logic                                      meta_write_hold;
+  logic                                      walk_fetch_first;
+  logic                                      walk_fetch_offered_q;
   logic                                      walk_tag_valid;
   meta_tag_req_t                             walk_tag_req;
   logic                                      chain_tag_valid;
@@ -853,7 +855,7 @@ module cie_mde
       .chain_idle_i      (chain_idle),
       .fetch_valid_o     (walk_fetch_valid),
       .fetch_o           (walk_fetch),
-      .fetch_ready_i     (meta_fetch_ready && !chain_fetch_valid),
+      .fetch_ready_i     (meta_fetch_ready && walk_fetch_first),
       .rbeat_valid_i     (mem_mde_rbeat_valid_i),
       .rbeat_i           (mem_mde_rbeat_i),
       .write_addr_i      (meta_write.line_addr),
@@ -927,7 +929,7 @@ module cie_mde
       .root_tag_o        (root_tag),
       .fetch_valid_o     (chain_fetch_valid),
       .fetch_o           (chain_fetch),
-      .fetch_ready_i     (meta_fetch_ready),
+      .fetch_ready_i     (meta_fetch_ready && !walk_fetch_first),
       .rbeat_valid_i     (mem_mde_rbeat_valid_i),
       .rbeat_i           (mem_mde_rbeat_i),
       .write_valid_o     (meta_write_valid),
@@ -950,9 +952,19 @@ module cie_mde
       .quiet_o           (evb_quiet)
   );
 
-  // parent fetches and tags ahead of the walk's
+  // Parent fetches and tags go ahead of the walks', except that a walk fetch
+  // already offered to memory stays there until it is taken.
+  assign walk_fetch_first = walk_fetch_offered_q || !chain_fetch_valid;
   assign meta_fetch_valid = chain_fetch_valid || walk_fetch_valid;
-  assign meta_fetch = chain_fetch_valid ? chain_fetch : walk_fetch;
+  assign meta_fetch = walk_fetch_first ? walk_fetch : chain_fetch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_fetch_offered_q <= 1'b0;
+    end else begin
+      walk_fetch_offered_q <= walk_fetch_valid && walk_fetch_first && !meta_fetch_ready;
+    end
+  end
   assign mde_tag_req_valid_o = chain_tag_valid || walk_tag_valid;
   assign mde_tag_req_o = chain_tag_valid ? chain_tag_req : walk_tag_req;
 

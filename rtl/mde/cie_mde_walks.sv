@@ -155,18 +155,18 @@ module cie_mde_walks
   slot_vec_t     ended;
   slot_vec_t     failed;
   slot_vec_t     start;
-  page_idx_t     page            [   WALK_SLOTS];
-  level_t        level           [   WALK_SLOTS];
-  level_t        reach           [   WALK_SLOTS];
+  page_idx_t     page             [   WALK_SLOTS];
+  level_t        level            [   WALK_SLOTS];
+  level_t        reach            [   WALK_SLOTS];
   slot_vec_t     stale;
   slot_vec_t     installed;
   slot_vec_t     lookup_want;
   slot_vec_t     lookup_grant;
-  meta_key_t     lookup_key      [   WALK_SLOTS];
-  slot_idx_t     probe_slot      [   WALK_SLOTS];
+  meta_key_t     lookup_key       [   WALK_SLOTS];
+  slot_idx_t     probe_slot       [   WALK_SLOTS];
   slot_vec_t     read_want;
   slot_vec_t     read_grant;
-  mdc_read_t     read_req        [   WALK_SLOTS];
+  mdc_read_t     read_req         [   WALK_SLOTS];
   slot_vec_t     fill_want;
   slot_vec_t     fill_request;
   slot_vec_t     fill_refused;
@@ -177,21 +177,21 @@ module cie_mde_walks
   logic          fill_try;
   pick_t         install_pick;
   slot_vec_t     fill_valid;
-  mdc_fill_t     fill            [   WALK_SLOTS];
+  mdc_fill_t     fill             [   WALK_SLOTS];
   slot_vec_t     reserve;
   slot_vec_t     fill_done;
   slot_vec_t     fetch_want;
   slot_vec_t     fetch_grant;
-  level_t        fetch_level     [   WALK_SLOTS];
+  level_t        fetch_level      [   WALK_SLOTS];
   slot_vec_t     tag_want;
   slot_vec_t     tag_grant;
-  meta_tag_req_t tag_req         [   WALK_SLOTS];
+  meta_tag_req_t tag_req          [   WALK_SLOTS];
   slot_vec_t     key_want;
   slot_vec_t     key_grant;
-  meta_key_req_t key_req         [   WALK_SLOTS];
+  meta_key_req_t key_req          [   WALK_SLOTS];
   slot_vec_t     fault_want;
   slot_vec_t     fault_grant;
-  fault_event_t  fault           [   WALK_SLOTS];
+  fault_event_t  fault            [   WALK_SLOTS];
   slot_vec_t     rbeat_valid;
 
   // round-robin pointers
@@ -213,17 +213,25 @@ module cie_mde_walks
   // pending fetches, by memory ID
   fetch_vec_t    entry_valid_q;
   fetch_vec_t    entry_started_q;
-  meta_key_t     entry_key_q     [FETCH_ENTRIES];
-  line_addr_t    entry_addr_q    [FETCH_ENTRIES];
-  level_t        entry_level_q   [FETCH_ENTRIES];
-  slot_vec_t     entry_waiters_q [FETCH_ENTRIES];
+  meta_key_t     entry_key_q      [FETCH_ENTRIES];
+  line_addr_t    entry_addr_q     [FETCH_ENTRIES];
+  level_t        entry_level_q    [FETCH_ENTRIES];
+  slot_vec_t     entry_waiters_q  [FETCH_ENTRIES];
   fetch_vec_t    join_match;
   logic          fetch_join;
   fetch_idx_t    join_entry;
   fetch_idx_t    free_entry;
+  fetch_idx_t    fetch_entry;
   meta_key_t     fetch_key;
+  level_t        fetch_level_pick;
   logic          fetch_issue;
   logic          fetch_accept;
+  logic          fetch_taker;
+  logic          offer_q;
+  pick_t         offer_slot_q;
+  level_t        offer_level_q;
+  meta_key_t     offer_key_q;
+  fetch_idx_t    offer_entry_q;
   logic          rbeat_walk;
   fetch_idx_t    rbeat_entry;
 
@@ -321,7 +329,7 @@ module cie_mde_walks
     miss_match_o = |miss_match;
     miss_slot_o = walk_idx_t'(slot_first(miss_match));
     commit_match_o = |commit_match;
-    idle_o = &idle;
+    idle_o = &idle && !offer_q;
     start = '0;
     start[slot_first(idle)] = start_i;
     end_o = '0;
@@ -334,7 +342,7 @@ module cie_mde_walks
   assign lookup_pick = slot_next(lookup_want, lookup_last_q);
   assign read_pick = slot_next(read_want, read_last_q);
   assign fill_pick = slot_next(fill_request, fill_last_q);
-  assign fetch_pick = slot_next(fetch_want, fetch_last_q);
+  assign fetch_pick = offer_q ? offer_slot_q : slot_next(fetch_want, fetch_last_q);
   assign tag_pick = slot_next(tag_want, tag_last_q);
   assign key_pick = slot_next(key_want, key_last_q);
   assign fault_pick = slot_next(fault_want, fault_last_q);
@@ -410,7 +418,8 @@ module cie_mde_walks
   // Pending fetches: a fetch of a line already asked for, whose first beat has
   // not arrived, joins that fetch and takes no memory request. Otherwise it
   // takes a free entry, whose index is its memory ID.
-  assign fetch_key = level_key(fetch_level[fetch_pick], page[fetch_pick]);
+  assign fetch_level_pick = offer_q ? offer_level_q : fetch_level[fetch_pick];
+  assign fetch_key = offer_q ? offer_key_q : level_key(fetch_level_pick, page[fetch_pick]);
   assign rbeat_walk = rbeat_valid_i && rbeat_i.id[MEM_ID_W-1-:3] == {MEM_CLASS_META, 1'b0};
   assign rbeat_entry = fetch_idx_t'(rbeat_i.id[FETCH_IDX_W-1:0]);
 
@@ -421,17 +430,41 @@ module cie_mde_walks
     end
   end
 
-  assign fetch_join = |fetch_want && |join_match;
+  // A fetch offered to memory stays offered, unchanged, until memory takes
+  // it. If its walk has stopped wanting it meanwhile, it is issued with no
+  // waiter and its beats are dropped.
+  assign fetch_join = !offer_q && |fetch_want && |join_match;
   assign join_entry = fetch_first(join_match);
   assign free_entry = fetch_first(~entry_valid_q);
-  assign fetch_valid_o = |fetch_want && !fetch_join && !(&entry_valid_q);
+  assign fetch_entry = offer_q ? offer_entry_q : free_entry;
+  assign fetch_valid_o = offer_q || (|fetch_want && !fetch_join && !(&entry_valid_q));
   assign fetch_o = '{
-          id: {MEM_CLASS_META, 1'b0, (MEM_ID_INDEX_W - 1)'(free_entry)},
+          id: {MEM_CLASS_META, 1'b0, (MEM_ID_INDEX_W - 1)'(fetch_entry)},
           line_addr: meta_line_addr(ctr_base_i, tree_base_i, fetch_key),
           write: 1'b0
       };
   assign fetch_issue = fetch_valid_o && fetch_ready_i;
-  assign fetch_accept = fetch_join || fetch_issue;
+  assign fetch_taker = !offer_q || fetch_want[offer_slot_q];
+  assign fetch_accept = fetch_join || (fetch_issue && fetch_taker);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_q <= 1'b0;
+    end else if (fetch_valid_o && !fetch_ready_i) begin
+      offer_q <= 1'b1;
+    end else if (fetch_issue) begin
+      offer_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fetch_valid_o && !fetch_ready_i && !offer_q) begin
+      offer_slot_q  <= fetch_pick;
+      offer_level_q <= fetch_level_pick;
+      offer_key_q   <= fetch_key;
+      offer_entry_q <= free_entry;
+    end
+  end
 
   always_comb begin
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
@@ -467,19 +500,19 @@ module cie_mde_walks
         entry_waiters_q[join_entry][fetch_pick] <= 1'b1;
       end
       if (fetch_issue) begin
-        entry_valid_q[free_entry] <= 1'b1;
-        entry_started_q[free_entry] <= 1'b0;
-        entry_waiters_q[free_entry] <= '0;
-        entry_waiters_q[free_entry][fetch_pick] <= 1'b1;
+        entry_valid_q[fetch_entry] <= 1'b1;
+        entry_started_q[fetch_entry] <= 1'b0;
+        entry_waiters_q[fetch_entry] <= '0;
+        entry_waiters_q[fetch_entry][fetch_pick] <= fetch_taker;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (fetch_issue) begin
-      entry_key_q[free_entry]   <= fetch_key;
-      entry_addr_q[free_entry]  <= fetch_o.line_addr;
-      entry_level_q[free_entry] <= fetch_level[fetch_pick];
+      entry_key_q[fetch_entry]   <= fetch_key;
+      entry_addr_q[fetch_entry]  <= fetch_o.line_addr;
+      entry_level_q[fetch_entry] <= fetch_level_pick;
     end
   end
 
