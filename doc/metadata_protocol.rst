@@ -304,7 +304,10 @@ memory request, and every walk waiting on the entry takes its beats. A walk
 still sends at most one fetch and one tag op for each level. A fetch offered
 to memory stays offered, unchanged, until memory takes it, and a chain's
 parent fetch waits behind it. If its walk has stopped meanwhile, the fetch
-is issued without a waiter and its beats are dropped.
+is issued without a waiter and its beats are dropped. No write-back address
+is taken in behind a read request that memory has not yet taken, and a
+metadata fetch does not replace a tag line fetch already offered, because
+the memory port needs every request to stay unchanged until it is ready.
 
 Walks run beside the write-back chain. Because two walks, or a walk and the
 chain, must never install two copies of one line, a walk becomes stale when

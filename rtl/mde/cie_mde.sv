@@ -270,6 +270,9 @@ module cie_mde
   logic                                      meta_write_ready;
   logic                                      meta_write_hold;
   logic                                      walk_fetch_first;
+  logic                                      meta_fetch_port_ready;
+  logic                                      tag_fetch_offered_q;
+  logic                                      mem_read_waiting;
   logic                                      walk_fetch_offered_q;
   logic                                      walk_tag_valid;
   meta_tag_req_t                             walk_tag_req;
@@ -934,7 +937,7 @@ module cie_mde
       .rbeat_i           (mem_mde_rbeat_i),
       .write_valid_o     (meta_write_valid),
       .write_o           (meta_write),
-      .write_ready_i     (meta_write_ready && !meta_write_hold),
+      .write_ready_i     (meta_write_ready && !meta_write_hold && !mem_read_waiting),
       .bresp_valid_i     (mem_mde_bresp_valid_i),
       .bresp_i           (mem_mde_bresp_i),
       .tag_req_valid_o   (chain_tag_valid),
@@ -1016,7 +1019,7 @@ module cie_mde
       .mdc_eng_tag_answer_valid_o   (tag_answer_valid),
       .mdc_eng_tag_answer_o         (tag_answer),
       .mdc_eng_tag_writeback_valid_o(tag_writeback_valid),
-      .eng_mdc_tag_writeback_ready_i(tag_writeback_ready),
+      .eng_mdc_tag_writeback_ready_i(tag_writeback_ready && !mem_read_waiting),
       .mdc_eng_tag_writeback_o      (tag_writeback),
       .eng_mdc_tag_ack_valid_i      (tag_ack_valid),
       .eng_mdc_tag_ack_entry_i      (tag_ack_entry),
@@ -1038,7 +1041,7 @@ module cie_mde
       .mde_mdc_tag_fill_valid_o(tag_fill_valid),
       .mdc_mde_tag_fill_ready_i(tag_fill_ready),
       .mde_mdc_tag_fill_o(tag_fill),
-      .mdc_mde_tag_writeback_valid_i(tag_writeback_valid),
+      .mdc_mde_tag_writeback_valid_i(tag_writeback_valid && !mem_read_waiting),
       .mde_mdc_tag_writeback_ready_o(tag_writeback_ready),
       .mdc_mde_tag_writeback_i(tag_writeback),
       .mde_mdc_tag_ack_valid_o(tag_ack_valid),
@@ -1056,16 +1059,30 @@ module cie_mde
       .quiet_o(mem_quiet),
       .count_tag_fetch_o(count_tag_fetch),
       .count_meta_write_o(count_meta_write),
-      .meta_fetch_valid_i(meta_fetch_valid),
+      .meta_fetch_valid_i(meta_fetch_valid && !tag_fetch_offered_q),
       .meta_fetch_i(meta_fetch),
-      .meta_fetch_ready_o(meta_fetch_ready),
-      .meta_write_valid_i(meta_write_valid && !meta_write_hold),
+      .meta_fetch_ready_o(meta_fetch_port_ready),
+      .meta_write_valid_i(meta_write_valid && !meta_write_hold && !mem_read_waiting),
       .meta_write_i(meta_write),
       .meta_write_ready_o(meta_write_ready),
       .count_meta_fetch_o(count_meta_fetch),
       .mde_fault_valid_o(mem_fault_valid),
       .mde_fault_o(mem_fault)
   );
+
+  // A read request offered to memory must stay until it is taken, so no
+  // write-back address is taken in behind it, and a metadata fetch does not
+  // replace a tag line fetch already offered.
+  assign mem_read_waiting = mde_mem_req_valid_o && !mde_mem_req_o.write && !mem_mde_req_ready_i;
+  assign meta_fetch_ready = meta_fetch_port_ready && !tag_fetch_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_fetch_offered_q <= 1'b0;
+    end else begin
+      tag_fetch_offered_q <= mem_read_waiting && mde_mem_req_o.id[MEM_ID_W-1-:2] == MEM_CLASS_TAG;
+    end
+  end
 
   // miss counters
   assign mde_count_o = '{
