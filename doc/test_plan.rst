@@ -667,10 +667,10 @@ and chain as it starts and ends, with a status line every 10,000 cycles.
 
 These figures come from the small build's testbench run on its own with
 ``dv/tb/run_test.sh`` and ``KNOWN_FAILURE_CYCLE_CAP=0``, the way ``make
-test-one BUILD=small TEST=<test>`` runs it. The first row was taken again
-on this tree with the same figures, and the other two on the walk slots
-before a read offered to memory was held until taken. The large build was
-not run.
+test-one BUILD=small TEST=<test>`` runs it. The first two rows were taken
+again on this tree with the same figures, and the last one on the walk
+slots before a read offered to memory was held until taken. The large
+build was not run.
 A write-back test that stops at the progress assertion prints no figures,
 because a stopped run ends before the checker's final report, so the last
 row was counted from the trace. Most walks in these runs are short ones that
