@@ -638,6 +638,45 @@ with the channel, and the memory B alone takes about 45 of them.
 On the small build an entry is freed 118.7 cycles after its reservation on
 average, but that stream is bound by the channel, not by the 24 entries.
 
+The metadata engine checker prints, at the end of every top-level run that
+walked or wrote back metadata, the number of walks and of write-back chains
+with their mean time in cycles. A walk is timed from its start in a slot to
+its end, so a walk that became stale and ended early counts with its short
+time. A chain is timed from the cycle its victim enters the eviction buffer
+to its end. Give ``+mde_trace`` to the testbench binary to print every walk
+and chain as it starts and ends, with a status line every 10,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Run, small build
+     - Walks, mean cycles
+     - Chains, mean cycles
+   * - ``perf_ctr_distinct`` (passed, 259,128 cycles)
+     - 298, 433.4
+     - 60, 1,747.3
+   * - ``meta_walk_chain_pristine_node`` (failed at cycle 654,119, its block
+       not written back under pressure, which is a known failure)
+     - 7,803, 301.6
+     - 152, 4,273.9
+   * - ``walk_vs_sibling_eviction`` with ``+mde_trace``, counted from the
+       trace up to the progress assertion near cycle 133,500
+     - 1,448, 303.6 (44 that installed lines, 9,526.8)
+     - 22, 5,041.8
+
+These figures come from the small build's testbench run on its own with
+``dv/tb/run_test.sh`` and ``KNOWN_FAILURE_CYCLE_CAP=0``, the way ``make
+test-one BUILD=small TEST=<test>`` runs it. The first two rows were taken
+again on this tree with the same figures, and the last one on the walk
+slots before a read offered to memory was held until taken. The large
+build was not run.
+A write-back test that stops at the progress assertion prints no figures,
+because a stopped run ends before the checker's final report, so the last
+row was counted from the trace. Most walks in these runs are short ones that
+became stale while the chain ran, and the chains are long because every
+chain level waits for its tag-key derivation.
+
 Leakage
 =======
 

@@ -166,10 +166,7 @@ module cie_mde
   mdc_read_answer_t                          mdc_read_answer;
   logic                                      mdc_fill_valid;
   logic                                      mdc_fill_ready;
-  // Fills never keep a dirty victim, so none is refused.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                      mdc_fill_refused;
-  /* verilator lint_on UNUSEDSIGNAL */
   mdc_fill_t                                 mdc_fill;
   logic                                      mdc_invalidate;
   logic                                      tag_fill_valid;
@@ -274,6 +271,11 @@ module cie_mde
   meta_write_t                               meta_write;
   logic                                      meta_write_ready;
   logic                                      meta_write_hold;
+  logic                                      walk_fetch_first;
+  logic                                      meta_fetch_port_ready;
+  logic                                      tag_fetch_offered_q;
+  logic                                      mem_read_waiting;
+  logic                                      walk_fetch_offered_q;
   logic                                      walk_tag_valid;
   meta_tag_req_t                             walk_tag_req;
   logic                                      chain_tag_valid;
@@ -841,6 +843,7 @@ module cie_mde
       .fill_valid_o      (mdc_fill_valid),
       .fill_o            (mdc_fill),
       .fill_ready_i      (mdc_fill_ready),
+      .fill_refused_i    (mdc_fill_refused),
       .evb_probe_slot_o  (evb_probe_slot),
       .evb_hit_i         (evb_hit),
       .evb_entry_i       (evb_entry),
@@ -856,7 +859,7 @@ module cie_mde
       .chain_idle_i      (chain_idle),
       .fetch_valid_o     (walk_fetch_valid),
       .fetch_o           (walk_fetch),
-      .fetch_ready_i     (meta_fetch_ready && !chain_fetch_valid),
+      .fetch_ready_i     (meta_fetch_ready && walk_fetch_first),
       .rbeat_valid_i     (mem_mde_rbeat_valid_i),
       .rbeat_i           (mem_mde_rbeat_i),
       .write_addr_i      (meta_write.line_addr),
@@ -932,12 +935,12 @@ module cie_mde
       .root_tag_o        (root_tag),
       .fetch_valid_o     (chain_fetch_valid),
       .fetch_o           (chain_fetch),
-      .fetch_ready_i     (meta_fetch_ready),
+      .fetch_ready_i     (meta_fetch_ready && !walk_fetch_first),
       .rbeat_valid_i     (mem_mde_rbeat_valid_i),
       .rbeat_i           (mem_mde_rbeat_i),
       .write_valid_o     (meta_write_valid),
       .write_o           (meta_write),
-      .write_ready_i     (meta_write_ready && !meta_write_hold),
+      .write_ready_i     (meta_write_ready && !meta_write_hold && !mem_read_waiting),
       .bresp_valid_i     (mem_mde_bresp_valid_i),
       .bresp_i           (mem_mde_bresp_i),
       .tag_req_valid_o   (chain_tag_valid),
@@ -955,9 +958,19 @@ module cie_mde
       .quiet_o           (evb_quiet)
   );
 
-  // parent fetches and tags ahead of the walk's
+  // Parent fetches and tags go ahead of the walks', except that a walk fetch
+  // already offered to memory stays there until it is taken.
+  assign walk_fetch_first = walk_fetch_offered_q || !chain_fetch_valid;
   assign meta_fetch_valid = chain_fetch_valid || walk_fetch_valid;
-  assign meta_fetch = chain_fetch_valid ? chain_fetch : walk_fetch;
+  assign meta_fetch = walk_fetch_first ? walk_fetch : chain_fetch;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_fetch_offered_q <= 1'b0;
+    end else begin
+      walk_fetch_offered_q <= walk_fetch_valid && walk_fetch_first && !meta_fetch_ready;
+    end
+  end
   assign mde_tag_req_valid_o = chain_tag_valid || walk_tag_valid;
   assign mde_tag_req_o = chain_tag_valid ? chain_tag_req : walk_tag_req;
 
@@ -1009,7 +1022,7 @@ module cie_mde
       .mdc_eng_tag_answer_valid_o   (tag_answer_valid),
       .mdc_eng_tag_answer_o         (tag_answer),
       .mdc_eng_tag_writeback_valid_o(tag_writeback_valid),
-      .eng_mdc_tag_writeback_ready_i(tag_writeback_ready),
+      .eng_mdc_tag_writeback_ready_i(tag_writeback_ready && !mem_read_waiting),
       .mdc_eng_tag_writeback_o      (tag_writeback),
       .eng_mdc_tag_ack_valid_i      (tag_ack_valid),
       .eng_mdc_tag_ack_entry_i      (tag_ack_entry),
@@ -1031,7 +1044,7 @@ module cie_mde
       .mde_mdc_tag_fill_valid_o(tag_fill_valid),
       .mdc_mde_tag_fill_ready_i(tag_fill_ready),
       .mde_mdc_tag_fill_o(tag_fill),
-      .mdc_mde_tag_writeback_valid_i(tag_writeback_valid),
+      .mdc_mde_tag_writeback_valid_i(tag_writeback_valid && !mem_read_waiting),
       .mde_mdc_tag_writeback_ready_o(tag_writeback_ready),
       .mdc_mde_tag_writeback_i(tag_writeback),
       .mde_mdc_tag_ack_valid_o(tag_ack_valid),
@@ -1049,16 +1062,30 @@ module cie_mde
       .quiet_o(mem_quiet),
       .count_tag_fetch_o(count_tag_fetch),
       .count_meta_write_o(count_meta_write),
-      .meta_fetch_valid_i(meta_fetch_valid),
+      .meta_fetch_valid_i(meta_fetch_valid && !tag_fetch_offered_q),
       .meta_fetch_i(meta_fetch),
-      .meta_fetch_ready_o(meta_fetch_ready),
-      .meta_write_valid_i(meta_write_valid && !meta_write_hold),
+      .meta_fetch_ready_o(meta_fetch_port_ready),
+      .meta_write_valid_i(meta_write_valid && !meta_write_hold && !mem_read_waiting),
       .meta_write_i(meta_write),
       .meta_write_ready_o(meta_write_ready),
       .count_meta_fetch_o(count_meta_fetch),
       .mde_fault_valid_o(mem_fault_valid),
       .mde_fault_o(mem_fault)
   );
+
+  // A read request offered to memory must stay until it is taken, so no
+  // write-back address is taken in behind it, and a metadata fetch does not
+  // replace a tag line fetch already offered.
+  assign mem_read_waiting = mde_mem_req_valid_o && !mde_mem_req_o.write && !mem_mde_req_ready_i;
+  assign meta_fetch_ready = meta_fetch_port_ready && !tag_fetch_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_fetch_offered_q <= 1'b0;
+    end else begin
+      tag_fetch_offered_q <= mem_read_waiting && mde_mem_req_o.id[MEM_ID_W-1-:2] == MEM_CLASS_TAG;
+    end
+  end
 
   // miss counters
   assign mde_count_o = '{
