@@ -57,10 +57,10 @@ Ports
      - data 1 cycle after the read; ``ready`` is low when an update or eviction read needs a requested slice at another line
      - returns the requested slices and whether the line still held the key
    * - Fill
-     - visible to lookups 3 cycles after acceptance when a free or clean way exists, later behind a dirty victim
+     - visible to lookups 2 cycles after acceptance when a free or clean way exists, later behind a dirty victim
      - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped
    * - Eviction
-     - valid 4 cycles after the victim choice, held until taken
+     - valid 3 cycles after the victim choice, held until taken
      - key and 64 bytes of a dirty victim; the fill installs in the cycle after the handoff
    * - Invalidate
      - one cycle
@@ -72,7 +72,7 @@ Ports
 Ordering rules
 --------------
 
-An update reads its slices in its first cycle and writes them in the second. An increment is added in place in the two-slice window of its field, under a mask, so the RAM data goes through no shifter on its way back to the RAM. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim is chosen in one cycle and checked in the next (RULE_EVICT_STALL). The choice reads only registered state and skips held lines and lines with an update in its write stage. The check sends the fill back to choose again when the chosen line has taken a hold or an update write in the choice cycle. From the check cycle until the line has left, a lookup of it answers ``BUSY`` and an update of it answers ``GONE`` (RULE_SEALED_CHECK). The extra cycle keeps the engine's update and lookup requests off the victim registers. Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
+An update reads its slices in its first cycle and writes them in the second. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
 
 Tag-line array
 ==============
@@ -160,8 +160,6 @@ The chain of a victim probes its parent, then each level above, in the cache and
 
 Parent fetches and tag requests of the chain go ahead of those of the walk. Slot updates of the chain go ahead of increments on the update port.
 
-A chain takes the tree generation when it reserves its entries, and its entries and tag ops carry it. Once a tree initialization has moved the generation on, the chain stops at once and frees its open entries, unless a parent fetch is in flight, whose beats it first takes in. Its answers, slot updates, root writes and write-back errors are then dropped, a walk's probe no longer finds its entries, and its sealed entries are not written. No chain reserves entries while an initialization runs.
-
 Key requests
 ------------
 
@@ -201,7 +199,7 @@ A tag write from the tracker goes into the tag-line array without a fetch. A dir
 Tree initialization
 -------------------
 
-A TREE_CMD write or a zeroize of the tree key slot starts an initialization when none runs. Waiting and new lookups are answered ``CTR_UNAVAILABLE``, and increments RETRY. The engine waits until ``trk_mde_ctr_held_i`` is low, no tag write is offered, the walk, the chain and the commit are idle, no fetch or write-back is outstanding and the chain's tag op, if one is out, has its answer. It then pulses ``mde_tree_init_o`` for one cycle and clears both arrays without a write-back, asks the randomness unit for a 96-bit epoch, and on its arrival clears the root and the failed state and sets the tree ready. After reset the tree is not ready until the first initialization.
+A TREE_CMD write or a zeroize of the tree key slot starts an initialization when none runs. Waiting and new lookups are answered ``CTR_UNAVAILABLE``, and increments RETRY. The engine waits until ``trk_mde_ctr_held_i`` is low, no tag write is offered, the walk, the chain and the commit are idle and no fetch or write-back is outstanding. It then pulses ``mde_tree_init_o`` for one cycle and clears both arrays without a write-back, asks the randomness unit for a 96-bit epoch, and on its arrival clears the root and the failed state and sets the tree ready. After reset the tree is not ready until the first initialization.
 
 Faults and counters
 -------------------

@@ -1288,7 +1288,6 @@ module cie_mdc_tb;
     meta_key_t newcomer = make_key(MDC_NODE, 5, 9);
     int unsigned gone_before;
     int unsigned done_before;
-    bit refused;
     begin_test("evict_stall");
     evict_ready_percent = 100;
     for (int w = 0; w < 4; w++) begin
@@ -1309,20 +1308,13 @@ module cie_mdc_tb;
     check(count_done - done_before == 50, "increments lost while the fill waited");
     check(fill_busy || fill_pending, "fill finished although its victim took a write every cycle");
 
-    // every third cycle: the victim leaves between two writes and later ones
-    // are GONE; a write refused in the eviction read or install cycle is
-    // offered again in the next one
+    // every other cycle: the victim leaves between two writes and later ones are GONE
     gone_before = count_gone;
-    refused = 1'b0;
     for (int i = 0; i < 60; i++) begin
-      if ((i % 3 == 0 || refused) && model.exists(keys[0]) && model[keys[0]].handle_known) begin
+      if (i % 3 == 0 && model.exists(keys[0]) && model[keys[0]].handle_known) begin
         update_line(keys[0], FIELD_INCREMENT, MINOR_BASE + MINOR_W * 20, MINOR_W, '0);
-        tick();
-        refused = !update_ready;
-      end else begin
-        tick();
-        refused = 1'b0;
       end
+      tick();
     end
     settle();
     check(count_gone > gone_before, "no increment was refused after the victim left");

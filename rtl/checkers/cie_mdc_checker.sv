@@ -155,19 +155,9 @@ module cie_mdc_checker
   // no eviction of a held line or of a line with a slice write in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_state_q == FILL_CHOOSE && victim_found |-> !line_held_q[chosen_line]
-      && !(update_write && write_line_q == chosen_line))
+      && !(update_write && write_line_q == chosen_line)
+      && !(update_accept && update_match && eng_mdc_update_i.line == chosen_line))
   else $error("victim is held or has a slice write in flight");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_state_q == FILL_CHECK && !eng_mdc_invalidate_i && (line_held_q[victim_line]
-      || (update_write && write_line_q == victim_line))
-      |=> fill_state_q == FILL_CHOOSE)
-  else $error("victim taken while held or with a slice write in flight");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_state_q == FILL_CHECK && update_accept && eng_mdc_update_i.line == victim_line
-      |-> !update_match)
-  else $error("update matched the chosen victim in its check cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_state_q == FILL_EVICT_READ |-> line_valid_q[victim_line] && line_dirty_q[victim_line])

@@ -43,7 +43,6 @@ module cie_mdc_lines
 );
 
   typedef logic [MDC_WAYS-1:0] way_vec_t;
-  typedef logic [2*SLICE_W-1:0] window_t;
 
   function automatic meta_tag_t key_tag(meta_key_t key);
     return {key.kind, key.index[META_INDEX_W-1:MDC_SET_W]};
@@ -88,15 +87,12 @@ module cie_mdc_lines
   fill_state_e                        fill_state_d;
   mdc_fill_t                          fill_q;
   mdc_way_t                           victim_way_q;
-  logic                               victim_dirty_q;
-  logic                               victim_taken;
   mdc_way_t                           victim_rr_q;
   mdc_set_t                           fill_set;
   mdc_line_t                          victim_line;
   logic                               fill_accept;
   logic                               fill_waiting;
   logic                               leaving;
-  logic                               claimed;
   logic                               install;
   // only the bound checker reads the fill's key match
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,12 +157,12 @@ module cie_mdc_lines
   logic                               major_ok;
   field_t                             write_mask_q;
   mdc_line_t                          write_fill_line_q;
-  window_t                            window;
-  window_t                            window_mask;
-  window_t                            window_value;
-  window_t                            window_ones;
-  window_t                            window_new;
+  logic               [2*SLICE_W-1:0] window;
+  logic               [2*SLICE_W-1:0] window_mask;
+  logic               [2*SLICE_W-1:0] window_new;
   field_t                             field_old;
+  field_t                             field_new;
+  field_t                             field_ones;
   logic                               field_overflow;
   logic                               update_write;
   logic                               answer_valid_q;
@@ -195,8 +191,8 @@ module cie_mdc_lines
   // fill state
   assign fill_set = fill_q.key.index[MDC_SET_W-1:0];
   assign victim_line = {fill_set, victim_way_q};
-  assign fill_waiting = fill_state_q inside {FILL_CHOOSE, FILL_CHECK, FILL_EVICT_READ,
-                                             FILL_EVICT_CAPTURE, FILL_HANDOFF};
+  assign fill_waiting = fill_state_q inside {FILL_CHOOSE, FILL_EVICT_READ, FILL_EVICT_CAPTURE,
+                                             FILL_HANDOFF};
   assign leaving = fill_state_q inside {FILL_EVICT_READ, FILL_EVICT_CAPTURE, FILL_HANDOFF,
                                         FILL_WRITE};
   assign install = fill_state_q == FILL_WRITE && !eng_mdc_invalidate_i;
@@ -204,12 +200,6 @@ module cie_mdc_lines
   assign fill_accept = eng_mdc_fill_valid_i && mdc_eng_fill_ready_o;
   assign fill_refuse = fill_state_q == FILL_CHOOSE && victim_found && victim_dirty && fill_q.keep_dirty;
   assign mdc_eng_fill_refused_o = fill_refuse;
-
-  // The chosen line is checked against a hold or slice write taken in the
-  // choice cycle. From the check cycle on, lookups of it answer busy and
-  // updates find it gone.
-  assign claimed = leaving || fill_state_q == FILL_CHECK;
-  assign victim_taken = !line_held_q[victim_line] && !(write_ok_q && write_line_q == victim_line);
   assign mdc_eng_fill_ready_o = ready_q && fill_state_q == FILL_IDLE;
   assign evict_take = evict_valid_q && eng_mdc_evict_ready_i;
 
@@ -228,7 +218,7 @@ module cie_mdc_lines
   assign lookup_bypass = fill_state_q == FILL_WRITE && eng_mdc_lookup_i.key == fill_q.key;
   assign lookup_line = lookup_bypass ? victim_line : {lookup_set, way_encode(lookup_match)};
   assign lookup_busy = (fill_waiting && eng_mdc_lookup_i.key == fill_q.key)
-      || (|lookup_match && claimed && lookup_line == victim_line);
+      || (|lookup_match && leaving && lookup_line == victim_line);
 
   always_comb begin
     lookup_answer.line = lookup_line;
@@ -283,7 +273,7 @@ module cie_mdc_lines
       && line_tag_q[eng_mdc_update_i.line] == key_tag(
       eng_mdc_update_i.key
   ) && eng_mdc_update_i.line[MDC_LINE_W-1:MDC_WAY_W] == eng_mdc_update_i.key.index[MDC_SET_W-1:0] &&
-      !(claimed && eng_mdc_update_i.line == victim_line) && !eng_mdc_invalidate_i;
+      !(leaving && eng_mdc_update_i.line == victim_line) && !eng_mdc_invalidate_i;
 
   // A checked increment also reads the major in slice 0.
   always_comb begin
@@ -368,30 +358,27 @@ module cie_mdc_lines
     end
   end
 
-  // The field is incremented in place in its two-slice window, so the RAM data
-  // never passes a barrel shifter on its way back to the RAM. A bit of the
-  // field toggles when every window bit below it is one, counting the bits
-  // outside the field as ones, which is a prefix AND in seven doubling steps.
-  // The masks and the written value come from the write stage registers and
-  // settle while the RAM is read.
+  // Bit i of field_ones is set when bits i to 0 of the old field are all
+  // ones. It is built in six doubling steps so the increment stays shallow.
   always_comb begin
-    window_mask  = {{SLICE_W{1'b0}}, write_mask_q} << write_shift_q;
-    window_value = {{SLICE_W{1'b0}}, write_value_q & write_mask_q} << write_shift_q;
+    field_ones = field_old;
+    for (int unsigned step = 1; step < FIELD_W; step = step * 2) begin
+      field_ones = field_ones & ((field_ones << step) | ((field_t'(1) << step) - 1'b1));
+    end
   end
 
+  // merge the field into its slices
   always_comb begin
     window = {slice_data[write_hi_q[SLICE_IDX_W-1:0]], slice_data[write_lo_q[SLICE_IDX_W-1:0]]};
-    window_ones = window | ~window_mask;
-    for (int unsigned step = 1; step < 2 * SLICE_W; step = step * 2) begin
-      window_ones = window_ones & ((window_ones << step) | ((window_t'(1) << step) - 1'b1));
-    end
     field_old = FIELD_W'(window >> write_shift_q) & write_mask_q;
-    field_overflow = write_op_q == FIELD_INCREMENT && (window & window_mask) == window_mask;
+    field_overflow = write_op_q == FIELD_INCREMENT && field_old == write_mask_q;
     if (write_op_q == FIELD_INCREMENT) begin
-      window_new = window ^ ({window_ones[2*SLICE_W-2:0], 1'b1} & window_mask);
+      field_new = (field_old ^ {field_ones[FIELD_W-2:0], 1'b1}) & write_mask_q;
     end else begin
-      window_new = (window & ~window_mask) | window_value;
+      field_new = write_value_q & write_mask_q;
     end
+    window_mask = {{SLICE_W{1'b0}}, write_mask_q} << write_shift_q;
+    window_new  = (window & ~window_mask) | ({{SLICE_W{1'b0}}, field_new} << write_shift_q);
   end
 
   assign major_ok = !write_check_q || slice_data[0] == write_value_q;
@@ -483,17 +470,17 @@ module cie_mdc_lines
   end
 
   // Victim choice: a free way, then a clean one, then a dirty one. A way is
-  // skipped while held or while a slice write to it is in its second stage.
-  // The choice reads registered state only, to keep the engine's update and
-  // lookup requests off the victim registers. An update or hold lookup that
-  // reaches the chosen line in the choice cycle sends the fill back to choose
-  // again in the check cycle after it.
+  // skipped while held, while a slice write to it is in either stage, and
+  // while a lookup holds it. An update in its first stage blocks its way even
+  // if it will find the line gone, to keep the key check off this path.
   always_comb begin
     for (int unsigned w = 0; w < MDC_WAYS; w++) begin
       fill_key_match[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && line_tag_q[{fill_set, mdc_way_t'(w)}] == key_tag(fill_q.key);
       way_busy[w] = line_held_q[{fill_set, mdc_way_t'(w)}]
-          || (write_ok_q && write_line_q == {fill_set, mdc_way_t'(w)});
+          || (update_accept && eng_mdc_update_i.line == {fill_set, mdc_way_t'(w)})
+          || (write_ok_q && write_line_q == {fill_set, mdc_way_t'(w)})
+          || (lookup_hold && lookup_line == {fill_set, mdc_way_t'(w)});
       way_free[w] = !line_valid_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
       way_clean[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && !line_dirty_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
@@ -531,14 +518,7 @@ module cie_mdc_lines
         if (fill_refuse) begin
           fill_state_d = FILL_IDLE;
         end else if (victim_found) begin
-          fill_state_d = FILL_CHECK;
-        end
-      end
-      FILL_CHECK: begin
-        if (!victim_taken) begin
-          fill_state_d = FILL_CHOOSE;
-        end else begin
-          fill_state_d = victim_dirty_q ? FILL_EVICT_READ : FILL_WRITE;
+          fill_state_d = victim_dirty ? FILL_EVICT_READ : FILL_WRITE;
         end
       end
       FILL_EVICT_READ: fill_state_d = FILL_EVICT_CAPTURE;
@@ -555,10 +535,9 @@ module cie_mdc_lines
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_state_q <= FILL_IDLE;
-      victim_way_q <= '0;
-      victim_rr_q <= '0;
-      victim_dirty_q <= 1'b0;
+      fill_state_q  <= FILL_IDLE;
+      victim_way_q  <= '0;
+      victim_rr_q   <= '0;
       evict_valid_q <= 1'b0;
     end else if (eng_mdc_invalidate_i) begin
       fill_state_q  <= FILL_IDLE;
@@ -567,8 +546,7 @@ module cie_mdc_lines
       fill_state_q <= fill_state_d;
       if (fill_state_q == FILL_CHOOSE && victim_found && !fill_refuse) begin
         victim_way_q <= victim_way;
-        victim_dirty_q <= victim_dirty;
-        victim_rr_q <= victim_rr_q + 1'b1;
+        victim_rr_q  <= victim_rr_q + 1'b1;
       end
       if (fill_state_q == FILL_EVICT_CAPTURE) begin
         evict_valid_q <= 1'b1;
