@@ -136,6 +136,10 @@ module cie_pkc_checker
       && (free_vec[victim_entry] || evict_vec[victim_entry]))
   else $error("allocation without an unpinned victim");
 
+  // the victim search's own pins never miss a pin the entry holds
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_s2 |-> !entry_pinned[victim_entry])
+  else $error("allocation of a pinned entry");
+
   // requests hold until taken
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pkc_ks_derive_valid_o && !ks_pkc_derive_ready_i |=> pkc_ks_derive_valid_o

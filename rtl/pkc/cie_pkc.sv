@@ -168,6 +168,8 @@ module cie_pkc
   pkc_tag_t     [  ENTRIES-1:0] entry_tag_q;
   pin_count_t                   entry_pins_q         [    ENTRIES];
   entry_vec_t                   entry_pinned;
+  pin_count_t                   entry_pins_next      [    ENTRIES];
+  entry_vec_t                   victim_pinned_q;
   entry_vec_t                   entry_kill;
 
   // key state per slot, padded to every slot number
@@ -513,8 +515,8 @@ module cie_pkc
   // churn never evicts the upper tree keys. Each share has its own hand, and
   // both victims are found side by side so that the share is chosen last.
   always_comb begin
-    free_vec = ~entry_valid_q & ~entry_pinned;
-    evict_vec = entry_valid_q & entry_ready_q & ~entry_pinned;
+    free_vec = ~entry_valid_q & ~victim_pinned_q;
+    evict_vec = entry_valid_q & entry_ready_q & ~victim_pinned_q;
     cold_vec = evict_vec & ~entry_used_q;
     shared_victim = share_victim(free_vec & ~reserved_vec, cold_vec & ~reserved_vec,
                                  evict_vec & ~reserved_vec, hand_q);
@@ -666,6 +668,34 @@ module cie_pkc
     end
   end
 
+  // pin counts after this cycle's takes and returns
+  always_comb begin
+    for (int unsigned e = 0; e < ENTRIES; e++) begin
+      entry_pins_next[e] = entry_pins_q[e]
+          + pin_count_t'(attach_pin_valid_q && attach_pin_entry_q == pkc_idx_t'(e))
+          - pin_count_t'(pick_unpin_valid_q && pick_unpin_entry_q == pkc_idx_t'(e))
+          - pin_count_t'(trk_pkc_release_valid_i && trk_pkc_release_entry_i == pkc_idx_t'(e))
+          - pin_count_t'(tag_release_valid_q && tag_release_entry_q == pkc_idx_t'(e))
+          - pin_count_t'(late_unpin_valid_q && late_unpin_entry_q == pkc_idx_t'(e));
+    end
+  end
+
+  // Keep the pins of the victim search in flops of their own, so that the
+  // search starts from registers. They also hold the pin that this cycle's hit
+  // or join takes, and a hit answered no_key counts as pinned for one cycle,
+  // which only narrows the choice. An entry allocated in this cycle needs no
+  // pin here, because it is neither free nor installed in the next one.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_pinned_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        victim_pinned_q[e] <= entry_pins_next[e] != '0 || (attach_valid
+            && (match_s2[e] || (join_s2 && prev_entry_q == pkc_idx_t'(e))));
+      end
+    end
+  end
+
   // entry flags, pins and tags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -679,12 +709,7 @@ module cie_pkc
       end
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        entry_pins_q[e] <= entry_pins_q[e]
-            + pin_count_t'(attach_pin_valid_q && attach_pin_entry_q == pkc_idx_t'(e))
-            - pin_count_t'(pick_unpin_valid_q && pick_unpin_entry_q == pkc_idx_t'(e))
-            - pin_count_t'(trk_pkc_release_valid_i && trk_pkc_release_entry_i == pkc_idx_t'(e))
-            - pin_count_t'(tag_release_valid_q && tag_release_entry_q == pkc_idx_t'(e))
-            - pin_count_t'(late_unpin_valid_q && late_unpin_entry_q == pkc_idx_t'(e));
+        entry_pins_q[e] <= entry_pins_next[e];
 
         if (alloc_s2 && victim_entry == pkc_idx_t'(e)) begin
           entry_valid_q[e] <= 1'b1;
