@@ -169,7 +169,7 @@ Only data pins are timed, because the reset tree is not buffered before placemen
 Register stages for timing
 ==========================
 
-Two paths that failed in earlier runs were cut with a register stage in the RTL. The clock was not changed.
+The paths below failed in earlier runs and were cut with a register stage in the RTL. The clock was not changed.
 
 .. list-table::
    :header-rows: 1
@@ -186,6 +186,22 @@ Two paths that failed in earlier runs were cut with a register stage in the RTL.
      - late NO_KEY answers and tagger releases into the pin counters of every entry
      - valid and entry of both pin returns (``late_unpin_*_q``, ``tag_release_*_q``)
      - A returned pin keeps its entry from replacement one cycle longer. Pins taken by a lookup and returned by an error answer were already registered.
+   * - Page-key cache (``cie_pkc_queue``)
+     - derivation candidate read from the queues into the request register, the entry flags and the sequence number
+     - the candidate as an entry number and as a one-hot vector (``pick_entry_q``, ``pick_onehot_q``), through which the entry's tag and flags are read
+     - A derivation is loaded a cycle after its candidate is read, so each job starts one cycle later. ``make test-pkc`` measured the longest gap from one result to the next request at 32 and 35 cycles (large and small build), against the allowance of 64 in the key-wait bound.
+   * - Page-key cache (``cie_pkc``)
+     - pins taken by the previous lookup into the victim search and from there into the tags, flags and hands of every entry
+     - a copy of the pin state for the victim search (``victim_pinned_q``), loaded from the next pin counts and from the hit or join of the lookup in its second stage
+     - None, except that a hit answered NO_KEY keeps its entry out of the victim search for one cycle.
+   * - Register file (``cie_counters``)
+     - counter events of the tracker, the metadata engine and the page-key cache into the 32-bit adders
+     - the increments of every counter (``step_q``)
+     - Every count moves one cycle after its event.
+   * - Key store (``cie_keystore_shares``)
+     - LOAD slot through the live bits of every entry into the wipe pick, the dirty bits and the share RAM address
+     - the stale entries (``stale_q``), from which the wipe is picked as a one-hot vector
+     - A withdrawn entry is wiped one cycle later. An entry that turns live in the cycle of its wipe is zeroed long before its activation result is written.
 
 Checks
 ======
@@ -223,8 +239,86 @@ The integrated tree, with the GHASH unit, the metadata cache and the metadata en
    * - the same tree with the counter-mode bandwidth and metadata-engine fairness changes not yet in
      - large
      - finished in 178 min (150 min in Yosys): 251,528 µm² of standard cells and 169 macros (25,973 µm²), the masked derivation unit and its DRBG 1.8%, worst slack −1,986.4 ps after synthesis and −1,945.6 ps after repair with more than 5,000 failing endpoints
+   * - ``3a93de0``, before the register stages of the derivation pick, the victim search, the counters and the key store's wipe
+     - small
+     - finished in 46 min (synthesis 2,091 s, timing 145 s, repair and timing 502 s): 120,246 µm² of standard cells and 71 macros (11,701 µm²), the masked derivation unit and its DRBG 2.4%, worst slack −1,829.5 ps after synthesis with 503 failing endpoints and −448.2 ps after repair with 122
+   * - ``3a93de0``
+     - large
+     - started with the small build and still in ABC mapping after 110 minutes, when these figures were written
 
-On the small build the worst paths start at the metadata engine's tree-initialization state and end at the page-key cache's issue-bank read address (−519.1 ps), the tracker's side-lane minor (−349.1 ps) and the metadata cache's victim pointer (−313.2 ps), and run from the re-encryption job's state into the tracker entries' control (−313.0 ps). They are not fixed yet. The large build fails on the same groups by more, because its 512-bit lanes and 64 tracker entries deepen every mux, and adds paths from the last AES stage's side-lane tag into the tracker entries' control (−1,945.6 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps) and from the memory port's B ID into the tracker entries (−829.5 ps). The page-key cache's derivation pick fails at 3,554 endpoints (−624.4 ps).
+On ``3a93de0`` the small build fails after the repair on four groups: from the metadata engine's tree state (``u_tree.drop_q``) into the page-key cache's issue-bank read address (−448.2 ps, 24 endpoints), from the metadata engine's wait state into the metadata cache's victim way (−293.5 ps, 7), inside the tracker's entry control (−283.5 ps, 34) and from the metadata engine's tree state into the tracker's XTS side-lane counter (−264.9 ps, 57). Before the repair the tracker's write queue failed by −1,829.5 ps, from its count into its slots, and the repair's resizing closed it. No failing path starts in the page-key cache, the key store or the register file.
+
+The area per unit of that run is below. The metadata engine row is given without the metadata cache.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Standard cells (µm²)
+     - Share
+     - Macros
+   * - AES pipeline
+     - 40,301.6
+     - 33.5%
+     - 0
+   * - transaction tracker
+     - 26,095.3
+     - 21.7%
+     - 13
+   * - metadata engine
+     - 17,746.3
+     - 14.8%
+     - 0
+   * - page-key cache
+     - 12,543.5
+     - 10.4%
+     - 18
+   * - metadata cache
+     - 8,166.1
+     - 6.8%
+     - 16
+   * - GHASH unit
+     - 5,097.0
+     - 4.2%
+     - 0
+   * - masked derivation unit
+     - 2,453.2
+     - 2.0%
+     - 0
+   * - register file
+     - 2,083.2
+     - 1.7%
+     - 0
+   * - AXI front end
+     - 1,890.5
+     - 1.6%
+     - 0
+   * - key store
+     - 1,729.3
+     - 1.4%
+     - 24
+   * - memory port
+     - 889.3
+     - 0.7%
+     - 0
+   * - randomness unit (of which the DRBG 391.6)
+     - 724.2
+     - 0.6%
+     - 0
+   * - region lookup
+     - 407.4
+     - 0.3%
+     - 0
+   * - AES side-lane arbiter
+     - 117.0
+     - 0.1%
+     - 0
+   * - top level and reset synchronizer
+     - 2.5
+     - 0.0%
+     - 0
+
+On the earlier small tree (165,883 µm²) the worst paths start at the metadata engine's tree-initialization state and end at the page-key cache's issue-bank read address (−519.1 ps), the tracker's side-lane minor (−349.1 ps) and the metadata cache's victim pointer (−313.2 ps), and run from the re-encryption job's state into the tracker entries' control (−313.0 ps). They are not fixed yet. The large build fails on the same groups by more, because its 512-bit lanes and 64 tracker entries deepen every mux, and adds paths from the last AES stage's side-lane tag into the tracker entries' control (−1,945.6 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps) and from the memory port's B ID into the tracker entries (−829.5 ps). The page-key cache's derivation pick fails at 3,554 endpoints (−624.4 ps).
 
 The figures below were taken before the GHASH unit, the metadata cache and the metadata engine joined ``cie_top`` and before the register stages, with ``make synth-large`` and ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2). The large build's repair was timed from a copy of its netlist.
 
@@ -540,6 +634,40 @@ The tracker of the large build fails between registers as well, by −1,877.1 ps
 The page-key cache of the large build fails between registers at more than 5,000 endpoints (−871.1 ps), almost all of them from the entries' pin attachment into the entry tags (4,441 of the listed endpoints) and from the entry tags into the derivation pick and the replacement hand (``derive_q``, ``derive_entry_q``, ``other_hand_q``, ``seq_q``). Its worst path runs from the entry tags to the key-miss count output (−1,910.0 ps). The metadata engine of the large build fails at 275 endpoints between registers (−1,188.1 ps), from the tree-initialization state into the metadata cache's victim pointer, fill state and held lines, and the key store fails at 131 (−643.2 ps), from the LOAD slot register into the share RAMs' dirty bits.
 
 The AES pipeline, the masked derivation unit and the region lookup meet 2222 ps alone on the large build as well. Every unit of both builds was run once to the end, so no unit is missing from either table.
+
+Second pass on the large build
+------------------------------
+
+The page-key cache, the key store and the register file of the large build were timed again with ``make synth-unit`` before and after the register stages of the derivation pick, the victim search, the counters and the key store's wipe (see `Register stages for timing`_). The runs were made one or two at a time on the shared machine. Slack is given after repair, between registers and macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and path group
+     - Before
+     - After
+   * - page-key cache, worst of all paths
+     - −677.2 ps, 5,000+ endpoints (``3a93de0``)
+     - not measured, the run on ``b73f2c8`` had not finished when this was written
+   * - page-key cache, derivation pick into the request register (``derive_q``)
+     - +1,164.3 ps (``3a93de0``)
+     - not measured, same run
+   * - page-key cache, pins of the previous lookup through the victim search into the entry tags, flags, hands and queue push
+     - −677.2 ps, 5,000+ endpoints (``3a93de0``)
+     - not measured, same run
+   * - page-key cache, waiters' state through their pick into the pin return, the answer and the waiters
+     - −555.3 ps, 95 endpoints (``3a93de0``)
+     - not changed
+   * - key store, LOAD slot through the live bits into the share RAM port and dirty bits
+     - −643.2 ps, 131 endpoints (``3b6ad22``)
+     - −36.4 ps, 66 endpoints (``d13cd2f``), from the stale entries through the wipe pick back into the stale entries and into the dirty bits
+   * - register file, all paths
+     - −108.8 ps, 2 endpoints, with the tracker's write event into the counters at −2.1 ps (``0a879d2``)
+     - −109.1 ps, 1 endpoint (``d13cd2f``), the same port-to-port path from the randomness unit's status to the alarm clear, and no counter path failing
+
+The derivation pick already met 2222 ps on ``3a93de0``, where it is loaded from registered entry state. The −624.4 ps at 3,554 endpoints of the last whole large build was measured on an older tree. The before figures of the derivation pick and the waiters were read with OpenSTA from the synthesized netlist of the ``3a93de0`` run, because the report lists only the 5,000 worst endpoints. The register file's counters met 2222 ps between registers before the change as well (+1,072.2 ps), and the register stage removes the one port path into them.
+
+Two other forms of the key store's wipe were timed after ``d13cd2f`` and are not used. A one-hot wipe pick found by a first-set-bit scan over the stale entries, in place of the encoder and decoder, made it worse (−422.4 ps at 271 endpoints), because the scan was mapped as a chain. Registering the stale entries without the wipe of the same cycle and masking them with the dirty bits instead put the dirty bits back at the start of the pick (−196.2 ps at 131 endpoints). A one-hot pick of the page-key cache's waiters, written the same way, was left out as well. With it Yosys's FSM pass took the waiters' last-answer register (``last_idx_q``) as a state machine of 68 states and was still extracting it after 24 minutes, when the run was stopped.
 
 Metadata cache area
 -------------------
