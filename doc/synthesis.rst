@@ -665,7 +665,7 @@ The page-key cache, the key store and the register file of the large build were 
      - −108.8 ps, 2 endpoints, with the tracker's write event into the counters at −2.1 ps (``0a879d2``)
      - −109.1 ps, 1 endpoint (``d13cd2f``), the same port-to-port path from the randomness unit's status to the alarm clear, and no counter path failing
 
-The page-key cache still fails after this second pass, and its limiting path runs from the clock hand of the shared entries (``hand_q``) through the search for the next cold entry and the choice of the victim into the queue push and the tags of every entry. The derivation pick already met 2222 ps on ``3a93de0``, where it is loaded from registered entry state. The −624.4 ps at 3,554 endpoints of the last whole large build was measured on an older tree. The before figures of the derivation pick and the waiters were read with OpenSTA from the synthesized netlist of the ``3a93de0`` run, because the report lists only the 5,000 worst endpoints. The register file's counters met 2222 ps between registers before the change as well (+1,072.2 ps), and the register stage removes the one port path into them.
+The page-key cache still fails after this second pass, and its limiting path runs from the clock hand of the shared entries (``hand_q``) through the search for the next cold entry and the choice of the victim into the queue push and the tags of every entry. The derivation pick already met 2222 ps on ``3a93de0``, where it is loaded from registered entry state. The −624.4 ps at 3,554 endpoints of the last whole large build was measured on an older tree. The derivation pick figures and the waiters' before figure were read with OpenSTA from the synthesized netlists of the two runs, because the report lists only the 5,000 worst endpoints. The after run was made on ``d13cd2f`` with the victim search's change as a local change, which was then committed unchanged as ``b73f2c8``. The register file's counters met 2222 ps between registers before the change as well (+1,072.2 ps), and the register stage removes the one port path into them.
 
 Two other forms of the key store's wipe were timed after ``d13cd2f`` and are not used. A one-hot wipe pick found by a first-set-bit scan over the stale entries, in place of the encoder and decoder, made it worse (−422.4 ps at 271 endpoints), because the scan was mapped as a chain. Registering the stale entries without the wipe of the same cycle and masking them with the dirty bits instead put the dirty bits back at the start of the pick (−196.2 ps at 131 endpoints). A one-hot pick of the page-key cache's waiters, written the same way, was left out as well. With it Yosys's FSM pass took the waiters' last-answer register (``last_idx_q``) as a state machine of 68 states and was still extracting it after 24 minutes, when the run was stopped.
 
