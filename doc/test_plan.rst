@@ -638,6 +638,132 @@ with the channel, and the memory B alone takes about 45 of them.
 On the small build an entry is freed 118.7 cycles after its reservation on
 average, but that stream is bound by the channel, not by the 24 entries.
 
+The checker profiles the counter-mode writes of ``perf_ctr_bandwidth`` in the
+same way, once for the whole-line write stream and once for the writes of the
+even mix. A stream ends when the tracker has held no entry for two cycles,
+and a stream of fewer than 2,048 writes, such as the warm-up fill, is not
+printed. The write op computes the keystream and the ciphertext on the data
+lanes, and the GHASH result is the cycle in which the line's tag is complete.
+The figures below come from ``perf_ctr_bandwidth`` on the large build (seed
+titanite): before the early page-key lookup, with it, and for the mix also
+with write lookups ahead of reads. The write stream has no reads, so the
+last change leaves it as it is.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14 14
+
+   * - Step, large build
+     - Writes, before
+     - Writes, now
+     - Mix, before
+     - Mix, early key
+     - Mix, now
+   * - Inserted after the region lookup
+     - 2.0
+     - 2.0
+     - 2.0
+     - 2.0
+     - 2.0
+   * - Write data complete
+     - 2.0
+     - 2.0
+     - 2.0
+     - 2.0
+     - 2.0
+   * - Counter answer
+     - 9.0
+     - 9.2
+     - 14.6
+     - 17.1
+     - 9.6
+   * - Key answer
+     - 15.0
+     - 7.0
+     - 20.6
+     - 7.3
+     - 7.3
+   * - Increment answer
+     - 19.0
+     - 13.2
+     - 24.6
+     - 21.1
+     - 13.6
+   * - Write op picked
+     - 22.0
+     - 15.2
+     - 28.0
+     - 24.0
+     - 16.3
+   * - Ciphertext landed
+     - 31.0
+     - 24.2
+     - 37.7
+     - 33.8
+     - 25.9
+   * - Memory write requested
+     - 24.0
+     - 16.2
+     - 30.3
+     - 25.2
+     - 17.5
+   * - Last memory W beat
+     - 30.9
+     - 24.8
+     - 36.2
+     - 32.3
+     - 24.4
+   * - GHASH result
+     - 35.0
+     - 28.2
+     - 42.6
+     - 38.7
+     - 30.7
+   * - Tag sent
+     - 36.0
+     - 29.2
+     - 43.6
+     - 39.7
+     - 31.7
+   * - Memory B
+     - 80.0
+     - 74.0
+     - 87.4
+     - 83.6
+     - 75.6
+   * - Response
+     - 81.0
+     - 75.0
+     - 88.4
+     - 84.6
+     - 76.6
+   * - Entry free
+     - 82.0
+     - 76.0
+     - 89.8
+     - 85.6
+     - 77.6
+
+A write looks up its page key beside its counter, under the major that an
+earlier write answer of its page returned (see the counter-mode writes in
+``doc/interface.rst``), so its key answer no longer waits for its counter
+answer. A write op is picked in the cycle after the J0, from the page key
+read for that J0, and the write asks for memory in the cycle after its pick.
+The write is answered in the cycle after memory's B, because the decoded B
+entry passes a register before it reaches the entries, and only once the
+metadata engine has taken its tag, which happens long before the B.
+
+With the early key lookup alone, the counter answer of a write in the mix
+came 7.9 cycles later than in the write stream, because reads and writes
+share the metadata engine's lookup port. Write lookups now go ahead of read
+lookups, and a waiting read goes after four write lookups in a row. The
+write steps of the mix are now within 2.5 cycles of the write stream, but
+the mix only went from 85.0% to 85.4% of bypass. A counter-mode read
+fetches its line only once its page key is ready, and it looks up that key
+after its counter answer, so the wait at the lookup port has largely moved
+from the writes to the reads. The profile covers writes only, so the read
+side of the mix is not broken down.
+
 Leakage
 =======
 

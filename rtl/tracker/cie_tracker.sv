@@ -273,6 +273,11 @@ module cie_tracker
   logic ctr_grant_valid;
   trk_idx_t ctr_grant_idx;
   logic ctr_issue_en;
+  trk_vec_t ctr_write_cand;
+  trk_vec_t ctr_read_cand;
+  trk_vec_t ctr_req;
+  logic read_turn;
+  logic [READ_LOOKUP_TURN_W-1:0] read_wait_q;
   logic ctr_valid_q;
   ctr_lookup_t ctr_q;
   trk_vec_t incr_cand;
@@ -1105,10 +1110,34 @@ module cie_tracker
   // send counter lookups, one per cycle
   assign ctr_issue_en = !ctr_valid_q || mde_trk_lookup_ready_i;
 
+  // Give writes the lookup port ahead of reads. A waiting read goes after
+  // READ_LOOKUP_TURN write lookups in a row.
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      ctr_write_cand[i] = ctr_cand[i] && entry_ctl[i].write;
+    end
+  end
+
+  assign ctr_read_cand = ctr_cand & ~ctr_write_cand;
+  assign read_turn = (read_wait_q == READ_LOOKUP_TURN_W'(READ_LOOKUP_TURN)) && (ctr_read_cand != '0);
+  assign ctr_req = ((ctr_write_cand != '0) && !read_turn) ? ctr_write_cand : ctr_read_cand;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_wait_q <= '0;
+    end else if (ctr_issue_en && ctr_grant_valid) begin
+      if ((ctr_grant & ctr_write_cand) == '0) begin
+        read_wait_q <= '0;
+      end else if (ctr_read_cand != '0) begin
+        read_wait_q <= read_wait_q + 1'b1;
+      end
+    end
+  end
+
   cie_tracker_arbiter u_ctr_arbiter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .req_i        (ctr_cand),
+      .req_i        (ctr_req),
       .enable_i     (ctr_issue_en),
       .grant_o      (ctr_grant),
       .grant_valid_o(ctr_grant_valid)

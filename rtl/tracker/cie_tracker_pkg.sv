@@ -19,6 +19,10 @@ package cie_tracker_pkg;
 
   typedef logic [$clog2(MAJOR_GUESSES)-1:0] guess_slot_t;
 
+  // Write counter lookups in a row that may pass a waiting read
+  localparam int unsigned READ_LOOKUP_TURN = 4;
+  localparam int unsigned READ_LOOKUP_TURN_W = $clog2(READ_LOOKUP_TURN + 1);
+
   // Read runs past their first internal beat whose last R beat has not left.
   // The front end holds one line and two R beats, so at most three wait.
   localparam int unsigned RRUN_QUEUE_DEPTH = 4;

@@ -72,7 +72,7 @@ Built and tested:
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` |
-| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 86.7% and 84.3%, writes and mix below target | 98.3%, 100.0% and 100.0% | `make perf` |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 93.5% and 85.4%, mix below target | 98.3%, 100.0% and 100.0% (tree before this release's write schedule) | `make perf` (`perf_ctr_bandwidth`) |
 | Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top | 143,457 µm² including macros (Yosys total; the per-unit report was not read) | 59,725 µm², 41 macros (5,611 µm²) | `make synth` |
@@ -85,7 +85,7 @@ Built and tested:
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
 | Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
-| Counter-mode write, mean cycle after reservation at which memory's B arrives and the entry is freed, write stream and even mix | 80.0 and 82.0, 87.4 and 89.8 | channel-bound | `make test-one BUILD=large TEST=perf_ctr_bandwidth` (the tracker checker's write profile) |
+| Counter-mode write, mean cycle after reservation at which memory's B arrives and the entry is freed, write stream and even mix | 74.0 and 76.0, 75.6 and 77.6 | channel-bound | `make test-one BUILD=large TEST=perf_ctr_bandwidth` (the tracker checker's write profile) |
 | Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −2,529.0 and −1,877.1 ps, page-key cache −1,910.0 and −871.1 ps, metadata engine −1,188.1 and −1,188.1 ps, key store −643.2 and −643.2 ps, AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,474.7 and −98.8 ps, page-key cache −1,030.0 and +498.0 ps, metadata engine −483.8 and −483.8 ps, key store −293.6 and +1,218.9 ps, AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (tree before this release's tracker, page-key cache and metadata engine changes) |
 | Metadata cache of the small build, standard cells and register-file macros | | 8,111 µm² and 16 `fakeregfile_64x64` macros (3,669 µm²), from about 56,900 µm² of standard cells | `make synth-unit UNIT=mde BUILD=small` |
 | Leakage of the masked derivation unit, 50,000 fixed-vs-random-key traces, max \|t\| first order over the whole job and before the result cycle (threshold 4.5) | 14.22 and 3.18 | 15.55 and 3.57 | `make leakage` |
@@ -109,7 +109,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make test` | the reference model self-test and vector cross-check, the AES pipeline, randomness unit, masked derivation unit, GHASH unit, metadata cache, metadata engine, page-key cache, register file and tracker testbenches, and every top-level test on both builds |
 | `make perf` | the bandwidth and latency measurements above; it fails while a target is missed |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANTS="M41 M57"` runs some, `MUTANT_JOBS` sets how many run at once); `python3 dv/mutants/run.py --check` only reports where each row's line is |
-| `make test-trk` | the tracker's own testbench (23 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
+| `make test-trk` | the tracker's own testbench (25 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
 | `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
 | `make coverage` | line and branch coverage of each build per unit, and the cover points of `doc/test_plan.rst`, read from the passing top-level runs of the last `make test`; it fails when a build is under 90% for lines or branches or a cover point is missed |
 | `make synth` | synthesis and timing of both builds on ASAP7 at 2222 ps, then OpenROAD's repair_design and timing again, with area per unit and the masked-unit ratio (outside CI; on the integrated tree the small build alone takes more than an hour on a shared machine); `make synth-large` and `make synth-small` run one |
@@ -153,14 +153,15 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Not built yet: the walk slots, the pending-fetch table, chains beside walks and the tree generation. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk asks for a level's tag key when that line's first beat arrives, not when the walk starts, because the key's epoch is the line's major or version. A walk whose node fill evicted a dirty victim installs nothing more, and its lookups walk again. A LOAD into the tree key slot is refused, but walks and chains in flight through a tree initialization are not stopped by a generation. `cie_pkc.sv` has grown to about 1,250 lines with the derivation queues and is not yet split.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most at the tracker checker's progress assertion, now set to the specification's longest key wait. The stalls of walk_vs_sibling_eviction and murphi_tree_failed on the small build came from writes that could never finish: a write's lookup brought its counter block in clean, the write then waited long for its page key, later fills evicted the clean block, and the increment answered RETRY, so the tracker gave back its page key and looked up again through a new walk behind the running chain (all 13 increments between cycles 53,572 and 66,484 of walk_vs_sibling_eviction answered RETRY). A write's lookup now keeps its block from eviction until its increment, which raised the OK increments of that test (35 to 51 between cycles 45,000 and 100,000), but it still fails: on the engine's tree the small build stops between cycles 100,549 and 151,392 and the large build between 107,387 and 158,989 at the progress assertion. With the page-key cache's new derivation order alone, meta_footprint_random on the small build (seed stibnite) ran to cycle 161,206 where the previous tree stopped at 116,685. The remaining limit is one walk or chain at a time with a derivation for every level. These figures were taken with `make test-one` and `KNOWN_FAILURE_CYCLE_CAP=0` on the branches before they were merged. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). On the small build the scattered pressure of the first three does not reach the eviction they need within their rounds, tree_key_load_refused now sees its LOAD refused with PSLVERR and then stops at the testbench's 20,000-cycle response limit with five reads outstanding (cycle 183,528), meta_tree_init_during_chains stops the same way at cycle 303,826, and after a tree-slot zeroize under chains the engine logs a type 7 entry where no fault is specified.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so the model's expected data for that case, which matched neither order of the two writes, is not exercised and has not been fixed. In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it, so the new test runs last. The cause has not been found.
+- `murphi_pipe_early_increment` fails on the small build (seed magnesite) and is listed in `dv/tests/cases/known_failures.txt`. Its write during a health alarm misses in the metadata cache, the fill evicts a dirty counter block, and that block's write-back chain waits through the alarm for its tree key, as specified. No walk starts beside a chain, and a lookup that waits for a walk counts no key-wait cycles, so the write never gets its counter answer and the test stops after 5,000 cycles without progress (cycle 48,581). The metadata engine took the tracker's lookup at cycle 43,500 and did not answer it. The test passed on the tree before this release's counter-mode write schedule, whose lookups and pins leave the metadata cache in another state at that point. Which change of the schedule does that was not traced. The fix belongs in the metadata engine: a lookup that waits behind a chain waiting for its key must count key-wait cycles and fail at KEY_WAIT_LIMIT like a request that waits through its own walk.
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
-- Counter-mode bandwidth targets missed on the large build (`make perf`, `perf_ctr_bandwidth`): streaming writes reach 86.7% of bypass and the even mix 84.3%, against 90%, while reads reach 99.9% (the small build meets all three). The tracker checker now prints the mean cycle, from an entry's reservation, at which each step of a counter-mode write ends. In the write stream the counter answer comes at 9.0, the page-key answer at 15.0, the increment answer at 19.0, the write op at 22.0, the memory request at 24.0, the last W beat at 30.9, the GHASH result at 35.0, memory's B at 80.0 and the entry is free at 82.0. In the mix these steps come later, the counter answer at 14.6 and the entry free at 89.8. A third attempt looked up the page key at insert under the major last answered for the page, sent the write op the cycle after its J0 and answered the write with memory's B. It reached 94.7% for writes and 84.9% for the mix, with the counter answer of a mixed write at 17.7 cycles (the metadata engine's lookup port is shared with the reads), but it let a counter-mode write complete and write memory through a tree initialization (tree_init_under_traffic on the large build answered a write OKAY that the model refuses, and later ciphertext differed), and with it a write that waited through a health alarm got no response (murphi_pipe_early_increment on the small build), so it is not in this release.
+- Counter-mode bandwidth target missed for the mix on the large build (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.4% of bypass against 90%, while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build was not measured again with this schedule.
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. None of these paths has been worked on yet. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair. This release loads the page-key cache's derivation from registered state, counts its key misses from a register, and drives the metadata engine's open flag, initialization pulse, busy flag, epoch request and cache invalidate from flops. Registering the side lane's results, the memory port's B entry and the re-encryption job's hold before the tracker entries was tried with the third bandwidth attempt (the tracker's worst path between registers on the small build became −50.6 ps and the job's hold +1,021.6 ps) and left out with it. Timed alone with `make synth-unit` on the small build, the metadata engine is at −351.8 ps on 12 endpoints, from an increment's acceptance into the cache's victim choice. On the large build the page-key cache is at −1,413.5 ps (was −1,910.0 ps), from the tree-initialization input to the tracker answer, with about −800 ps on victim selection, and the key store at −422.4 ps after repair on its wipe path. These unit figures come from scratch copies of each branch with `make synth-unit`, not from the merged tree, and no whole build has been synthesized since. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path (the tracker's page-key answer into its issue-bank read entry takes 1,474.7 ps). Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
+- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. None of these paths has been worked on yet. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair. This release loads the page-key cache's derivation from registered state, counts its key misses from a register, and drives the metadata engine's open flag, initialization pulse, busy flag, epoch request and cache invalidate from flops. The tracker now takes the side lane's results, the decoded memory B entry and the re-encryption job's hold from registers (see the tracker's `make synth-unit` figures below). Timed alone with `make synth-unit` on the small build, the metadata engine is at −351.8 ps on 12 endpoints, from an increment's acceptance into the cache's victim choice. On the large build the page-key cache is at −1,413.5 ps (was −1,910.0 ps), from the tree-initialization input to the tracker answer, with about −800 ps on victim selection, and the key store at −422.4 ps after repair on its wipe path. These unit figures come from scratch copies of each branch with `make synth-unit`, not from the merged tree, and no whole build has been synthesized since. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path (the tracker's page-key answer into its issue-bank read entry takes 1,474.7 ps). Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
 - `make leakage` fails on both builds. With the masks on, the only points at or above |t| = 4.5 are on the cycle that presents the recombined session key at the unit's output (first order 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one). Before that cycle max |t| is 3.18 and 3.57 at first order and 3.45 at second order. A run that leaves out the output port and the unit's recombination net stays below 4.5 on every cycle. The architecture lets a finished session key leave the unit recombined, and whether that cycle belongs in the test window is not decided, so it is counted. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
 - The mutant table misses its requirement, because more rows survive than the two that may be waived. Of its 72 rows, 60 are killed, four are proved equivalent by eqy (M07, M23, M48, M52), two are waived with their reasons in the table (M03, M33) and six are open survivors (M20, M26, M42, M57, M70, M74). The open ones are listed with their reasons in `dv/mutants/known_survivors.txt`. `make mutants` reports them and prints that the requirement is not met, but does not fail on them. M20, M26 and M42 run a loop one index past its last entry, so the extra pass writes nothing (M20 in the tracker's write response gather, M26 in the tracker entries' response candidates, M42 in the page-key cache's pin and flag loop). eqy finished none of these proofs. Over the tracker, with its submodules as black boxes, it was still partitioning after 32 minutes. Over the tracker entries it proved 8,307 of 10,256 partitions, none failing, and then spent more than 15 minutes on the partition of `pass_b_idx` before a one-hour limit. Over the page-key cache it wrote more than 10,000 partitions in 4 minutes and was stopped, and with every net in one group it left one sequential partition of 1,038 flops per side that did not finish in 10 minutes. A plain Yosys equiv_struct and equiv_simple run proves M42 in 8 minutes, which is not counted as an eqy proof. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store moves a generation with every zeroize broadcast, and otherwise only in the cycle after a tree initialization, whose own kill has already withdrawn every counter-mode entry and waiter, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open, and which eqy cannot match. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. It needs a proof over the tracker and the AES pipeline together, and an eqy run over both on the small build was stopped after 14 minutes, still partitioning. M66 was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows. After this release's tracker, page-key cache and metadata engine changes were merged, 18 rows were followed to their moved lines by `run.py --follow` and nine by hand to the line that now does the same job (M20, M26, M38, M42, M46, M47, M52, M53, M75). M69's line was rewritten, so it keeps its operator on the chain's parent-tag compare, the line that now holds the same check, and is killed there. M43's line is gone (see the next item). No new rows were drawn for the derivation queues, the reserved share or the key prefetch.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but in 74 s to 157 s, because it runs all of its tests, while their top-level tests stop them in 32 s to 52 s, so they keep their top-level tests. The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
