@@ -596,44 +596,62 @@ with the channel, and the memory B alone takes about 45 of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Step, large build
      - Before the shorter write path
+     - Before the input registers
      - Now
    * - Inserted after the region lookup
+     - 2.0
      - 2.0
      - 2.0
    * - Key answer
      - 8.0
      - 7.0
+     - 7.0
    * - Write data complete
+     - 2.0
      - 2.0
      - 2.0
    * - Tweak done
      - 18.0
      - 16.0
+     - 16.0
    * - Encryption issued
      - 19.0
      - 17.0
+     - 18.0
    * - Ciphertext landed
      - 29.2
      - 26.2
+     - 27.2
    * - Memory write requested
      - 31.2
+     - 19.1
      - 19.1
    * - Last memory W beat
      - 35.3
      - 27.2
+     - 28.2
    * - Memory B
      - 83.3
      - 75.5
+     - 76.4
    * - Response
      - 84.3
      - 75.5
+     - 77.4
    * - Entry free
      - 85.3
      - 76.5
+     - 78.4
+
+The side-lane results now pass a register before they reach the entries,
+which moves the encryption of an XTS write one cycle later, and the decoded
+memory B entry passes another, which moves the response one cycle after
+memory's B. The last column was measured by ``perf_xts_bandwidth`` on the
+large build (seed hematite), where XTS writes then reached 91.1% of bypass.
 
 On the small build an entry is freed 118.7 cycles after its reservation on
 average, but that stream is bound by the channel, not by the 24 entries.

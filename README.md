@@ -65,9 +65,9 @@ Built and tested:
 | Bypass streaming reads, 20,000 lines | 25.53 GB/s, 99.7% of the channel | 6.40 GB/s, 99.9% | `make perf` |
 | Bypass streaming writes, 20,000 lines | 25.54 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
 | Bypass even mix, 20,000 lines | 25.52 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
-| XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.8% | 98.9% | `make perf` |
-| XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 93.5% | 100.0% | `make perf` |
-| XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 97.0% | 100.0% | `make perf` |
+| XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.8% | 98.9% (earlier run) | `make perf` (`perf_xts_bandwidth`) |
+| XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 91.1% | 100.0% (earlier run) | `make perf` (`perf_xts_bandwidth`) |
+| XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 96.0% | 100.0% (earlier run) | `make perf` (`perf_xts_bandwidth`) |
 | Bypass read latency, last memory beat to last response beat | 6 cycles | 9 cycles | `make perf` |
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
