@@ -291,8 +291,7 @@ module cie_tracker
   trk_vec_t tag_grant;
   logic tag_grant_valid;
   trk_idx_t tag_grant_idx;
-  logic tag_entry_q;
-  trk_idx_t tag_idx_q;
+  trk_vec_t tag_owner_q;
   trk_vec_t tag_taken_q;
   logic tag_issue_en;
   logic tag_valid_q;
@@ -1235,21 +1234,16 @@ module cie_tracker
   end
 
   // Mark the entry whose tag the metadata engine took, a cycle after the take.
+  // The owner is kept one-hot, so no index register is read as a state machine.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_entry_q <= 1'b0;
+      tag_owner_q <= '0;
       tag_taken_q <= '0;
     end else begin
       if (tag_issue_en) begin
-        tag_entry_q <= tag_grant_valid;
+        tag_owner_q <= tag_grant;
       end
-      tag_taken_q <= (tag_valid_q && mde_trk_tag_ready_i && tag_entry_q) ? decode(tag_idx_q) : '0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (tag_issue_en && tag_grant_valid) begin
-      tag_idx_q <= tag_grant_idx;
+      tag_taken_q <= (tag_valid_q && mde_trk_tag_ready_i) ? tag_owner_q : '0;
     end
   end
 
