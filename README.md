@@ -161,7 +161,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Counter-mode bandwidth target missed for the mix on the large build (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.4% of bypass against 90%, while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build meets all three with this schedule (98.3%, 100.0% and 100.0%).
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. None of these paths has been worked on yet. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair. This release loads the page-key cache's derivation from registered state, counts its key misses from a register, and drives the metadata engine's open flag, initialization pulse, busy flag, epoch request and cache invalidate from flops. The tracker now takes the side lane's results, the decoded memory B entry and the re-encryption job's hold from registers. Before these registers, `make synth-unit UNIT=tracker BUILD=small` on this release's tree gave the tracker −1,572.2 ps worst slack after repair (2,059 failing endpoints, most of them from an input straight to an output) and −205.1 ps between registers (32 endpoints), with the memory B input into the entries' control at −968.7 ps and the metadata engine's commit answer, through the job's state, into the entries' control at −1,008.9 ps. Timed alone with `make synth-unit` on the small build, the metadata engine is at −351.8 ps on 12 endpoints, from an increment's acceptance into the cache's victim choice. On the large build the page-key cache is at −1,413.5 ps (was −1,910.0 ps), from the tree-initialization input to the tracker answer, with about −800 ps on victim selection, and the key store at −422.4 ps after repair on its wipe path. These unit figures come from scratch copies of each branch with `make synth-unit`, not from the merged tree, and no whole build has been synthesized since. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path (the tracker's page-key answer into its issue-bank read entry takes 1,474.7 ps). Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
+- `make synth` misses 2222 ps. The integrated small build, synthesized from this tree's RTL by `make synth-small` in 64 minutes, has a worst slack of −519.1 ps after repair, with 192 failing endpoints: from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−519.1 ps), into the tracker's side-lane minor (−349.1 ps) and into the metadata cache's victim pointer (−313.2 ps), and from the re-encryption job's state into the tracker entries' control (−313.0 ps). None of these has been fixed yet. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. None of these paths has been worked on yet. The register stages added on the key store's share RAM port and on the page-key cache's pin returns are in the small build's figures. The last large-build figures, on the tree before the GHASH unit, the metadata cache and the metadata engine joined the top, missed 2222 ps by 1,920.6 ps after repair. This release loads the page-key cache's derivation from registered state, counts its key misses from a register, and drives the metadata engine's open flag, initialization pulse, busy flag, epoch request and cache invalidate from flops. The tracker now takes the side lane's results, the decoded memory B entry and the re-encryption job's hold from registers. Before these registers, `make synth-unit UNIT=tracker BUILD=small` on this release's tree gave the tracker −1,572.2 ps worst slack after repair (2,059 failing endpoints, most of them from an input straight to an output) and −205.1 ps between registers (32 endpoints), with the memory B input into the entries' control at −968.7 ps and the metadata engine's commit answer, through the job's state, into the entries' control at −1,008.9 ps. With them, and with this release's counter-mode write schedule, the same run gives −1,464.0 ps worst slack (2,005 failing endpoints) and −341.5 ps between registers (36 endpoints, from the entries' request fields into their control and into the read-beat stream's side-lane line). The memory B and commit-answer groups no longer appear among the worst groups, and the worst port group into the entries' control now starts at the metadata engine's increment answer (−975.8 ps, 192 endpoints). The path between registers got worse and has not been analysed, and the large build's tracker was not synthesized. Timed alone with `make synth-unit` on the small build, the metadata engine is at −351.8 ps on 12 endpoints, from an increment's acceptance into the cache's victim choice. On the large build the page-key cache is at −1,413.5 ps (was −1,910.0 ps), from the tree-initialization input to the tracker answer, with about −800 ps on victim selection, and the key store at −422.4 ps after repair on its wipe path. These unit figures come from scratch copies of each branch with `make synth-unit`, not from the merged tree, and no whole build has been synthesized since. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path (the tracker's page-key answer into its issue-bank read entry takes 1,474.7 ps). Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
 - `make leakage` fails on both builds. With the masks on, the only points at or above |t| = 4.5 are on the cycle that presents the recombined session key at the unit's output (first order 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one). Before that cycle max |t| is 3.18 and 3.57 at first order and 3.45 at second order. A run that leaves out the output port and the unit's recombination net stays below 4.5 on every cycle. The architecture lets a finished session key leave the unit recombined, and whether that cycle belongs in the test window is not decided, so it is counted. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
 - The mutant table misses its requirement, because more rows survive than the two that may be waived. Of its 72 rows, 60 are killed, four are proved equivalent by eqy (M07, M23, M48, M52), two are waived with their reasons in the table (M03, M33) and six are open survivors (M20, M26, M42, M57, M70, M74). The open ones are listed with their reasons in `dv/mutants/known_survivors.txt`. `make mutants` reports them and prints that the requirement is not met, but does not fail on them. M20, M26 and M42 run a loop one index past its last entry, so the extra pass writes nothing (M20 in the tracker's write response gather, M26 in the tracker entries' response candidates, M42 in the page-key cache's pin and flag loop). eqy finished none of these proofs. Over the tracker, with its submodules as black boxes, it was still partitioning after 32 minutes. Over the tracker entries it proved 8,307 of 10,256 partitions, none failing, and then spent more than 15 minutes on the partition of `pass_b_idx` before a one-hour limit. Over the page-key cache it wrote more than 10,000 partitions in 4 minutes and was stopped, and with every net in one group it left one sequential partition of 1,038 flops per side that did not finish in 10 minutes. A plain Yosys equiv_struct and equiv_simple run proves M42 in 8 minutes, which is not counted as an eqy proof. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store moves a generation with every zeroize broadcast, and otherwise only in the cycle after a tree initialization, whose own kill has already withdrawn every counter-mode entry and waiter, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open, and which eqy cannot match. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. It needs a proof over the tracker and the AES pipeline together, and an eqy run over both on the small build was stopped after 14 minutes, still partitioning. M66 was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows. After this release's tracker, page-key cache and metadata engine changes were merged, 18 rows were followed to their moved lines by `run.py --follow` and nine by hand to the line that now does the same job (M20, M26, M38, M42, M46, M47, M52, M53, M75). M69's line was rewritten, so it keeps its operator on the chain's parent-tag compare, the line that now holds the same check, and is killed there. M43's line is gone (see the next item). No new rows were drawn for the derivation queues, the reserved share or the key prefetch.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but in 74 s to 157 s, because it runs all of its tests, while their top-level tests stop them in 32 s to 52 s, so they keep their top-level tests. The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
