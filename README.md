@@ -154,6 +154,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most at the tracker checker's progress assertion, now set to the specification's longest key wait. The stalls of walk_vs_sibling_eviction and murphi_tree_failed on the small build came from writes that could never finish: a write's lookup brought its counter block in clean, the write then waited long for its page key, later fills evicted the clean block, and the increment answered RETRY, so the tracker gave back its page key and looked up again through a new walk behind the running chain (all 13 increments between cycles 53,572 and 66,484 of walk_vs_sibling_eviction answered RETRY). A write's lookup now keeps its block from eviction until its increment, which raised the OK increments of that test (35 to 51 between cycles 45,000 and 100,000), but it still fails: on the engine's tree the small build stops between cycles 100,549 and 151,392 and the large build between 107,387 and 158,989 at the progress assertion. With the page-key cache's new derivation order alone, meta_footprint_random on the small build (seed stibnite) ran to cycle 161,206 where the previous tree stopped at 116,685. The remaining limit is one walk or chain at a time with a derivation for every level. These figures were taken with `make test-one` and `KNOWN_FAILURE_CYCLE_CAP=0` on the branches before they were merged. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). On the small build the scattered pressure of the first three does not reach the eviction they need within their rounds, tree_key_load_refused now sees its LOAD refused with PSLVERR and then stops at the testbench's 20,000-cycle response limit with five reads outstanding (cycle 183,528), meta_tree_init_during_chains stops the same way at cycle 303,826, and after a tree-slot zeroize under chains the engine logs a type 7 entry where no fault is specified.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so the model's expected data for that case, which matched neither order of the two writes, is not exercised and has not been fixed. In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it, so the new test runs last. The cause has not been found.
 - `murphi_pipe_early_increment` fails on the small build (seed magnesite) and is listed in `dv/tests/cases/known_failures.txt`. Its write during a health alarm misses in the metadata cache, the fill evicts a dirty counter block, and that block's write-back chain waits through the alarm for its tree key, as specified. No walk starts beside a chain, and a lookup that waits for a walk counts no key-wait cycles, so the write never gets its counter answer and the test stops after 5,000 cycles without progress (cycle 48,581). The metadata engine took the tracker's lookup at cycle 43,500 and did not answer it. The test passed on the tree before this release's counter-mode write schedule, whose lookups and pins leave the metadata cache in another state at that point. Which change of the schedule does that was not traced. The fix belongs in the metadata engine: a lookup that waits behind a chain waiting for its key must count key-wait cycles and fail at KEY_WAIT_LIMIT like a request that waits through its own walk.
+- `ctr_overflow_under_traffic` fails on the large build (seed apatite) with this release's counter-mode write schedule: the scoreboard sees a memory read of line 0x1000104040 (memory ID 0x2c) that no request needs, near cycle 16,900. The small build passes. The cause has not been traced, and the test is listed in `dv/tests/cases/known_failures.txt`.
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
