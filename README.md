@@ -65,14 +65,14 @@ Built and tested:
 | Bypass streaming reads, 20,000 lines | 25.53 GB/s, 99.7% of the channel | 6.40 GB/s, 99.9% | `make perf` |
 | Bypass streaming writes, 20,000 lines | 25.54 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
 | Bypass even mix, 20,000 lines | 25.52 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
-| XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.8% | 98.9% | `make perf` |
-| XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 93.5% | 100.0% | `make perf` |
-| XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 97.0% | 100.0% | `make perf` |
+| XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.8% | 98.9% | `make perf` (`perf_xts_bandwidth`) |
+| XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 91.1% | 100.0% | `make perf` (`perf_xts_bandwidth`) |
+| XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 96.0% | 100.0% | `make perf` (`perf_xts_bandwidth`) |
 | Bypass read latency, last memory beat to last response beat | 6 cycles | 9 cycles | `make perf` |
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
-| Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` |
-| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 86.7% and 84.3%, writes and mix below target | 98.3%, 100.0% and 100.0% | `make perf` |
+| Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` (`perf_ctr_latency`) |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 93.5% and 85.4%, mix below target | 98.3%, 100.0% and 100.0% | `make perf` (`perf_ctr_bandwidth`) |
 | Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, integrated tree (small build at `3a93de0`, large build on the tree before this release's last tracker, page-key cache and metadata engine changes) | 251,528 µm², 169 macros (25,973 µm²) | 120,246 µm², 71 macros (11,701 µm²) | `make synth` |
@@ -85,7 +85,7 @@ Built and tested:
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
 | Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
-| Counter-mode write, mean cycle after reservation at which memory's B arrives and the entry is freed, write stream and even mix | 80.0 and 82.0, 87.4 and 89.8 | channel-bound | `make test-one BUILD=large TEST=perf_ctr_bandwidth` (the tracker checker's write profile) |
+| Counter-mode write, mean cycle after reservation at which memory's B arrives and the entry is freed, write stream and even mix | 74.0 and 76.0, 75.6 and 77.6 | channel-bound | `make test-one BUILD=large TEST=perf_ctr_bandwidth` (the tracker checker's write profile) |
 | Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −2,529.0 and −1,877.1 ps, page-key cache −618.5 and −618.5 ps (`b73f2c8`, was −677.2 ps at `3a93de0`), metadata engine −1,188.1 and −1,188.1 ps, key store −170.6 and −36.4 ps (`d13cd2f`), register file −109.1 ps and no failing path between registers (`d13cd2f`), AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,474.7 and −98.8 ps, page-key cache −1,030.0 and +498.0 ps, metadata engine −483.8 and −483.8 ps, key store −293.6 and +1,218.9 ps, AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (the commits named, others on the tree before this release's tracker, page-key cache and metadata engine changes) |
 | Metadata cache of the small build, standard cells and register-file macros | | 8,111 µm² and 16 `fakeregfile_64x64` macros (3,669 µm²), from about 56,900 µm² of standard cells | `make synth-unit UNIT=mde BUILD=small` |
 | Leakage of the masked derivation unit, 50,000 fixed-vs-random-key traces, max \|t\| first order in the test window, cycles 0 to 508 of the job (threshold 4.5) | 3.18 | 3.57 | `make leakage` |
@@ -97,7 +97,7 @@ Built and tested:
 | Unbounded proofs of release, order and once by k-induction at depth 8, 600 s each | none proved: release and order timed out, once has a counterexample to induction from a free state | same proofs | `make formal-prove` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth row and the counter-mode latency row were measured by running `perf_ctr_bandwidth` and `perf_ctr_latency` one at a time with their cases in `dv/tests/cases/perf.txt`, on the tracker of this release. Before the tracker's page-key buffer, keystream sequencer and write hash queue were added, the bandwidth test gave 56.4%, 56.2% and 56.3% on the large build and 95.7%, 56.2% and 59.2% on the small build. The distinct-line and new-page rows were measured the same way on the tree before this release's changes to the tracker, the page-key cache and the metadata engine. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The whole-design rows name the tree each build was synthesized from. The small build at `3a93de0` is the tree before this release's register stages in the page-key cache, the key store and the counters, and the large build of that tree was still in Yosys when these figures were written. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth row and the counter-mode latency row were measured by running `perf_ctr_bandwidth` and `perf_ctr_latency` one at a time with their cases in `dv/tests/cases/perf.txt`, on the tracker of this release. Before the tracker's page-key buffer, keystream sequencer and write hash queue were added, the bandwidth test gave 56.4%, 56.2% and 56.3% on the large build and 95.7%, 56.2% and 59.2% on the small build. The distinct-line and new-page rows were measured the same way on the tree before this release's changes to the tracker, the page-key cache and the metadata engine. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The XTS bandwidth rows were measured the same way with `perf_xts_bandwidth` on this tree. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
@@ -111,7 +111,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make test` | the reference model self-test and vector cross-check, the AES pipeline, randomness unit, masked derivation unit, GHASH unit, metadata cache, metadata engine, page-key cache, register file and tracker testbenches, and every top-level test on both builds |
 | `make perf` | the bandwidth and latency measurements above; it fails while a target is missed |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANTS="M41 M57"` runs some, `MUTANT_JOBS` sets how many run at once); `python3 dv/mutants/run.py --check` only reports where each row's line is |
-| `make test-trk` | the tracker's own testbench (23 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
+| `make test-trk` | the tracker's own testbench (25 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
 | `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
 | `make coverage` | line and branch coverage of each build per unit, and the cover points of `doc/test_plan.rst`, read from the passing top-level runs of the last `make test`; it fails when a build is under 90% for lines or branches or a cover point is missed |
 | `make synth` | synthesis and timing of both builds on ASAP7 at 2222 ps, then OpenROAD's repair_design and timing again, with area per unit and the masked-unit ratio (outside CI; on the integrated tree the small build alone takes more than an hour on a shared machine); `make synth-large` and `make synth-small` run one |
@@ -156,11 +156,13 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Not built yet: the walk slots, the pending-fetch table, chains beside walks and the tree generation. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk asks for a level's tag key when that line's first beat arrives, not when the walk starts, because the key's epoch is the line's major or version. A walk whose node fill evicted a dirty victim installs nothing more, and its lookups walk again. A LOAD into the tree key slot is refused, but walks and chains in flight through a tree initialization are not stopped by a generation. `cie_pkc.sv` has grown to about 1,250 lines with the derivation queues and is not yet split.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most at the tracker checker's progress assertion, now set to the specification's longest key wait. The stalls of walk_vs_sibling_eviction and murphi_tree_failed on the small build came from writes that could never finish: a write's lookup brought its counter block in clean, the write then waited long for its page key, later fills evicted the clean block, and the increment answered RETRY, so the tracker gave back its page key and looked up again through a new walk behind the running chain (all 13 increments between cycles 53,572 and 66,484 of walk_vs_sibling_eviction answered RETRY). A write's lookup now keeps its block from eviction until its increment, which raised the OK increments of that test (35 to 51 between cycles 45,000 and 100,000), but it still fails: on the engine's tree the small build stops between cycles 100,549 and 151,392 and the large build between 107,387 and 158,989 at the progress assertion. With the page-key cache's new derivation order alone, meta_footprint_random on the small build (seed stibnite) ran to cycle 161,206 where the previous tree stopped at 116,685. The remaining limit is one walk or chain at a time with a derivation for every level. These figures were taken with `make test-one` and `KNOWN_FAILURE_CYCLE_CAP=0` on the branches before they were merged. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). On the small build the scattered pressure of the first three does not reach the eviction they need within their rounds, tree_key_load_refused now sees its LOAD refused with PSLVERR and then stops at the testbench's 20,000-cycle response limit with five reads outstanding (cycle 183,528), meta_tree_init_during_chains stops the same way at cycle 303,826, and after a tree-slot zeroize under chains the engine logs a type 7 entry where no fault is specified.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so the model's expected data for that case, which matched neither order of the two writes, is not exercised and has not been fixed. In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it, so the new test runs last. The cause has not been found.
+- `murphi_pipe_early_increment` fails on the small build (seed magnesite) and is listed in `dv/tests/cases/known_failures.txt`. Its write during a health alarm misses in the metadata cache, the fill evicts a dirty counter block, and that block's write-back chain waits through the alarm for its tree key, as specified. No walk starts beside a chain, and a lookup that waits for a walk counts no key-wait cycles, so the write never gets its counter answer and the test stops after 5,000 cycles without progress (cycle 48,581). The metadata engine took the tracker's lookup at cycle 43,500 and did not answer it. The test passed on the tree before this release's counter-mode write schedule, whose lookups and pins leave the metadata cache in another state at that point. Which change of the schedule does that was not traced. The fix belongs in the metadata engine: a lookup that waits behind a chain waiting for its key must count key-wait cycles and fail at KEY_WAIT_LIMIT like a request that waits through its own walk.
+- `ctr_overflow_under_traffic` fails on the large build (seed apatite) with this release's counter-mode write schedule: the scoreboard sees a memory read of line 0x1000104040 (memory ID 0x2c) that no request needs, near cycle 16,900. The small build passes. The cause has not been traced, and the test is listed in `dv/tests/cases/known_failures.txt`.
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
-- Counter-mode bandwidth targets missed on the large build (`make perf`, `perf_ctr_bandwidth`): streaming writes reach 86.7% of bypass and the even mix 84.3%, against 90%, while reads reach 99.9% (the small build meets all three). The tracker checker now prints the mean cycle, from an entry's reservation, at which each step of a counter-mode write ends. In the write stream the counter answer comes at 9.0, the page-key answer at 15.0, the increment answer at 19.0, the write op at 22.0, the memory request at 24.0, the last W beat at 30.9, the GHASH result at 35.0, memory's B at 80.0 and the entry is free at 82.0. In the mix these steps come later, the counter answer at 14.6 and the entry free at 89.8. A third attempt looked up the page key at insert under the major last answered for the page, sent the write op the cycle after its J0 and answered the write with memory's B. It reached 94.7% for writes and 84.9% for the mix, with the counter answer of a mixed write at 17.7 cycles (the metadata engine's lookup port is shared with the reads), but it let a counter-mode write complete and write memory through a tree initialization (tree_init_under_traffic on the large build answered a write OKAY that the model refuses, and later ciphertext differed), and with it a write that waited through a health alarm got no response (murphi_pipe_early_increment on the small build), so it is not in this release.
+- Counter-mode bandwidth target missed for the mix on the large build (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.4% of bypass against 90%, while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build meets all three with this schedule (98.3%, 100.0% and 100.0%).
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
 - `make synth` misses 2222 ps. The small build of `3a93de0`, the tree before this release's register stages in the page-key cache, the key store and the counters, was synthesized by `make synth-small` in 46 minutes and misses 2222 ps by −448.2 ps after repair on 122 endpoints, from the metadata engine's tree state into the page-key cache's issue-bank read address, into the metadata cache's victim way and into the tracker's XTS side-lane counter, and inside the tracker's entry control. These paths start in the metadata engine and the tracker and have not been fixed. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. The large build has not been synthesized whole since, and a `make synth-large` of `3a93de0` was still in Yosys when these figures were written. This release loads the page-key cache's derivation from registered state, counts its key misses from a register, registers the counter events in the register file, and drives the metadata engine's open flag, initialization pulse, busy flag, epoch request and cache invalidate from flops. Registering the side lane's results, the memory port's B entry and the re-encryption job's hold before the tracker entries was tried with the third bandwidth attempt (the tracker's worst path between registers on the small build became −50.6 ps and the job's hold +1,021.6 ps) and left out with it. Timed alone with `make synth-unit` on the small build, the metadata engine is at −351.8 ps on 12 endpoints, from an increment's acceptance into the cache's victim choice. On the large build at `3a93de0` the page-key cache was at −677.2 ps between registers with more than 5,000 failing endpoints, from the pins of the previous lookup through the victim search into the entry tags, flags and hands, and its waiters' pick was at −555.3 ps, while its derivation pick met 2222 ps (+1,164.3 ps). With its own registered pin state for the victim search (`b73f2c8`) the page-key cache is at −618.5 ps with more than 5,000 failing endpoints, now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and the tags of every entry, and its waiters' pick at −480.4 ps. The key store's wipe is at −36.4 ps on 66 endpoints after its register stage (was −643.2 ps), and the register file's counters take their events from a register, so no counter path fails (the register file's one failing path runs from the randomness unit's status to its alarm clear, −109.1 ps). Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path (the tracker's page-key answer into its issue-bank read entry takes 1,474.7 ps). Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
