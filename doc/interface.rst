@@ -1784,8 +1784,9 @@ reset clears them. The traffic counters count line runs as defined under
 `Line runs`_, so a WRAP burst that visits its first line twice counts two.
 They are incremented when the run's response leaves (the last R beat of the
 run, or the line's completion for a write). A run is counted at the latest
-by the end of the cycle in which that R beat or the burst's B is accepted, so
-a counter read whose APB setup phase comes in a later cycle shows it. The hit and miss counters depend
+by the end of the cycle after the one in which that R beat or the burst's B is
+accepted, so a counter read whose APB setup phase comes two or more cycles
+later shows it. The hit and miss counters depend
 on the metadata cache contents, which this specification does not fix, so a
 test can check their sums but not their split.
 

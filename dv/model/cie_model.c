@@ -230,6 +230,7 @@ static int open_run_id = -1;
 
 /* traffic counters: lower counts what the engine must have counted, upper what it may have */
 static uint32_t counter_lower[CIE_CNT_TRAFFIC];
+static uint32_t counter_cycle_before[CIE_CNT_TRAFFIC];
 static uint32_t counter_upper[CIE_CNT_TRAFFIC];
 
 /* counter-mode job and unchecked writes */
@@ -1382,9 +1383,16 @@ void cie_model_counter_bounds(int counter, uint32_t *lower, uint32_t *upper)
   *upper = counter_upper[counter];
 }
 
+/* The register file counts a run one cycle after its response, so a read shows the runs
+   answered up to the cycle before the one before its setup. */
 void cie_model_counter_snapshot(uint32_t lower[CIE_CNT_TRAFFIC])
 {
-  memcpy(lower, counter_lower, sizeof counter_lower);
+  memcpy(lower, counter_cycle_before, sizeof counter_cycle_before);
+}
+
+void cie_model_counter_tick(void)
+{
+  memcpy(counter_cycle_before, counter_lower, sizeof counter_lower);
 }
 
 static int error_chunk_end(const burst_t *burst, unsigned beat)
@@ -2896,6 +2904,7 @@ void cie_model_reset(uint64_t time)
   }
 
   memset(counter_lower, 0, sizeof counter_lower);
+  memset(counter_cycle_before, 0, sizeof counter_cycle_before);
   memset(counter_upper, 0, sizeof counter_upper);
   job_page = NULL;
   ctr_alarm_possible = 0;

@@ -30,6 +30,7 @@ void cie_model_reset(uint64_t time);
 unsigned cie_model_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, unsigned strb,
                        uint32_t prdata, int pslverr);
 void cie_model_apb_setup(void);
+void cie_model_counter_tick(void);
 
 unsigned cie_model_ar(uint64_t time, unsigned id, uint64_t addr, unsigned len, unsigned size,
                       unsigned burst, int lock);

@@ -60,6 +60,11 @@ void cie_dpi_apb_setup(void)
   cie_model_apb_setup();
 }
 
+void cie_dpi_counter_tick(void)
+{
+  cie_model_counter_tick();
+}
+
 unsigned cie_dpi_ar(uint64_t time, unsigned id, uint64_t addr, unsigned len, unsigned size,
                     unsigned burst, int lock)
 {

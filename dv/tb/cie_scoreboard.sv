@@ -211,6 +211,7 @@ module cie_scoreboard
     input int unsigned resp
   );
   import "DPI-C" function void cie_dpi_apb_setup();
+  import "DPI-C" function void cie_dpi_counter_tick();
   import "DPI-C" function void cie_dpi_entropy(input int raw_bit);
   import "DPI-C" function int unsigned cie_dpi_final(input longint unsigned time_now);
   import "DPI-C" function longint unsigned cie_dpi_response_count();
@@ -477,11 +478,12 @@ module cie_scoreboard
 
     observed_time = t;
 
-    // A counter read shows the runs answered before its setup cycle. Take its lower bound
-    // before this cycle's responses, which the register file may not have counted yet.
+    // A counter read shows the runs answered two cycles or more before its setup cycle,
+    // because the register file counts a run in the cycle after its response.
     if (apb_ime_psel_i && !apb_ime_penable_i) begin
       cie_dpi_apb_setup();
     end
+    cie_dpi_counter_tick();
 
     // pass an AW and AR of one cycle in that order
     if (llc_aw_fire) begin

@@ -172,7 +172,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: `make pnr` and the gate-level run from X.
-- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes after the cycle of the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
+- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
 - `make coverage` misses cover points on the large build. In a top-level run of this tree (`make test-top TB_JOBS=2`, with the large build's known failures stopped at 2,000 cycles to save time, which changes no figure because failed runs are not counted), lines reach 96.3% (large) and 96.6% (small), branches 94.4% and 95.2%, and 175 of 195 and 192 of 192 cover points are hit. The large build misses the reads of LOCKDOWN_EN_LO/HI, TAG_BASE_LO/HI, TREE_BASE_HI, PROT_BASE_HI and 14 of the 16 key share words, because the only test that makes them, reg_read_every_register, fails there. The C reference model (`dv/model/cie_regs.c`) keeps TAG_BASE_HI bit 0 and PROT_BASE_HI bits 3:0, which lie below the alignment of their 2^33-byte and 2^36-byte areas, while the interface specification and the register file read them as zero, so the scoreboard reports 7 errors. The test is listed in `dv/tests/cases/known_failures.txt` and passes on the small build. With the model's write mask for the HI register of each pair limited to the bits at or above the area's alignment, it passed on the large build and `make test-model` still passed (218 checks), but that change to the model is not in this tree. The metadata engine is the only unit under 90% (88.2% of lines and 82.8% of branches on the large build, 88.0% and 84.2% on the small one), because the 24 known failures of each build, which hold most of the write-back traffic, are not counted. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out of the figures with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
