@@ -2268,6 +2268,11 @@ static int write_may_read(const run_t *run)
          !(run->data_complete && run->mask == FULL_LINE);
 }
 
+static int write_open(const run_t *run)
+{
+  return run->either && !run->fault && !run->unchecked;
+}
+
 /* Give a data read to the oldest run on its line that needs one. A counter-mode read of a line
  * at (0, 0) may skip its memory read, so it takes one only when no other run needs it, because
  * it stays on the line until its whole burst is answered and a later read or partial write on
@@ -2289,6 +2294,12 @@ static run_t *mem_read_match(line_entry_t *entry)
     if (run->burst->write && !run->mem_assigned && write_may_read(run)) {
       return run;
     }
+    /* A run behind a write that has not reached memory reads only after it, so a read seen
+     * now belongs to the skipped run. */
+    if (skipped != NULL && run->burst->write && (run->needs_mem || run->unchecked) &&
+        !run->mem_assigned && run->mem_option == NULL && !write_open(run)) {
+      return skipped;
+    }
   }
   return skipped;
 }
@@ -2300,11 +2311,6 @@ static void mem_assign(mem_access_t *access, run_t *run)
     run->mem = access;
     run->mem_assigned = 1;
   }
-}
-
-static int write_open(const run_t *run)
-{
-  return run->either && !run->fault && !run->unchecked;
 }
 
 /* settle a memory write on one of its options */
