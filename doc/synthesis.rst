@@ -239,14 +239,16 @@ The integrated tree, with the GHASH unit, the metadata cache and the metadata en
    * - the same tree with the counter-mode bandwidth and metadata-engine fairness changes not yet in
      - large
      - finished in 178 min (150 min in Yosys): 251,528 µm² of standard cells and 169 macros (25,973 µm²), the masked derivation unit and its DRBG 1.8%, worst slack −1,986.4 ps after synthesis and −1,945.6 ps after repair with more than 5,000 failing endpoints
-   * - ``3a93de0``, before the register stages of the derivation pick, the victim search, the counters and the key store's wipe
+   * - ``851c517``, before the register stages of the derivation pick, the victim search, the counters and the key store's wipe
      - small
      - finished in 46 min (synthesis 2,091 s, timing 145 s, repair and timing 502 s): 120,246 µm² of standard cells and 71 macros (11,701 µm²), the masked derivation unit and its DRBG 2.4%, worst slack −1,829.5 ps after synthesis with 503 failing endpoints and −448.2 ps after repair with 122
-   * - ``3a93de0``
+   * - ``851c517``
      - large
-     - started with the small build and still in ABC mapping after 110 minutes, when these figures were written
+     - finished in 133 min (synthesis 7,074 s, timing 196 s, repair and timing 728 s): 255,097 µm² of standard cells and 185 macros (27,879 µm²), the masked derivation unit and its DRBG 1.8%, worst slack −4,738.5 ps after synthesis and −2,104.1 ps after repair with more than 5,000 failing endpoints
 
-On ``3a93de0`` the small build fails after the repair on four groups: from the metadata engine's tree state (``u_tree.drop_q``) into the page-key cache's issue-bank read address (−448.2 ps, 24 endpoints), from the metadata engine's wait state into the metadata cache's victim way (−293.5 ps, 7), inside the tracker's entry control (−283.5 ps, 34) and from the metadata engine's tree state into the tracker's XTS side-lane counter (−264.9 ps, 57). Before the repair the tracker's write queue failed by −1,829.5 ps, from its count into its slots, and the repair's resizing closed it. No failing path starts in the page-key cache, the key store or the register file.
+On ``851c517`` the small build fails after the repair on four groups: from the metadata engine's tree state (``u_tree.drop_q``) into the page-key cache's issue-bank read address (−448.2 ps, 24 endpoints), from the metadata engine's wait state into the metadata cache's victim way (−293.5 ps, 7), inside the tracker's entry control (−283.5 ps, 34) and from the metadata engine's tree state into the tracker's XTS side-lane counter (−264.9 ps, 57). Before the repair the tracker's write queue failed by −1,829.5 ps, from its count into its slots, and the repair's resizing closed it. No failing path starts in the page-key cache, the key store or the register file.
+
+The large build of the same tree fails after the repair in six groups: inside the tracker, from an entry's request fields into the read-beat stream's side-lane line (−2,104.1 ps, 742 endpoints), from the metadata engine's tree state into the page-key cache's issue-bank read address (−1,830.0 ps, 57) and into the tracker's XTS side-lane counter (−1,671.6 ps, 176), from the metadata engine's wait state into the metadata cache's victim pointer (−1,249.9 ps, 523), inside the page-key cache from the pins of the previous lookup into the derivation queue's push (−686.2 ps, 3,500) and inside the key store from the LOAD slot into the share dirty bits (−511.9 ps, 2). Its area per unit is AES pipeline 34.4%, tracker 19.3%, page-key cache 13.4%, metadata engine 9.9%, metadata cache 8.0%, GHASH unit 7.9%, and every other unit under 2%.
 
 The area per unit of that run is below. The metadata engine row is given without the metadata cache.
 

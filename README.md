@@ -37,7 +37,7 @@ The interface (ports, registers, bursts, ordering, every error case and the cryp
 
 ## Status
 
-This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root, writes dirty counter blocks and tree nodes back through an eviction buffer with one write-back chain at a time, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues, chief among them the walk slots, the pending-fetch table and the tree generation. The page-key cache now serves derivations oldest first with the keys of write-back chains ahead and keeps a reserved share for the keys of tree levels 2 and up, but the top-level tests that drive write-back chains over footprints larger than the metadata cache still fail, because one walk or one chain runs at a time and each tree level that it verifies or tags needs its own tag-key derivation.
+This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root in up to 8 or 4 walks at once beside the write-back chain, joins a second fetch of a metadata line to the first, writes dirty counter blocks and tree nodes back through an eviction buffer with one write-back chain at a time, carries a tree generation through its chains so that a chain from before a tree initialization changes nothing, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues. The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail. Walks now run in parallel, but the one write-back chain, whose every level waits for its own tag-key derivation, holds up the fills that must evict a dirty line, and a chain takes about 4,000 to 5,000 cycles on the small build.
 
 Built and tested:
 
@@ -51,7 +51,7 @@ Built and tested:
 - Key store: two-share loading, activation of the XTS working key and of the counter-mode working key with the tree epoch, a LOAD into the tree key slot refused with PSLVERR while the slot holds a key, key ID locks, working keys kept as d + 1 shares in one RAM per share, background share refresh, zeroize with generations under traffic, during an activation and during an XTS pair derivation.
 - Page-key cache: 128 or 48 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, counter-mode page keys with H = E_K(0) on the side lane and H^2 to H^5 and L*H on the GHASH unit, a tagger for counter-block and tree-node tags under tree-derived keys, and the key-wait limit, with its own testbench against the reference model. Keys that are not cached wait in two queues in arrival order: the keys that write-back chains ask for go first, and after three chain keys in a row the oldest other key takes a turn. The metadata engine can ask for a tree-derived key ahead of its tag op, without a pin, and keys of tree levels 2 and up keep a reserved share of 16 or 8 entries. `doc/interface.rst` gives the longest wait for a key (322,628 cycles on the large build, 117,402 on the small one), which the tracker checker uses as its progress bound. XTS pairs stay through a tree initialization.
 - GHASH unit: four 128 x 128 multipliers (large build) or one (small build), partial products summed before one reduction, two pipeline stages, a data port that is never refused and a side port for metadata tags and the H-power precompute, with its own testbench against OpenSSL GCM and a bitwise reference.
-- Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root (one walk at a time), an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot (one chain at a time, never beside a walk), a chain that waits and asks again after a no_key answer, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
+- Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root, in up to 8 or 4 walk slots at once with a miss waiting only for the walk of its own counter block and the shared ports given out round-robin after the chain's, a pending-fetch table of four entries per walk slot whose index is the fetch's memory ID, where a second fetch of a line joins the first and a chain's write-back of a line waits while a walk fetches it, an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot (one chain at a time, beside the walks), a 2-bit tree generation carried by chains, eviction-buffer entries and their tag ops, with which a chain's stale tag answer, slot update, root write or write-back error is dropped, a chain that waits and asks again after a no_key answer, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
 - Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
 - Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
@@ -75,12 +75,10 @@ Built and tested:
 | Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 93.5% and 85.4%, mix below target | 98.3%, 100.0% and 100.0% | `make perf` (`perf_ctr_bandwidth`) |
 | Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
-| Standard-cell area after synthesis, ASAP7 slow corner, integrated tree (small build at `3a93de0`, large build on the tree before this release's last tracker, page-key cache and metadata engine changes) | 251,528 µm², 169 macros (25,973 µm²) | 120,246 µm², 71 macros (11,701 µm²) | `make synth` |
-| Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same trees (target 0) | −1,986.4 ps and −1,945.6 ps, target missed | −1,829.5 ps and −448.2 ps, target missed | `make synth` |
-| Masked derivation unit and its DRBG, share of the standard-cell area, same trees (target below 15% of the small build) | 1.8% | 2.4% | `make synth` |
-| Standard-cell area of the integrated tree after synthesis, ASAP7 slow corner | 251,528 µm², 169 macros (25,973 µm²); largest units the AES pipeline 35.0%, tracker 19.0%, page-key cache 12.7%, metadata engine 9.9%, metadata cache 8.0%, GHASH unit 8.0% (tree before this release's last tracker, page-key cache and metadata engine changes) | 165,883 µm², 49 macros (7,538 µm²); largest units the metadata cache 34.3%, AES pipeline 24.4%, tracker 14.4%, metadata engine 10.5% | `make synth-small` |
-| Worst setup slack of the integrated tree at 2222 ps after synthesis, and after repair_design (target 0) | −1,986.4 ps and −1,945.6 ps, more than 5,000 failing endpoints, target missed (same tree) | −519.1 ps and −519.1 ps, target missed | `make synth-small` |
-| Masked derivation unit and its Trivium DRBG, share of the integrated small build's standard-cell area (target below 15%) | not measured | 1.7% (2,850 µm²) | `make synth-small` |
+| Standard-cell area after synthesis, ASAP7 slow corner, integrated tree at `851c517` (this release's starting point, before its register stages and metadata engine changes) | 255,097 µm², 185 macros (27,879 µm²); AES pipeline 34.4%, tracker 19.3%, page-key cache 13.4%, metadata engine 9.9%, metadata cache 8.0%, GHASH unit 7.9% | 120,246 µm², 71 macros (11,701 µm²); AES pipeline 33.5%, tracker 21.7%, metadata engine 14.8%, page-key cache 10.4%, metadata cache 6.8% | `make synth` |
+| Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree (target 0) | −4,738.5 ps and −2,104.1 ps, more than 5,000 failing endpoints, target missed | −1,829.5 ps and −448.2 ps, 122 failing endpoints, target missed | `make synth` |
+| Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | 1.8% (4,484 µm²) | 2.4% (2,845 µm²) | `make synth` |
+| Run time of synthesis, timing and repair, same tree, on a shared machine | 133 min | 46 min | `make synth` |
 | GHASH unit alone after synthesis, 2222 ps | +1,279 ps, 19,388 µm² | +1,475 ps, 4,900 µm² | `make synth-ghash` |
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
 | Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
@@ -153,11 +151,11 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 - CI's phase times have not been taken again since the mutant phase changed. The last `.ci/run` on a clean clone, on this 8-core machine with nothing else running, took 1,858 s: lint 25 s, elaboration 117 s beside lint and test, `make test` 737 s (5,537 CPU seconds), `make coverage` 3 s, `make formal` 141 s and `make mutants` 1,304 s (9,573 CPU seconds, 72 rows). `make formal` now runs beside `make mutants`. On this tree a whole `make mutants MUTANT_JOBS=3` of the 79 rows, on the shared machine at a load average of about 20, took 2,984 s and 7,269 CPU seconds: 4,202 for the top-level testbench builds of the copies, 25 for their test runs, 2,595 for the unit testbench rows and 422 for the eqy proofs. Most copies of the top-level testbench take all but one to three of its 149 (small) or 183 (large) objects from the compiler cache and build in 33 to 65 CPU seconds. The copies of M05, M21, M42, M46 and M47 found only 12 objects there and recompiled the rest, at 486 to 764 CPU seconds each, three quarters of the build time. These rows are now marked R in `dv/mutants/row_seconds.tsv` (by hand, from the cache counts that `make mutants` prints), and their copies compile at -O0 (`TB_OPT_FLAGS`). M05 then built in 344 CPU seconds instead of 751 and was still killed, in a one-row run. The other four were not run again at -O0. The cause of the 400 s to 680 s top-level rows of the clean-clone run was not found: a copy of this tree built the way `make mutants` builds it takes every object from the cache.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
-- Not built yet: the walk slots, the pending-fetch table, chains beside walks and the tree generation. One walk or one write-back chain runs at a time and never beside the other, so metadata misses are served one after another, and a counter block held in the eviction buffer is not read from there: its lookup waits for the entry to retire and walks again. A walk asks for a level's tag key when that line's first beat arrives, not when the walk starts, because the key's epoch is the line's major or version. A walk whose node fill evicted a dirty victim installs nothing more, and its lookups walk again. A LOAD into the tree key slot is refused, but walks and chains in flight through a tree initialization are not stopped by a generation. `cie_pkc.sv` has grown to about 1,250 lines with the derivation queues and is not yet split.
-- The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, most at the tracker checker's progress assertion, now set to the specification's longest key wait. The stalls of walk_vs_sibling_eviction and murphi_tree_failed on the small build came from writes that could never finish: a write's lookup brought its counter block in clean, the write then waited long for its page key, later fills evicted the clean block, and the increment answered RETRY, so the tracker gave back its page key and looked up again through a new walk behind the running chain (all 13 increments between cycles 53,572 and 66,484 of walk_vs_sibling_eviction answered RETRY). A write's lookup now keeps its block from eviction until its increment, which raised the OK increments of that test (35 to 51 between cycles 45,000 and 100,000), but it still fails: on the engine's tree the small build stops between cycles 100,549 and 151,392 and the large build between 107,387 and 158,989 at the progress assertion. With the page-key cache's new derivation order alone, meta_footprint_random on the small build (seed stibnite) ran to cycle 161,206 where the previous tree stopped at 116,685. The remaining limit is one walk or chain at a time with a derivation for every level. These figures were taken with `make test-one` and `KNOWN_FAILURE_CYCLE_CAP=0` on the branches before they were merged. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). On the small build the scattered pressure of the first three does not reach the eviction they need within their rounds, tree_key_load_refused now sees its LOAD refused with PSLVERR and then stops at the testbench's 20,000-cycle response limit with five reads outstanding (cycle 183,528), meta_tree_init_during_chains stops the same way at cycle 303,826, and after a tree-slot zeroize under chains the engine logs a type 7 entry where no fault is specified.
+- Parts of the metadata concurrency design are not built yet. A counter block or node held in the eviction buffer is not served from there: its lookup waits for the entry to retire and walks again. Chain fetches and the creation of pristine lines take no pending-fetch entry. A walk whose path meets the running chain's lines, or a line that another walk installed first, ends without a fault and its lookups walk again, instead of verifying against the eviction-buffer entry. While a chain runs, many walks start and end this way within about 13 cycles, which takes lookup-port cycles. A walk asks for a level's tag key when that line's first beat arrives, not when the walk starts. Walks check the tree generation on their tag answers but not on a cache install, which relies on the initialization aborting every walk, and no test drives a stale install. The walks' fetched lines are held in flops, eight 512-bit levels per slot (32 Kbit on the large build), not in a RAM. Only one write-back chain runs at a time. `cie_mde.sv` (1,168 lines), `cie_mde_evb.sv` (796 lines) and `cie_pkc.sv` (1,031 lines, about 650 of logic) are still longer than the house limit of about 600 lines of logic. No mutant rows have been drawn for the walk slots, the pending-fetch table or the tree generation.
+- The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, at the LLC-level progress assertion (the specification's longest key wait), at the testbench's response limit or at the 150,000-cycle known-failure cap. Walks now run in parallel beside the chain, and the limit has moved to the one write-back chain. From about cycle 20,000 of walk_vs_sibling_eviction on the small build a chain is always running, every fill that must evict a dirty line waits for eviction-buffer room, and each chain level waits for its own tag-key derivation, so 22 chains took 5,041.8 cycles on average up to the progress assertion near cycle 133,500 (counted from `+mde_trace` with `make test-one BUILD=small`). On the small build perf_ctr_distinct passes with walks of 433.4 cycles and chains of 1,747.3 cycles on average and distinct-line reads and writes at 11.2% and 10.3% of bypass (`make test-one`, not `make perf`). The large build's run was not repeated. A write's lookup keeps its counter block from eviction until its increment, which ended the RETRY loop that stalled walk_vs_sibling_eviction and murphi_tree_failed before. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). After a tree-slot zeroize under chains the engine no longer logs a type 7 entry, because the chain from before the initialization is dropped. meta_tree_init_during_chains and meta_tree_zeroize_during_chains then stop at the 20,000-cycle response limit under write-back pressure, and tree_key_load_refused passes on the small build when run to its end (654,315 cycles) but not within the cap.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so the model's expected data for that case, which matched neither order of the two writes, is not exercised and has not been fixed. In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it, so the new test runs last. The cause has not been found.
-- `murphi_pipe_early_increment` fails on the small build (seed magnesite) and is listed in `dv/tests/cases/known_failures.txt`. Its write during a health alarm misses in the metadata cache, the fill evicts a dirty counter block, and that block's write-back chain waits through the alarm for its tree key, as specified. No walk starts beside a chain, and a lookup that waits for a walk counts no key-wait cycles, so the write never gets its counter answer and the test stops after 5,000 cycles without progress (cycle 48,581). The metadata engine took the tracker's lookup at cycle 43,500 and did not answer it. The test passed on the tree before this release's counter-mode write schedule, whose lookups and pins leave the metadata cache in another state at that point. Which change of the schedule does that was not traced. The fix belongs in the metadata engine: a lookup that waits behind a chain waiting for its key must count key-wait cycles and fail at KEY_WAIT_LIMIT like a request that waits through its own walk.
-- `ctr_overflow_under_traffic` fails on the large build (seed apatite) with this release's counter-mode write schedule: the scoreboard sees a memory read of line 0x1000104040 (memory ID 0x2c) that no request needs, near cycle 16,900. The small build passes. The cause has not been traced, and the test is listed in `dv/tests/cases/known_failures.txt`.
+- `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds. A lookup that waits for a walk still counts no key-wait cycles of its own.
+- `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
@@ -165,7 +163,8 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Counter-mode bandwidth target missed for the mix on the large build (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.4% of bypass against 90%, while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build meets all three with this schedule (98.3%, 100.0% and 100.0%).
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps. The small build of `3a93de0`, the tree before this release's register stages in the page-key cache, the key store and the counters, was synthesized by `make synth-small` in 46 minutes and misses 2222 ps by −448.2 ps after repair on 122 endpoints, from the metadata engine's tree state into the page-key cache's issue-bank read address, into the metadata cache's victim way and into the tracker's XTS side-lane counter, and inside the tracker's entry control. These paths start in the metadata engine and the tracker and have not been fixed. The integrated large build was synthesized by `make synth-large` from the tree before this release's last changes to the tracker, the page-key cache and the metadata engine (2 hours 58 minutes on a shared machine, 2.5 hours of it in Yosys). After repair its worst slack is −1,945.6 ps with more than 5,000 failing endpoints: from the side lane's tag register at the last AES stage into the tracker entries' control (−1,945.6 ps), from the metadata engine's tree-initialization state into the page-key cache's issue-bank read address (−1,920.0 ps), into the tracker's side-lane line (−1,747.0 ps) and into the metadata cache's victim pointer (−1,100.2 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps), from the memory port's B ID into the tracker entries (−829.5 ps), within the key store's share RAM write (−826.4 ps before repair) and within the page-key cache's derivation pick (−624.4 ps, 3,554 endpoints). The masked derivation unit and its DRBG take 1.8% of the large build's standard-cell area. The large build has not been synthesized whole since, and a `make synth-large` of `3a93de0` was still in Yosys when these figures were written. This release loads the page-key cache's derivation from registered state, counts its key misses from a register, registers the counter events in the register file, and drives the metadata engine's open flag, initialization pulse, busy flag, epoch request and cache invalidate from flops. Registering the side lane's results, the memory port's B entry and the re-encryption job's hold before the tracker entries was tried with the third bandwidth attempt (the tracker's worst path between registers on the small build became −50.6 ps and the job's hold +1,021.6 ps) and left out with it. Timed alone with `make synth-unit` on the small build, the metadata engine is at −351.8 ps on 12 endpoints, from an increment's acceptance into the cache's victim choice. On the large build at `3a93de0` the page-key cache was at −677.2 ps between registers with more than 5,000 failing endpoints, from the pins of the previous lookup through the victim search into the entry tags, flags and hands, and its waiters' pick was at −555.3 ps, while its derivation pick met 2222 ps (+1,164.3 ps). With its own registered pin state for the victim search (`b73f2c8`) the page-key cache is at −618.5 ps with more than 5,000 failing endpoints, now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and the tags of every entry, and its waiters' pick at −480.4 ps. The key store's wipe is at −36.4 ps on 66 endpoints after its register stage (was −643.2 ps), and the register file's counters take their events from a register, so no counter path fails (the register file's one failing path runs from the randomness unit's status to its alarm clear, −109.1 ps). Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path (the tracker's page-key answer into its issue-bank read entry takes 1,474.7 ps). Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
+- `make synth` misses 2222 ps on both builds. On `851c517`, the tree this release started from, the small build misses by 448.2 ps after repair on 122 endpoints and the large build by 2,104.1 ps with more than 5,000 failing endpoints. The failing groups start in the metadata engine's tree state (into the page-key cache's issue-bank read address and the tracker's side-lane counter), in its wait state (into the metadata cache's victim pointer), in the tracker's entry request fields (into its read-beat stream and entry control), in the page-key cache's victim search (into its derivation queue) and in the key store's LOAD slot (into its share dirty bits), as `doc/synthesis.rst` lists them. Neither build has been synthesized whole from this release's tree. The second attempts were timed per unit with `make synth-unit`. On the large build the page-key cache went from −677.2 ps to −618.5 ps between registers with its own registered pin state for the victim search, and is now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and every entry tag. Its waiters' pick is at −480.4 ps. The key store's wipe went from −643.2 ps to −36.4 ps on 66 endpoints, and the register file's counters take their events from a register, so no counter path fails. With its side-lane, memory B and job-hold inputs registered, the tracker is at −1,464.0 ps on the small build (was −1,572.2 ps) and at −341.5 ps between registers (was −205.1 ps), from an entry's request fields into entry control. It was not timed on the large build, so the side lane's tag path (−1,945.6 ps on an earlier large build) has not been timed again. The metadata engine alone is at −370.2 ps on the small build, from its tree state into the cache's victim way. A registered victim choice brought it to +18.3 ps between registers but is not in this release (see below). After two attempts these groups stay listed here with their best figures. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
+- The metadata cache's victim choice from registered state, checked one cycle later (a fill one cycle longer, with the victim line answering lookups BUSY from the check), is not in this release. It brought the metadata engine's register-to-register paths on the small build from −370.2 ps to +18.3 ps (`make synth-unit UNIT=mde BUILD=small`) and passed `make test-mde` beside one walk at a time, but merged with the walk slots `make test-mde` failed in random_evicting_footprint on both builds, where a chain was discarded (type 7) and the tree failed. The cause was not found, so the change was left out.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
 - The mutant table misses its requirement, because more rows survive than the two that may be waived. Of its 79 rows, 64 are killed, four are proved equivalent by eqy (M07, M23, M48, M52), two are waived with their reasons in the table (M03, M33) and nine are open survivors (M20, M26, M42, M57, M70, M74, M81, M84, M85). The open ones are listed with their reasons in `dv/mutants/known_survivors.txt`. `make mutants` reports them and prints that the requirement is not met, but does not fail on them. M20, M26 and M42 run a loop one index past its last entry, so the extra pass writes nothing (M20 in the tracker's write response gather, M26 in the tracker entries' response candidates, M42 in the page-key cache's pin and flag loop). eqy finished none of these proofs. Over the tracker, with its submodules as black boxes, it was still partitioning after 32 minutes. Over the tracker entries it proved 8,307 of 10,256 partitions, none failing, and then spent more than 15 minutes on the partition of `pass_b_idx` before a one-hour limit. Over the page-key cache it wrote more than 10,000 partitions in 4 minutes and was stopped, and with every net in one group it left one sequential partition of 1,038 flops per side that did not finish in 10 minutes. A plain Yosys equiv_struct and equiv_simple run proves M42 in 8 minutes, which is not counted as an eqy proof. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store moves a generation with every zeroize broadcast, and otherwise only in the cycle after a tree initialization, whose own kill has already withdrawn every counter-mode entry and waiter, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open, and which eqy cannot match. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. It needs a proof over the tracker and the AES pipeline together, and an eqy run over both on the small build was stopped after 14 minutes, still partitioning. M66 was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows. After this release's tracker, page-key cache and metadata engine changes were merged, 18 rows were followed to their moved lines by `run.py --follow` and nine by hand to the line that now does the same job (M20, M26, M38, M42, M46, M47, M52, M53, M75). M69's line was rewritten, so it keeps its operator on the chain's parent-tag compare, the line that now holds the same check, and is killed there. M43's line is gone (see the next item). Seven rows were drawn for the page-key cache's derivation queues, chain turn, reserved tree-key share and prefetch port (M80 to M86, listed with their draws in `doc/test_plan.rst`), after the cache's queues and derivation job were split into modules of their own. Four are killed by the page-key cache testbench and three survive it (M81, M84 and M85), which are listed in `dv/mutants/known_survivors.txt` and have no test or proof yet. That split moved M41, M55, M56 and M57, which `run.py --follow` found, and M42, which was set by hand on its pin and flag loop.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
