@@ -225,8 +225,12 @@ specification.
        creation). The walk verifies against it and installs nothing for
        the line until it retires. Creating a pristine line takes a
        pending-fetch entry.
-     - Not built (walks and chains still run one at a time, never beside
-       each other). Test: meta_walk_chain_pristine_node, a known failure
+     - Partly built: walks run beside the chain, and a walk whose path
+       meets the running chain's lines installs nothing and walks again,
+       so two copies are never installed. The walk does not yet verify
+       against the eviction-buffer entry, and creating a pristine line
+       takes no pending-fetch entry. Test: meta_walk_chain_pristine_node,
+       a known failure
    * - 20
      - A write raises a minor in an eviction buffer entry while the tag of
        that entry is computed. DRAM then holds a minor under a tag for the
@@ -258,7 +262,11 @@ specification.
        initialization, and a LOAD into an occupied tree key slot is
        refused.
      - The refused LOAD is built (PSLVERR, ``make test-regs``). The tree
-       generation is not built. Tests: meta_tree_init_during_chains,
+       generation is built for chains, eviction-buffer entries and their
+       tag ops (``make test-mde``: stale_tag_answer,
+       init_during_chain_tag, zeroize_during_chain_tag), walks check it
+       on their tag answers, and new walks and chains stop during an
+       initialization. Tests: meta_tree_init_during_chains,
        meta_tree_zeroize_during_chains and tree_key_load_refused, known
        failures
    * - 23
@@ -280,5 +288,6 @@ specification.
        reserved share, and the specification states the longest wait for
        a key, which the tracker checker asserts.
      - The derivation queue, the reserved share, the key prefetch and the
-       progress bound are built (``make test-pkc``). Walk slots and chains
-       beside walks are not, and the eighteen write-back tests still fail
+       progress bound are built (``make test-pkc``), and so are walk
+       slots beside the chain. The eighteen write-back tests still fail,
+       now limited by the one write-back chain

@@ -131,7 +131,7 @@ A lookup runs through a five-stage pipeline that never stalls. It looks up the p
    * - Cause
      - The lookup waits for
    * - Counter block not cached
-     - the end of the walk, which it starts if the walk and the chain are idle, or the end of the chain
+     - the end of the walk of its counter block, which it starts in a free walk slot or joins
    * - Tag line not cached
      - the fill of the tag line fetch that it started or joined
    * - Cache port taken, fill of the block in progress, tag array busy
@@ -147,7 +147,7 @@ An increment is answered exactly ``CTR_INCR_LATENCY`` (2) cycles after it is acc
 Walks
 -----
 
-One walk runs at a time, and the lookups of every page wait for it. A walk starts only while no write-back chain runs. It probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
+Up to 8 or 4 walks run at once, beside the write-back chain, and the lookups of a page wait only for the walk of its counter block (see Walks in the RTL in ``doc/metadata_protocol.rst``). A walk probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
 
 Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. A free way or a clean line that no write lookup has kept is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
 
@@ -234,8 +234,8 @@ Testbench
 Limits
 ======
 
-- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It takes 26,253 µm² of standard cells and 16 macros, of which the cache is 8,205 µm², and misses 2222 ps by 240.1 ps after repair, on 4 endpoints, all of them at the unit's ports: from the memory port's ready to the fetch and write counters (3 endpoints, port to port) and from the tag array's state to ``mde_trk_tag_ready_o`` (−172.8 ps). Paths between registers meet 2222 ps with 18.3 ps to spare. Before the victim check and the in-place increment, the same run missed by 370.2 ps on 12 endpoints, 8 of them between registers, from the tree's open flag through the acceptance of an increment into the cache's victim choice. The large build has not been synthesized.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It misses 2222 ps by 370.2 ps on 12 endpoints, 8 of them between registers, from the tree's open flag through the acceptance of an increment into the cache's victim choice. A victim choice from registered state, checked one cycle later, met 2222 ps between registers (+18.3 ps) but failed ``make test-mde`` once the walk slots were merged, so it is not in this release. The large build has not been synthesized.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
-- One walk or one chain runs at a time, so misses and evictions are served one after another. There are no walk slots and no pending-fetch table, which a single walk that never overlaps a chain does not need. A walk whose fill evicts a dirty line ends there, and its lookups walk again from the levels it has installed, because the victim's chain may have brought a lower level into the eviction buffer.
+- One write-back chain runs at a time, so evictions of dirty lines are served one after another, and fills that must evict a dirty line wait for it. A walk that meets the running chain's lines ends, and its lookups walk again.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
 - A counter block in the eviction buffer is not answered from there. Its lookups wait until the entry retires and the block is fetched again.
