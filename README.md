@@ -72,7 +72,7 @@ Built and tested:
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make perf` (`perf_ctr_latency`) |
-| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 93.5% and 85.4%, mix below target | 98.3%, 100.0% and 100.0% | `make perf` (`perf_ctr_bandwidth`) |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 93.5% and 85.5%, mix below target (85.4% on the tracker's branch before the merge) | 98.3%, 100.0% and 100.0% | `make perf` (`perf_ctr_bandwidth`) |
 | Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
 | Standard-cell area after synthesis, ASAP7 slow corner, integrated tree at `851c517` (this release's starting point, before its register stages and metadata engine changes) | 255,097 µm², 185 macros (27,879 µm²); AES pipeline 34.4%, tracker 19.3%, page-key cache 13.4%, metadata engine 9.9%, metadata cache 8.0%, GHASH unit 7.9% | 120,246 µm², 71 macros (11,701 µm²); AES pipeline 33.5%, tracker 21.7%, metadata engine 14.8%, page-key cache 10.4%, metadata cache 6.8% | `make synth` |
@@ -90,7 +90,7 @@ Built and tested:
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| in the test window | 3.45 | not run (d = 1) | `make leakage` |
 | Leakage at the result cycle 509, which presents the recombined session key and lies outside the window, \|t\| first order and second order (a stated limit, not a verdict) | 14.22 and 9.85 | 15.55, second order not run | `make leakage` |
 | Leakage, zero-mask control, max \|t\| in the test window (must exceed 4.5) | 596.86 | 596.86 | `make leakage` |
-| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 96.3% and 94.4%, 175 of 195, points missed | 96.6% and 95.2%, 192 of 192 | `make coverage` (after `make test-top TB_JOBS=2`) |
+| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 96.5% and 86.7%, branches below target; 195 of 195 | 97.0% and 93.3%, 192 of 192 | `make coverage` (in `.ci/run`) |
 | Formal proofs at reduced sizes (8 trackers, 2 AXI IDs, 128-bit data path) | release ordering, per-ID order and one response per request bounded to depth 16, one-burst order to 20, tracker step bound to 36, no unbounded proof | same proofs | `make formal` |
 | Unbounded proofs of release, order and once by k-induction at depth 8, 600 s each | none proved: release and order timed out, once has a counterexample to induction from a free state | same proofs | `make formal-prove` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
@@ -156,13 +156,13 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so the model's expected data for that case, which matched neither order of the two writes, is not exercised and has not been fixed. In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it, so the new test runs last. The cause has not been found.
 - `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds. A lookup that waits for a walk still counts no key-wait cycles of its own.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
-- `ctr_page_key_churn` (a new test of this release that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) fails on the large build (seed kunzite): it stops at the testbench's 5,000-cycle stall limit with 67 writes outstanding near cycle 19,400. It passes on the small build, and on the large build on the trees of this release without the walk slots (140,249 cycles). The cause has not been traced, and the test is listed in `dv/tests/cases/known_failures.txt`.
+- `ctr_page_key_churn` (a new test of this release that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) fails on the large build (seed kunzite): it stops at the testbench's 5,000-cycle stall limit with 67 writes outstanding near cycle 19,400. It passes on the small build, and on the large build on the trees of this release without the walk slots (140,249 cycles). In a scratch copy with the limit raised to 400,000 cycles it passed on the merged tree in 84,785 cycles, so no request is lost, but with the walk slots the gap between two responses passes 5,000 cycles. That is within the specification's longest key wait (322,628 cycles), and which of the two the test should hold to is not decided. The test stays listed in `dv/tests/cases/known_failures.txt`.
 - `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release.
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
-- Counter-mode bandwidth target missed for the mix on the large build (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.4% of bypass against 90%, while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build meets all three with this schedule (98.3%, 100.0% and 100.0%).
+- Counter-mode bandwidth target missed for the mix on the large build after the third attempt (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.5% of bypass against 90% on the merged tree (85.4% on the tracker's branch), while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build meets all three with this schedule (98.3%, 100.0% and 100.0%).
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
 - `make synth` misses 2222 ps on both builds. On `851c517`, the tree this release started from, the small build misses by 448.2 ps after repair on 122 endpoints and the large build by 2,104.1 ps with more than 5,000 failing endpoints. The failing groups start in the metadata engine's tree state (into the page-key cache's issue-bank read address and the tracker's side-lane counter), in its wait state (into the metadata cache's victim pointer), in the tracker's entry request fields (into its read-beat stream and entry control), in the page-key cache's victim search (into its derivation queue) and in the key store's LOAD slot (into its share dirty bits), as `doc/synthesis.rst` lists them. Neither build has been synthesized whole from this release's tree. The second attempts were timed per unit with `make synth-unit`. On the large build the page-key cache went from −677.2 ps to −618.5 ps between registers with its own registered pin state for the victim search, and is now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and every entry tag. Its waiters' pick is at −480.4 ps. The key store's wipe went from −643.2 ps to −36.4 ps on 66 endpoints, and the register file's counters take their events from a register, so no counter path fails. With its side-lane, memory B and job-hold inputs registered, the tracker is at −1,464.0 ps on the small build (was −1,572.2 ps) and at −341.5 ps between registers (was −205.1 ps), from an entry's request fields into entry control. It was not timed on the large build, so the side lane's tag path (−1,945.6 ps on an earlier large build) has not been timed again. The metadata engine alone is at −370.2 ps on the small build, from its tree state into the cache's victim way. A registered victim choice brought it to +18.3 ps between registers but is not in this release (see below). After two attempts these groups stay listed here with their best figures. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
@@ -176,4 +176,4 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
-- `make coverage` gives its figures from the passing top-level runs of `make test`, so the write-back traffic of the known failures is not counted. In a run of the coverage branch of this release (`make test-top TB_JOBS=2`), lines reached 96.3% (large) and 96.6% (small), branches 94.4% and 95.2%, and 175 of 195 and 192 of 192 cover points were hit. The large build then missed the register reads of reg_read_every_register, which failed there because the C reference model kept TAG_BASE_HI bit 0 and PROT_BASE_HI bits 3:0, which lie below the alignment of their areas and read as zero by the interface specification. The model now reads them as zero and the test passes on both builds. The metadata engine is the unit under 90% (88.2% of lines and 82.8% of branches on the large build, 88.0% and 84.2% on the small one in that run). The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
+- `make coverage` misses its branch threshold on the large build. In the `.ci/run` of this tree, lines reach 96.5% (large) and 97.0% (small), branches 86.7% (large, against 90%) and 93.3% (small), and every cover point is hit (195 of 195 and 192 of 192). The metadata engine is the unit under 90%: 89.9% of lines and 71.9% of branches on the large build, 90.9% and 83.2% on the small one. Its walk slots added branches that only the write-back traffic reaches, and the runs of the known failures, which hold most of that traffic, are not counted. reg_read_every_register, which makes the register reads of the cover points, failed on the large build on the coverage branch of this release, because the C reference model kept TAG_BASE_HI bit 0 and PROT_BASE_HI bits 3:0, which lie below the alignment of their areas and read as zero by the interface specification. The model now reads them as zero and the test passes on both builds. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
