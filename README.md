@@ -149,7 +149,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI's phase times have not been taken again since the mutant phase changed. The last `.ci/run` on a clean clone, on this 8-core machine with nothing else running, took 1,858 s: lint 25 s, elaboration 117 s beside lint and test, `make test` 737 s (5,537 CPU seconds), `make coverage` 3 s, `make formal` 141 s and `make mutants` 1,304 s (9,573 CPU seconds, 72 rows). `make formal` now runs beside `make mutants`. On this tree a whole `make mutants MUTANT_JOBS=3` of the 79 rows, on the shared machine at a load average of about 20, took 2,984 s and 7,269 CPU seconds: 4,202 for the top-level testbench builds of the copies, 25 for their test runs, 2,595 for the unit testbench rows and 422 for the eqy proofs. Most copies of the top-level testbench take all but one to three of its 149 (small) or 183 (large) objects from the compiler cache and build in 33 to 65 CPU seconds. The copies of M05, M21, M42, M46 and M47 found only 12 objects there and recompiled the rest, at 486 to 764 CPU seconds each, three quarters of the build time. These rows are now marked R in `dv/mutants/row_seconds.tsv` (by hand, from the cache counts that `make mutants` prints), and their copies compile at -O0 (`TB_OPT_FLAGS`). M05 then built in 344 CPU seconds instead of 751 and was still killed, in a one-row run. The other four were not run again at -O0. The cause of the 400 s to 680 s top-level rows of the clean-clone run was not found: a copy of this tree built the way `make mutants` builds it takes every object from the cache.
+- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree on a clean clone, with an empty HOME on this 8-core machine with nothing else running, took 2,385 s (39.8 minutes): lint 31 s, elaboration 163 s beside lint and test, `make test` 941 s (6,691 CPU seconds, 819 passed, 0 failed, 49 known-failure runs), `make coverage` 4 s, `make mutants` 1,406 s (10,176 CPU seconds, 79 rows) and `make formal` 594 s beside the mutants. The previous landing's run took 1,858 s with 72 rows. The mutant phase spends 7,711 CPU seconds building the copies' testbenches, 2,293 in unit testbench rows, 443 in eqy proofs and 124 running top-level tests. Seven rows moved from the tracker testbench, which runs all of its tests for every row, to single top-level tests, and the copies of the rows that find few objects in the compiler cache compile at -O0 (M05, M21, M42, M46, M47, marked R in `dv/mutants/row_seconds.tsv`), but the larger metadata engine and the seven new rows took more than that saved. The test phase grew with the walk slots, the tracker-level checker bound into every top-level run and four new tests.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. A counter block or node held in the eviction buffer is not served from there: its lookup waits for the entry to retire and walks again. Chain fetches and the creation of pristine lines take no pending-fetch entry. A walk whose path meets the running chain's lines, or a line that another walk installed first, ends without a fault and its lookups walk again, instead of verifying against the eviction-buffer entry. While a chain runs, many walks start and end this way within about 13 cycles, which takes lookup-port cycles. A walk asks for a level's tag key when that line's first beat arrives, not when the walk starts. Walks check the tree generation on their tag answers but not on a cache install, which relies on the initialization aborting every walk, and no test drives a stale install. The walks' fetched lines are held in flops, eight 512-bit levels per slot (32 Kbit on the large build), not in a RAM. Only one write-back chain runs at a time. `cie_mde.sv` (1,168 lines), `cie_mde_evb.sv` (796 lines) and `cie_pkc.sv` (1,031 lines, about 650 of logic) are still longer than the house limit of about 600 lines of logic. No mutant rows have been drawn for the walk slots, the pending-fetch table or the tree generation.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, at the LLC-level progress assertion (the specification's longest key wait), at the testbench's response limit or at the 150,000-cycle known-failure cap. Walks now run in parallel beside the chain, and the limit has moved to the one write-back chain. From about cycle 20,000 of walk_vs_sibling_eviction on the small build a chain is always running, every fill that must evict a dirty line waits for eviction-buffer room, and each chain level waits for its own tag-key derivation, so 22 chains took 5,041.8 cycles on average up to the progress assertion near cycle 133,500 (counted from `+mde_trace` with `make test-one BUILD=small`). On the small build perf_ctr_distinct passes with walks of 433.4 cycles and chains of 1,747.3 cycles on average and distinct-line reads and writes at 11.2% and 10.3% of bypass (`make test-one`, not `make perf`). The large build's run was not repeated. A write's lookup keeps its counter block from eviction until its increment, which ended the RETRY loop that stalled walk_vs_sibling_eviction and murphi_tree_failed before. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). After a tree-slot zeroize under chains the engine no longer logs a type 7 entry, because the chain from before the initialization is dropped. meta_tree_init_during_chains and meta_tree_zeroize_during_chains then stop at the 20,000-cycle response limit under write-back pressure, and tree_key_load_refused passes on the small build when run to its end (654,315 cycles) but not within the cap.
