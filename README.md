@@ -75,10 +75,10 @@ Built and tested:
 | Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 93.5% and 85.5%, mix below target (85.4% on the tracker's branch before the merge) | 98.3%, 100.0% and 100.0% | `make perf` (`perf_ctr_bandwidth`) |
 | Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
-| Standard-cell area after synthesis, ASAP7 slow corner, integrated tree at `851c517` (this release's starting point, before its register stages and metadata engine changes) | 255,097 µm², 185 macros (27,879 µm²); AES pipeline 34.4%, tracker 19.3%, page-key cache 13.4%, metadata engine 9.9%, metadata cache 8.0%, GHASH unit 7.9% | 120,246 µm², 71 macros (11,701 µm²); AES pipeline 33.5%, tracker 21.7%, metadata engine 14.8%, page-key cache 10.4%, metadata cache 6.8% | `make synth` |
-| Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree (target 0) | −4,738.5 ps and −2,104.1 ps, more than 5,000 failing endpoints, target missed | −1,829.5 ps and −448.2 ps, 122 failing endpoints, target missed | `make synth` |
-| Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | 1.8% (4,484 µm²) | 2.4% (2,845 µm²) | `make synth` |
-| Run time of synthesis, timing and repair, same tree, on a shared machine | 133 min | 46 min | `make synth` |
+| Standard-cell area after synthesis, ASAP7 slow corner, tree at `9e8868c` | 291,755 µm², 185 macros (27,879 µm²); AES pipeline 30.1%, metadata engine 19.8%, tracker 18.3%, page-key cache 11.6%, metadata cache 7.0%, GHASH unit 6.9% | 133,915 µm², 71 macros (11,701 µm²); AES pipeline 30.0%, metadata engine 21.9%, tracker 21.2%, page-key cache 9.3%, metadata cache 6.1%, GHASH unit 3.8% | `make synth` |
+| Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree (target 0) | −6,522.1 ps and −2,329.7 ps, more than 5,000 failing endpoints, target missed | −2,459.9 ps and −721.1 ps, 945 failing endpoints, target missed | `make synth` |
+| Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | 1.5% (4,484 µm²) | 2.1% (2,859 µm²) | `make synth` |
+| Run time of synthesis, timing and repair, same tree, both builds at once on an 8-core machine | 85.6 min | 22.6 min | `make synth` |
 | GHASH unit alone after synthesis, 2222 ps | +1,279 ps, 19,388 µm² | +1,475 ps, 4,900 µm² | `make synth-ghash` |
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
 | Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
@@ -165,7 +165,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Counter-mode bandwidth target missed for the mix on the large build after the third attempt (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.5% of bypass against 90% on the merged tree (85.4% on the tracker's branch), while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build meets all three with this schedule (98.3%, 100.0% and 100.0%).
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps on both builds. On `851c517`, the tree this release started from, the small build misses by 448.2 ps after repair on 122 endpoints and the large build by 2,104.1 ps with more than 5,000 failing endpoints. The failing groups start in the metadata engine's tree state (into the page-key cache's issue-bank read address and the tracker's side-lane counter), in its wait state (into the metadata cache's victim pointer), in the tracker's entry request fields (into its read-beat stream and entry control), in the page-key cache's victim search (into its derivation queue) and in the key store's LOAD slot (into its share dirty bits), as `doc/synthesis.rst` lists them. Neither build has been synthesized whole from this release's tree. The second attempts were timed per unit with `make synth-unit`. On the large build the page-key cache went from −677.2 ps to −618.5 ps between registers with its own registered pin state for the victim search, and is now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and every entry tag. Its waiters' pick is at −480.4 ps. The key store's wipe went from −643.2 ps to −36.4 ps on 66 endpoints, and the register file's counters take their events from a register, so no counter path fails. With its side-lane, memory B and job-hold inputs registered, the tracker is at −1,464.0 ps on the small build (was −1,572.2 ps) and at −341.5 ps between registers (was −205.1 ps), from an entry's request fields into entry control. It was not timed on the large build, so the side lane's tag path (−1,945.6 ps on an earlier large build) has not been timed again. The metadata engine alone is at −370.2 ps on the small build, from its tree state into the cache's victim way. A registered victim choice brought it to +18.3 ps between registers but is not in this release (see below). After two attempts these groups stay listed here with their best figures. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
+- `make synth` misses 2222 ps on both builds. On `9e8868c`, this release's tree, the small build misses by 721.1 ps after repair on 945 failing endpoints and the large build by 2,329.7 ps with more than 5,000. On the large build the worst group runs inside the tracker, from an entry's request fields into entry control, and the next start in the metadata engine's tree state (into the page-key cache's issue-bank read address, −1,635.8 ps, and the tracker's side-lane counter, −1,477.1 ps) and in its wait state (into the walks' parent tags, −1,627.4 ps, and the metadata cache's victim pointer, −1,300.1 ps). On the small build the worst group is the wait state into the walks' parent tags (−721.1 ps), then the walks' chain state into the tracker's write queue (−432.9 ps) and the cache's victim pointer (−417.5 ps). Before repair the worst path of both builds is the tracker's write queue count into its slots (−6,522.1 ps large, −2,459.9 ps small), which repair_design brings within the figures above. `make synth` of this tree took 85.6 min (large) and 22.6 min (small) with both builds at once. The second attempts were timed per unit with `make synth-unit`. On the large build the page-key cache went from −677.2 ps to −618.5 ps between registers with its own registered pin state for the victim search, and is now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and every entry tag. Its waiters' pick is at −480.4 ps. The key store's wipe went from −643.2 ps to −36.4 ps on 66 endpoints, and the register file's counters take their events from a register, so no counter path fails. With its side-lane, memory B and job-hold inputs registered, the tracker is at −1,464.0 ps on the small build (was −1,572.2 ps) and at −341.5 ps between registers (was −205.1 ps), from an entry's request fields into entry control. It was not timed on the large build, so the side lane's tag path (−1,945.6 ps on an earlier large build) has not been timed again. The metadata engine alone is at −370.2 ps on the small build, from its tree state into the cache's victim way. A registered victim choice brought it to +18.3 ps between registers but is not in this release (see below). After two attempts these groups stay listed here with their best figures. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged.
 - The metadata cache's victim choice from registered state, checked one cycle later (a fill one cycle longer, with the victim line answering lookups BUSY from the check), is not in this release. It brought the metadata engine's register-to-register paths on the small build from −370.2 ps to +18.3 ps (`make synth-unit UNIT=mde BUILD=small`) and passed `make test-mde` beside one walk at a time, but merged with the walk slots `make test-mde` failed in random_evicting_footprint on both builds, where a chain was discarded (type 7) and the tree failed. The cause was not found, so the change was left out.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
 - The mutant table misses its requirement, because more rows survive than the two that may be waived. Of its 79 rows, 64 are killed, four are proved equivalent by eqy (M07, M23, M48, M52), two are waived with their reasons in the table (M03, M33) and nine are open survivors (M20, M26, M42, M57, M70, M74, M81, M84, M85). The open ones are listed with their reasons in `dv/mutants/known_survivors.txt`. `make mutants` reports them and prints that the requirement is not met, but does not fail on them. M20, M26 and M42 run a loop one index past its last entry, so the extra pass writes nothing (M20 in the tracker's write response gather, M26 in the tracker entries' response candidates, M42 in the page-key cache's pin and flag loop). eqy finished none of these proofs. Over the tracker, with its submodules as black boxes, it was still partitioning after 32 minutes. Over the tracker entries it proved 8,307 of 10,256 partitions, none failing, and then spent more than 15 minutes on the partition of `pass_b_idx` before a one-hour limit. Over the page-key cache it wrote more than 10,000 partitions in 4 minutes and was stopped, and with every net in one group it left one sequential partition of 1,038 flops per side that did not finish in 10 minutes. A plain Yosys equiv_struct and equiv_simple run proves M42 in 8 minutes, which is not counted as an eqy proof. M57 lets a zeroize withdraw the page-key cache's counter-mode lookups and waiters only when the slot's generation moves in the same cycle. The key store moves a generation with every zeroize broadcast, and otherwise only in the cycle after a tree initialization, whose own kill has already withdrawn every counter-mode entry and waiter, but no eqy proof with that assumption has been written. M70 makes the metadata cache offer the write-back of an evicted tag line one cycle early or one cycle late, with the same key, strobes and data, which no test can see while the specification leaves that timing open, and which eqy cannot match. M74 sets the keystream bit in the lane tag of every re-encryption op, a bit that the tracker ignores whenever the re-encryption bit is set. It needs a proof over the tracker and the AES pipeline together, and an eqy run over both on the small build was stopped after 14 minutes, still partitioning. M66 was caught only once `make test-mde` began to compare the engine's fetch, tag fetch and write counts with the requests taken by its memory model. The memory port (`rtl/mem`), the library cells (`rtl/lib`) and the top level have no mutant rows. After this release's tracker, page-key cache and metadata engine changes were merged, 18 rows were followed to their moved lines by `run.py --follow` and nine by hand to the line that now does the same job (M20, M26, M38, M42, M46, M47, M52, M53, M75). M69's line was rewritten, so it keeps its operator on the chain's parent-tag compare, the line that now holds the same check, and is killed there. M43's line is gone (see the next item). Seven rows were drawn for the page-key cache's derivation queues, chain turn, reserved tree-key share and prefetch port (M80 to M86, listed with their draws in `doc/test_plan.rst`), after the cache's queues and derivation job were split into modules of their own. Four are killed by the page-key cache testbench and three survive it (M81, M84 and M85), which are listed in `dv/mutants/known_survivors.txt` and have no test or proof yet. That split moved M41, M55, M56 and M57, which `run.py --follow` found, and M42, which was set by hand on its pin and flag loop.
