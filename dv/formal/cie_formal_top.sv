@@ -507,7 +507,7 @@ module cie_formal_top
     incr_answer_q <= {
       incr_answer_q[CTR_INCR_LATENCY-2:0],
       ctr_incr_answer_t
-'{idx: trk_mde_incr.idx, status: mde_incr_status_i, minor: mde_incr_minor_i}
+'{idx: trk_mde_incr.idx, status: mde_incr_status_i, major: '0, minor: mde_incr_minor_i}
     };
   end
 

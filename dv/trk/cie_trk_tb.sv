@@ -521,6 +521,7 @@ module cie_trk_tb;
         line_addr_t line;
         line = meta_line(trk_mde_incr.page, trk_mde_incr.line);
         answer.idx = trk_mde_incr.idx;
+        answer.major = '0;
         answer.minor = '0;
         if (ctr_retry_once.exists(line)) begin
           ctr_retry_once.delete(line);

@@ -91,10 +91,6 @@ module cie_mde_checker
   else $error("increment answer not CTR_INCR_LATENCY cycles after the increment");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mde_trk_incr_answer_valid_o |-> mde_trk_incr_answer_o.status != CTR_INCR_RESERVED)
-  else $error("increment answer with the reserved status");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
       mde_trk_answer_valid_o |-> mde_trk_answer_o.status != CTR_RESERVED)
   else $error("lookup answer with the reserved status");
 

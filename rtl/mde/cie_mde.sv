@@ -749,6 +749,7 @@ module cie_mde
     mde_trk_incr_answer_o = '{
         idx: incr_idx_q[CTR_INCR_LATENCY-1],
         status: CTR_INCR_RETRY,
+        major: '0,
         minor: minor_t'(mdc_update_answer.old_value)
     };
     if (incr_issued_q[CTR_INCR_LATENCY-1]) begin

@@ -17,6 +17,7 @@ package cie_pkg;
   localparam int unsigned MDC_LINES = cie_build_pkg::MDC_LINES;
   localparam int unsigned PKC_ENTRIES = cie_build_pkg::PKC_ENTRIES;
   localparam int unsigned WALK_SLOTS = cie_build_pkg::WALK_SLOTS;
+  localparam int unsigned CHAIN_SLOTS = cie_build_pkg::CHAIN_SLOTS;
   localparam int unsigned REENC_SLOTS = cie_build_pkg::REENC_SLOTS;
   localparam int unsigned EVB_ENTRIES = cie_build_pkg::EVB_ENTRIES;
   localparam int unsigned DRBG_INSTANCES = cie_build_pkg::DRBG_INSTANCES;
@@ -384,16 +385,18 @@ package cie_pkg;
     CTR_INCR_OK = 2'd0,
     CTR_INCR_RETRY = 2'd1,
     CTR_INCR_OVERFLOW = 2'd2,
-    CTR_INCR_RESERVED = 2'd3
+    CTR_INCR_MAJOR = 2'd3
   } ctr_incr_status_e;
 
   // Increment answer, CTR_INCR_LATENCY cycles after the request. RETRY means
-  // the block is sealed, gone or at another major, so the entry looks up
-  // again. OVERFLOW means the minor was at its maximum and the page's job
-  // owns the write from here.
+  // the block is sealed or gone, so the entry looks up again. MAJOR means the
+  // block holds another major, given in the answer, and nothing was
+  // incremented. OVERFLOW means the minor was at its maximum and the page's
+  // job owns the write from here.
   typedef struct packed {
     trk_idx_t idx;
     ctr_incr_status_e status;
+    major_t major;
     minor_t minor;
   } ctr_incr_answer_t;
 

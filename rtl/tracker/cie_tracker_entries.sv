@@ -60,7 +60,10 @@ module cie_tracker_entries
     input ctr_answer_t      ctr_answer_data_i,
     input trk_vec_t         incr_grant_i,
     input logic             incr_answer_i,
+    // The entries do not read the major of an increment answer.
+    /* verilator lint_off UNUSEDSIGNAL */
     input ctr_incr_answer_t incr_answer_data_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input trk_vec_t         tag_grant_i,
     input trk_vec_t         tag_taken_i,
     input trk_vec_t         fault_grant_i,

@@ -20,6 +20,7 @@ package cie_build_pkg;
   localparam int unsigned MDC_LINES = 256;
   localparam int unsigned PKC_ENTRIES = 128;
   localparam int unsigned WALK_SLOTS = 8;
+  localparam int unsigned CHAIN_SLOTS = 4;
   localparam int unsigned REENC_SLOTS = 8;
   localparam int unsigned EVB_ENTRIES = 16;
   localparam int unsigned DRBG_INSTANCES = 2;
