@@ -1330,9 +1330,26 @@ AES-256_W(D(1))`` and ``K2 = AES-256_W(D(2)) || AES-256_W(D(3))``. Block
 Only a finished session key leaves the masked unit, recombined. It is kept
 in the page-key cache until its slot is zeroized, its page moves to a new
 major, the tree is initialized, or the cache needs its entry. The page-key
-cache holds 128 entries in the large build and 48 in the small build, shared
+cache holds 128 entries in the large build and 56 in the small build, shared
 by page keys, XTS key pairs and the keys of counter block and node tags, and
 it replaces an unpinned entry when a new key needs room.
+
+The entries outside the reserved share (below) must number at least
+``TRACKERS + 2 x WALK_SLOTS + 2 x CHAIN_SLOTS + 4``, which is 92 in the large
+build and 44 in the small build, so that a new key always finds an unpinned
+entry while every tracker entry, walk and write-back chain holds its keys.
+The large build leaves 112. The small build has 56 entries, 48 of them
+shared, because 48 entries left only 40. Its two key banks are 64-word
+register-file macros at any depth from 33 to 64, so the eight extra entries
+add no macro and cost only their tags, flags and pin counters in flops.
+Shrinking the reserved share to 4 entries would also have met the rule, but
+with no margin and at the cost of upper tree keys. The cache refuses to
+elaborate with fewer shared entries, and its checker asserts that no more
+entries are pinned than there are waiters. In ``make test-pkc`` every
+tracker asks for a page key of its own and every walk and chain slot
+prefetches a counter-block key and a node key and sends their tag ops, all
+while derivation is held. Every request is taken, every key is derived
+once, and the trackers hold all their pins at once.
 
 The keys of tree nodes at level 2 and above have a reserved share of the
 cache, 16 entries in the large build and 8 in the small build. They take a
@@ -1340,8 +1357,8 @@ reserved entry while one is free or holds an installed key that nothing
 pins, and a shared entry otherwise. Every other key takes shared entries
 only, so no amount of page-key traffic evicts an upper tree key from the
 reserved share. In ``make test-pkc``, six upper tree keys are all still
-cached after 1,024 page-key lookups (741 derivations) in the large build and
-384 (259) in the small build, while all six are derived again when the
+cached after 1,024 page-key lookups (736 derivations) in the large build and
+448 (293) in the small build, while all six are derived again when the
 testbench is built without the reserved share (``PKC_TB_FLAGS=-GRESERVE=0``).
 Which entry a new key replaces within its share is not specified, so a
 later derivation can evict a page key, and the next request on that page
@@ -1364,7 +1381,7 @@ The metadata engine asks for the keys of a walk's missing levels, and for a
 chain's keys as the chain enters the eviction buffer, ahead of their tag
 ops. Such a prefetch takes an entry without a pin and gets no answer, and the
 tag op that follows joins or hits it. Prefetches are held back while 40 or
-more entries (large build) or 10 or more (small build) wait for a key
+more entries (large build) or 18 or more (small build) wait for a key
 without a pin, so that the pins of the tracker and the tagger always find
 an entry.
 
@@ -1394,12 +1411,12 @@ lookup that asks for it to its answer.
        ``min(PKC_ENTRIES, TRACKERS + WALK_SLOTS x (TREE_LEVELS + 1) +
        EVB_ENTRIES)``
      - min(128, 144) = 128
-     - min(48, 60) = 48
+     - min(56, 60) = 56
    * - ``Q``
      - Jobs issued before a key of the order queue is answered, the running
        job included: ``1 + (N - 1) + CHAIN_RUN x N``
      - 512
-     - 192
+     - 224
    * - ``X``
      - Four-block XTS pair jobs among them: ``min(KEY_IDS, TRACKERS)``
      - 64
@@ -1419,7 +1436,7 @@ lookup that asks for it to its answer.
    * - ``W``
      - Longest wait for a key
      - 322,628 cycles
-     - 117,402 cycles
+     - 135,770 cycles
 
 A key of the chain queue waits at most
 ``Qc x (T2 + O) + (1 + ceil(C / CHAIN_RUN)) x (T4 - T2) + WAITERS`` cycles,

@@ -135,6 +135,8 @@ module cie_pkc_tb
   pkc_tag_t issued[$];
   meta_key_req_t prefetches[$];
   meta_tag_req_t directed_tags[$];
+  pkc_lookup_t directed_lookups[$];
+  bit release_hold;
   int unsigned bank_checks;
   int unsigned tag_answers;
   int unsigned no_key_tags;
@@ -470,9 +472,14 @@ module cie_pkc_tb
         lookup.expect_status = stalled ? PKC_TIMEOUT : PKC_READY;
       end
       lookups[trk_pkc_lookup.idx] = lookup;
-      lookups_left--;
+      if (lookups_left != 0) begin
+        lookups_left--;
+      end
     end
-    if (rst_n && lookups_on && lookups_left != 0 && ($urandom % 3) == 0) begin
+    if (rst_n && directed_lookups.size() != 0) begin
+      trk_pkc_lookup_valid <= 1'b1;
+      trk_pkc_lookup <= directed_lookups.pop_front();
+    end else if (rst_n && lookups_on && lookups_left != 0 && ($urandom % 3) == 0) begin
       int unsigned idx;
       idx = $urandom % TRACKERS;
       if (!lookups[idx].busy && !(trk_pkc_lookup_valid && trk_pkc_lookup.idx == trk_idx_t'(idx)))
@@ -563,7 +570,7 @@ module cie_pkc_tb
       trk_pkc_data_rd_valid <= 1'b1;
       trk_pkc_data_rd_entry <= pkc_idx_t'($urandom % PKC_ENTRIES);
     end
-    if (checks.size() != 0 && !reading_valid && ($urandom % 2) == 0) begin
+    if (checks.size() != 0 && !reading_valid && !release_hold && ($urandom % 2) == 0) begin
       reading = checks.pop_front();
       reading_valid <= 1'b1;
       trk_pkc_issue_rd_valid <= 1'b1;
@@ -832,6 +839,111 @@ module cie_pkc_tb
            ));
   endtask
 
+  // a counter block's key and a tag op under it, the nonce the sum of the minors
+  function automatic meta_key_req_t block_key(int unsigned page, logic [63:0] major, bit chain);
+    return '{chain: chain, kind: META_BLOCK, object: 48'(page), epoch: major};
+  endfunction
+
+  function automatic meta_tag_req_t block_tag(int unsigned page, logic [63:0] major, bit chain);
+    meta_tag_req_t request;
+    line_t content;
+    int unsigned sum;
+    content = random_line();
+    content[63:0] = major;
+    sum = 0;
+    for (int n = 0; n < LINES_PER_PAGE; n++) begin
+      sum += int'(content[64+7*n+:7]);
+    end
+    request.chain = chain;
+    request.op = META_TAG_OP_W'(page);
+    request.kind = META_BLOCK;
+    request.object = 48'(page);
+    request.epoch = major;
+    request.nonce = 16'(sum);
+    request.content = content;
+    return request;
+  endfunction
+
+  // Hold the masked unit while every tracker asks for a page key of its own
+  // and every walk and chain slot asks for two tree keys (a counter block and
+  // a level-1 node), each followed by its tag op. Every request must be taken
+  // while the unit is held, every tracker keeps its pin until all answers are
+  // in, and each key is derived exactly once.
+  task automatic pin_room();
+    localparam int unsigned SLOT_KEYS = 2 * (WALK_SLOTS + CHAIN_SLOTS);
+    localparam int unsigned ROOM_WAIT = 2000;
+    logic [63:0] major;
+    logic [63:0] version;
+    int unsigned derived_before;
+    int unsigned pinned;
+    int unsigned waiting;
+    longint unsigned start;
+    $display(
+        "[pkc] pin room: %0d trackers, %0d walk slots, %0d chain slots, %0d entries, %0d reserved",
+        TRACKERS, WALK_SLOTS, CHAIN_SLOTS, PKC_ENTRIES, RESERVE);
+    major = 64'h0000_0F00_0000_0000 + 64'(key_offset);
+    version = 64'h0000_0F80_0000_0000 + 64'(key_offset) * 128 + 3;
+    derived_before = derivations;
+    derive_hold = 1'b1;
+    release_hold = 1'b1;
+
+    // queue the tracker lookups, the slot keys and their tag ops
+    for (int i = 0; i < int'(TRACKERS); i++) begin
+      directed_lookups.push_back('{idx: trk_idx_t'(i), key_id: key_id_t'(0), ctr: 1'b1,
+                                 page: page_addr_t'(28'h0F00_000 + i), major: major_t'(major)});
+    end
+    for (int k = 0; k < int'(SLOT_KEYS) / 2; k++) begin
+      bit chain;
+      chain = k >= int'(WALK_SLOTS);
+      prefetches.push_back(block_key(500 + k, major, chain));
+      prefetches.push_back(node_key(1, 500 + k, version, chain));
+      directed_tags.push_back(block_tag(500 + k, major, chain));
+      directed_tags.push_back(node_tag(1, 500 + k, version, chain));
+    end
+
+    // wait until every request is inside the cache
+    start = cycle;
+    do begin
+      @(posedge clk);
+    end while ((directed_lookups.size() != 0 || trk_pkc_lookup_valid || prefetches.size() != 0 ||
+                mde_key_req_valid || u_pkc.u_tagger.tag_mde_req_ready_o) &&
+               cycle - start < ROOM_WAIT);
+    repeat (8) @(posedge clk);
+    pinned  = $countones(u_pkc.entry_pinned);
+    waiting = $countones(u_pkc.entry_valid_q & ~u_pkc.entry_ready_q);
+    $display("[pkc] pin room: %0d entries pinned and %0d waiting for a key after %0d cycles",
+             pinned, waiting, cycle - start);
+    report(prefetches.size() == 0 && !mde_key_req_valid, $sformatf(
+           "%0d of %0d slot keys still held back while the unit was held",
+           prefetches.size() + int'(mde_key_req_valid),
+           SLOT_KEYS
+           ));
+    report(directed_lookups.size() == 0 && !trk_pkc_lookup_valid,
+           "tracker lookups still waiting while the unit was held");
+    report(pinned == TRACKERS + TAG_SLOTS, $sformatf(
+           "%0d entries pinned, expected %0d", pinned, TRACKERS + TAG_SLOTS));
+    report(waiting == TRACKERS + SLOT_KEYS, $sformatf(
+           "%0d entries waiting for a key, expected %0d", waiting, TRACKERS + SLOT_KEYS));
+
+    // derive everything, then count the pins held at once
+    derive_hold = 1'b0;
+    start = cycle;
+    do begin
+      @(posedge clk);
+    end while ((checks.size() < TRACKERS || directed_tags.size() != 0 || tag_expects.size() != 0) &&
+               cycle - start < DRAIN_LIMIT);
+    pinned = $countones(u_pkc.entry_pinned);
+    $display("[pkc] pin room: %0d tracker pins held at once, %0d derivations", checks.size(),
+             derivations - derived_before);
+    report(checks.size() == TRACKERS, $sformatf(
+           "%0d of %0d trackers answered READY", checks.size(), TRACKERS));
+    report(pinned == TRACKERS, $sformatf("%0d entries pinned, expected %0d", pinned, TRACKERS));
+    report(derivations - derived_before == TRACKERS + SLOT_KEYS, $sformatf(
+           "%0d derivations for %0d keys", derivations - derived_before, TRACKERS + SLOT_KEYS));
+    release_hold = 1'b0;
+    settle("pin room");
+  endtask
+
   function automatic bit quiet();
     for (int i = 0; i < TRACKERS; i++) begin
       if (lookups[i].busy) begin
@@ -918,6 +1030,7 @@ module cie_pkc_tb
     job_gap_max = 0;
     derive_hold = 1'b0;
     recording = 1'b0;
+    release_hold = 1'b0;
     mde_key_req_valid = 1'b0;
     mde_key_req = '0;
     trk_pkc_release_entry = '0;
@@ -1019,6 +1132,7 @@ module cie_pkc_tb
     queue_order();
     prefetch_join();
     upper_reservation();
+    pin_room();
 
     neighbours_on = 1'b0;
     repeat (LANE_LATENCY + 2) @(posedge clk);

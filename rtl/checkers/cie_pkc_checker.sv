@@ -136,6 +136,13 @@ module cie_pkc_checker
       && (free_vec[victim_entry] || evict_vec[victim_entry]))
   else $error("allocation without an unpinned victim");
 
+  // Every waiter holds at most one pin, and the waiters fit in the shared
+  // entries, so an allocation always finds a victim.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $countones(
+      entry_pinned
+  ) <= cie_pkc_pkg::WAITERS)
+  else $error("more entries pinned than there are waiters");
+
   // the victim search's own pins never miss a pin the entry holds
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_s2 |-> !entry_pinned[victim_entry])
   else $error("allocation of a pinned entry");

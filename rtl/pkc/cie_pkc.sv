@@ -103,14 +103,14 @@ module cie_pkc
   if (ENTRIES > PKC_ENTRIES || ENTRIES < 2) begin : gen_entries_check
     $error("ENTRIES must lie between 2 and PKC_ENTRIES");
   end
-  if (PKC_ENTRIES < TRACKERS + 2 * WALK_SLOTS + 4) begin : gen_build_entries_check
+  if (ENTRIES < RESERVE + PIN_ROOM) begin : gen_pin_room_check
     $error(
-        "PKC_ENTRIES %0d is below TRACKERS + 2 * WALK_SLOTS + 4 = %0d",
-        PKC_ENTRIES,
-        TRACKERS + 2 * WALK_SLOTS + 4
+        "%0d entries outside the reserved share, below the %0d pins of trackers, walks and chains",
+        ENTRIES - RESERVE,
+        PIN_ROOM
     );
   end
-  if (TAG_SLOTS > 2 * WALK_SLOTS + 4) begin : gen_tag_slots_check
+  if (TAG_SLOTS > 2 * WALK_SLOTS + 2 * CHAIN_SLOTS + 4) begin : gen_tag_slots_check
     $error("TAG_SLOTS %0d pins more than the entry rule leaves", TAG_SLOTS);
   end
   if (ENTRIES < RESERVE + WAITERS + PREFETCH_MARGIN + 1) begin : gen_reserve_check

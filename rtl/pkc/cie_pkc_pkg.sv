@@ -45,6 +45,9 @@ package cie_pkc_pkg;
   // cannot take, and write-back chains pass at most CHAIN_RUN waiting keys in
   // a row.
   localparam int unsigned TREE_RESERVE = (PKC_ENTRIES >= 128) ? 16 : 8;
+
+  // shared entries needed for the pins of trackers, walks and chains at once
+  localparam int unsigned PIN_ROOM = TRACKERS + 2 * WALK_SLOTS + 2 * CHAIN_SLOTS + 4;
   localparam int unsigned CHAIN_RUN = 3;
   localparam int unsigned UPPER_LEVEL = 2;
 

@@ -18,7 +18,7 @@ package cie_build_pkg;
   localparam int unsigned AES_LANES = 1;
   localparam int unsigned GHASH_MULTS = 1;
   localparam int unsigned MDC_LINES = 64;
-  localparam int unsigned PKC_ENTRIES = 48;
+  localparam int unsigned PKC_ENTRIES = 56;
   localparam int unsigned WALK_SLOTS = 4;
   localparam int unsigned CHAIN_SLOTS = 4;
   localparam int unsigned REENC_SLOTS = 4;
