@@ -30,6 +30,7 @@ module cie_pkc_checker
     input logic           [                               ENTRIES-1:0] evict_vec,
     input logic                                                        alloc_s2,
     input pkc_idx_t                                                    victim_entry,
+    input logic                                                        victim_found,
     input logic           [                               ENTRIES-1:0] entry_kill,
     input logic           [                               ENTRIES-1:0] entry_ctr_q,
     input logic                                                        mde_tree_init_i,
@@ -143,6 +144,10 @@ module cie_pkc_checker
   ) <= cie_pkc_pkg::WAITERS)
   else $error("more entries pinned than there are waiters");
 
+  // the victim found a cycle ahead is still free or evictable when it is used
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_s2 |-> victim_found)
+  else $error("allocation before the victim search found an entry");
+
   // the victim search's own pins never miss a pin the entry holds
   assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_s2 |-> !entry_pinned[victim_entry])
   else $error("allocation of a pinned entry");
@@ -235,9 +240,10 @@ bind cie_pkc cie_pkc_checker #(
     .evict_vec              (evict_vec),
     .alloc_s2               (alloc_s2),
     .victim_entry           (victim_entry),
+    .victim_found           (upper_room ? upper_victim_q.found : shared_victim_q.found),
     .entry_kill             (entry_kill),
     .entry_ctr_q            (entry_ctr_q),
-    .mde_tree_init_i        (mde_tree_init_i),
+    .mde_tree_init_i        (tree_init_q),
     .ks_zeroize_valid_i     (ks_zeroize_valid_i),
     .pkc_cnt_key_miss_o     (pkc_cnt_key_miss_o),
     .mde_tag_req_valid_i    (mde_tag_req_valid_i),

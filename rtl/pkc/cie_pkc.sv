@@ -99,6 +99,14 @@ module cie_pkc
   typedef logic [STEP_W-1:0] step_t;
   typedef logic [COUNT_W-1:0] queue_count_t;
 
+  // next victim of one share, found a cycle ahead of its use
+  typedef struct packed {
+    logic     found;
+    logic     free;
+    logic     cold;
+    pkc_idx_t entry;
+  } victim_t;
+
   // check the size against the pins that can be held at once
   if (ENTRIES > PKC_ENTRIES || ENTRIES < 2) begin : gen_entries_check
     $error("ENTRIES must lie between 2 and PKC_ENTRIES");
@@ -174,6 +182,7 @@ module cie_pkc
 
   // key state per slot, padded to every slot number
   gen_t         [    SLOTS-1:0] gen_q;
+  logic                         tree_init_q;
   gen_t         [SLOT_SPAN-1:0] gen_span;
   logic         [SLOT_SPAN-1:0] xts_valid_span;
   logic         [SLOT_SPAN-1:0] ctr_valid_span;
@@ -208,7 +217,11 @@ module cie_pkc
   logic                         chain_s2_q;
   entry_vec_t                   free_vec;
   entry_vec_t                   evict_vec;
-  entry_vec_t                   cold_vec;
+  entry_vec_t                   search_mask;
+  entry_vec_t                   search_free;
+  entry_vec_t                   search_evict;
+  entry_vec_t                   search_cold;
+  logic                         may_alloc_s2;
   entry_vec_t                   entry_used_q;
   pkc_idx_t                     hand_q;
   pkc_idx_t                     upper_hand_q;
@@ -217,8 +230,10 @@ module cie_pkc
 
   // reserved share for tree keys of level 2 and above
   entry_vec_t                   reserved_vec;
-  pkc_idx_t                     shared_victim;
-  pkc_idx_t                     upper_victim;
+  victim_t                      shared_next;
+  victim_t                      upper_next;
+  victim_t                      shared_victim_q;
+  victim_t                      upper_victim_q;
   entry_vec_t                   shared_used_clear;
   entry_vec_t                   upper_used_clear;
   entry_vec_t                   used_clear;
@@ -324,14 +339,18 @@ module cie_pkc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gen_q <= '0;
+      tree_init_q <= 1'b0;
     end else begin
       gen_q <= ks_pkc_gen_i;
+      tree_init_q <= mde_tree_init_i;
     end
   end
 
   // Zeroize withdraws every entry of its slot. A generation change or a tree
   // initialization withdraws counter-mode entries only, so XTS pairs survive
-  // the tree initialization.
+  // the tree initialization. The tree initialization is taken a cycle late,
+  // in the cycle the key store moves every generation, to keep the metadata
+  // engine's tree state off the answer and the tracker's bank reads.
   always_comb begin
     gen_span = '0;
     xts_valid_span = '0;
@@ -347,7 +366,7 @@ module cie_pkc
     end
     for (int unsigned s = 0; s < SLOT_SPAN; s++) begin
       kill_xts[s] = ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(s);
-      kill_ctr[s] = kill_xts[s] || gen_moved[s] || mde_tree_init_i;
+      kill_ctr[s] = kill_xts[s] || gen_moved[s] || tree_init_q;
     end
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       entry_kill[e] = kill_xts[entry_tag_q[e].slot]
@@ -496,14 +515,20 @@ module cie_pkc
       && tag_s2_q.object[OBJECT_W-1-:8] >= 8'(UPPER_LEVEL);
 
   // victim within one share: a free entry, else a cold one, else any from the hand
-  function automatic pkc_idx_t share_victim(entry_vec_t free, entry_vec_t cold, entry_vec_t evict,
-                                            pkc_idx_t hand);
+  function automatic victim_t share_victim(entry_vec_t free, entry_vec_t cold, entry_vec_t evict,
+                                           pkc_idx_t hand);
+    victim_t victim;
+    victim.found = |(free | evict);
+    victim.free  = |free;
+    victim.cold  = |cold;
     if (|free) begin
-      return first_entry(free);
+      victim.entry = first_entry(free);
     end else if (|cold) begin
-      return next_entry(cold, hand);
+      victim.entry = next_entry(cold, hand);
+    end else begin
+      victim.entry = next_entry(evict, hand);
     end
-    return next_entry(evict, hand);
+    return victim;
   endfunction
 
   // Replace a free entry first, then an installed one nobody pins. The
@@ -512,31 +537,62 @@ module cie_pkc
   // outlives a burst of misses on other pages. Keys of tree levels 2 and up
   // take the reserved share while it has room and spill into the shared
   // entries, and every other key stays in the shared entries, so page-key
-  // churn never evicts the upper tree keys. Each share has its own hand, and
-  // both victims are found side by side so that the share is chosen last.
+  // churn never evicts the upper tree keys. Each share has its own hand.
   always_comb begin
-    free_vec = ~entry_valid_q & ~victim_pinned_q;
+    free_vec  = ~entry_valid_q & ~victim_pinned_q;
     evict_vec = entry_valid_q & entry_ready_q & ~victim_pinned_q;
-    cold_vec = evict_vec & ~entry_used_q;
-    shared_victim = share_victim(free_vec & ~reserved_vec, cold_vec & ~reserved_vec,
-                                 evict_vec & ~reserved_vec, hand_q);
-    upper_victim = share_victim(free_vec & reserved_vec, cold_vec & reserved_vec,
-                                evict_vec & reserved_vec, upper_hand_q);
-    upper_room = upper_s2 && |((free_vec | evict_vec) & reserved_vec);
-    victim_entry = upper_room ? upper_victim : shared_victim;
   end
+
+  // Search for the next victim of each share in the cycle before it is used,
+  // so that an allocation starts from flops. Leave out the entry that this
+  // cycle's lookup may allocate and the entries it hits, because both are
+  // taken or pinned by the time the victim is used. A join or a lookup
+  // answered no_key also leaves out the victim, which only narrows the choice
+  // for a cycle and keeps the key check off the search path.
+  assign may_alloc_s2 = lookup_valid_s2_q && !hit_s2 && !join_s2;
+
+  always_comb begin
+    search_mask = ~entry_onehot(may_alloc_s2, victim_entry);
+    if (lookup_valid_s2_q) begin
+      search_mask &= ~match_s2_q;
+    end
+    search_free = free_vec & search_mask;
+    search_evict = evict_vec & search_mask;
+    search_cold = search_evict & ~entry_used_q;
+    shared_next = share_victim(search_free & ~reserved_vec, search_cold & ~reserved_vec,
+                               search_evict & ~reserved_vec, hand_q);
+    upper_next = share_victim(
+      search_free & reserved_vec,
+      search_cold & reserved_vec,
+      search_evict & reserved_vec,
+      upper_hand_q
+    );
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_victim_q <= '0;
+      upper_victim_q  <= '0;
+    end else begin
+      shared_victim_q <= shared_next;
+      upper_victim_q  <= upper_next;
+    end
+  end
+
+  assign upper_room   = upper_s2 && upper_victim_q.found;
+  assign victim_entry = upper_room ? upper_victim_q.entry : shared_victim_q.entry;
 
   // hand moves and the used bits they pass over, per share
   always_comb begin
     shared_used_clear = ~reserved_vec &
-        (|(cold_vec & ~reserved_vec) ? entry_span(hand_q, shared_victim) : '1);
+        (shared_victim_q.cold ? entry_span(hand_q, shared_victim_q.entry) : '1);
     upper_used_clear = reserved_vec &
-        (|(cold_vec & reserved_vec) ? entry_span(upper_hand_q, upper_victim) : '1);
+        (upper_victim_q.cold ? entry_span(upper_hand_q, upper_victim_q.entry) : '1);
     if (upper_room) begin
-      hand_move  = alloc_s2 && !(|(free_vec & reserved_vec));
+      hand_move  = alloc_s2 && !upper_victim_q.free;
       used_clear = upper_used_clear;
     end else begin
-      hand_move  = alloc_s2 && !(|(free_vec & ~reserved_vec));
+      hand_move  = alloc_s2 && !shared_victim_q.free;
       used_clear = shared_used_clear;
     end
   end
@@ -550,9 +606,9 @@ module cie_pkc
     end else begin
       if (hand_move) begin
         if (upper_room) begin
-          upper_hand_q <= upper_victim + 1'b1;
+          upper_hand_q <= upper_victim_q.entry + 1'b1;
         end else begin
-          hand_q <= shared_victim + 1'b1;
+          hand_q <= shared_victim_q.entry + 1'b1;
         end
         entry_used_q <= entry_used_q & ~used_clear;
       end
