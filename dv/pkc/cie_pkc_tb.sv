@@ -537,12 +537,6 @@ module cie_pkc_tb
                pkc_trk_issue_key,
                derived[511:256]
                ));
-        report(pkc_trk_data_key.key == derived[511:256], $sformatf(
-               "tracker %0d counter-mode data-lane K %h, expected %h",
-               checking.idx,
-               pkc_trk_data_key.key,
-               derived[511:256]
-               ));
         report(
             pkc_trk_ctr_data == powers, $sformatf(
             "tracker %0d H powers and L*H %h, expected %h", checking.idx, pkc_trk_ctr_data, powers

@@ -81,10 +81,9 @@ module cie_pkc
 
   localparam int unsigned ENTRY_W = $clog2(ENTRIES);
   localparam int unsigned SLOT_SPAN = 2 ** SLOT_W;
-  localparam int unsigned KEY_W = $bits(key256_t);
   localparam int unsigned XTS_BANK_W = $bits(xts_data_key_t);
   localparam int unsigned CTR_BANK_W = $bits(ctr_data_key_t);
-  localparam int unsigned BANK_W = KEY_W + ((CTR_BANK_W > KEY_W) ? CTR_BANK_W : KEY_W);
+  localparam int unsigned BANK_W = (CTR_BANK_W > XTS_BANK_W) ? CTR_BANK_W : XTS_BANK_W;
   localparam int unsigned POWER_STEPS = 4;
   localparam int unsigned STEP_W = 3;
   localparam int unsigned POWER_IDX_W = 2;
@@ -982,7 +981,7 @@ module cie_pkc
     ctr_word.length_product = ghash_pkc_result_i.hash;
     if (install_ctr_q) begin
       issue_write_data = install_k1_q;
-      data_write_data  = bank_word_t'({install_k1_q, ctr_word});
+      data_write_data  = bank_word_t'(ctr_word);
     end else begin
       issue_write_data = install_k2_q;
       data_write_data  = {install_k1_q, aes_pkc_side_final_pair_i, (BANK_W - XTS_BANK_W)'(0)};
@@ -1011,9 +1010,7 @@ module cie_pkc
       .rd_data_o(pkc_trk_issue_key_o)
   );
 
-  // Data bank: K1 and its final round key pair, or K with the H powers and
-  // L*H. The top field is the data-lane key in both modes, because the
-  // tracker keys every counter-mode lane op from this read.
+  // data bank: K1 and its final round key pair, or the H powers and L*H
   cie_ram_1r1w #(
       .WIDTH(BANK_W),
       .DEPTH(ENTRIES)

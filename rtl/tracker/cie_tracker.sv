@@ -334,6 +334,8 @@ module cie_tracker
   logic xts_ghash_next;
   logic xts_data_rd_valid;
   pkc_idx_t xts_data_rd_entry;
+  logic xts_issue_rd_valid;
+  pkc_idx_t xts_issue_rd_entry;
   logic wline_reenc_q;
   logic wread_reenc_q;
 
@@ -803,8 +805,8 @@ module cie_tracker
       .land_data_o             (aes_land_data),
       .direct_o                (direct_land),
       .direct_data_o           (direct_land_data),
-      .trk_pkc_issue_rd_valid_o(trk_pkc_issue_rd_valid_o),
-      .trk_pkc_issue_rd_entry_o(trk_pkc_issue_rd_entry_o),
+      .trk_pkc_issue_rd_valid_o(xts_issue_rd_valid),
+      .trk_pkc_issue_rd_entry_o(xts_issue_rd_entry),
       .pkc_trk_issue_key_i     (pkc_trk_issue_key_i),
       .trk_pkc_data_rd_valid_o (xts_data_rd_valid),
       .trk_pkc_data_rd_entry_o (xts_data_rd_entry),
@@ -1293,10 +1295,10 @@ module cie_tracker
   assign trk_fault_valid_o = fault_valid_q;
   assign trk_fault_o = fault_q;
 
-  // share the data lanes, the GHASH port and the key bank read with the job
+  // share the data lanes, the GHASH port and the key bank reads with the job
   assign reenc_lanes_grant = reenc_lanes_valid && !xts_lanes_next;
   assign reenc_ghash_grant = reenc_ghash_want && !xts_ghash_next;
-  assign reenc_data_rd_grant = reenc_data_rd_valid && !xts_data_rd_valid;
+  assign reenc_data_rd_grant = reenc_data_rd_valid && !xts_data_rd_valid && !xts_issue_rd_valid;
 
   assign trk_aes_valid_o = xts_aes_valid || reenc_aes_valid;
   assign trk_aes_decrypt_o = reenc_aes_valid ? 1'b0 : xts_aes_decrypt;
@@ -1308,6 +1310,8 @@ module cie_tracker
   assign trk_ghash_req_o = reenc_ghash_valid ? reenc_ghash_req : xts_ghash_req;
   assign trk_pkc_data_rd_valid_o = xts_data_rd_valid || reenc_data_rd_grant;
   assign trk_pkc_data_rd_entry_o = xts_data_rd_valid ? xts_data_rd_entry : reenc_data_rd_entry;
+  assign trk_pkc_issue_rd_valid_o = xts_issue_rd_valid || reenc_data_rd_grant;
+  assign trk_pkc_issue_rd_entry_o = xts_issue_rd_valid ? xts_issue_rd_entry : reenc_data_rd_entry;
 
   // memory returns of class 3, and the job's W beats
   assign reenc_rbeat = mem_trk_rbeat_valid_i &&
@@ -1338,7 +1342,7 @@ module cie_tracker
       .data_rd_valid_o        (reenc_data_rd_valid),
       .data_rd_grant_i        (reenc_data_rd_grant),
       .data_rd_entry_o        (reenc_data_rd_entry),
-      .data_key_i             (pkc_trk_data_key_i.key),
+      .page_key_i             (pkc_trk_issue_key_i),
       .ctr_data_i             (pkc_trk_ctr_data_i),
       .release_valid_o        (reenc_release_valid),
       .release_grant_i        (reenc_release_grant),

@@ -30,10 +30,12 @@ module cie_tracker_reenc
     input slot_t zeroize_slot_i,
 
     // page-key cache, each port granted in a cycle the entries leave it free
+    // The key comes from the issue bank and the H powers from the data bank,
+    // both read in the cycle of the grant.
     output logic          data_rd_valid_o,
     input  logic          data_rd_grant_i,
     output pkc_idx_t      data_rd_entry_o,
-    input  key256_t       data_key_i,
+    input  key256_t       page_key_i,
     input  ctr_data_key_t ctr_data_i,
     output logic          release_valid_o,
     input  logic          release_grant_i,
@@ -440,14 +442,14 @@ module cie_tracker_reenc
       old_entry_q <= entry_info_i[overflow_idx_i].pkc_entry;
     end
     if (state_q == JOB_OLD_TAKE) begin
-      old_key_q <= data_key_i;
+      old_key_q <= page_key_i;
       old_powers_q <= ctr_data_i;
     end
     if ((state_q == JOB_KEY_WAIT) && answer_valid_i && (answer_i.idx == trigger_q)) begin
       new_entry_q <= answer_i.entry;
     end
     if (state_q == JOB_NEW_TAKE) begin
-      new_key_q <= data_key_i;
+      new_key_q <= page_key_i;
       new_powers_q <= ctr_data_i;
     end
     if ((state_q == JOB_COMMIT_WAIT) && commit_answer_valid_i) begin
