@@ -194,6 +194,14 @@ The paths below failed in earlier runs and were cut with a register stage in the
      - pins taken by the previous lookup into the victim search and from there into the tags, flags and hands of every entry
      - a copy of the pin state for the victim search (``victim_pinned_q``), loaded from the next pin counts and from the hit or join of the lookup in its second stage
      - None, except that a hit answered NO_KEY keeps its entry out of the victim search for one cycle.
+   * - Page-key cache (``cie_pkc``)
+     - clock hands through the search for the next free or cold entry and the choice of the victim into the derivation queue's push and the tags, flags and hands of every entry
+     - the next victim of each share (``shared_victim_q``, ``upper_victim_q``), searched in the cycle before its use without the entry that the lookup of that cycle may allocate and the entries it hits
+     - The victim is chosen from the entry state of the previous cycle, so an entry that turns free or cold in the cycle of an allocation is seen by the next one. A missing lookup answered NO_KEY keeps the victim out of the next search, which narrows the choice for one cycle.
+   * - Page-key cache (``cie_pkc``)
+     - the metadata engine's tree-initialization pulse through the withdrawal of counter-mode entries into the answer's status, and through the tracker into the issue bank's read address
+     - the tree initialization at the cache's input (``tree_init_q``)
+     - Counter-mode entries are withdrawn one cycle after the pulse, in the cycle in which the key store moves every generation and withdraws them too. A READY answer that leaves in the cycle of the pulse keeps its status, as one that left a cycle earlier did before. A lookup is answered in the same cycle as before.
    * - Register file (``cie_counters``)
      - counter events of the tracker, the metadata engine and the page-key cache into the 32-bit adders
      - the increments of every counter (``step_q``)

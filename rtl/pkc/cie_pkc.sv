@@ -545,9 +545,9 @@ module cie_pkc
   // Search for the next victim of each share in the cycle before it is used,
   // so that an allocation starts from flops. Leave out the entry that this
   // cycle's lookup may allocate and the entries it hits, because both are
-  // taken or pinned by the time the victim is used. A join or a lookup
-  // answered no_key also leaves out the victim, which only narrows the choice
-  // for a cycle and keeps the key check off the search path.
+  // taken or pinned by the time the victim is used. A miss answered no_key
+  // also leaves out the victim, which only narrows the choice for a cycle and
+  // keeps the key check off the search path.
   assign may_alloc_s2 = lookup_valid_s2_q && !hit_s2 && !join_s2;
 
   always_comb begin
