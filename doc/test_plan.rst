@@ -527,6 +527,14 @@ Unit testbenches
        directed test for each rule of the metadata protocol that the arrays
        carry (slice forwarding, eviction stall, sealed check, fill bypass,
        tag hold and tag fetch order).
+   * - ``make test-pkc``
+     - The page-key cache with the AES pipeline and the GHASH unit, against
+       the reference model's key derivation, H powers and tags: random
+       lookups, releases and tag ops with both banks read by others, tree
+       initialization, zeroize, the key-wait limit during a stall, the
+       order of the two derivation queues, prefetch joins, upper tree keys
+       through page-key churn, and every tracker, walk slot and chain slot
+       asking for its keys at once while derivation is held.
    * - ``make test-ram``
      - The macro tiling of the RAM wrappers used by ``make synth`` against
        their flop model, for every shape in use.
