@@ -188,6 +188,7 @@ module cie_pkc
   logic         [SLOT_SPAN-1:0] gen_moved;
   logic         [SLOT_SPAN-1:0] kill_xts;
   logic         [SLOT_SPAN-1:0] kill_ctr;
+  logic         [SLOT_SPAN-1:0] kill_gen;
 
   // lookup pipeline
   logic                         lookup_ready_q;
@@ -216,10 +217,9 @@ module cie_pkc
   logic                         chain_s2_q;
   entry_vec_t                   free_vec;
   entry_vec_t                   evict_vec;
-  entry_vec_t                   search_mask;
-  entry_vec_t                   search_free;
-  entry_vec_t                   search_evict;
-  entry_vec_t                   search_cold;
+  entry_vec_t                   keep_mask;
+  entry_vec_t                   shared_drop_mask;
+  entry_vec_t                   upper_drop_mask;
   logic                         may_alloc_s2;
   entry_vec_t                   entry_used_q;
   pkc_idx_t                     hand_q;
@@ -229,8 +229,10 @@ module cie_pkc
 
   // reserved share for tree keys of level 2 and above
   entry_vec_t                   reserved_vec;
-  victim_t                      shared_next;
-  victim_t                      upper_next;
+  victim_t                      shared_keep;
+  victim_t                      shared_drop;
+  victim_t                      upper_keep;
+  victim_t                      upper_drop;
   victim_t                      shared_victim_q;
   victim_t                      upper_victim_q;
   entry_vec_t                   shared_used_clear;
@@ -365,7 +367,8 @@ module cie_pkc
     end
     for (int unsigned s = 0; s < SLOT_SPAN; s++) begin
       kill_xts[s] = ks_zeroize_valid_i && ks_zeroize_slot_i == slot_t'(s);
-      kill_ctr[s] = kill_xts[s] || gen_moved[s] || tree_init_q;
+      kill_gen[s] = kill_xts[s] || gen_moved[s];
+      kill_ctr[s] = kill_gen[s] || tree_init_q;
     end
     for (int unsigned e = 0; e < ENTRIES; e++) begin
       entry_kill[e] = kill_xts[entry_tag_q[e].slot]
@@ -542,30 +545,31 @@ module cie_pkc
     evict_vec = entry_valid_q & entry_ready_q & ~victim_pinned_q;
   end
 
+  // search one share, leaving out the entries of a mask
+  function automatic victim_t search_share(entry_vec_t mask, entry_vec_t share, pkc_idx_t hand);
+    entry_vec_t free;
+    entry_vec_t evict;
+    free  = free_vec & mask & share;
+    evict = evict_vec & mask & share;
+    return share_victim(free, evict & ~entry_used_q, evict, hand);
+  endfunction
+
   // Search for the next victim of each share in the cycle before it is used,
-  // so that an allocation starts from flops. Leave out the entry that this
-  // cycle's lookup may allocate and the entries it hits, because both are
-  // taken or pinned by the time the victim is used. A miss answered no_key
-  // also leaves out the victim, which only narrows the choice for a cycle and
-  // keeps the key check off the search path.
+  // so that an allocation starts from flops. Leave out the entries that this
+  // cycle's lookup hits, and search each share a second time without its
+  // current victim, which the lookup may allocate. The miss check then only
+  // picks one of the two results. A miss answered no_key also takes the
+  // second result, which narrows the choice for a cycle.
   assign may_alloc_s2 = lookup_valid_s2_q && !hit_s2 && !join_s2;
 
   always_comb begin
-    search_mask = ~entry_onehot(may_alloc_s2, victim_entry);
-    if (lookup_valid_s2_q) begin
-      search_mask &= ~match_s2_q;
-    end
-    search_free = free_vec & search_mask;
-    search_evict = evict_vec & search_mask;
-    search_cold = search_evict & ~entry_used_q;
-    shared_next = share_victim(search_free & ~reserved_vec, search_cold & ~reserved_vec,
-                               search_evict & ~reserved_vec, hand_q);
-    upper_next = share_victim(
-      search_free & reserved_vec,
-      search_cold & reserved_vec,
-      search_evict & reserved_vec,
-      upper_hand_q
-    );
+    keep_mask = lookup_valid_s2_q ? ~match_s2_q : '1;
+    shared_drop_mask = keep_mask & ~entry_onehot(1'b1, shared_victim_q.entry);
+    upper_drop_mask = keep_mask & ~entry_onehot(1'b1, upper_victim_q.entry);
+    shared_keep = search_share(keep_mask, ~reserved_vec, hand_q);
+    shared_drop = search_share(shared_drop_mask, ~reserved_vec, hand_q);
+    upper_keep = search_share(keep_mask, reserved_vec, upper_hand_q);
+    upper_drop = search_share(upper_drop_mask, reserved_vec, upper_hand_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -573,8 +577,8 @@ module cie_pkc
       shared_victim_q <= '0;
       upper_victim_q  <= '0;
     end else begin
-      shared_victim_q <= shared_next;
-      upper_victim_q  <= upper_next;
+      shared_victim_q <= may_alloc_s2 && !upper_room ? shared_drop : shared_keep;
+      upper_victim_q  <= may_alloc_s2 && upper_room ? upper_drop : upper_keep;
     end
   end
 
@@ -669,6 +673,8 @@ module cie_pkc
       .install_entry_i   (install_entry_q),
       .kill_xts_i        (kill_xts),
       .kill_ctr_i        (kill_ctr),
+      .kill_gen_i        (kill_gen),
+      .tree_init_i       (mde_tree_init_i),
       .stalled_i         (rng_pkc_stalled_i),
       .wait_limit_i      (regs_pkc_key_wait_limit_i),
       .answer_valid_o    (waiter_answer_valid),

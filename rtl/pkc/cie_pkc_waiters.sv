@@ -23,6 +23,8 @@ module cie_pkc_waiters
     input pkc_idx_t                 install_entry_i,
     input logic     [SLOT_SPAN-1:0] kill_xts_i,
     input logic     [SLOT_SPAN-1:0] kill_ctr_i,
+    input logic     [SLOT_SPAN-1:0] kill_gen_i,
+    input logic                     tree_init_i,
 
     // key-wait limit
     input logic                    stalled_i,
@@ -60,6 +62,7 @@ module cie_pkc_waiters
   slot_t                           answer_slot_q;
   logic                            answer_ctr_q;
   logic                            answer_killed;
+  logic                            answer_init_q;
 
   // Apply a kill in the cycle it arrives so that a waiter picked in the same
   // cycle never leaves as READY for a withdrawn key.
@@ -151,9 +154,11 @@ module cie_pkc_waiters
       answer_q <= '0;
       answer_slot_q <= '0;
       answer_ctr_q <= 1'b0;
+      answer_init_q <= 1'b0;
       last_idx_q <= '0;
     end else begin
       answer_valid_q <= pick_valid;
+      answer_init_q  <= tree_init_i && pick_valid;
       if (pick_valid) begin
         answer_q <= '{waiter: pick_idx, status: pick_status, entry: entry_q[pick_idx]};
         answer_slot_q <= slot_q[pick_idx];
@@ -169,8 +174,10 @@ module cie_pkc_waiters
 
   // A READY answer that leaves in the cycle its key is withdrawn turns into
   // NO_KEY, because the client may not see the withdrawal against this entry.
-  assign answer_killed = answer_valid_q && answer_q.status == PKC_READY
-      && (answer_ctr_q ? kill_ctr_i[answer_slot_q] : kill_xts_i[answer_slot_q]);
+  // The cache takes a tree initialization a cycle late, and the answer keeps
+  // its own copy of it, because the cache's copy fans out to every entry.
+  assign answer_killed = answer_valid_q && answer_q.status == PKC_READY && (answer_ctr_q
+      ? kill_gen_i[answer_slot_q] || answer_init_q : kill_xts_i[answer_slot_q]);
 
   always_comb begin
     answer_o = answer_q;
