@@ -200,7 +200,7 @@ The paths below failed in earlier runs and were cut with a register stage in the
      - The victim is chosen from the entry state of the previous cycle, so an entry that turns free or cold in the cycle of an allocation is seen by the next one. A missing lookup answered NO_KEY keeps the victim out of the next search, which narrows the choice for one cycle.
    * - Page-key cache (``cie_pkc``)
      - the metadata engine's tree-initialization pulse through the withdrawal of counter-mode entries into the answer's status, and through the tracker into the issue bank's read address
-     - the tree initialization at the cache's input (``tree_init_q``)
+     - the tree initialization at the cache's input (``tree_init_q``), with a copy for the answer's own check (``u_waiters.answer_init_q``) because ``tree_init_q`` fans out to every entry
      - Counter-mode entries are withdrawn one cycle after the pulse, in the cycle in which the key store moves every generation and withdraws them too. A READY answer that leaves in the cycle of the pulse keeps its status, as one that left a cycle earlier did before. A lookup is answered in the same cycle as before.
    * - Register file (``cie_counters``)
      - counter events of the tracker, the metadata engine and the page-key cache into the 32-bit adders
@@ -678,6 +678,49 @@ The page-key cache, the key store and the register file of the large build were 
 The page-key cache still fails after this second pass, and its limiting path runs from the clock hand of the shared entries (``hand_q``) through the search for the next cold entry and the choice of the victim into the queue push and the tags of every entry. The derivation pick already met 2222 ps on ``3a93de0``, where it is loaded from registered entry state. The −624.4 ps at 3,554 endpoints of the last whole large build was measured on an older tree. The derivation pick figures and the waiters' before figure were read with OpenSTA from the synthesized netlists of the two runs, because the report lists only the 5,000 worst endpoints. The after run was made on ``d13cd2f`` with the victim search's change as a local change, which was then committed unchanged as ``b73f2c8``. The register file's counters met 2222 ps between registers before the change as well (+1,072.2 ps), and the register stage removes the one port path into them.
 
 Two other forms of the key store's wipe were timed after ``d13cd2f`` and are not used. A one-hot wipe pick found by a first-set-bit scan over the stale entries, in place of the encoder and decoder, made it worse (−422.4 ps at 271 endpoints), because the scan was mapped as a chain. Registering the stale entries without the wipe of the same cycle and masking them with the dirty bits instead put the dirty bits back at the start of the pick (−196.2 ps at 131 endpoints). A one-hot pick of the page-key cache's waiters, written the same way, was left out as well. With it Yosys's FSM pass took the waiters' last-answer register (``last_idx_q``) as a state machine of 68 states and was still extracting it after 24 minutes, when the run was stopped.
+
+Third pass on the page-key cache
+--------------------------------
+
+The page-key cache was timed again with ``make synth-unit UNIT=pkc`` after the victim search and the tree initialization were given their register stages (see `Register stages for timing`_), the data bank lost the re-encryption job's copy of K and the small build grew to 56 entries. The before runs were made on ``2855f9b``, the after runs on ``4fcc3d2``, which has the same RTL as the tree of this document. The large runs were made while other jobs loaded the machine (a load of 15 to 20 on 8 cores).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large build, before
+     - Large build, after
+     - Small build, before
+     - Small build, after
+   * - Standard-cell area
+     - 33,799 µm²
+     - 34,071 µm²
+     - 12,456 µm²
+     - 13,734 µm²
+   * - Macros
+     - 18
+     - 14
+     - 18
+     - 14
+   * - Worst slack after repair, failing endpoints
+     - −530.3 ps, 5,000+
+     - −549.1 ps, 349
+     - −24.1 ps, 2
+     - −51.3 ps, 3
+   * - Register to register
+     - −530.3 ps, 5,000+
+     - −549.1 ps, 245
+     - +550.7 ps, 0
+     - +452.5 ps, 0
+   * - Worst path after repair
+     - ``u_waiters.busy_q`` to ``pick_unpin_entry_q``
+     - ``prev_entry_q`` to ``u_queue.push_chain_q``
+     - ``ghash_pkc_valid_i`` to ``u_waiters.count_q``
+     - ``ghash_pkc_valid_i`` to ``u_waiters.count_q``
+
+The data bank is 640 bits wide instead of 896, because a counter-mode entry keeps only its H powers and L*H there and the re-encryption job reads K from the issue bank, as the tracker entries do. That removes four of the eighteen macros in each build (four ``fakeregfile_128x64`` or 1,100.8 µm² on the large build, four ``fakeregfile_64x64`` or 917.3 µm² on the small build). The small build's eight extra entries fit in the same 64-word macros. With them and the second victim search its standard cells grow by 1,278 µm², against 917 µm² of macros saved, and the large build's grow by 272 µm², against 1,101 µm² saved.
+
+On the large build the victim search now ends in its own register, and its worst path (−339.5 ps, ``shared_victim_q`` back into itself) is shorter than the −480.9 ps from the clock hand into the queue push before. No entry tag fails. The tree initialization no longer reaches the tracker's answer port. The limiting path of the unit now runs from the previous allocation's entry (``prev_entry_q``) through the hit check of the lookup in its second stage into the derivation queue's push (−549.1 ps) and the used bits (−339.7 ps). The waiters' round-robin pick into the answer still fails by −458.6 ps. The port paths that fail come from the GHASH unit's result valid through the end of an install into the waiters (114 endpoints, −249.4 ps at worst) and from the key store's zeroize broadcast into the answer's status (−346.9 ps, port to port).
 
 Metadata cache area
 -------------------
