@@ -1063,16 +1063,25 @@ A write takes its counter value only when its session key is present in the
 page-key cache and its encryption can start. From then on it completes,
 whatever happens to its key ID.
 
-A write looks up its counter once all of its write data has arrived. The
-tracker keeps the page and major of recent write counter answers, one for
-each value of the low four bits of the page number. A write to a page held
-there also looks up its session key at once, under the kept major, instead
-of waiting for its own counter answer. The counter answer then confirms the major. If the
-major has changed, the key is released and the write looks up its counter
-and its key again, one after the other. Either way the write takes its minor
-only with the session key of its answered major pinned. The early lookup can
-derive the key of a major that the page has left, and a key-wait time-out of
-that lookup fails the write like any other.
+The tracker keeps the page and major of recent counter answers, of reads and
+writes alike, one for each value of the low four bits of the page number. A
+write to a page held there looks up its session key at once, under the kept
+major. A whole-line write to such a page sends no counter lookup. Its
+increment carries the kept major, and the metadata engine increments the
+minor only when the counter block holds that major. Otherwise it answers
+with the block's major and changes nothing, and the write releases its key,
+looks up the key of the answered major and increments again. An increment
+whose counter block has left the metadata cache is answered with a retry,
+and the write then looks up its counter as below.
+
+A partial write, and a write to a page that is not held, looks up its
+counter once all of its write data has arrived. A partial write to a held
+page looks up its key beside it, and the counter answer confirms the major.
+If the major has changed, the key is released and the write looks up its
+counter and its key again, one after the other. Either way the write takes
+its minor only with the session key of that major pinned. The early lookup
+can derive the key of a major that the page has left, and a key-wait
+time-out of that lookup fails the write like any other.
 
 Minor counter overflow
 ----------------------

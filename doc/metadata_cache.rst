@@ -52,7 +52,7 @@ Ports
      - unpins a held line
    * - Update
      - answer 2 cycles after the request; ``ready`` is low only in eviction read and install cycles
-     - writes or increments a field of 1 to 64 bits at any bit offset, touching at most two slices; answers ``DONE`` or ``OVERFLOW`` with the old field, or ``GONE`` without a write. With ``check_major`` set, slice 0 is read as well and the update answers ``GONE`` without a write unless slice 0 equals ``value``
+     - writes or increments a field of 1 to 64 bits at any bit offset, touching at most two slices; answers ``DONE`` or ``OVERFLOW`` with the old field, or ``GONE`` without a write. With ``check_major`` set, slice 0 is read as well, and an update whose line holds the key but another value in slice 0 answers ``MAJOR`` with slice 0 and without a write
    * - Read
      - data 1 cycle after the read; ``ready`` is low when an update or eviction read needs a requested slice at another line
      - returns the requested slices and whether the line still held the key
@@ -137,12 +137,33 @@ A lookup runs through a five-stage pipeline that never stalls. It looks up the p
    * - Cache port taken, fill of the block in progress, tag array busy
      - nothing, it is looked up again at once
 
-Waiting lookups are looked up again ahead of new ones. The lookups of the page a walk has just installed go before the others, and no walk starts until they have been looked up again, so a walk of another page in the same set cannot evict the block before it is used. The others are looked up again in tracker entry order, starting from the entry after the one that started the last walk, and a new lookup that misses starts no walk while an earlier miss still waits. Walks therefore go round the waiting entries in turn. Answers come in any order and carry the tracker entry. A write lookup leaves the line handle of its block with its tracker entry for the increment. Give ``write`` low on the lookup of a partial write, because only a read lookup returns the stored tag.
+Waiting lookups are looked up again ahead of new ones. The lookups of the page a walk has just installed go before the others, and no walk starts until they have been looked up again, so a walk of another page in the same set cannot evict the block before it is used. The others are looked up again in tracker entry order, starting from the entry after the one that started the last walk, and a new lookup that misses starts no walk while an earlier miss still waits. Walks therefore go round the waiting entries in turn. Answers come in any order and carry the tracker entry. Every answered lookup leaves the line handle of its block with its tracker entry, and with its page in a table of 32 recent pages indexed by the low page bits, for later increments. Give ``write`` low on the lookup of a partial write, because only a read lookup returns the stored tag.
 
 Increments
 ----------
 
-An increment is answered exactly ``CTR_INCR_LATENCY`` (2) cycles after it is accepted. It increments the minor in place through the line handle of the entry's last write lookup, and the cache checks the block's key and major in the same operation. The answer is OK with the new minor, OVERFLOW without a change at minor 127, or RETRY when the block has left the cache or is at another major, and then you must look the line up again. An increment is refused (``ready`` low) only in the cache's eviction read and install cycles.
+An increment is answered exactly ``CTR_INCR_LATENCY`` (2) cycles after it is accepted. It increments the minor in place through the line handle of the page's last answer, or of the entry's own last answer when another page has taken that table slot since. The cache checks the block's key and major in the same operation, so an entry can increment a block it never looked up. A whole-line write of the tracker does so on a page whose major it has seen in an earlier answer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - Meaning
+     - What the tracker does
+   * - OK
+     - the minor was incremented, the answer carries the new minor
+     - encrypts the line under the new counter
+   * - OVERFLOW
+     - the minor is at 127, nothing changed
+     - starts the page's re-encryption job
+   * - MAJOR
+     - the block holds another major, given in the answer, nothing changed
+     - pins the key of that major and increments again
+   * - RETRY
+     - the block has left the cache, or the tree is not open
+     - looks the line up, which walks the block in
+
+An increment is refused (``ready`` low) only in the cache's eviction read and install cycles. An increment whose block has left the cache answers RETRY and does not wait on a walk, so the write's next lookup starts the walk.
 
 Walks
 -----
@@ -184,7 +205,7 @@ In the failed state ``mde_tree_failed_o`` is high and every counter lookup is an
 Commit
 ------
 
-The re-encryption job commits a page through ``trk_mde_commit_i`` (page and major). The engine looks the counter block up with a hold, walking it in first when it is not cached, reads the whole block, and then writes the major plus one and seven zero slices through the update port, so the block is dirty afterwards. Increments are refused from the read to the last write. The answer gives ``CTR_OK`` with the 64 minors the block held, ``CTR_FAULT`` when the walk fails or the block holds another major, and ``CTR_UNAVAILABLE`` when the tree is not open. An increment at the old major answers RETRY from then on. One commit runs at a time, and a commit of a cached block is answered 14 cycles after it is offered.
+The re-encryption job commits a page through ``trk_mde_commit_i`` (page and major). The engine looks the counter block up with a hold, walking it in first when it is not cached, reads the whole block, and then writes the major plus one and seven zero slices through the update port, so the block is dirty afterwards. Increments are refused from the read to the last write. The answer gives ``CTR_OK`` with the 64 minors the block held, ``CTR_FAULT`` when the walk fails or the block holds another major, and ``CTR_UNAVAILABLE`` when the tree is not open. An increment at the old major answers MAJOR from then on. One commit runs at a time, and a commit of a cached block is answered 14 cycles after it is offered.
 
 Tag read
 --------

@@ -215,6 +215,7 @@ module cie_mde_tb;
     page_idx_t page;
     line_idx_t line;
     major_t major;
+    major_t incr_major;
     minor_t minor;
     int unsigned hold_cycles;
     longint unsigned start;
@@ -230,6 +231,7 @@ module cie_mde_tb;
   int unsigned fault_answers;
   int unsigned increments;
   int unsigned incr_retries;
+  int unsigned major_answers;
   int unsigned overflows;
   major_t major_offset;
   int unsigned last_latency;
@@ -575,6 +577,20 @@ module cie_mde_tb;
           line_busy[entry[e].page][entry[e].line] = 1'b0;
           entry[e].state = ENTRY_IDLE;
           done_ops++;
+        end else if (incr_answer.status == CTR_INCR_MAJOR) begin
+          // increment again at the answered major, as a whole-line write does
+          counter_t now = counter_of(entry[e].page, entry[e].line);
+          check(incr_answer.major == now.major && incr_answer.major != entry[e].incr_major,
+                $sformatf(
+                "MAJOR answer gave %0d for an increment at %0d, block at %0d",
+                incr_answer.major,
+                entry[e].incr_major,
+                now.major
+                ));
+          major_answers++;
+          major_offset   = '0;
+          entry[e].major = incr_answer.major;
+          entry[e].state = ENTRY_INCR;
         end else begin
           incr_retries++;
           major_offset   = '0;
@@ -654,6 +670,7 @@ module cie_mde_tb;
     if (incr_valid && incr_ready) begin
       entry[int'(incr_req.idx)].state = ENTRY_INCR_ANSWER;
       entry[int'(incr_req.idx)].start = cycle;
+      entry[int'(incr_req.idx)].incr_major = incr_req.major;
     end
     if (tag_valid && tag_ready) begin
       for (int e = 0; e < ENTRIES; e++) begin
@@ -1269,16 +1286,17 @@ module cie_mde_tb;
     test_end(name, checks_before);
   endtask
 
-  // an increment at another major retries, and one at minor 127 overflows
+  // an increment at another major is answered MAJOR, and one at minor 127 overflows
   task automatic test_increment_limits();
     int unsigned checks_before = checks;
     int unsigned retries = incr_retries;
+    int unsigned majors = major_answers;
     ctr_status_e status;
     test_begin("increment_limits");
     major_offset = major_t'(1);
     one_op(6, 33, 1'b1, status);
-    check(status == CTR_OK && incr_retries == retries + 1,
-          "increment at a stale major not answered RETRY once");
+    check(status == CTR_OK && major_answers == majors + 1 && incr_retries == retries,
+          "increment at a stale major not answered MAJOR once");
     check(counter_of(6, 33).minor == 1, "minor not 1 after the retried write");
     for (int w = 1; w < 127; w++) begin
       one_op(6, 33, 1'b1, status);
@@ -1292,6 +1310,54 @@ module cie_mde_tb;
       check(status == CTR_OK, "read after an overflow failed");
     end
     test_end("increment_limits", checks_before);
+  endtask
+
+  // An entry increments without a lookup of its own, through the handle of
+  // its page's last answer. A page with no answer since the tree was
+  // initialized is answered RETRY, and the entry then looks up.
+  task automatic test_direct_increment();
+    int unsigned checks_before = checks;
+    int unsigned retries;
+    ctr_status_e status;
+    counter_t old_counter;
+    test_begin("direct_increment");
+    tree_initialize(1'b0);
+    one_op(21, 4, 1'b0, status);
+    check(status == CTR_OK, "read of the page failed");
+    old_counter = counter_of(21, 5);
+    retries = incr_retries;
+    direct_op(21, 5, old_counter.major, status);
+    check(status == CTR_OK && incr_retries == retries,
+          "increment on an answered page without a lookup not answered OK");
+    check(counter_of(21, 5).minor == old_counter.minor + 1'b1, "minor not incremented once");
+    retries = incr_retries;
+    direct_op(22, 5, '0, status);
+    check(status == CTR_OK && incr_retries == retries + 1,
+          "increment on a page never answered not answered RETRY once");
+    one_op(22, 5, 1'b0, status);
+    check(status == CTR_OK, "read after the retried increment failed");
+    test_end("direct_increment", checks_before);
+  endtask
+
+  // one write that starts at its increment, under the given major
+  task automatic direct_op(page_idx_t page, line_idx_t line, major_t major,
+                           output ctr_status_e status);
+    longint unsigned start = cycle;
+    entry[0].state = ENTRY_INCR;
+    entry[0].write = 1'b1;
+    entry[0].page = page;
+    entry[0].line = line;
+    entry[0].major = major;
+    entry[0].status = CTR_OK;
+    line_busy[page][line] = 1'b1;
+    while (entry[0].state != ENTRY_IDLE) begin
+      tick();
+      if (cycle - start > 5000) begin
+        fail($sformatf("write on page %0d line %0d did not end", page, line));
+        break;
+      end
+    end
+    status = entry[0].status;
   endtask
 
   // commit a page's block to the next major and check the minors it held
@@ -1318,7 +1384,7 @@ module cie_mde_tb;
     ctr_status_e status;
     ctr_commit_answer_t result;
     major_t old_major;
-    int unsigned retries = incr_retries;
+    int unsigned majors = major_answers;
     test_begin("commit");
     tree_initialize(1'b0);
     for (int n = 0; n < 12; n++) begin
@@ -1344,11 +1410,11 @@ module cie_mde_tb;
     end
     one_op(12, 7, 1'b0, status);
     check(status == CTR_OK, "read after the commit failed");
-    // an increment at the old major retries once
+    // an increment at the old major is answered MAJOR once
     major_offset = '1;
     one_op(12, 9, 1'b1, status);
-    check(status == CTR_OK && incr_retries == retries + 1,
-          "increment at the major before the commit not answered RETRY once");
+    check(status == CTR_OK && major_answers == majors + 1,
+          "increment at the major before the commit not answered MAJOR once");
     // a commit at a major the block does not hold is refused
     allow_fault = 1'b1;
     commit_page(12, old_major, result);
@@ -2065,6 +2131,7 @@ module cie_mde_tb;
     test_not_ready_after_reset();
     test_hit_latency();
     test_increment_limits();
+    test_direct_increment();
     test_random("random_small_footprint", 3000, 50, 4);
     test_random("random_cache_footprint", 6000, 60, MDC_SETS);
     test_random("random_evicting_footprint", 4000, 60, 4 * MDC_LINES, 32);

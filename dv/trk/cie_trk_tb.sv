@@ -460,6 +460,7 @@ module cie_trk_tb;
   ctr_incr_answer_t incr_pending[$];
   longint unsigned incr_due[$];
   int unsigned increments;
+  int unsigned major_answers;
   int unsigned tag_writes;
   int unsigned ctr_lookups;
   ctr_commit_answer_t commit_pending[$];
@@ -527,7 +528,9 @@ module cie_trk_tb;
           ctr_retry_once.delete(line);
           answer.status = CTR_INCR_RETRY;
         end else if (trk_mde_incr.major != (ctr_major.exists(line) ? ctr_major[line] : '0)) begin
-          answer.status = CTR_INCR_RETRY;
+          answer.status = CTR_INCR_MAJOR;
+          answer.major  = ctr_major.exists(line) ? ctr_major[line] : '0;
+          major_answers++;
         end else if ((ctr_minor.exists(line) ? ctr_minor[line] : '0) == '1) begin
           answer.status = CTR_INCR_OVERFLOW;
         end else begin
@@ -753,8 +756,13 @@ module cie_trk_tb;
                            input key_id_t key_id, input line_t data, input strb_t [BEATS-1:0] strb,
                            input policy_e policy, input run_desc_t desc, output trk_idx_t idx);
     issue_lock.get(1);
+
+    // Sample the offer on the falling edge. Read just after a rising edge, it
+    // can still show the entry of the cycle before, and the request would
+    // then be inserted under an entry that was never reserved.
+    @(negedge clk);
     while (!trk_fe_alloc_ready) begin
-      @(posedge clk);
+      @(negedge clk);
     end
     idx = trk_fe_alloc_idx;
     fe_trk_alloc_valid <= 1'b1;
@@ -1064,6 +1072,124 @@ module cie_trk_tb;
     end_test();
   endtask
 
+  // Whole-line writes to a page whose major is known send no counter lookup.
+  // The page then moves to the next major behind the tracker, so the next
+  // write's increment is answered MAJOR and the write takes the new major.
+  task automatic test_direct_major_change();
+    bit error;
+    line_t data;
+    int unsigned lookups_before;
+    int unsigned majors_before;
+    int unsigned increments_before;
+    begin_test("ctr_direct_major_change");
+    faults.delete();
+
+    // learn the page's major from a first write
+    plain_of[page_line(32'h900, 0)] = random_line();
+    write_line_task(page_line(32'h900, 0), axi_id_t'(90), KEY_NORMAL, plain_of[page_line(32'h900, 0
+                    )], all_strobes(), error);
+    check(!error, "the first write to the page failed");
+
+    // write a second line without a lookup
+    lookups_before = ctr_lookups;
+    increments_before = increments;
+    plain_of[page_line(32'h900, 1)] = random_line();
+    write_line_task(page_line(32'h900, 1), axi_id_t'(90), KEY_NORMAL, plain_of[page_line(32'h900, 1
+                    )], all_strobes(), error);
+    check(!error && increments == increments_before + 1, "the second write did not increment once");
+    check(ctr_lookups == lookups_before,
+          "a whole-line write on a known page looked up its counter");
+    check_stored(page_line(32'h900, 1), KEY_NORMAL);
+
+    // move the page to major 3 as a commit would
+    for (int unsigned n = 0; n < 2; n++) begin
+      preload(page_line(32'h900, n), KEY_NORMAL, major_t'(3), '0, plain_of[page_line(32'h900, n)]);
+    end
+    for (int unsigned n = 2; n < LINES_PER_PAGE; n++) begin
+      ctr_major[page_line(32'h900, n)] = major_t'(3);
+      ctr_minor[page_line(32'h900, n)] = '0;
+    end
+
+    $display("[trk] a write under the old major");
+    lookups_before = ctr_lookups;
+    majors_before = major_answers;
+    increments_before = increments;
+    plain_of[page_line(32'h900, 2)] = random_line();
+    write_line_task(page_line(32'h900, 2), axi_id_t'(90), KEY_NORMAL, plain_of[page_line(32'h900, 2
+                    )], all_strobes(), error);
+    check(!error, "the write across the major change was answered SLVERR");
+    check(major_answers == majors_before + 1 && increments == increments_before + 1,
+          "the write across the major change was not answered MAJOR once and then incremented");
+    check(ctr_lookups == lookups_before, "the write across the major change looked up its counter");
+    check_stored(page_line(32'h900, 2), KEY_NORMAL);
+
+    $display("[trk] a write under the answered major");
+    majors_before = major_answers;
+    plain_of[page_line(32'h900, 3)] = random_line();
+    write_line_task(page_line(32'h900, 3), axi_id_t'(90), KEY_NORMAL, plain_of[page_line(32'h900, 3
+                    )], all_strobes(), error);
+    check(!error && major_answers == majors_before,
+          "the write after the MAJOR answer did not take the answered major");
+    check_stored(page_line(32'h900, 3), KEY_NORMAL);
+
+    // read every written line back
+    for (int unsigned n = 0; n < 4; n++) begin
+      read_line(page_line(32'h900, n), axi_id_t'(91), KEY_NORMAL, data, error);
+      check(!error && data == plain_of[page_line(32'h900, n)], $sformatf(
+            "line %0d of the page reads back wrong", n));
+    end
+    drain();
+    check(faults.size() == 0, "the major change raised a fault");
+    end_test();
+  endtask
+
+  // Whole-line and partial writes to one line, issued back to back, land in
+  // order. The whole-line ones send no lookup and the partial ones do.
+  task automatic test_whole_partial_row();
+    bit error;
+    bit errors[$];
+    line_t data;
+    line_addr_t line;
+    int unsigned increments_before;
+    begin_test("ctr_whole_partial_row");
+    faults.delete();
+    line = page_line(32'h901, 5);
+    preload(line, KEY_NORMAL, '0, minor_t'(3), random_line());
+    preload(page_line(32'h901, 6), KEY_NORMAL, '0, minor_t'(1), random_line());
+
+    // learn the page's major
+    read_line(page_line(32'h901, 6), axi_id_t'(92), KEY_NORMAL, data, error);
+    check(!error && data == plain_of[page_line(32'h901, 6)], "the first read of the page failed");
+
+    increments_before = increments;
+    for (int unsigned n = 0; n < 8; n++) begin
+      line_t update;
+      strb_t [BEATS-1:0] strb;
+      update = random_line();
+      strb   = all_strobes();
+      if (n % 2 == 1) begin
+        for (int unsigned b = 0; b < BEATS; b++) begin
+          strb[b] = strb_t'({$urandom(), $urandom()});
+        end
+      end
+      plain_of[line] = merge(plain_of[line], update, strb);
+      issue(line, 1'b1, axi_id_t'(93), KEY_NORMAL, update, strb);
+    end
+    wait_blines(axi_id_t'(93), 8, errors);
+    check(errors.size() == 8, "not every write of the row was answered");
+    foreach (errors[n]) begin
+      check(!errors[n], $sformatf("write %0d of the row was answered SLVERR", n));
+    end
+    check(increments == increments_before + 8, "the row did not increment eight times");
+    check(ctr_minor[line] == minor_t'(11), "the line did not end at minor 11");
+    read_line(line, axi_id_t'(92), KEY_NORMAL, data, error);
+    check(!error && data == plain_of[line], "the line reads back wrong after the row");
+    check_stored(line, KEY_NORMAL);
+    drain();
+    check(faults.size() == 0, "the row raised a fault");
+    end_test();
+  endtask
+
   // The metadata engine refuses tags for a while, so memory's B comes first.
   // The write must hold its counter and its response until its tag is taken.
   task automatic test_tag_take_after_b();
@@ -1234,7 +1360,10 @@ module cie_trk_tb;
       end
     join
     check(error && data == '0, "a read zeroized before its lookup was not answered SLVERR");
+    // A whole-line write on a page with a known major sends no lookup, so
+    // hold its key answer as well.
     mde_trk_lookup_ready <= 1'b0;
+    pkc_delay = 60;
     fork
       write_line_task(line, axi_id_t'(22), KEY_NORMAL, random_line(), all_strobes(), error);
       begin
@@ -1246,6 +1375,7 @@ module cie_trk_tb;
         mde_trk_lookup_ready <= 1'b1;
       end
     join
+    pkc_delay = PKC_LATENCY;
     check(error, "a write zeroized before its increment was not answered SLVERR");
     check(mem_accesses == accesses && mem_data[line] == stored && increments == increments_before,
           "a write zeroized before its increment reached memory or its counter");
@@ -2195,11 +2325,14 @@ module cie_trk_tb;
     test_tamper();
     test_memory_error();
     test_increment_retry();
+    test_direct_major_change();
+    test_whole_partial_row();
     test_tag_take_after_b();
     test_key_loss_before_increment();
     test_refusals();
     test_concurrent();
     test_zeroize();
+    test_xts_wrap_line_order();
     test_random();
     test_latency();
     test_overflow_page();
@@ -2212,7 +2345,6 @@ module cie_trk_tb;
     test_overflow_zeroize();
     test_overflow_zeroize_committed();
     test_overflow_fairness();
-    test_xts_wrap_line_order();
 
     $display("[trk] %0d increments, %0d tags, %0d read events, %0d write events, %0d errors",
              increments, tag_writes, read_events, write_events, error_events);

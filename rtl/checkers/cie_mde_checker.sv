@@ -11,11 +11,12 @@ module cie_mde_checker
     input logic mde_trk_incr_ready_o,
     input logic mde_trk_incr_answer_valid_o,
     input logic mde_trk_answer_valid_o,
-    // Only the status of an answer is checked here.
+    // Only some fields of the requests and answers are checked here.
     /* verilator lint_off UNUSEDSIGNAL */
     input ctr_lookup_t trk_mde_lookup_i,
     input ctr_answer_t mde_trk_answer_o,
     input ctr_incr_answer_t mde_trk_incr_answer_o,
+    input ctr_incr_t trk_mde_incr_i,
     input mem_req_t mde_mem_req_o,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic trk_mde_ctr_held_i,
@@ -89,6 +90,21 @@ module cie_mde_checker
       trk_mde_incr_valid_i && mde_trk_incr_ready_o |-> ##CTR_INCR_LATENCY
       mde_trk_incr_answer_valid_o)
   else $error("increment answer not CTR_INCR_LATENCY cycles after the increment");
+
+  // A MAJOR answer gives a major other than the one the increment carried.
+  major_t incr_major_q[CTR_INCR_LATENCY];
+
+  always_ff @(posedge clk_i) begin
+    incr_major_q[0] <= trk_mde_incr_i.major;
+    for (int unsigned s = 1; s < CTR_INCR_LATENCY; s++) begin
+      incr_major_q[s] <= incr_major_q[s-1];
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mde_trk_incr_answer_valid_o && (mde_trk_incr_answer_o.status == CTR_INCR_MAJOR)
+      |-> mde_trk_incr_answer_o.major != incr_major_q[CTR_INCR_LATENCY-1])
+  else $error("MAJOR answer with the major of its increment");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mde_trk_answer_valid_o |-> mde_trk_answer_o.status != CTR_RESERVED)
@@ -222,6 +238,7 @@ bind cie_mde cie_mde_checker u_mde_checker (
     .trk_mde_lookup_valid_i     (trk_mde_lookup_valid_i),
     .mde_trk_lookup_ready_o     (mde_trk_lookup_ready_o),
     .trk_mde_lookup_i           (trk_mde_lookup_i),
+    .trk_mde_incr_i             (trk_mde_incr_i),
     .trk_mde_incr_valid_i       (trk_mde_incr_valid_i),
     .mde_trk_incr_ready_o       (mde_trk_incr_ready_o),
     .mde_trk_incr_answer_valid_o(mde_trk_incr_answer_valid_o),

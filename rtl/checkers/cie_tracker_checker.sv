@@ -649,10 +649,14 @@ module cie_tracker_checker
     (lookup_grant & (looked_up_q | ~(xts_q | ctr_vec | insert_xts | insert_ctr_write))) == '0);
 
   // A write may look up its page key before its counter answer, under a
-  // guessed major. It increments only under the major of its counter answer,
-  // with the key of that major looked up and pinned.
+  // guessed major. It increments only with the key of the major it carries
+  // pinned, and under the major of its last counter or MAJOR answer when it
+  // has had one. A whole-line write may have had neither.
   major_t key_major_q[TRACKERS];
   major_t answer_major_q[TRACKERS];
+  trk_vec_t answer_known_q;
+  longint unsigned direct_incrs_q;
+  longint unsigned major_answers_q;
   longint unsigned early_lookups_q;
   longint unsigned stale_lookups_q;
   trk_vec_t early_q;
@@ -675,7 +679,19 @@ module cie_tracker_checker
   always @(posedge clk_i) begin
     if (!rst_ni) begin
       early_q <= '0;
+      answer_known_q <= '0;
     end else begin
+      if (reserve) begin
+        answer_known_q[trk_fe_alloc_idx_o] <= 1'b0;
+      end
+      if (incr_take && !answer_known_q[trk_mde_incr_o.idx]) begin
+        direct_incrs_q <= direct_incrs_q + 1;
+      end
+      if (mde_trk_incr_answer_valid_i && (mde_trk_incr_answer_i.status == CTR_INCR_MAJOR)) begin
+        answer_major_q[mde_trk_incr_answer_i.idx] <= mde_trk_incr_answer_i.major;
+        answer_known_q[mde_trk_incr_answer_i.idx] <= 1'b1;
+        major_answers_q <= major_answers_q + 1;
+      end
       if (key_lookup_take && trk_pkc_lookup_o.ctr) begin
         key_major_q[trk_pkc_lookup_o.idx] <= trk_pkc_lookup_o.major;
         if (!entry_ctl[trk_pkc_lookup_o.idx].ctr_answered && entry_ctl[trk_pkc_lookup_o.idx].write) begin
@@ -685,6 +701,7 @@ module cie_tracker_checker
       end
       if (mde_trk_answer_valid_i && (mde_trk_answer_i.status == CTR_OK)) begin
         answer_major_q[mde_trk_answer_i.idx] <= mde_trk_answer_i.major;
+        answer_known_q[mde_trk_answer_i.idx] <= 1'b1;
         if (early_q[mde_trk_answer_i.idx] &&
             (key_major_q[mde_trk_answer_i.idx] != mde_trk_answer_i.major)) begin
           stale_lookups_q <= stale_lookups_q + 1;
@@ -698,13 +715,16 @@ module cie_tracker_checker
 
   a_incr_under_answer :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    incr_take |-> (trk_mde_incr_o.major == answer_major_q[trk_mde_incr_o.idx]) &&
+    incr_take |-> (!answer_known_q[trk_mde_incr_o.idx] ||
+                   (trk_mde_incr_o.major == answer_major_q[trk_mde_incr_o.idx])) &&
                   (trk_mde_incr_o.major == key_major_q[trk_mde_incr_o.idx]) &&
                   pinned_q[trk_mde_incr_o.idx]);
 
   initial begin
     early_lookups_q = 0;
     stale_lookups_q = 0;
+    direct_incrs_q  = 0;
+    major_answers_q = 0;
   end
 
   // Plaintext of a counter-mode line leaves only once its tag check has
@@ -1017,10 +1037,13 @@ module cie_tracker_checker
     end
   end
 
-  // Counter-mode write entry profile
+  // Counter-mode write and read entry profiles
   // Simulation-only, like the XTS profile. A stream ends once the tracker has
   // held no entry for STREAM_GAP cycles, and a stream with counter-mode reads
-  // in it is printed as a mix. Short streams such as warm-up fills are not printed.
+  // in it is printed as a mix, with a read profile beside the write one.
+  // Short streams such as warm-up fills are not printed. A whole-line write
+  // with no counter lookup is counted without its counter answer, whose mean
+  // is taken over the writes that had one.
   localparam int unsigned CMARK_INSERT = 0;
   localparam int unsigned CMARK_WDATA = 1;
   localparam int unsigned CMARK_COUNTER = 2;
@@ -1062,6 +1085,7 @@ module cie_tracker_checker
   cmark_vec_t cmark_seen_q[TRACKERS];
   trk_vec_t cprofiled_q;
   longint unsigned cmark_sum_q[CMARKS];
+  longint unsigned cmark_count_q[CMARKS];
   longint unsigned cprofile_count_q;
   longint unsigned stream_reads_q;
   int unsigned stream_quiet_q;
@@ -1104,9 +1128,143 @@ module cie_tracker_checker
     end
   end
 
+  // read steps of the mix
+  localparam int unsigned RMARK_INSERT = 0;
+  localparam int unsigned RMARK_LOOKUP = 1;
+  localparam int unsigned RMARK_COUNTER = 2;
+  localparam int unsigned RMARK_KEY = 3;
+  localparam int unsigned RMARK_REQUEST = 4;
+  localparam int unsigned RMARK_RLAST = 5;
+  localparam int unsigned RMARK_CHECK = 6;
+  localparam int unsigned RMARK_RESPONSE = 7;
+  localparam int unsigned RMARK_FREE = 8;
+  localparam int unsigned RMARKS = 9;
+
+  typedef logic [RMARKS-1:0] rmark_vec_t;
+
+  string rmark_name[RMARKS] = '{
+      "insert",
+      "counter lookup",
+      "counter answer",
+      "key answer",
+      "memory request",
+      "last memory R",
+      "tag check",
+      "response",
+      "free"
+  };
+
+  longint unsigned rmark_cycle_q[TRACKERS][RMARKS];
+  rmark_vec_t rmark_seen_q[TRACKERS];
+  trk_vec_t rprofiled_q;
+  longint unsigned rmark_sum_q[RMARKS];
+  longint unsigned rprofile_count_q;
+  trk_vec_t rlast_vec;
+  rmark_vec_t rmark_event[TRACKERS];
+
+  assign rlast_vec = (mem_trk_rbeat_valid_i && (mem_trk_rbeat_i.beat == beat_idx_t'(BEATS - 1)) &&
+                      (mem_trk_rbeat_i.id[MEM_ID_W-1-:2] == MEM_CLASS_DATA)) ?
+      decode(
+      trk_idx_t'(mem_trk_rbeat_i.id[MEM_ID_INDEX_W-1:0])
+  ) : '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      rmark_event[i] = '0;
+      rmark_event[i][RMARK_INSERT] = insert && (insert_idx == trk_idx_t'(i));
+      rmark_event[i][RMARK_LOOKUP] = ctr_grant[i];
+      rmark_event[i][RMARK_COUNTER] = counter_vec[i];
+      rmark_event[i][RMARK_KEY] = answer_sel[i];
+      rmark_event[i][RMARK_REQUEST] = mem_grant[i] && !mem_grant_write;
+      rmark_event[i][RMARK_RLAST] = rlast_vec[i];
+      rmark_event[i][RMARK_CHECK] = check_pass[i];
+      rmark_event[i][RMARK_RESPONSE] = rresp_grant[i];
+      rmark_event[i][RMARK_FREE] = entry_free[i];
+    end
+  end
+
+  function automatic void print_read_profile();
+    string line;
+    if (profile_on && (stream_reads_q != 0) && (rprofile_count_q >= STREAM_MIN_LINES / 2)) begin
+      line = $sformatf(
+          "PERF %s counter-mode read entry, mix stream, %0d entries, mean cycle after reservation:",
+          (BUILD_ID == 0) ? "large" : "small",
+          rprofile_count_q
+      );
+      for (int unsigned m = 0; m < RMARKS; m++) begin
+        line = {
+          line,
+          $sformatf(
+              " %s %0.1f%s",
+              rmark_name[m],
+              real'(rmark_sum_q[m]) / real'(rprofile_count_q),
+              (m == RMARKS - 1) ? "" : ","
+          )
+        };
+      end
+      $display("%s", line);
+    end
+  endfunction
+
+  // time every step of each counter-mode read, first occurrence only
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      rprofiled_q <= '0;
+    end else begin
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        for (int unsigned m = 0; m < RMARKS; m++) begin
+          if (rmark_event[i][m] && !rmark_seen_q[i][m]) begin
+            rmark_cycle_q[i][m] <= profile_cycle_q;
+            rmark_seen_q[i][m]  <= 1'b1;
+          end
+        end
+      end
+
+      // add finished reads that took every step
+      for (int unsigned i = 0; i < TRACKERS; i++) begin
+        if (entry_free[i] && rprofiled_q[i] && (rmark_seen_q[i] | rmark_event[i]) == '1) begin
+          for (int unsigned m = 0; m < RMARKS; m++) begin
+            rmark_sum_q[m] <= rmark_sum_q[m] +
+                (rmark_seen_q[i][m] ? rmark_cycle_q[i][m] : profile_cycle_q) - reserve_cycle_q[i];
+          end
+          rprofile_count_q <= rprofile_count_q + 1;
+        end
+      end
+
+      // restart at the end of a stream, which the write profile prints
+      if (tracker_empty && (stream_quiet_q == STREAM_GAP)) begin
+        for (int unsigned m = 0; m < RMARKS; m++) begin
+          rmark_sum_q[m] <= 0;
+        end
+        rprofile_count_q <= 0;
+      end
+
+      // start a new entry on reservation, profile it once it is a counter-mode read
+      if (reserve) begin
+        rmark_seen_q[trk_fe_alloc_idx_o] <= '0;
+        rprofiled_q[trk_fe_alloc_idx_o]  <= 1'b0;
+      end
+      if (insert) begin
+        rprofiled_q[insert_idx] <= !lkp_trk_req_i.req.write && !insert_no_mem &&
+                                   (lkp_trk_req_i.attr.policy == POLICY_CTR);
+      end
+    end
+  end
+
+  initial begin
+    rprofile_count_q = 0;
+    for (int unsigned m = 0; m < RMARKS; m++) begin
+      rmark_sum_q[m] = 0;
+    end
+    for (int unsigned i = 0; i < TRACKERS; i++) begin
+      rmark_seen_q[i] = '0;
+    end
+  end
+
   function automatic void print_ctr_profile();
     string line;
     string kind;
+    print_read_profile();
     if (profile_on && (cprofile_count_q >= STREAM_MIN_LINES)) begin
       kind = "writes";
       if (stream_reads_q != 0) begin
@@ -1121,12 +1279,17 @@ module cie_tracker_checker
       for (int unsigned m = 0; m < CMARKS; m++) begin
         line = {
           line,
-          $sformatf(" %s %0.1f", cmark_name[m], real'(cmark_sum_q[m]) / real'(cprofile_count_q))
+          $sformatf(
+              " %s %0.1f",
+              cmark_name[m],
+              (cmark_count_q[m] != 0) ? real'(cmark_sum_q[m]) / real'(cmark_count_q[m]) : 0.0
+          )
         };
         if (m != CMARKS - 1) begin
           line = {line, ","};
         end
       end
+      line = {line, $sformatf(", %0d with a counter lookup", cmark_count_q[CMARK_COUNTER])};
       $display("%s", line);
     end
   endfunction
@@ -1153,12 +1316,16 @@ module cie_tracker_checker
         cmark_seen_q[wline_q[0]][CMARK_WLAST]  <= 1'b1;
       end
 
-      // add finished writes that took every step
+      // add finished writes that took every step but perhaps the counter lookup
       for (int unsigned i = 0; i < TRACKERS; i++) begin
-        if (entry_free[i] && cprofiled_q[i] && (cmark_seen_q[i] | cmark_event[i]) == '1) begin
+        if (entry_free[i] && cprofiled_q[i] &&
+            ((cmark_seen_q[i] | cmark_event[i]) | (cmark_vec_t'(1) << CMARK_COUNTER)) == '1) begin
           for (int unsigned m = 0; m < CMARKS; m++) begin
-            cmark_sum_q[m] <= cmark_sum_q[m] +
-                (cmark_seen_q[i][m] ? cmark_cycle_q[i][m] : profile_cycle_q) - reserve_cycle_q[i];
+            if (cmark_seen_q[i][m] || cmark_event[i][m]) begin
+              cmark_sum_q[m] <= cmark_sum_q[m] +
+                  (cmark_seen_q[i][m] ? cmark_cycle_q[i][m] : profile_cycle_q) - reserve_cycle_q[i];
+              cmark_count_q[m] <= cmark_count_q[m] + 1;
+            end
           end
           cprofile_count_q <= cprofile_count_q + 1;
         end
@@ -1183,7 +1350,8 @@ module cie_tracker_checker
       if (tracker_empty && (stream_quiet_q == STREAM_GAP)) begin
         print_ctr_profile();
         for (int unsigned m = 0; m < CMARKS; m++) begin
-          cmark_sum_q[m] <= 0;
+          cmark_sum_q[m]   <= 0;
+          cmark_count_q[m] <= 0;
         end
         cprofile_count_q <= 0;
         stream_reads_q   <= 0;
@@ -1195,7 +1363,8 @@ module cie_tracker_checker
     cprofile_count_q = 0;
     stream_reads_q   = 0;
     for (int unsigned m = 0; m < CMARKS; m++) begin
-      cmark_sum_q[m] = 0;
+      cmark_sum_q[m]   = 0;
+      cmark_count_q[m] = 0;
     end
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       cmark_seen_q[i] = '0;
@@ -1208,6 +1377,8 @@ module cie_tracker_checker
       $display(
           "PERF %s early page-key lookups of counter-mode writes: %0d, %0d under a stale major",
           (BUILD_ID == 0) ? "large" : "small", early_lookups_q, stale_lookups_q);
+      $display("PERF %s counter-mode increments without a counter answer: %0d, MAJOR answers: %0d",
+               (BUILD_ID == 0) ? "large" : "small", direct_incrs_q, major_answers_q);
     end
   end
 

@@ -410,9 +410,12 @@ module cie_mdc_lines
 
   always_ff @(posedge clk_i) begin
     if (write_update_q) begin
-      answer_q.old_value <= field_old;
-      if (!write_ok_q || !major_ok) begin
+      // A checked increment at another major answers the block's major.
+      answer_q.old_value <= (write_ok_q && !major_ok) ? slice_data[0] : field_old;
+      if (!write_ok_q) begin
         answer_q.status <= UPDATE_GONE;
+      end else if (!major_ok) begin
+        answer_q.status <= UPDATE_MAJOR;
       end else if (field_overflow) begin
         answer_q.status <= UPDATE_OVERFLOW;
       end else begin

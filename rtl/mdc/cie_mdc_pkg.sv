@@ -101,7 +101,7 @@ package cie_mdc_pkg;
     UPDATE_DONE = 2'd0,
     UPDATE_GONE = 2'd1,
     UPDATE_OVERFLOW = 2'd2,
-    UPDATE_RESERVED = 2'd3
+    UPDATE_MAJOR = 2'd3
   } mdc_update_status_e;
 
   typedef struct packed {

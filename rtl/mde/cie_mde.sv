@@ -85,6 +85,9 @@ module cie_mde
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
 
+  localparam int unsigned RECENT_PAGES = 32;
+  typedef logic [$clog2(RECENT_PAGES)-1:0] recent_slot_t;
+
   function automatic trk_idx_t trk_first(trk_vec_t vector);
     trk_idx_t index = '0;
     for (int t = TRACKERS - 1; t >= 0; t--) begin
@@ -345,6 +348,12 @@ module cie_mde
   logic               [CTR_INCR_LATENCY-1:0] incr_valid_q;
   logic               [CTR_INCR_LATENCY-1:0] incr_issued_q;
   trk_idx_t                                  incr_idx_q              [CTR_INCR_LATENCY];
+  logic               [    RECENT_PAGES-1:0] recent_valid_q;
+  page_idx_t                                 recent_page_q           [    RECENT_PAGES];
+  mdc_line_t                                 recent_line_q           [    RECENT_PAGES];
+  recent_slot_t                              incr_slot;
+  recent_slot_t                              answer_slot;
+  mdc_line_t                                 incr_line;
 
   // memory side
   logic                                      mem_quiet;
@@ -593,6 +602,19 @@ module cie_mde
     end
     if (p4_answer && answer.status == CTR_OK) begin
       handle_q[p4_req_q.idx] <= p4_line_q;
+      recent_page_q[answer_slot] <= p4_req_q.page;
+      recent_line_q[answer_slot] <= p4_line_q;
+    end
+  end
+
+  // keep the block handle of the last answered page per slot
+  assign answer_slot = recent_slot_t'(p4_req_q.page);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recent_valid_q <= '0;
+    end else if (p4_answer && answer.status == CTR_OK) begin
+      recent_valid_q[answer_slot] <= 1'b1;
     end
   end
 
@@ -704,8 +726,13 @@ module cie_mde
     end
   end
 
-  // Increment: the handle of the entry's write lookup names the line, and
-  // the cache checks the key and the major before it writes.
+  // Increment: the handle of the page's last answer names the line, or the
+  // handle of the entry's own last answer when another page has taken that
+  // slot since. A whole-line write increments without a lookup of its own,
+  // and the cache checks the key and the major before it writes.
+  assign incr_slot = recent_slot_t'(trk_mde_incr_i.page);
+  assign incr_line = (recent_valid_q[incr_slot] && (recent_page_q[incr_slot] == trk_mde_incr_i.page))
+      ? recent_line_q[incr_slot] : handle_q[trk_mde_incr_i.idx];
   assign mde_trk_incr_ready_o = rst_ni
       && (!open || (mdc_update_ready && !chain_update && !commit_owns_slices));
   assign incr_take = trk_mde_incr_valid_i && mde_trk_incr_ready_o;
@@ -714,7 +741,7 @@ module cie_mde
   assign mdc_update = chain_update ? chain_update_req
       : commit_update ? commit_update_req : incr_update_req;
   assign incr_update_req = '{
-          line: handle_q[trk_mde_incr_i.idx],
+          line: incr_line,
           key: level_key('0, trk_mde_incr_i.page),
           op: FIELD_INCREMENT,
           offset: minor_offset(trk_mde_incr_i.line),
@@ -759,6 +786,10 @@ module cie_mde
           mde_trk_incr_answer_o.minor  = minor_t'(mdc_update_answer.old_value) + 1'b1;
         end
         UPDATE_OVERFLOW: mde_trk_incr_answer_o.status = CTR_INCR_OVERFLOW;
+        UPDATE_MAJOR: begin
+          mde_trk_incr_answer_o.status = CTR_INCR_MAJOR;
+          mde_trk_incr_answer_o.major  = major_t'(mdc_update_answer.old_value);
+        end
         default: mde_trk_incr_answer_o.status = CTR_INCR_RETRY;
       endcase
     end

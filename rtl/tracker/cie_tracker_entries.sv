@@ -60,10 +60,7 @@ module cie_tracker_entries
     input ctr_answer_t      ctr_answer_data_i,
     input trk_vec_t         incr_grant_i,
     input logic             incr_answer_i,
-    // The entries do not read the major of an increment answer.
-    /* verilator lint_off UNUSEDSIGNAL */
     input ctr_incr_answer_t incr_answer_data_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input trk_vec_t         tag_grant_i,
     input trk_vec_t         tag_taken_i,
     input trk_vec_t         fault_grant_i,
@@ -173,6 +170,8 @@ module cie_tracker_entries
   trk_vec_t hash_sel;
   logic ctr_answer_ok;
   logic ctr_answer_zero;
+  logic incr_answer_major;
+  trk_vec_t direct;
   trk_vec_t ghash_wait;
   trk_vec_t settled;
   trk_vec_t held;
@@ -188,6 +187,7 @@ module cie_tracker_entries
   trk_vec_t fail_sel;
 
   logic guess_load_q;
+  logic guess_load;
   trk_idx_t guess_idx_q;
   page_addr_t guess_load_page;
   logic [MAJOR_GUESSES-1:0] guess_valid_q;
@@ -234,10 +234,13 @@ module cie_tracker_entries
   assign commit_sel = reenc_commit_i ? decode(reenc_trigger_i) : '0;
   assign fail_sel = reenc_fail_i ? decode(reenc_trigger_i) : '0;
   assign ctr_answer_zero = (ctr_answer_data_i.major == '0) && (ctr_answer_data_i.minor == '0);
+  assign incr_answer_major = incr_answer_i && (incr_answer_data_i.status == CTR_INCR_MAJOR);
 
-  // A counter-mode write on the page of the last write answer looks up its
-  // key at once under that answer's major. Its own counter answer confirms
-  // the major, and a key taken under another one is released and looked up again.
+  // A counter-mode write on the page of the last answer looks up its key at
+  // once under that answer's major. A partial write confirms the major with
+  // its own counter lookup, and a key taken under another one is released and
+  // looked up again. A whole-line write sends no lookup and lets its
+  // increment check the major instead.
   assign insert_page = page_addr_t'(insert_req.line_addr >> LINE_INDEX_W);
   assign insert_slot = guess_slot_t'(insert_page);
   assign insert_guess = insert_ctr && insert_req.write && guess_valid_q[insert_slot] &&
@@ -254,6 +257,8 @@ module cie_tracker_entries
       released_vec[i] = ctl_q[i].released;
       answered_vec[i] = ctl_q[i].ctr_answered;
       enc_started_vec[i] = ctl_q[i].enc_started;
+      direct[i] = ctl_q[i].write && ctl_q[i].major_guess && ctl_q[i].wdata_done &&
+                  !ctl_q[i].partial;
     end
   end
 
@@ -355,6 +360,7 @@ module cie_tracker_entries
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       ctr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && !ctl_q[i].no_mem && !ctl_q[i].ctr_sent &&
+                      !direct[i] &&
                       !reenc_hold_i[i] && !ctl_q[i].retry && key_ctr_valid_i[info_q[i].key_id] &&
                       (!ctl_q[i].write || ctl_q[i].wdata_done) &&
                       (!ctl_q[i].line_pred_valid ||
@@ -366,8 +372,9 @@ module cie_tracker_entries
                           (ctl_q[i].ctr_answered || (ctl_q[i].major_guess && !reenc_hold_i[i])) &&
                           !ctl_q[i].lookup_sent && !ctl_q[i].retry);
       incr_cand_o[i] = ctl_q[i].inserted && ctl_q[i].ctr && ctl_q[i].write && !ctl_q[i].no_mem &&
-                       ctl_q[i].key_ready && ctl_q[i].ctr_answered && ctl_q[i].wdata_done &&
-                       !ctl_q[i].incr_sent &&
+                       ctl_q[i].key_ready &&
+                       (ctl_q[i].ctr_answered || (direct[i] && !ctl_q[i].line_pred_valid)) &&
+                       ctl_q[i].wdata_done && !ctl_q[i].incr_sent &&
                        !ctl_q[i].retry && !reenc_hold_i[i] && key_ctr_valid_i[info_q[i].key_id] &&
                        !(!reenc_idle_i && (info_q[i].minor == '1)) &&
                        !(zeroize_i && (slot_t'(info_q[i].key_id) == zeroize_slot_i)) &&
@@ -642,8 +649,17 @@ module cie_tracker_entries
             ctl_d[i].tweak_done = 1'b0;
             ctl_d[i].tag_checked = 1'b0;
           end
+          // A block that has left the cache is looked up again, like a read.
           CTR_INCR_RETRY: begin
             ctl_d[i].retry = 1'b1;
+            ctl_d[i].major_guess = 1'b0;
+          end
+          // Nothing was incremented. A whole-line write pins the key of the
+          // answered major and increments again, and a partial write looks
+          // up again because the line it verified is at the old major.
+          CTR_INCR_MAJOR: begin
+            ctl_d[i].retry = 1'b1;
+            ctl_d[i].major_guess = !ctl_q[i].partial;
           end
           // The job takes the write and its pin, and looks up the new page
           // key under this entry. An overflow during another job retries.
@@ -655,6 +671,7 @@ module cie_tracker_entries
               ctl_d[i].key_answered = 1'b0;
             end else begin
               ctl_d[i].retry = 1'b1;
+              ctl_d[i].major_guess = 1'b0;
             end
           end
           default: begin
@@ -922,14 +939,17 @@ module cie_tracker_entries
   end
 
   assign guess_load_page = page_addr_t'(info_q[guess_idx_q].line_addr >> LINE_INDEX_W);
+  assign guess_load = (ctr_answer_i && ctr_answer_ok) || incr_answer_major;
 
-  // keep the page and major of recent write counter answers, one per slot
+  // Keep the page and major of recent counter answers, one per slot. A
+  // MAJOR answer in the cycle of a counter answer is not kept, because the
+  // table is only a guess.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       guess_load_q  <= 1'b0;
       guess_valid_q <= '0;
     end else begin
-      guess_load_q <= ctr_answer_i && ctr_answer_ok && write_vec[ctr_answer_data_i.idx];
+      guess_load_q <= guess_load;
       if (guess_load_q) begin
         guess_valid_q[guess_slot_t'(guess_load_page)] <= 1'b1;
       end
@@ -937,8 +957,10 @@ module cie_tracker_entries
   end
 
   always_ff @(posedge clk_i) begin
-    if (ctr_answer_i) begin
+    if (ctr_answer_i && ctr_answer_ok) begin
       guess_idx_q <= ctr_answer_data_i.idx;
+    end else if (incr_answer_major) begin
+      guess_idx_q <= incr_answer_data_i.idx;
     end
     if (guess_load_q) begin
       guess_page_q[guess_slot_t'(guess_load_page)]  <= guess_load_page;
@@ -951,6 +973,7 @@ module cie_tracker_entries
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       if (insert_sel[i]) begin
         info_q[i].major <= guess_major_o;
+        info_q[i].minor <= '0;
         info_q[i].line_addr <= insert_req.line_addr;
         info_q[i].id <= insert_req.id;
         info_q[i].key_id <= insert_req_i.attr.key_id;
@@ -966,6 +989,9 @@ module cie_tracker_entries
       end
       if (incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_OK)) begin
         info_q[i].minor <= incr_answer_data_i.minor;
+      end
+      if (incr_answer_sel[i] && (incr_answer_data_i.status == CTR_INCR_MAJOR)) begin
+        info_q[i].major <= incr_answer_data_i.major;
       end
       if (commit_sel[i]) begin
         info_q[i].major <= info_q[i].major + 1'b1;

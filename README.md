@@ -109,7 +109,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make test` | the reference model self-test and vector cross-check, the AES pipeline, randomness unit, masked derivation unit, GHASH unit, metadata cache, metadata engine, page-key cache, register file and tracker testbenches, and every top-level test on both builds |
 | `make perf` | the bandwidth and latency measurements above; it fails while a target is missed |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the tree (`MUTANTS="M41 M57"` runs some, `MUTANT_JOBS` sets how many run at once); `python3 dv/mutants/run.py --check` only reports where each row's line is |
-| `make test-trk` | the tracker's own testbench (25 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
+| `make test-trk` | the tracker's own testbench (27 tests a build, with a behavioural metadata engine and page-key cache, including the re-encryption job), also run by `make test` |
 | `make test-one BUILD=large TEST=bypass_incr` | one top-level test |
 | `make coverage` | line and branch coverage of each build per unit, and the cover points of `doc/test_plan.rst`, read from the passing top-level runs of the last `make test`; it fails when a build is under 90% for lines or branches or a cover point is missed |
 | `make synth` | synthesis and timing of both builds on ASAP7 at 2222 ps, then OpenROAD's repair_design and timing again, with area per unit and the masked-unit ratio (outside CI; on the integrated tree the small build alone takes more than an hour on a shared machine); `make synth-large` and `make synth-small` run one |
@@ -153,7 +153,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. A counter block or node held in the eviction buffer is not served from there: its lookup waits for the entry to retire and walks again. Chain fetches and the creation of pristine lines take no pending-fetch entry. A walk whose path meets the running chain's lines, or a line that another walk installed first, ends without a fault and its lookups walk again, instead of verifying against the eviction-buffer entry. While a chain runs, many walks start and end this way within about 13 cycles, which takes lookup-port cycles. A walk asks for a level's tag key when that line's first beat arrives, not when the walk starts. Walks check the tree generation on their tag answers but not on a cache install, which relies on the initialization aborting every walk, and no test drives a stale install. The walks' fetched lines are held in flops, eight 512-bit levels per slot (32 Kbit on the large build), not in a RAM. Only one write-back chain runs at a time. `cie_mde.sv` (1,168 lines), `cie_mde_evb.sv` (796 lines) and `cie_pkc.sv` (1,031 lines, about 650 of logic) are still longer than the house limit of about 600 lines of logic. No mutant rows have been drawn for the walk slots, the pending-fetch table or the tree generation.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, at the LLC-level progress assertion (the specification's longest key wait), at the testbench's response limit or at the 150,000-cycle known-failure cap. Walks now run in parallel beside the chain, and the limit has moved to the one write-back chain. From about cycle 20,000 of walk_vs_sibling_eviction on the small build a chain is always running, every fill that must evict a dirty line waits for eviction-buffer room, and each chain level waits for its own tag-key derivation, so 22 chains took 5,041.8 cycles on average up to the progress assertion near cycle 133,500 (counted from `+mde_trace` with `make test-one BUILD=small`). On the small build perf_ctr_distinct passes with walks of 433.4 cycles and chains of 1,747.3 cycles on average and distinct-line reads and writes at 11.2% and 10.3% of bypass (`make test-one`, not `make perf`). The large build's run was not repeated. A write's lookup keeps its counter block from eviction until its increment, which ended the RETRY loop that stalled walk_vs_sibling_eviction and murphi_tree_failed before. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the Murphi counterexample tests, and the six directed tests of the metadata concurrency rules (meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_chain_fetch_error_waiters, meta_tree_init_during_chains, meta_tree_zeroize_during_chains, tree_key_load_refused). After a tree-slot zeroize under chains the engine no longer logs a type 7 entry, because the chain from before the initialization is dropped. meta_tree_init_during_chains and meta_tree_zeroize_during_chains then stop at the 20,000-cycle response limit under write-back pressure, and tree_key_load_refused passes on the small build when run to its end (654,315 cycles) but not within the cap.
-- `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so the model's expected data for that case, which matched neither order of the two writes, is not exercised and has not been fixed. In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it, so the new test runs last. The cause has not been found.
+- `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so the model's expected data for that case, which matched neither order of the two writes, is not exercised and has not been fixed. In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
 - `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds. A lookup that waits for a walk still counts no key-wait cycles of its own.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
 - `ctr_page_key_churn` (a new test of this release that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) fails on the large build (seed kunzite): it stops at the testbench's 5,000-cycle stall limit with 67 writes outstanding near cycle 19,400. It passes on the small build, and on the large build on the trees of this release without the walk slots (140,249 cycles). In a scratch copy with the limit raised to 400,000 cycles it passed on the merged tree in 84,785 cycles, so no request is lost, but with the walk slots the gap between two responses passes 5,000 cycles. That is within the specification's longest key wait (322,628 cycles), and which of the two the test should hold to is not decided. The test stays listed in `dv/tests/cases/known_failures.txt`.
@@ -161,7 +161,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails skips its eight lines without a fault entry, and a failed commit answers the triggering write SLVERR without a fault entry. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops. Abandonment through the key-wait limit and a health alarm after the commit are not tested.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - The page-key cache's data bank still holds K beside the H powers for a counter-mode entry (896 bits per entry instead of 640), because the re-encryption job reads its page keys from the data bank. The tracker entries no longer read K there. Each counter-mode entry keeps the K of its issue-bank read for E(J0) in the tracker's own key buffer (256 bits per entry) for its keystream and write ops. Like the tweak buffers, this buffer is not cleared by a zeroize, so an old page key stays in it until the entry takes another counter-mode line.
-- A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent.
+- A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent. A whole-line write to a page whose major the tracker has seen sends no lookup, and its increment finds the counter block through a table of 32 recent pages in the metadata engine. An increment whose block has left the cache, or whose page has left that table, answers RETRY and the write then looks up its counter, which waits on the walk. The increment itself never waits on a walk.
 - Counter-mode bandwidth target missed for the mix on the large build after the third attempt (`make perf`, `perf_ctr_bandwidth`): the even mix reaches 85.5% of bypass against 90% on the merged tree (85.4% on the tracker's branch), while streaming writes reach 93.5% and reads 99.9%. A counter-mode write now looks up its page key beside its counter under the major last answered for its page, is picked for its write op the cycle after its J0, asks for memory the cycle after that pick and is answered the cycle after memory's B once its tag is taken, and write lookups go ahead of read lookups at the metadata engine's lookup port. In the mix a write's counter answer then comes at 9.6 cycles and its entry is free at 77.6, against 9.2 and 76.0 in the write stream (`doc/test_plan.rst`). The step that limits the mix is the shared lookup port: before write lookups went first, the counter answer of a mixed write came at 17.1 cycles and the mix reached 85.0%, and a counter-mode read fetches only once its page key, looked up after its counter answer, is ready, so the wait moved to the reads. The tracker checker profiles writes only, and the read side of the mix has not been broken down. The small build meets all three with this schedule (98.3%, 100.0% and 100.0%).
 - The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds are slow here because the dirty counter blocks and nodes leave the metadata cache one write-back chain at a time. The test is listed in `dv/tests/cases/known_failures.txt`.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
