@@ -818,8 +818,158 @@ write steps of the mix are now within 2.5 cycles of the write stream, but
 the mix only went from 85.0% to 85.4% of bypass. A counter-mode read
 fetches its line only once its page key is ready, and it looks up that key
 after its counter answer, so the wait at the lookup port has largely moved
-from the writes to the reads. The profile covers writes only, so the read
-side of the mix is not broken down.
+from the writes to the reads.
+
+A whole-line write to a page whose major the tracker has seen now sends no
+counter lookup at all. It looks up its page key at insert, increments under
+that major once its data is in, and the metadata engine checks the major in
+the same operation (see the counter-mode writes in ``doc/interface.rst``).
+After the warm-up, only the reads of ``perf_ctr_bandwidth`` use the lookup
+port. The checker also profiles the counter-mode reads of a stream, with the
+same stream rules, and counts the writes that had a counter lookup. None of
+the writes below had one. The figures come from ``make test-one BUILD=large
+TEST=perf_ctr_bandwidth TB_COVERAGE=0`` and the same on the small build
+(seed titanite). The read stream and the mix of the large build reach 99.9%
+and 94.5% of bypass, and the write stream 97.2%. The small build reaches
+98.5%, 100.0% and 100.0%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Write step
+     - Writes, large
+     - Mix, large
+     - Writes, small
+     - Mix, small
+   * - Inserted after the region lookup
+     - 2.0
+     - 2.0
+     - 2.0
+     - 2.0
+   * - Write data complete
+     - 2.0
+     - 2.0
+     - 5.1
+     - 5.0
+   * - Key answer
+     - 7.0
+     - 7.3
+     - 7.0
+     - 7.1
+   * - Increment answer
+     - 11.0
+     - 11.3
+     - 11.1
+     - 11.1
+   * - Write op picked
+     - 13.0
+     - 13.8
+     - 13.1
+     - 14.5
+   * - Memory write requested
+     - 14.0
+     - 15.2
+     - 14.1
+     - 15.6
+   * - Last memory W beat
+     - 21.9
+     - 22.4
+     - 52.5
+     - 72.5
+   * - Ciphertext landed
+     - 22.0
+     - 23.6
+     - 25.1
+     - 30.1
+   * - GHASH result
+     - 26.0
+     - 28.6
+     - 29.1
+     - 37.4
+   * - Tag sent
+     - 27.0
+     - 29.6
+     - 30.1
+     - 38.4
+   * - Memory B
+     - 71.0
+     - 73.7
+     - 105.0
+     - 131.7
+   * - Response
+     - 72.0
+     - 74.7
+     - 106.0
+     - 132.7
+   * - Entry free
+     - 73.0
+     - 75.7
+     - 107.0
+     - 133.7
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 17 17 17 17
+
+   * - Read step
+     - Reads, large
+     - Mix, large
+     - Reads, small
+     - Mix, small
+   * - Inserted after the region lookup
+     - 2.0
+     - 2.0
+     - 2.0
+     - 2.0
+   * - Counter lookup picked
+     - 3.0
+     - 3.0
+     - 3.0
+     - 3.0
+   * - Counter answer
+     - 9.0
+     - 10.8
+     - 9.0
+     - 9.2
+   * - Key answer
+     - 15.0
+     - 17.2
+     - 15.0
+     - 15.3
+   * - Memory read requested
+     - 16.0
+     - 18.6
+     - 16.0
+     - 16.4
+   * - Last memory R beat
+     - 66.0
+     - 67.6
+     - 86.1
+     - 69.0
+   * - Response picked
+     - 67.0
+     - 69.6
+     - 101.1
+     - 69.1
+   * - Tag check passed
+     - 69.0
+     - 70.6
+     - 89.1
+     - 72.0
+   * - Entry free
+     - 71.0
+     - 73.6
+     - 108.7
+     - 80.1
+
+A read's response can be picked before its tag check, and its beats leave
+only once the check has passed. On the large build a
+read of the mix now waits 1.8 cycles longer for its counter answer than in
+the read stream, and a write of the mix is freed 2.7 cycles later than in the
+write stream. On the small build the channel sets the pace, so the memory W
+and B steps of the mix come later than in the write stream while the mix
+still runs at the channel's rate.
 
 Leakage
 =======

@@ -503,6 +503,7 @@ module cie_tracker_checker
 
   // counter mode
   trk_vec_t ctr_vec;
+  trk_vec_t ctr_answered_vec;
   trk_vec_t incr_done_vec;
   trk_vec_t no_mem_vec;
   trk_vec_t error_vec;
@@ -530,6 +531,7 @@ module cie_tracker_checker
   always_comb begin
     for (int unsigned i = 0; i < TRACKERS; i++) begin
       ctr_vec[i] = entry_ctl[i].ctr;
+      ctr_answered_vec[i] = entry_ctl[i].ctr_answered;
       incr_done_vec[i] = entry_ctl[i].incr_done;
       no_mem_vec[i] = entry_ctl[i].no_mem;
       error_vec[i] = entry_ctl[i].error;
@@ -643,6 +645,11 @@ module cie_tracker_checker
   a_memory_after_key :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (mem_grant & (xts_q | ctr_vec) & ~key_ready_q) == '0);
+
+  // A counter-mode read fetches its line only once it holds its counter value.
+  a_ctr_read_after_counter :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (mem_grant & ctr_vec & ~write_q & ~ctr_answered_vec) == '0);
 
   a_lookup_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -1185,10 +1192,11 @@ module cie_tracker_checker
 
   function automatic void print_read_profile();
     string line;
-    if (profile_on && (stream_reads_q != 0) && (rprofile_count_q >= STREAM_MIN_LINES / 2)) begin
+    if (profile_on && (rprofile_count_q >= STREAM_MIN_LINES)) begin
       line = $sformatf(
-          "PERF %s counter-mode read entry, mix stream, %0d entries, mean cycle after reservation:",
+          "PERF %s counter-mode read entry, %s stream, %0d entries, mean cycle after reservation:",
           (BUILD_ID == 0) ? "large" : "small",
+          (cprofile_count_q != 0) ? "mix" : "reads",
           rprofile_count_q
       );
       for (int unsigned m = 0; m < RMARKS; m++) begin
@@ -1279,10 +1287,10 @@ module cie_tracker_checker
       for (int unsigned m = 0; m < CMARKS; m++) begin
         line = {
           line,
-          $sformatf(
-              " %s %0.1f",
-              cmark_name[m],
-              (cmark_count_q[m] != 0) ? real'(cmark_sum_q[m]) / real'(cmark_count_q[m]) : 0.0
+          (cmark_count_q[m] != 0) ? $sformatf(
+              " %s %0.1f", cmark_name[m], real'(cmark_sum_q[m]) / real'(cmark_count_q[m])
+          ) : $sformatf(
+              " %s none", cmark_name[m]
           )
         };
         if (m != CMARKS - 1) begin
