@@ -1192,11 +1192,16 @@ module cie_tracker_checker
 
   function automatic void print_read_profile();
     string line;
+    string kind;
     if (profile_on && (rprofile_count_q >= STREAM_MIN_LINES)) begin
+      kind = "reads";
+      if (cprofile_count_q != 0) begin
+        kind = "mix";
+      end
       line = $sformatf(
           "PERF %s counter-mode read entry, %s stream, %0d entries, mean cycle after reservation:",
           (BUILD_ID == 0) ? "large" : "small",
-          (cprofile_count_q != 0) ? "mix" : "reads",
+          kind,
           rprofile_count_q
       );
       for (int unsigned m = 0; m < RMARKS; m++) begin

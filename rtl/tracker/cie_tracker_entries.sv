@@ -656,7 +656,7 @@ module cie_tracker_entries
           end
           // Nothing was incremented. A whole-line write pins the key of the
           // answered major and increments again, and a partial write looks
-          // up again because the line it verified is at the old major.
+          // its counter up again as it does after a RETRY.
           CTR_INCR_MAJOR: begin
             ctl_d[i].retry = 1'b1;
             ctl_d[i].major_guess = !ctl_q[i].partial;
