@@ -290,7 +290,7 @@ in flight when it starts stops without a fault.
 The walks share the ports of the engine. The cache lookup and the eviction
 buffer probe, the cache read, the fill and the eviction buffer reservation,
 the fetch, tag, key and fault ports are each given to one walk per cycle in
-round-robin order. The write-back chain comes first on the lookup, read,
+round-robin order. The write-back chains come first on the lookup, read,
 fetch, tag and key ports. A tag op carries the walk's slot, the level and the
 tree generation that the walk took when it started, and a walk takes only the
 answers with its own slot and generation. The generation is held at zero
@@ -309,15 +309,15 @@ is taken in behind a read request that memory has not yet taken, and a
 metadata fetch does not replace a tag line fetch already offered, because
 the memory port needs every request to stay unchanged until it is ready.
 
-Walks run beside the write-back chain. Because two walks, or a walk and the
+Walks run beside the write-back chains. Because two walks, or a walk and a
 chain, must never install two copies of one line, a walk becomes stale when
 either of these touches a line of its path at or below the highest level it
 has probed:
 
 - another walk installs a line in the cache, or
-- the running chain takes its victim or probes a level. The chain's
-  footprint is its page and the levels from its victim up to its highest
-  probe, and it lasts until the chain ends.
+- a running chain takes its victim or probes a level. A chain's footprint
+  is its page and the levels from its victim up to its highest probe, and
+  it lasts until the chain ends.
 
 A stale walk sends no more fetches or lookups, installs nothing more and
 ends without a fault once its fetches and tag ops have been answered. Its
@@ -334,21 +334,95 @@ were verified against the same slot. A walk still probing ends instead.
 Fills are taken one at a time, and the next one only after the other walks
 have seen the last one installed.
 
-A fill reserves room in the eviction buffer for the chain of a dirty
-victim, which needs the chain to be idle. While a chain runs, a walk may
+A fill reserves a chain slot and one eviction buffer entry for the chain of
+a dirty victim, as described under "Chain slots". Without room, a walk may
 still fill with ``keep_dirty`` set, and the cache refuses the fill if the
-set has no free or clean way. After a refusal the walk waits for room. Such
-a fill is not taken in the cycle of a chain probe, which could miss the
-line and bring a second copy into the buffer, nor into the set of the
-chain's highest level, whose cached ancestor the chain updates. A chain's
-write-back of a line waits while a walk's fetch of that line is
-outstanding.
+set has no free or clean way. After a refusal the walk waits for room. No
+fill is taken in the cycle of a chain probe, which could miss the line and
+bring a second copy into the buffer. A chain's write-back of a line waits
+while a walk's fetch of that line is outstanding.
 
 A counter block found in the eviction buffer still makes the walk wait until
 the entry retires and probe again, and a walk asks for a level's key when
 the line's first beat arrives, because the key's epoch is the line's major
 or version.
 
+
+Chain slots
+===========
+
+A dirty line that leaves the metadata cache is written back by a chain. The
+engine runs up to ``CHAIN_SLOTS`` chains at once (4 on both builds), in
+``rtl/mde/cie_mde_chain.sv``, beside the walk slots. The slots and the
+eviction buffer entries they share are in ``rtl/mde/cie_mde_evb.sv``.
+
+A chain goes through these steps:
+
+1. A walk fill that has room reserves an idle slot. Room means an idle
+   slot, no other slot reserved, no chain waiting for entries, and at least
+   one buffer entry that no chain has claimed. The victim is taken into a
+   free entry in the cycle the cache offers it, and the victim's tag key is
+   asked for at once.
+2. The chain probes upward from the victim's parent to the first cached
+   ancestor or the root. Its probe of the cached ancestor sets the cache's
+   hold flag, so that no fill can evict that line before the chain updates
+   its slot.
+3. The chain claims one entry for every level between the victim and that
+   ancestor, all at once, and waits until enough unclaimed entries are free.
+4. The missing levels are brought in from the top down. Each is fetched and
+   verified against its parent's slot, or created as zeros under a zero
+   slot.
+5. Tags are computed from the victim upward. Each tag goes into the slot of
+   the next level in the chain, then into the held ancestor with a cache
+   update, or into the root for a top-level node. The hold is then released.
+
+Only one chain probes at a time, and it keeps the probe turn until it
+leaves its probe loop. A level that a chain has probed and missed is part of
+its claim from then on. A chain whose probe meets a buffer entry waits for
+that entry to retire, and a chain whose probe meets a level that another
+chain has claimed waits for that chain to end. Both then probe the same
+level again. A chain only ever waits on lines above its own victim, so waits
+cannot form a cycle.
+
+The cache has one hold flag per line, so two chains can hold the same
+ancestor. A chain that ends does not release the line while another chain
+holds it or is probing it, and the last one releases it. The releases use
+the release port of the re-encryption job, which comes first.
+
+A waiting chain holds only its victim's entry, so the buffer must hold one
+full chain beside the victims of the other slots. The design checks at
+elaboration that ``EVB_ENTRIES`` is at least ``CHAIN_SLOTS - 1 +
+TOP_LEVEL + 1`` (11 on the large build, 9 on the small one).
+
+Every chain port is given to one chain a cycle. Claims go round in turn,
+and the fetch and tag ports are shared round-robin. A parent fetch offered
+to memory stays with its chain until memory takes it. A fetch's memory ID
+is its entry index, so the beats go to the chain whose current level uses
+that entry. Tag ops carry the chain's slot and generation, and a chain takes
+only the answers with both.
+
+A tree initialization stops every chain at its next safe point and frees
+its open entries, and its sealed entries retire once written. A discarded
+chain does the same for its own entries only, releases its held ancestor,
+and fails the tree.
+
+You can follow the chains with ``+mde_trace`` on the unit testbench
+(``make test-mde``), which prints every chain's start and end by slot. The
+checker prints the mean and longest walk and chain times at the end of each
+run.
+
+.. list-table:: Unit testbench cases of the chain slots
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - ``two_chains_shared_parent``
+     - Two dirty blocks under one uncached L1 node leave the cache together.
+       At least two chains run at once, a chain fetches the node and writes
+       it back, and both blocks read back through the tree.
+   * - ``four_chains``
+     - Dirty blocks in four sets leave the cache at once. Every chain slot
+       is busy at some point, and every page reads back through the tree.
 
 Design review coverage
 ======================

@@ -58,6 +58,7 @@ rtl/mde/cie_mde_pkg.sv
 rtl/mde/cie_mde_mem.sv
 rtl/mde/cie_mde_walk.sv
 rtl/mde/cie_mde_walks.sv
+rtl/mde/cie_mde_chain.sv
 rtl/mde/cie_mde_evb.sv
 rtl/mde/cie_mde_job.sv
 rtl/mde/cie_mde_tree.sv

@@ -852,16 +852,23 @@ module cie_mde_tb;
     repeat (n) @(negedge clk);
   endtask
 
-  // walk slots in use and eviction buffer hits of walk probes
+  // walk and chain slots in use and eviction buffer hits of walk probes
   int unsigned walks_busy_max;
+  int unsigned chains_busy_max;
   int unsigned evb_walk_hits;
+  int unsigned walk_starts_of_page;
+  page_idx_t   watched_page;
 
   always @(negedge clk) begin
     if (rst_n) begin
       if (WALK_SLOTS - $countones(u_dut.u_walks.idle) > walks_busy_max) begin
         walks_busy_max = WALK_SLOTS - $countones(u_dut.u_walks.idle);
       end
-      if (u_dut.evb_hit && u_dut.u_evb.chain_state_q != cie_mde_pkg::CHAIN_ANSWER) evb_walk_hits++;
+      if (CHAIN_SLOTS - $countones(u_dut.u_evb.chain_idle) > chains_busy_max) begin
+        chains_busy_max = CHAIN_SLOTS - $countones(u_dut.u_evb.chain_idle);
+      end
+      if (u_dut.evb_hit && u_dut.walk_lookup_q) evb_walk_hits++;
+      if (u_dut.p1_walk_start && u_dut.p1_req_q.page == watched_page) walk_starts_of_page++;
     end
   end
 
@@ -922,8 +929,8 @@ module cie_mde_tb;
       tick();
       if (cycle - start > 20000) begin
         fail($sformatf("%s: requests still in flight after 20000 cycles", what));
-        $display("[mde] walk %0d, chain %0d, %0d entries free, commit %0d, tag read %0d",
-                 u_dut.u_walks.idle, u_dut.u_evb.chain_state_q, u_dut.u_evb.free_count,
+        $display("[mde] walk %0d, chains idle %b, %0d entries free, commit %0d, tag read %0d",
+                 u_dut.u_walks.idle, u_dut.u_evb.chain_idle, u_dut.u_evb.free_count,
                  u_dut.u_job.commit_state_q, u_dut.u_job.read_state_q);
         for (int e = 0; e < ENTRIES; e++) begin
           $display("[mde] entry %0d state %0d page %0d wait %0d", e, entry[e].state, entry[e].page,
@@ -1635,7 +1642,7 @@ module cie_mde_tb;
         end
         tagger_hold = 1'b1;
       end
-    join_any
+    join
     check(seen, "no chain tag op before the initialization");
     fork
       tree_initialize(by_zeroize);
@@ -1807,6 +1814,118 @@ module cie_mde_tb;
       end
     end
     test_end("parallel_walks", checks_before);
+  endtask
+
+  // The cache's own tags are read here only to set up a test, never to check a result.
+  function automatic bit line_cached(int level, page_idx_t page);
+    meta_key_t key = cie_mde_pkg::level_key(cie_mde_pkg::level_t'(level), page);
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      int unsigned line = (int'(key.index[MDC_SET_W-1:0]) << MDC_WAY_W) | w;
+      if (u_dut.u_mdc.u_lines.line_valid_q[line]
+          && u_dut.u_mdc.u_lines.line_tag_q[line] == {key.kind, key.index[META_INDEX_W-1:MDC_SET_W]}) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Two dirty blocks under one L1 node that is not cached leave the cache
+  // together. Their chains run at once, the later one waits for the node the
+  // earlier one brought in, and both blocks then read back through the tree.
+  task automatic test_two_chains_shared_parent();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{40, 41};
+    line_addr_t node = node_addr(1, 40);
+    int unsigned not_ok;
+    int unsigned node_reads;
+    ctr_status_e status;
+    test_begin("two_chains_shared_parent");
+    image_tree(image_pages);
+    one_op(40, 3, 1'b1, status);
+    check(status == CTR_OK, "write to page 40 failed");
+    one_op(41, 6, 1'b1, status);
+    check(status == CTR_OK, "write to page 41 failed");
+
+    // Push the L1 node out with reads whose L1 nodes share its set. A second
+    // read under each new node adds a single block fill, so that the cache's
+    // round-robin victim pointer does not keep landing on one way of the set.
+    meta_written.delete();
+    for (int k = 1; k <= 4 * MDC_WAYS && line_cached(1, 40); k++) begin
+      one_op(page_idx_t'(42 + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
+      if (line_cached(1, 40)) begin
+        one_op(page_idx_t'(43 + 8 * MDC_SETS * k), 0, 1'b0, status);
+        check(status == CTR_OK, $sformatf("second read %0d beside the L1 node failed", k));
+      end
+    end
+    check(!line_cached(1, 40), "the shared L1 node is still cached");
+    check(!meta_written.exists(block_addr(40)) && !meta_written.exists(block_addr(41)),
+          "a block left the cache before its set was filled");
+    node_reads = reads_of(node);
+
+    // Fill both blocks' sets at once with writes, in waves until both
+    // blocks have left the cache.
+    chains_busy_max = 0;
+    for (int wave = 0; wave < 4 && (line_cached(0, 40) || line_cached(0, 41)); wave++) begin
+      for (int j = 1; j <= MDC_WAYS + 2; j++) begin
+        launch(page_idx_t'(40 + MDC_SETS * (j + 8 * wave)), line_idx_t'(j), 1'b1);
+        launch(page_idx_t'(41 + MDC_SETS * (j + 8 * wave)), line_idx_t'(j), 1'b1);
+      end
+      wait_entries("two_chains_shared_parent", not_ok);
+      check(not_ok == 0, $sformatf("%0d writes beside the two blocks failed", not_ok));
+    end
+    tick(400);
+    check(meta_written.exists(block_addr(40)) && meta_written.exists(block_addr(41)),
+          "the two blocks were not both written back");
+    check(meta_written.exists(node), "the shared L1 node was not written back");
+    check(reads_of(node) > node_reads, "no chain fetched the shared L1 node");
+    check(chains_busy_max >= 2, $sformatf("at most %0d chains at once", chains_busy_max));
+    check(!tree_failed && ctr_open, "tree failed under two chains");
+
+    // both blocks verify through the node the chains wrote
+    one_op(40, 3, 1'b0, status);
+    check(status == CTR_OK, "read-back of page 40 failed");
+    one_op(41, 6, 1'b0, status);
+    check(status == CTR_OK, "read-back of page 41 failed");
+    test_end("two_chains_shared_parent", checks_before);
+  endtask
+
+  // Dirty blocks in several sets leave the cache at once, so every chain slot
+  // runs, and the pages then read back through the tree.
+  task automatic test_four_chains();
+    int unsigned checks_before = checks;
+    int unsigned not_ok;
+    ctr_status_e status;
+    test_begin("four_chains");
+    tree_initialize(1'b0);
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      dirty_set(3 + 2 * s);
+    end
+    // hold the tag answers until every chain slot is busy, or for 3000 cycles
+    chains_busy_max = 0;
+    tagger_hold = 1'b1;
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      for (int j = MDC_WAYS; j < MDC_WAYS + 3; j++) begin
+        launch(page_idx_t'(3 + 2 * s + j * MDC_SETS), line_idx_t'(s), 1'b1);
+      end
+    end
+    for (int c = 0; c < 3000 && chains_busy_max < CHAIN_SLOTS; c++) tick();
+    tagger_hold = 1'b0;
+    wait_entries("four_chains", not_ok);
+    tick(400);
+    check(not_ok == 0, $sformatf("%0d writes into the dirty sets failed", not_ok));
+    check(chains_busy_max == CHAIN_SLOTS, $sformatf(
+          "at most %0d chains at once, expected %0d", chains_busy_max, CHAIN_SLOTS));
+    check(!tree_failed && ctr_open, "tree failed under four chains");
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      for (int w = 0; w < MDC_WAYS + 3; w++) begin
+        one_op(page_idx_t'(3 + 2 * s + w * MDC_SETS), w < MDC_WAYS ? 2 : line_idx_t'(s), 1'b0,
+               status);
+        check(status == CTR_OK, $sformatf("read-back of page %0d failed", 3 + 2 * s + w * MDC_SETS
+              ));
+      end
+    end
+    test_end("four_chains", checks_before);
   endtask
 
   // Two pages under one L1 node walk together, and the second walk's fetch
@@ -2079,6 +2198,8 @@ module cie_mde_tb;
     test_writeback_error();
     test_walk_dirty_victim();
     test_parallel_walks();
+    test_two_chains_shared_parent();
+    test_four_chains();
     test_shared_node_join();
     test_evb_held_block();
     test_walk_chain_pristine_node();

@@ -35,7 +35,8 @@ module cie_mde_checker
     input logic walk_start,
     input cie_mde_pkg::walk_idx_t walk_free_slot,
     input logic [(1<<cie_mde_pkg::WALK_IDX_W)-1:0] walk_end,
-    input logic chain_done,
+    input logic [CHAIN_SLOTS-1:0] chain_take,
+    input logic [CHAIN_SLOTS-1:0] chain_end,
     input logic walk_free,
     input logic chain_idle,
     input logic evb_room,
@@ -128,50 +129,86 @@ module cie_mde_checker
   else $error("metadata line held in both the cache and the eviction buffer");
 
   // Walk and chain times
-  // Simulation-only: the mean cycles from a walk's start to its end and from
-  // a chain's victim to its end, printed at the end of every run that had one.
+  // Simulation-only: the mean and longest cycles from a walk's start to its
+  // end and from a chain's victim to its end, printed at the end of every run
+  // that had one.
   localparam int unsigned WALK_CODES = 1 << cie_mde_pkg::WALK_IDX_W;
 
   longint unsigned profile_cycle_q;
   longint unsigned walk_start_q[WALK_CODES];
   longint unsigned walk_sum_q;
   longint unsigned walk_count_q;
-  longint unsigned chain_start_q;
-  bit chain_open_q;
+  longint unsigned walk_max_q;
+  longint unsigned chain_start_q[CHAIN_SLOTS];
+  bit chain_open_q[CHAIN_SLOTS];
   longint unsigned chain_sum_q;
   longint unsigned chain_count_q;
+  longint unsigned chain_max_q;
 
   initial begin
     profile_cycle_q = 0;
     walk_sum_q = 0;
     walk_count_q = 0;
-    chain_start_q = 0;
-    chain_open_q = 1'b0;
-    chain_sum_q = 0;
+    walk_max_q = 0;
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      chain_start_q[c] = 0;
+      chain_open_q[c]  = 1'b0;
+    end
+    chain_sum_q   = 0;
     chain_count_q = 0;
+    chain_max_q   = 0;
   end
 
+  // Several walks or chains can end in one cycle, so the sums are gathered
+  // in locals first.
   always @(posedge clk_i) begin
+    longint unsigned walk_sum;
+    longint unsigned walk_count;
+    longint unsigned walk_max;
+    longint unsigned chain_sum;
+    longint unsigned chain_count;
+    longint unsigned chain_max;
+    walk_sum = walk_sum_q;
+    walk_count = walk_count_q;
+    walk_max = walk_max_q;
+    chain_sum = chain_sum_q;
+    chain_count = chain_count_q;
+    chain_max = chain_max_q;
     if (rst_ni) begin
       profile_cycle_q <= profile_cycle_q + 1;
       for (int unsigned s = 0; s < WALK_CODES; s++) begin
         if (walk_end[s]) begin
-          walk_sum_q   <= walk_sum_q + (profile_cycle_q - walk_start_q[s]);
-          walk_count_q <= walk_count_q + 1;
+          walk_sum += profile_cycle_q - walk_start_q[s];
+          walk_count += 1;
+          if (profile_cycle_q - walk_start_q[s] > walk_max) begin
+            walk_max = profile_cycle_q - walk_start_q[s];
+          end
         end
       end
       if (walk_start) begin
         walk_start_q[walk_free_slot] <= profile_cycle_q;
       end
-      if (chain_done && chain_open_q) begin
-        chain_sum_q   <= chain_sum_q + (profile_cycle_q - chain_start_q);
-        chain_count_q <= chain_count_q + 1;
-        chain_open_q  <= 1'b0;
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        if (chain_end[c] && chain_open_q[c]) begin
+          chain_sum += profile_cycle_q - chain_start_q[c];
+          chain_count += 1;
+          if (profile_cycle_q - chain_start_q[c] > chain_max) begin
+            chain_max = profile_cycle_q - chain_start_q[c];
+          end
+        end
+        if (chain_take[c]) begin
+          chain_start_q[c] <= profile_cycle_q;
+          chain_open_q[c]  <= 1'b1;
+        end else if (chain_end[c]) begin
+          chain_open_q[c] <= 1'b0;
+        end
       end
-      if (mdc_evict_valid && mdc_evict_ready) begin
-        chain_start_q <= profile_cycle_q;
-        chain_open_q  <= 1'b1;
-      end
+      walk_sum_q <= walk_sum;
+      walk_count_q <= walk_count;
+      walk_max_q <= walk_max;
+      chain_sum_q <= chain_sum;
+      chain_count_q <= chain_count;
+      chain_max_q <= chain_max;
     end
   end
 
@@ -191,11 +228,13 @@ module cie_mde_checker
                    profile_cycle_q - walk_start_q[s]);
         end
       end
-      if (mdc_evict_valid && mdc_evict_ready) begin
-        $display("[mde] %0d chain start", profile_cycle_q);
-      end
-      if (chain_done) begin
-        $display("[mde] %0d chain end", profile_cycle_q);
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        if (chain_take[c]) begin
+          $display("[mde] %0d chain start slot %0d", profile_cycle_q, c);
+        end
+        if (chain_end[c]) begin
+          $display("[mde] %0d chain end slot %0d", profile_cycle_q, c);
+        end
       end
       if (profile_cycle_q % 10000 == 0) begin
         $display("[mde] %0d status: slot free %0d, chain idle %0d, room %0d, fill %0d, %s %0d %0d",
@@ -207,10 +246,12 @@ module cie_mde_checker
 
   final begin
     if (walk_count_q != 0 || chain_count_q != 0) begin
-      $display("PERF %s metadata walks %0d, mean %0.1f cycles, chains %0d, mean %0.1f cycles",
-               (BUILD_ID == 0) ? "large" : "small", walk_count_q,
-               (walk_count_q != 0) ? real'(walk_sum_q) / real'(walk_count_q) : 0.0, chain_count_q,
-               (chain_count_q != 0) ? real'(chain_sum_q) / real'(chain_count_q) : 0.0);
+      $display(
+          "PERF %s metadata walks %0d, mean %0.1f cycles, longest %0d, %s %0d, mean %0.1f cycles, longest %0d",
+          (BUILD_ID == 0) ? "large" : "small", walk_count_q,
+          (walk_count_q != 0) ? real'(walk_sum_q) / real'(walk_count_q) : 0.0, walk_max_q,
+          "chains", chain_count_q,
+          (chain_count_q != 0) ? real'(chain_sum_q) / real'(chain_count_q) : 0.0, chain_max_q);
     end
   end
 
@@ -246,7 +287,8 @@ bind cie_mde cie_mde_checker u_mde_checker (
     .walk_start                 (p1_walk_start || commit_walk_start),
     .walk_free_slot             (walk_free_slot),
     .walk_end                   (walk_end),
-    .chain_done                 (chain_done),
+    .chain_take                 (chain_take),
+    .chain_end                  (chain_end),
     .walk_free                  (walk_free),
     .chain_idle                 (chain_idle),
     .evb_room                   (evb_room),

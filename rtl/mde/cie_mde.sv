@@ -242,6 +242,12 @@ module cie_mde
   // eviction buffer and write-back chains
   logic                                      chain_idle;
   logic                                      chain_done;
+  logic               [     CHAIN_SLOTS-1:0] chain_take;
+  logic               [     CHAIN_SLOTS-1:0] chain_end;
+  logic               [     CHAIN_SLOTS-1:0] chain_active;
+  page_idx_t                                 chain_page              [     CHAIN_SLOTS];
+  level_t                                    chain_low               [     CHAIN_SLOTS];
+  level_t                                    chain_high              [     CHAIN_SLOTS];
   logic                                      chain_lookup;
   meta_key_t                                 chain_lookup_key;
   logic                                      chain_read;
@@ -301,6 +307,10 @@ module cie_mde
   mdc_update_t                               commit_update_req;
   logic                                      commit_release;
   mdc_line_t                                 commit_line;
+  logic                                      job_release;
+  mdc_line_t                                 job_line;
+  logic                                      chain_release;
+  mdc_line_t                                 chain_release_line;
   logic                                      commit_owns_slices;
   logic                                      port_lookup;
   mdc_update_t                               incr_update_req;
@@ -423,7 +433,7 @@ module cie_mde
   always_comb begin
     mdc_lookup = '{key: level_key('0, p0_req.page), hold: 1'b0, keep: p0_req.write};
     if (chain_lookup) begin
-      mdc_lookup = '{key: chain_lookup_key, hold: 1'b0, keep: 1'b0};
+      mdc_lookup = '{key: chain_lookup_key, hold: 1'b1, keep: 1'b0};
     end else if (walk_lookup) begin
       mdc_lookup = '{key: walk_lookup_key, hold: 1'b0, keep: 1'b0};
     end else if (commit_lookup) begin
@@ -853,11 +863,11 @@ module cie_mde
       .evb_room_i        (evb_room),
       .evb_reserve_o     (evb_reserve),
       .fill_done_o       (fill_done),
-      .evict_take_i      (mdc_evict_valid && mdc_evict_ready),
-      .evict_key_i       (mdc_evict.key),
       .chain_lookup_i    (chain_lookup),
-      .chain_lookup_key_i(chain_lookup_key),
-      .chain_idle_i      (chain_idle),
+      .chain_active_i    (chain_active),
+      .chain_page_i      (chain_page),
+      .chain_low_i       (chain_low),
+      .chain_high_i      (chain_high),
       .fetch_valid_o     (walk_fetch_valid),
       .fetch_o           (walk_fetch),
       .fetch_ready_i     (meta_fetch_ready && walk_fetch_first),
@@ -912,6 +922,12 @@ module cie_mde
       .evict_i           (mdc_evict),
       .idle_o            (chain_idle),
       .done_o            (chain_done),
+      .take_o            (chain_take),
+      .end_o             (chain_end),
+      .chain_active_o    (chain_active),
+      .chain_page_o      (chain_page),
+      .chain_low_o       (chain_low),
+      .chain_high_o      (chain_high),
       .walk_probe_i      (evb_probe),
       .walk_probe_key_i  (evb_probe_key),
       .walk_probe_slot_i (evb_probe_slot),
@@ -930,6 +946,9 @@ module cie_mde
       .update_req_o      (chain_update_req),
       .update_ready_i    (mdc_update_ready),
       .update_answer_i   (mdc_update_answer),
+      .release_o         (chain_release),
+      .release_line_o    (chain_release_line),
+      .release_ready_i   (!job_release),
       .root_write_o      (root_write),
       .root_generation_o (root_generation),
       .root_slot_o       (root_slot),
@@ -958,6 +977,10 @@ module cie_mde
       .fault_take_i      (!mem_fault_valid && !walk_fault_valid),
       .quiet_o           (evb_quiet)
   );
+
+  // The chains release their held ancestors on the job's release port.
+  assign commit_release = job_release || chain_release;
+  assign commit_line = job_release ? job_line : chain_release_line;
 
   // Parent fetches and tags go ahead of the walks', except that a walk fetch
   // already offered to memory stays there until it is taken.
@@ -1143,8 +1166,8 @@ module cie_mde
       .commit_update_o                (commit_update),
       .commit_update_req_o            (commit_update_req),
       .update_ready_i                 (mdc_update_ready),
-      .commit_release_o               (commit_release),
-      .commit_line_o                  (commit_line),
+      .commit_release_o               (job_release),
+      .commit_line_o                  (job_line),
       .commit_owns_slices_o           (commit_owns_slices),
       .walk_idle_i                    (job_walk_idle),
       .walk_end_i                     (job_walk_end),

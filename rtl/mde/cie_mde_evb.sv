@@ -16,14 +16,22 @@ module cie_mde_evb
     input logic drop_i,
 
     // reservation for a walk fill, and the dirty victim it evicts
-    output logic       room_o,
-    input  logic       reserve_i,
-    input  logic       fill_done_i,
-    input  logic       evict_valid_i,
-    output logic       evict_ready_o,
-    input  mdc_evict_t evict_i,
-    output logic       idle_o,
-    output logic       done_o,
+    output logic                         room_o,
+    input  logic                         reserve_i,
+    input  logic                         fill_done_i,
+    input  logic                         evict_valid_i,
+    output logic                         evict_ready_o,
+    input  mdc_evict_t                   evict_i,
+    output logic                         idle_o,
+    output logic                         done_o,
+    output logic       [CHAIN_SLOTS-1:0] take_o,
+    output logic       [CHAIN_SLOTS-1:0] end_o,
+
+    // footprints of the chains: page, victim level and highest probe
+    output logic      [CHAIN_SLOTS-1:0] chain_active_o,
+    output page_idx_t                   chain_page_o  [CHAIN_SLOTS],
+    output level_t                      chain_low_o   [CHAIN_SLOTS],
+    output level_t                      chain_high_o  [CHAIN_SLOTS],
 
     // probe by the walk, answered with the lookup answer of the cache
     input  logic                        walk_probe_i,
@@ -52,6 +60,11 @@ module cie_mde_evb
     /* verilator lint_off UNUSEDSIGNAL */
     input  mdc_update_answer_t update_answer_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // release of a held ancestor, when the re-encryption job is not releasing
+    output logic      release_o,
+    output mdc_line_t release_line_o,
+    input  logic      release_ready_i,
 
     // root slot of a top-level node written back
     output logic      root_write_o,
@@ -91,17 +104,18 @@ module cie_mde_evb
     output logic         quiet_o
 );
 
-  localparam int unsigned LEVELS = TOP_LEVEL + 1;
-  localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
-  localparam int unsigned SUM_GROUPS = 8;
-  localparam int unsigned GROUP_SUM_W = MINOR_W + 3;
-  localparam int unsigned MINOR_SUM_W = MINOR_W + 6;
   localparam int unsigned COUNT_W = $clog2(EVB_ENTRIES + 1);
   localparam logic [1:0] ID_FETCH = 2'b10;
   localparam logic [1:0] ID_WRITE = 2'b11;
 
+  // Every waiting chain holds its victim's entry, so the entries must cover
+  // one full chain beside the victims of the others.
+  if (EVB_ENTRIES < CHAIN_SLOTS - 1 + CHAIN_ENTRIES) begin : gen_entries_check
+    $error("EVB_ENTRIES too small for CHAIN_SLOTS chains");
+  end
+
   typedef logic [EVB_ENTRIES-1:0] entry_vec_t;
-  typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
+  typedef logic [CHAIN_SLOTS-1:0] chain_vec_t;
 
   function automatic evb_idx_t entry_first(entry_vec_t vector);
     evb_idx_t index = '0;
@@ -113,17 +127,29 @@ module cie_mde_evb
     return index;
   endfunction
 
+  function automatic chain_idx_t chain_first(chain_vec_t vector);
+    chain_idx_t index = '0;
+    for (int c = CHAIN_SLOTS - 1; c >= 0; c--) begin
+      if (vector[c]) begin
+        index = chain_idx_t'(c);
+      end
+    end
+    return index;
+  endfunction
+
+  // first request after the last grant, wrapping
+  function automatic chain_idx_t chain_next(chain_vec_t vector, chain_idx_t last);
+    chain_vec_t upper;
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      upper[c] = vector[c] && chain_idx_t'(c) > last;
+    end
+    return |upper ? chain_first(upper) : chain_first(vector);
+  endfunction
+
   function automatic node_tag_t slot_tag(line_data_t data, slot_idx_t slot);
     logic [LINE_W-1:0] line;
     line = data;
     return line[SLOT_BASE+32'(slot)*NODE_TAG_W+:NODE_TAG_W];
-  endfunction
-
-  function automatic line_data_t slot_write(line_data_t data, slot_idx_t slot, node_tag_t tag);
-    logic [LINE_W-1:0] line;
-    line = data;
-    line[SLOT_BASE+32'(slot)*NODE_TAG_W+:NODE_TAG_W] = tag;
-    return line;
   endfunction
 
   // level of a victim key, and the first page below it
@@ -149,10 +175,16 @@ module cie_mde_evb
     return page;
   endfunction
 
+  // two pages share the line of a level when they agree above its slots
+  function automatic logic same_line(page_idx_t first, page_idx_t second, level_t level);
+    return ((first ^ second) >> (3 * 32'(level))) == '0;
+  endfunction
+
   // entries
-  evb_state_e                      state_q          [EVB_ENTRIES];
-  meta_key_t                       key_q            [EVB_ENTRIES];
-  tree_gen_t                       entry_gen_q      [EVB_ENTRIES];
+  evb_state_e                      state_q             [EVB_ENTRIES];
+  meta_key_t                       key_q               [EVB_ENTRIES];
+  tree_gen_t                       entry_gen_q         [EVB_ENTRIES];
+  chain_idx_t                      owner_q             [EVB_ENTRIES];
   entry_vec_t                      entry_fresh;
   line_data_t    [EVB_ENTRIES-1:0] data_q;
   entry_vec_t                      issued_q;
@@ -160,15 +192,17 @@ module cie_mde_evb
   entry_vec_t                      linked_q;
   entry_vec_t                      write_fault_q;
   entry_vec_t                      free_vec;
-  entry_vec_t                      open_vec;
   entry_vec_t                      retire_vec;
   entry_vec_t                      write_candidates;
   logic          [    COUNT_W-1:0] free_count;
+  logic          [    COUNT_W-1:0] claimed_count;
+  logic          [    COUNT_W-1:0] spare_count;
   evb_idx_t                        free_entry;
   evb_idx_t                        write_entry;
   logic                            write_take;
   evb_idx_t                        bresp_entry;
   logic                            bresp_meta;
+  logic                            evict_take;
 
   // probe
   meta_key_t                       probe_key;
@@ -177,82 +211,266 @@ module cie_mde_evb
   logic                            probe_hit_q;
   evb_idx_t                        probe_entry_q;
   node_tag_t                       probe_slot_tag_q;
+  chain_vec_t                      conflict;
+  logic                            conflict_q;
+  chain_idx_t                      conflict_chain_q;
+  logic                            owner_valid_q;
+  chain_idx_t                      owner_q_chain;
+  logic                            owner_keep;
 
-  // chain
-  chain_state_e                    chain_state_q;
-  tree_gen_t                       chain_gen_q;
-  logic                            stale;
-  logic                            tag_out_q;
-  // the walk slot and level of an answer are not used here
-  /* verilator lint_off UNUSEDSIGNAL */
-  mde_tag_op_t                     answer_op;
-  /* verilator lint_on UNUSEDSIGNAL */
-  mde_tag_op_t                     chain_op;
-  level_t                          victim_level_q;
-  page_idx_t                       page_q;
-  level_t                          level_q;
-  chain_top_t                      top_q;
-  mdc_line_t                       top_line_q;
-  evb_idx_t                        chain_entry_q    [     LEVELS];
-  evb_idx_t                        held_entry_q;
-  node_tag_t                       parent_tag_q;
-  node_tag_t                       tag_value_q;
-  logic          [     LINE_W-1:0] work_q;
-  logic                            fetch_sent_q;
-  beat_count_t                     beats_q;
-  logic                            fetch_error_q;
-  logic                            tag_sent_q;
-  logic          [            1:0] wait_q;
-  logic                            discard_fault_q;
-  line_addr_t                      discard_addr_q;
-  logic                            rbeat_chain;
-  logic                            answer_chain;
-  logic                            verify_ok;
-  logic                            no_key;
-  level_t                          level_below;
-  evb_idx_t                        level_entry;
-  logic                            allocate;
-  logic                            seal;
-  logic                            parent_in_chain;
-  logic                            parent_is_root;
-  logic                            abort_point;
+  // per-chain signals
+  chain_state_e                    chain_state         [CHAIN_SLOTS];
+  chain_vec_t                      chain_idle;
+  chain_vec_t                      chain_reserved;
+  chain_vec_t                      active;
+  chain_vec_t                      done;
+  page_idx_t                       page                [CHAIN_SLOTS];
+  level_t                          low                 [CHAIN_SLOTS];
+  level_t                          high                [CHAIN_SLOTS];
+  level_t                          reach               [CHAIN_SLOTS];
+  evb_idx_t                        level_entry         [CHAIN_SLOTS];
+  chain_vec_t                      fetch_wait;
+  chain_vec_t                      tag_out;
+  chain_vec_t                      reserve;
+  chain_vec_t                      take;
+  chain_vec_t                      probe_want;
+  chain_vec_t                      probe_grant;
+  meta_key_t                       chain_probe_key     [CHAIN_SLOTS];
+  chain_vec_t                      chain_lookup;
+  chain_vec_t                      claim_want;
+  evb_count_t                      claim_count         [CHAIN_SLOTS];
+  chain_vec_t                      claim_grant;
+  evb_count_t                      claim_left_q        [CHAIN_SLOTS];
+  chain_vec_t                      alloc_want;
+  chain_vec_t                      alloc_grant;
+  chain_vec_t                      holding;
+  meta_key_t                       hold_key            [CHAIN_SLOTS];
+  chain_vec_t                      release_want;
+  mdc_line_t                       release_line        [CHAIN_SLOTS];
+  meta_key_t                       release_key         [CHAIN_SLOTS];
+  chain_vec_t                      release_take;
+  logic                            release_held;
+  chain_vec_t                      read_want;
+  chain_vec_t                      read_grant;
+  mdc_read_t                       read_req            [CHAIN_SLOTS];
+  chain_vec_t                      update_want;
+  chain_vec_t                      update_grant;
+  mdc_update_t                     update_req          [CHAIN_SLOTS];
+  chain_vec_t                      root_want;
+  chain_vec_t                      root_grant;
+  tree_gen_t                       root_generation     [CHAIN_SLOTS];
+  slot_idx_t                       root_slot           [CHAIN_SLOTS];
+  node_tag_t                       root_tag            [CHAIN_SLOTS];
+  chain_vec_t                      fetch_want;
+  chain_vec_t                      fetch_grant;
+  line_addr_t                      fetch_addr          [CHAIN_SLOTS];
+  chain_vec_t                      rbeat_mine;
+  chain_vec_t                      tag_want;
+  chain_vec_t                      tag_grant;
+  meta_tag_req_t                   tag_req             [CHAIN_SLOTS];
+  line_data_t                      load_data           [CHAIN_SLOTS];
+  line_data_t                      parent_data         [CHAIN_SLOTS];
+  chain_vec_t                      verify_write;
+  chain_vec_t                      seal;
+  chain_vec_t                      link;
+  chain_vec_t                      link_write;
+  evb_idx_t                        parent_entry        [CHAIN_SLOTS];
+  line_data_t                      parent_write        [CHAIN_SLOTS];
+  line_data_t                      work                [CHAIN_SLOTS];
+  chain_vec_t                      discard;
+  chain_vec_t                      chain_fail;
+  chain_vec_t                      fault_want;
+  chain_vec_t                      fault_grant;
+  fault_event_t                    chain_fault         [CHAIN_SLOTS];
+
+  // round-robin pointers and the offered fetch
+  chain_idx_t                      probe_pick;
+  chain_idx_t                      claim_pick;
+  chain_idx_t                      alloc_pick;
+  chain_idx_t                      read_pick;
+  chain_idx_t                      update_pick;
+  chain_idx_t                      root_pick;
+  chain_idx_t                      fetch_pick;
+  chain_idx_t                      tag_pick;
+  chain_idx_t                      fault_pick;
+  chain_idx_t                      release_pick;
+  chain_idx_t                      tag_last_q;
+  chain_idx_t                      fetch_last_q;
+  chain_idx_t                      claim_last_q;
+  logic                            fetch_offer_q;
+  chain_idx_t                      fetch_offer_chain_q;
+
   logic                            key_req_valid_q;
   meta_key_req_t                   key_req_q;
   level_t                          evict_level;
   logic          [           63:7] evict_version;
 
-  // sum of the minors of the loaded block, two stages
-  logic          [GROUP_SUM_W-1:0] group_sum_q      [ SUM_GROUPS];
-  logic          [MINOR_SUM_W-1:0] minor_sum_q;
+  // chain slots
+  for (genvar c = 0; c < CHAIN_SLOTS; c++) begin : gen_chain
+    cie_mde_chain #(
+        .SLOT(chain_idx_t'(c))
+    ) u_chain (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .ctr_base_i        (ctr_base_i),
+        .tree_base_i       (tree_base_i),
+        .root_i            (root_i),
+        .generation_i      (generation_i),
+        .abort_i           (abort_i),
+        .drop_i            (drop_i),
+        .reserve_i         (reserve[c]),
+        .fill_done_i       (fill_done_i),
+        .evict_take_i      (take[c]),
+        .evict_key_i       (evict_i.key),
+        .victim_entry_i    (free_entry),
+        .state_o           (chain_state[c]),
+        .active_o          (active[c]),
+        .done_o            (done[c]),
+        .page_o            (page[c]),
+        .low_o             (low[c]),
+        .high_o            (high[c]),
+        .reach_o           (reach[c]),
+        .level_entry_o     (level_entry[c]),
+        .fetch_wait_o      (fetch_wait[c]),
+        .tag_out_o         (tag_out[c]),
+        .probe_want_o      (probe_want[c]),
+        .probe_grant_i     (probe_grant[c]),
+        .probe_key_o       (chain_probe_key[c]),
+        .lookup_o          (chain_lookup[c]),
+        .lookup_answer_i   (lookup_answer_i),
+        .evb_hit_i         (probe_hit_q),
+        .evb_entry_i       (probe_entry_q),
+        .conflict_i        (conflict_q),
+        .conflict_chain_i  (conflict_chain_q),
+        .entry_free_i      (free_vec),
+        .chain_idle_i      (chain_idle),
+        .claim_want_o      (claim_want[c]),
+        .claim_count_o     (claim_count[c]),
+        .claim_grant_i     (claim_grant[c]),
+        .alloc_want_o      (alloc_want[c]),
+        .alloc_grant_i     (alloc_grant[c]),
+        .alloc_entry_i     (free_entry),
+        .holding_o         (holding[c]),
+        .hold_key_o        (hold_key[c]),
+        .release_o         (release_want[c]),
+        .release_line_o    (release_line[c]),
+        .release_key_o     (release_key[c]),
+        .release_take_i    (release_take[c]),
+        .read_o            (read_want[c]),
+        .read_req_o        (read_req[c]),
+        .read_ready_i      (read_ready_i && read_grant[c]),
+        .read_answer_i     (read_answer_i),
+        .update_o          (update_want[c]),
+        .update_req_o      (update_req[c]),
+        .update_ready_i    (update_ready_i && update_grant[c]),
+        .update_answer_i   (update_answer_i),
+        .root_write_o      (root_want[c]),
+        .root_grant_i      (root_grant[c]),
+        .root_generation_o (root_generation[c]),
+        .root_slot_o       (root_slot[c]),
+        .root_tag_o        (root_tag[c]),
+        .fetch_valid_o     (fetch_want[c]),
+        .fetch_addr_o      (fetch_addr[c]),
+        .fetch_ready_i     (fetch_ready_i && fetch_grant[c]),
+        .rbeat_valid_i     (rbeat_mine[c]),
+        .rbeat_i           (rbeat_i),
+        .tag_req_valid_o   (tag_want[c]),
+        .tag_req_ready_i   (tag_req_ready_i && tag_grant[c]),
+        .tag_req_o         (tag_req[c]),
+        .tag_answer_valid_i(tag_answer_valid_i),
+        .tag_answer_i      (tag_answer_i),
+        .load_data_i       (load_data[c]),
+        .parent_data_i     (parent_data[c]),
+        .verify_write_o    (verify_write[c]),
+        .seal_o            (seal[c]),
+        .link_o            (link[c]),
+        .link_write_o      (link_write[c]),
+        .parent_entry_o    (parent_entry[c]),
+        .parent_write_o    (parent_write[c]),
+        .work_o            (work[c]),
+        .discard_o         (discard[c]),
+        .tree_fail_o       (chain_fail[c]),
+        .fault_valid_o     (fault_want[c]),
+        .fault_o           (chain_fault[c]),
+        .fault_take_i      (fault_take_i && fault_grant[c])
+    );
+
+    assign chain_idle[c] = chain_state[c] == CHAIN_IDLE;
+    assign chain_reserved[c] = chain_state[c] == CHAIN_RESERVED;
+    assign load_data[c] = data_q[level_entry[c]];
+    assign parent_data[c] = data_q[parent_entry[c]];
+    assign rbeat_mine[c] = rbeat_valid_i && fetch_wait[c]
+        && rbeat_i.id[MEM_ID_W-1-:4] == {MEM_CLASS_META, ID_FETCH}
+        && rbeat_i.id[EVB_IDX_W-1:0] == level_entry[c];
+  end
 
   // entry vectors
   always_comb begin
     free_count = '0;
+    claimed_count = '0;
     for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
       entry_fresh[e] = entry_gen_q[e] == generation_i;
       free_vec[e] = state_q[e] == EVB_FREE;
-      open_vec[e] = state_q[e] == EVB_OPEN;
       retire_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e];
       write_candidates[e] = state_q[e] == EVB_SEALED && !issued_q[e] && entry_fresh[e];
       entry_valid_o[e] = !free_vec[e];
       free_count = free_count + COUNT_W'(free_vec[e]);
     end
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      claimed_count = claimed_count + COUNT_W'(claim_left_q[c]);
+    end
+    spare_count = free_count - claimed_count;
   end
 
   assign free_entry = entry_first(free_vec);
-  assign level_below = level_q - 1'b1;
-  assign level_entry = chain_entry_q[level_q];
 
-  // A chain reserves every entry it may need before its victim is taken.
-  // No chain starts while a tree initialization runs.
-  assign room_o = chain_state_q == CHAIN_IDLE && free_count >= COUNT_W'(CHAIN_ENTRIES) && !drop_i
-      && !abort_i;
-  assign evict_ready_o = chain_state_q == CHAIN_RESERVED;
-  assign idle_o = chain_state_q == CHAIN_IDLE;
+  // Reservation: a walk fill takes an idle chain slot and one spare entry for
+  // its victim. No slot is reserved while a chain waits to claim entries, so
+  // that a long chain is not starved by short ones, nor during a tree
+  // initialization.
+  assign room_o = |chain_idle && !(|chain_reserved) && !(|claim_want) && spare_count != '0
+      && !drop_i && !abort_i;
+  assign evict_ready_o = |chain_reserved;
+  assign evict_take = evict_valid_i && evict_ready_o;
+  assign idle_o = &chain_idle;
+  assign done_o = |done;
+  assign end_o = done;
 
-  // probe: the walk's key, or the chain's own
-  assign probe_key = chain_state_q == CHAIN_PROBE ? level_key(level_q, page_q) : walk_probe_key_i;
+  always_comb begin
+    reserve = '0;
+    take = '0;
+    reserve[chain_first(chain_idle)] = reserve_i;
+    take[chain_first(chain_reserved)] = evict_take;
+  end
+
+  assign take_o = take;
+
+  // Probe turn: one chain at a time probes, and keeps the turn until it
+  // leaves its probe, so the next chain sees the levels it has claimed.
+  assign owner_keep = owner_valid_q
+      && chain_state[owner_q_chain] inside {CHAIN_PROBE, CHAIN_ANSWER};
+  assign probe_pick = chain_first(probe_want);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_valid_q <= 1'b0;
+      owner_q_chain <= '0;
+    end else if (!owner_keep) begin
+      owner_valid_q <= |probe_want;
+      owner_q_chain <= probe_pick;
+    end
+  end
+
+  always_comb begin
+    probe_grant = '0;
+    probe_grant[owner_q_chain] = owner_valid_q;
+  end
+
+  // probe: a chain's key, or the walk's
+  assign probe_key = |chain_lookup ? chain_probe_key[owner_q_chain] : walk_probe_key_i;
   assign probe_slot = walk_probe_slot_i;
+  assign lookup_o = |chain_lookup;
+  assign lookup_key_o = chain_probe_key[owner_q_chain];
 
   always_comb begin
     for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
@@ -260,18 +478,34 @@ module cie_mde_evb
     end
   end
 
+  // A level another chain has probed and missed is on its way into the
+  // buffer, so a chain meeting it waits for that chain.
+  always_comb begin
+    level_t probe_level;
+    probe_level = key_level(chain_probe_key[owner_q_chain]);
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      conflict[c] = chain_idx_t'(c) != owner_q_chain && active[c] && probe_level > low[c]
+          && probe_level <= reach[c] && same_line(page[owner_q_chain], page[c], probe_level);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       probe_hit_q <= 1'b0;
+      conflict_q  <= 1'b0;
     end else begin
-      probe_hit_q <= (walk_probe_i || chain_state_q == CHAIN_PROBE) && |probe_match && !drop_i;
+      probe_hit_q <= (walk_probe_i || |chain_lookup) && |probe_match && !drop_i;
+      conflict_q  <= |chain_lookup && |conflict;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (walk_probe_i || chain_state_q == CHAIN_PROBE) begin
+    if (walk_probe_i || |chain_lookup) begin
       probe_entry_q <= entry_first(probe_match);
       probe_slot_tag_q <= slot_tag(data_q[entry_first(probe_match)], probe_slot);
+    end
+    if (|chain_lookup) begin
+      conflict_chain_q <= chain_first(conflict);
     end
   end
 
@@ -279,85 +513,138 @@ module cie_mde_evb
   assign probe_entry_o = probe_entry_q;
   assign probe_slot_tag_o = probe_slot_tag_q;
 
-  // cache ports of the chain
-  assign lookup_o = chain_state_q == CHAIN_PROBE;
-  assign lookup_key_o = level_key(level_q, page_q);
-  assign read_o = chain_state_q == CHAIN_READ;
-  assign read_req_o = '{line: top_line_q, key: level_key(level_t'(top_q), page_q), slices: '1};
-  assign update_o = chain_state_q == CHAIN_LINK && !parent_in_chain && !parent_is_root && !stale;
-  assign update_req_o = '{
-          line: top_line_q,
-          key: level_key(level_t'(top_q), page_q),
-          op: FIELD_WRITE,
-          offset:
-          LINE_BIT_W
-          '(
-          SLOT_BASE
-          ) +
-          LINE_BIT_W
-          '(
-          parent_slot(level_q, page_q)
-          ) *
-          LINE_BIT_W
-          '(
-          NODE_TAG_W
-          ),
-          width_m1: FIELD_WIDTH_W'(NODE_TAG_W - 1),
-          value: FIELD_W'(tag_value_q),
-          check_major: 1'b0
-      };
-
-  assign parent_is_root = {1'b0, level_q} == chain_top_t'(TOP_LEVEL);
-  assign parent_in_chain = {1'b0, level_q} + 1'b1 < top_q;
-
-  // root slot of a top-level node
-  assign root_write_o = chain_state_q == CHAIN_LINK && parent_is_root && !abort_i && !stale;
-  assign root_generation_o = chain_gen_q;
-  assign root_slot_o = parent_slot(level_q, page_q);
-  assign root_tag_o = tag_value_q;
-
-  // parent fetch into the entry of its level
-  assign fetch_valid_o = chain_state_q == CHAIN_FETCH && !fetch_sent_q && !stale;
-  assign fetch_o = '{
-          id: {MEM_CLASS_META, ID_FETCH, (MEM_ID_INDEX_W - 2)'(level_entry)},
-          line_addr: meta_line_addr(ctr_base_i, tree_base_i, level_key(level_q, page_q)),
-          write: 1'b0
-      };
-  assign rbeat_chain = rbeat_valid_i && rbeat_i.id[MEM_ID_W-1-:4] == {MEM_CLASS_META, ID_FETCH};
-
-  // tag requests: a fetched node to verify, or a line to seal
-  assign tag_req_valid_o = chain_state_q inside {CHAIN_VERIFY, CHAIN_TAG} && !tag_sent_q && !stale;
-
-  // An answer to a tag op of an older generation is dropped.
-  assign answer_op = mde_tag_op_t'(tag_answer_i.op);
-  assign answer_chain = tag_answer_valid_i && answer_op.chain && answer_op.generation == generation_i
-      && !stale;
-
-  assign chain_op = '{chain: 1'b1, generation: chain_gen_q, default: '0};
+  // Claims and allocations: one chain a cycle, and none in the cycle a
+  // victim takes the first free entry.
+  assign claim_pick = chain_next(claim_want, claim_last_q);
+  assign alloc_pick = chain_first(alloc_want);
 
   always_comb begin
-    tag_req_o = '{
-        chain: 1'b1,
-        op: chain_op,
-        kind: level_q == '0 ? META_BLOCK : META_NODE,
-        object: (48'(level_q) << 40) | 48'(page_q >> (3 * 32'(level_q))),
-        epoch: 64'(work_q[63:7]),
-        nonce: 16'(work_q[6:0]),
-        content: work_q
-    };
-    if (level_q == '0) begin
-      tag_req_o.object = 48'(page_q);
-      tag_req_o.epoch  = work_q[MAJOR_W-1:0];
-      tag_req_o.nonce  = 16'(minor_sum_q);
+    claim_grant = '0;
+    alloc_grant = '0;
+    claim_grant[claim_pick] = |claim_want && !evict_take
+        && COUNT_W'(claim_count[claim_pick]) <= spare_count;
+    alloc_grant[alloc_pick] = |alloc_want && !evict_take;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_last_q <= '0;
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        claim_left_q[c] <= '0;
+      end
+    end else begin
+      if (|claim_grant) begin
+        claim_last_q <= claim_pick;
+      end
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        if (drop_i || discard[c]) begin
+          claim_left_q[c] <= '0;
+        end else if (claim_grant[c]) begin
+          claim_left_q[c] <= claim_count[c];
+        end else if (alloc_grant[c] && claim_left_q[c] != '0) begin
+          claim_left_q[c] <= claim_left_q[c] - 1'b1;
+        end
+      end
     end
   end
 
-  assign verify_ok = tag_answer_i.value == parent_tag_q;
-  assign no_key = answer_chain && tag_answer_i.no_key;
+  // Release a held ancestor unless another chain holds or probes the same
+  // line, which then releases it itself.
+  always_comb begin
+    release_pick = chain_first(release_want);
+    release_held = 1'b0;
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      release_held |= (holding[c] && hold_key[c] == release_key[release_pick])
+          || (chain_state[c] inside {CHAIN_PROBE, CHAIN_ANSWER}
+              && chain_probe_key[c] == release_key[release_pick]);
+    end
+    release_take = '0;
+    release_take[release_pick] = |release_want && (release_ready_i || release_held);
+  end
+
+  assign release_o = |release_want && release_ready_i && !release_held;
+  assign release_line_o = release_line[release_pick];
+
+  // cache reads and updates, root writes and faults
+  assign read_pick = chain_first(read_want);
+  assign update_pick = chain_first(update_want);
+  assign root_pick = chain_first(root_want);
+  assign fault_pick = chain_first(fault_want);
+
+  always_comb begin
+    read_grant = '0;
+    update_grant = '0;
+    root_grant = '0;
+    fault_grant = '0;
+    read_grant[read_pick] = |read_want;
+    update_grant[update_pick] = |update_want;
+    root_grant[root_pick] = |root_want;
+    fault_grant[fault_pick] = |fault_want;
+  end
+
+  assign read_o = |read_want;
+  assign read_req_o = read_req[read_pick];
+  assign update_o = |update_want;
+  assign update_req_o = update_req[update_pick];
+  assign root_write_o = |root_want;
+  assign root_generation_o = root_generation[root_pick];
+  assign root_slot_o = root_slot[root_pick];
+  assign root_tag_o = root_tag[root_pick];
+
+  // Parent fetches: a fetch offered to memory stays with its chain until taken.
+  assign fetch_pick = fetch_offer_q && fetch_want[fetch_offer_chain_q] ? fetch_offer_chain_q
+      : chain_next(
+      fetch_want, fetch_last_q
+  );
+
+  always_comb begin
+    fetch_grant = '0;
+    fetch_grant[fetch_pick] = |fetch_want;
+  end
+
+  assign fetch_valid_o = |fetch_want;
+  assign fetch_o = '{
+          id: {MEM_CLASS_META, ID_FETCH, (MEM_ID_INDEX_W - 2)'(level_entry[fetch_pick])},
+          line_addr: fetch_addr[fetch_pick],
+          write: 1'b0
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_offer_q <= 1'b0;
+      fetch_offer_chain_q <= '0;
+      fetch_last_q <= '0;
+    end else begin
+      fetch_offer_q <= fetch_valid_o && !fetch_ready_i;
+      fetch_offer_chain_q <= fetch_pick;
+      if (fetch_valid_o && fetch_ready_i) begin
+        fetch_last_q <= fetch_pick;
+      end
+    end
+  end
+
+  // tag ops, in turn
+  assign tag_pick = chain_next(tag_want, tag_last_q);
+
+  always_comb begin
+    tag_grant = '0;
+    tag_grant[tag_pick] = |tag_want;
+  end
+
+  assign tag_req_valid_o = |tag_want;
+  assign tag_req_o = tag_req[tag_pick];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_last_q <= '0;
+    end else if (tag_req_valid_o && tag_req_ready_i) begin
+      tag_last_q <= tag_pick;
+    end
+  end
 
   // The victim's tag is the chain's last derivation, so it is asked for as
   // the victim enters and runs beside the parent fetches.
-  assign evict_level = key_level(evict_i.key);
+  assign evict_level   = key_level(evict_i.key);
   assign evict_version = 57'((evict_i.data[0] + 64'd1) >> 7);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -368,7 +655,7 @@ module cie_mde_evb
       if (key_req_ready_i || drop_i) begin
         key_req_valid_q <= 1'b0;
       end
-      if (evict_valid_i && evict_ready_o && !drop_i) begin
+      if (evict_take && !drop_i) begin
         key_req_valid_q <= 1'b1;
         key_req_q <= '{
             chain: 1'b1,
@@ -391,264 +678,18 @@ module cie_mde_evb
   assign key_req_valid_o = key_req_valid_q;
   assign key_req_o = key_req_q;
 
-  // The block tag needs the sum of its 64 minors, added in groups of eight
-  // and then across the groups, so its request waits two cycles after the load.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned g = 0; g < SUM_GROUPS; g++) begin
-      logic [GROUP_SUM_W-1:0] group;
-      group = '0;
-      for (int unsigned m = 0; m < 8; m++) begin
-        group = group + GROUP_SUM_W'(work_q[MINOR_BASE+(8*g+m)*MINOR_W+:MINOR_W]);
-      end
-      group_sum_q[g] <= group;
-    end
-    minor_sum_q <= MINOR_SUM_W'(group_sum_q[0]) + MINOR_SUM_W'(group_sum_q[1])
-        + MINOR_SUM_W'(group_sum_q[2]) + MINOR_SUM_W'(group_sum_q[3])
-        + MINOR_SUM_W'(group_sum_q[4]) + MINOR_SUM_W'(group_sum_q[5])
-        + MINOR_SUM_W'(group_sum_q[6]) + MINOR_SUM_W'(group_sum_q[7]);
-  end
-
-  // A chain of an older generation stops at once, except with a parent fetch
-  // in flight, whose beats would land in the next chain's working line. Its
-  // tag op may still be out, and the answer is dropped by its generation.
-  assign stale = chain_state_q != CHAIN_IDLE && chain_gen_q != generation_i;
-  assign abort_point = (abort_i && chain_state_q inside {CHAIN_PROBE, CHAIN_HELD, CHAIN_DOWN,
-                                                          CHAIN_LOAD})
-      || (stale && !(chain_state_q inside {CHAIN_RESERVED, CHAIN_DISCARD})
-          && !(chain_state_q == CHAIN_FETCH && fetch_sent_q && beats_q != beat_count_t'(BEATS)));
-  assign allocate = chain_state_q == CHAIN_DOWN && !abort_i;
-
-  // Seal in the cycle the tag op takes the content, so nothing changes under it.
-  assign seal = chain_state_q == CHAIN_TAG && tag_req_valid_o && tag_req_ready_i;
-
-  // Chain: probe upward to the first cached ancestor, waiting out any sealed
-  // entry on the way, then bring the levels between in from the top down,
-  // verified or pristine. Tags are then computed from the victim upward, each
-  // into the slot of its parent.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_state_q <= CHAIN_IDLE;
-      chain_gen_q <= '0;
-      victim_level_q <= '0;
-      page_q <= '0;
-      level_q <= '0;
-      top_q <= '0;
-      top_line_q <= '0;
-      held_entry_q <= '0;
-      parent_tag_q <= '0;
-      tag_value_q <= '0;
-      fetch_sent_q <= 1'b0;
-      beats_q <= '0;
-      fetch_error_q <= 1'b0;
-      tag_sent_q <= 1'b0;
-      wait_q <= '0;
-      discard_fault_q <= 1'b0;
-      discard_addr_q <= '0;
-      for (int unsigned l = 0; l < LEVELS; l++) begin
-        chain_entry_q[l] <= '0;
-      end
-    end else if (drop_i) begin
-      chain_state_q   <= CHAIN_IDLE;
-      discard_fault_q <= 1'b0;
-    end else begin
-      if (discard_fault_q && fault_take_i) begin
-        discard_fault_q <= 1'b0;
-      end
-      if (tag_req_valid_o && tag_req_ready_i) begin
-        tag_sent_q <= 1'b1;
-      end
-      if (fetch_valid_o && fetch_ready_i) begin
-        fetch_sent_q <= 1'b1;
-        beats_q <= '0;
-        fetch_error_q <= 1'b0;
-      end
-      if (rbeat_chain) begin
-        beats_q <= beats_q + 1'b1;
-        if (rbeat_i.error) begin
-          fetch_error_q <= 1'b1;
-        end
-      end
-      if (abort_point) begin
-        chain_state_q <= CHAIN_IDLE;
-      end else begin
-        unique case (chain_state_q)
-          CHAIN_IDLE: begin
-            if (reserve_i) begin
-              chain_state_q <= CHAIN_RESERVED;
-              chain_gen_q   <= generation_i;
-            end
-          end
-          CHAIN_RESERVED: begin
-            if (evict_valid_i) begin
-              victim_level_q <= key_level(evict_i.key);
-              level_q <= key_level(evict_i.key);
-              page_q <= key_page(evict_i.key.index, key_level(evict_i.key));
-              chain_entry_q[key_level(evict_i.key)] <= free_entry;
-              if (32'(key_level(evict_i.key)) == TOP_LEVEL) begin
-                top_q <= chain_top_t'(TOP_LEVEL + 1);
-                chain_state_q <= CHAIN_LOAD;
-              end else begin
-                chain_state_q <= CHAIN_PROBE;
-                level_q <= key_level(evict_i.key) + 1'b1;
-              end
-            end else if (fill_done_i) begin
-              chain_state_q <= CHAIN_IDLE;
-            end
-          end
-          CHAIN_PROBE: chain_state_q <= CHAIN_ANSWER;
-          CHAIN_ANSWER: begin
-            if (probe_hit_q) begin
-              chain_state_q <= CHAIN_HELD;
-              held_entry_q  <= probe_entry_q;
-            end else if (lookup_answer_i.status == LOOKUP_HIT) begin
-              chain_state_q <= CHAIN_READ;
-              top_q <= {1'b0, level_q};
-              top_line_q <= lookup_answer_i.line;
-            end else if (lookup_answer_i.status == LOOKUP_MISS) begin
-              if (32'(level_q) == TOP_LEVEL) begin
-                top_q <= chain_top_t'(TOP_LEVEL + 1);
-                parent_tag_q <= root_i[parent_slot(level_q, page_q)];
-                chain_state_q <= CHAIN_DOWN;
-              end else begin
-                level_q <= level_q + 1'b1;
-                chain_state_q <= CHAIN_PROBE;
-              end
-            end else begin
-              chain_state_q <= CHAIN_PROBE;
-            end
-          end
-          CHAIN_HELD: begin
-            if (free_vec[held_entry_q]) begin
-              chain_state_q <= CHAIN_PROBE;
-            end
-          end
-          CHAIN_READ: begin
-            if (read_ready_i) begin
-              chain_state_q <= CHAIN_SLOT;
-            end
-          end
-          CHAIN_SLOT: begin
-            level_q <= level_below;
-            parent_tag_q <= slot_tag(read_answer_i.data, parent_slot(level_below, page_q));
-            chain_state_q <= level_below == victim_level_q ? CHAIN_LOAD : CHAIN_DOWN;
-            if (!read_answer_i.hit) begin
-              level_q <= victim_level_q + 1'b1;
-              chain_state_q <= CHAIN_PROBE;
-            end
-          end
-          CHAIN_DOWN: begin
-            chain_entry_q[level_q] <= free_entry;
-            if (parent_tag_q == '0) begin
-              level_q <= level_below;
-              chain_state_q <= level_below == victim_level_q ? CHAIN_LOAD : CHAIN_DOWN;
-            end else begin
-              chain_state_q <= CHAIN_FETCH;
-              fetch_sent_q  <= 1'b0;
-            end
-          end
-          CHAIN_FETCH: begin
-            if (fetch_sent_q && beats_q == beat_count_t'(BEATS)) begin
-              if (fetch_error_q) begin
-                chain_state_q   <= CHAIN_DISCARD;
-                discard_fault_q <= 1'b1;
-                discard_addr_q  <= fetch_o.line_addr;
-              end else begin
-                chain_state_q <= CHAIN_VERIFY;
-                tag_sent_q <= 1'b0;
-              end
-            end
-          end
-          CHAIN_VERIFY: begin
-            // A missing key is not a failed parent, so ask again.
-            if (no_key) begin
-              tag_sent_q <= 1'b0;
-            end else if (answer_chain) begin
-              if (verify_ok) begin
-                parent_tag_q <= slot_tag(work_q, parent_slot(level_below, page_q));
-                level_q <= level_below;
-                chain_state_q <= level_below == victim_level_q ? CHAIN_LOAD : CHAIN_DOWN;
-              end else begin
-                chain_state_q   <= CHAIN_DISCARD;
-                discard_fault_q <= 1'b1;
-                discard_addr_q  <= fetch_o.line_addr;
-              end
-            end
-          end
-          CHAIN_LOAD: begin
-            chain_state_q <= CHAIN_SUM;
-            wait_q <= '0;
-          end
-          CHAIN_SUM: begin
-            wait_q <= wait_q + 1'b1;
-            if (wait_q == 2'd2) begin
-              chain_state_q <= CHAIN_TAG;
-              tag_sent_q <= 1'b0;
-            end
-          end
-          CHAIN_TAG: begin
-            if (no_key) begin
-              tag_sent_q <= 1'b0;
-            end else if (answer_chain) begin
-              tag_value_q   <= tag_answer_i.value;
-              chain_state_q <= CHAIN_LINK;
-            end
-          end
-          CHAIN_LINK: begin
-            if (parent_is_root) begin
-              chain_state_q <= CHAIN_IDLE;
-            end else if (parent_in_chain) begin
-              level_q <= level_q + 1'b1;
-              chain_state_q <= CHAIN_LOAD;
-            end else if (update_ready_i) begin
-              chain_state_q <= CHAIN_LINK_WAIT;
-              wait_q <= '0;
-            end
-          end
-          CHAIN_LINK_WAIT: begin
-            wait_q <= wait_q + 1'b1;
-            if (wait_q == 2'd1) begin
-              if (update_answer_i.status == UPDATE_DONE) begin
-                chain_state_q <= CHAIN_IDLE;
-              end else begin
-                chain_state_q <= CHAIN_DISCARD;
-                discard_fault_q <= 1'b1;
-                discard_addr_q <= meta_line_addr(
-                    ctr_base_i, tree_base_i, level_key(level_t'(top_q), page_q)
-                );
-              end
-            end
-          end
-          CHAIN_DISCARD: chain_state_q <= CHAIN_IDLE;
-          default: chain_state_q <= CHAIN_IDLE;
-        endcase
-      end
+  // footprints for the walks
+  always_comb begin
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      chain_active_o[c] = active[c];
+      chain_page_o[c] = page[c];
+      chain_low_o[c] = low[c];
+      chain_high_o[c] = high[c];
     end
   end
 
-  assign done_o = chain_state_q != CHAIN_IDLE && chain_state_q != CHAIN_RESERVED
-      && (abort_point || drop_i || chain_state_q == CHAIN_DISCARD
-      || (chain_state_q == CHAIN_LINK && parent_is_root)
-      || (chain_state_q == CHAIN_LINK_WAIT && wait_q == 2'd1));
   // a discarded chain or a failed write-back of this generation
-  assign tree_fail_o = (chain_state_q == CHAIN_DISCARD && !abort_i)
-      || (bresp_meta && bresp_i.error && entry_fresh[bresp_entry]);
-
-  // working line: fetched beats, or the entry to seal with a node's version raised
-  always_ff @(posedge clk_i) begin
-    if (rbeat_chain) begin
-      for (int unsigned b = 0; b < BEATS; b++) begin
-        if (rbeat_i.beat == beat_idx_t'(b)) begin
-          work_q[b*DATA_W+:DATA_W] <= rbeat_i.data;
-        end
-      end
-    end
-    if (chain_state_q == CHAIN_LOAD) begin
-      work_q <= data_q[level_entry];
-      if (level_q != '0) begin
-        work_q[63:0] <= data_q[level_entry][0] + 64'd1;
-      end
-    end
-  end
+  assign tree_fail_o = |chain_fail || (bresp_meta && bresp_i.error && entry_fresh[bresp_entry]);
 
   // entry state
   assign write_entry = entry_first(write_candidates);
@@ -671,6 +712,7 @@ module cie_mde_evb
       for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
         state_q[e] <= EVB_FREE;
         entry_gen_q[e] <= '0;
+        owner_q[e] <= '0;
       end
     end else if (drop_i) begin
       issued_q <= '0;
@@ -693,37 +735,39 @@ module cie_mde_evb
 
       // Free the open entries of a discarded or stopped chain. Its sealed
       // entries are marked linked so that they retire once written.
-      if (chain_state_q == CHAIN_DISCARD || abort_point) begin
-        for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-          if (open_vec[e]) begin
-            state_q[e] <= EVB_FREE;
-          end
-          if (state_q[e] == EVB_SEALED) begin
-            linked_q[e] <= 1'b1;
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        if (discard[c]) begin
+          for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
+            if (owner_q[e] == chain_idx_t'(c) && state_q[e] == EVB_OPEN) begin
+              state_q[e] <= EVB_FREE;
+            end
+            if (owner_q[e] == chain_idx_t'(c) && state_q[e] == EVB_SEALED) begin
+              linked_q[e] <= 1'b1;
+            end
           end
         end
       end
 
-      // take the victim, or a parent, under the chain's generation
-      if (evict_valid_i && evict_ready_o) begin
+      // take the victim, or a parent, under its chain's slot and generation
+      if (evict_take) begin
         state_q[free_entry] <= EVB_OPEN;
-        entry_gen_q[free_entry] <= chain_gen_q;
+        entry_gen_q[free_entry] <= generation_i;
+        owner_q[free_entry] <= chain_first(chain_reserved);
       end
-      if (allocate) begin
+      if (|alloc_grant) begin
         state_q[free_entry] <= EVB_OPEN;
-        entry_gen_q[free_entry] <= chain_gen_q;
+        entry_gen_q[free_entry] <= generation_i;
+        owner_q[free_entry] <= alloc_pick;
       end
 
       // seal as the tag op takes the content, linked once the parent holds it
-      if (seal) begin
-        state_q[level_entry] <= EVB_SEALED;
-      end
-      if (chain_state_q == CHAIN_LINK && (parent_is_root || parent_in_chain)) begin
-        linked_q[level_entry] <= 1'b1;
-      end
-      if (chain_state_q == CHAIN_LINK_WAIT && wait_q == 2'd1
-          && update_answer_i.status == UPDATE_DONE) begin
-        linked_q[level_entry] <= 1'b1;
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        if (seal[c]) begin
+          state_q[level_entry[c]] <= EVB_SEALED;
+        end
+        if (link[c]) begin
+          linked_q[level_entry[c]] <= 1'b1;
+        end
       end
 
       // write-back and its response
@@ -736,61 +780,47 @@ module cie_mde_evb
           write_fault_q[bresp_entry] <= 1'b1;
         end
       end
-      if (fault_take_i && !discard_fault_q && |write_fault_q) begin
+      if (fault_take_i && !(|fault_want) && |write_fault_q) begin
         write_fault_q[entry_first(write_fault_q)] <= 1'b0;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (evict_valid_i && evict_ready_o) begin
+    if (evict_take) begin
       key_q[free_entry]  <= evict_i.key;
       data_q[free_entry] <= evict_i.data;
     end
-    if (allocate) begin
-      key_q[free_entry]  <= level_key(level_q, page_q);
+    if (|alloc_grant) begin
+      key_q[free_entry]  <= chain_probe_key[alloc_pick];
       data_q[free_entry] <= '0;
     end
-    if (chain_state_q == CHAIN_VERIFY && answer_chain && verify_ok) begin
-      data_q[level_entry] <= work_q;
-    end
-    if (seal) begin
-      data_q[level_entry] <= work_q;
-    end
-    if (chain_state_q == CHAIN_LINK && parent_in_chain) begin
-      data_q[chain_entry_q[level_q+1'b1]] <= slot_write(data_q[chain_entry_q[level_q+1'b1]],
-                                                        parent_slot(level_q, page_q), tag_value_q);
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      if (verify_write[c] || seal[c]) begin
+        data_q[level_entry[c]] <= work[c];
+      end
+      if (link_write[c]) begin
+        data_q[parent_entry[c]] <= parent_write[c];
+      end
     end
   end
 
-  // faults: a discarded chain, then failed write-backs
-  assign fault_valid_o = discard_fault_q || |write_fault_q;
+  // faults: discarded chains, then failed write-backs
+  assign fault_valid_o = |fault_want || |write_fault_q;
 
   always_comb begin
-    fault_o = '0;
-    fault_o.slot = slot_t'(KEY_IDS);
-    fault_o.internal = 1'b1;
-    if (discard_fault_q) begin
-      fault_o.kind = FAULT_CHAIN_DISCARD;
-      fault_o.line_addr = discard_addr_q;
+    if (|fault_want) begin
+      fault_o = chain_fault[fault_pick];
     end else begin
+      fault_o = '0;
+      fault_o.slot = slot_t'(KEY_IDS);
+      fault_o.internal = 1'b1;
       fault_o.kind = FAULT_META_WRITE;
       fault_o.line_addr =
           meta_line_addr(ctr_base_i, tree_base_i, key_q[entry_first(write_fault_q)]);
     end
   end
 
-  // one chain tag op at most is out, and a tree initialization waits for its answer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_out_q <= 1'b0;
-    end else if (tag_req_valid_o && tag_req_ready_i) begin
-      tag_out_q <= 1'b1;
-    end else if (tag_answer_valid_i && answer_op.chain && answer_op.generation == chain_gen_q) begin
-      tag_out_q <= 1'b0;
-    end
-  end
-
-  assign quiet_o = chain_state_q == CHAIN_IDLE && (issued_q & ~acked_q) == '0 && !tag_out_q;
+  assign quiet_o = &chain_idle && (issued_q & ~acked_q) == '0 && !(|tag_out);
 
 endmodule

@@ -115,8 +115,12 @@ package cie_mde_pkg;
   localparam int unsigned EVB_IDX_W = $clog2(EVB_ENTRIES);
   localparam int unsigned CHAIN_ENTRIES = TOP_LEVEL + 1;
 
+  localparam int unsigned CHAIN_IDX_W = $clog2(CHAIN_SLOTS);
+
   typedef logic [EVB_IDX_W-1:0] evb_idx_t;
   typedef logic [LEVEL_W:0] chain_top_t;
+  typedef logic [CHAIN_IDX_W-1:0] chain_idx_t;
+  typedef logic [EVB_IDX_W:0] evb_count_t;
 
   typedef enum logic [1:0] {
     EVB_FREE   = 2'd0,
@@ -124,23 +128,24 @@ package cie_mde_pkg;
     EVB_SEALED = 2'd2
   } evb_state_e;
 
-  typedef enum logic [3:0] {
-    CHAIN_IDLE = 4'd0,
-    CHAIN_RESERVED = 4'd1,
-    CHAIN_PROBE = 4'd2,
-    CHAIN_ANSWER = 4'd3,
-    CHAIN_HELD = 4'd4,
-    CHAIN_READ = 4'd5,
-    CHAIN_SLOT = 4'd6,
-    CHAIN_DOWN = 4'd7,
-    CHAIN_FETCH = 4'd8,
-    CHAIN_VERIFY = 4'd9,
-    CHAIN_LOAD = 4'd10,
-    CHAIN_SUM = 4'd11,
-    CHAIN_TAG = 4'd12,
-    CHAIN_LINK = 4'd13,
-    CHAIN_LINK_WAIT = 4'd14,
-    CHAIN_DISCARD = 4'd15
+  typedef enum logic [4:0] {
+    CHAIN_IDLE = 5'd0,
+    CHAIN_RESERVED = 5'd1,
+    CHAIN_PROBE = 5'd2,
+    CHAIN_ANSWER = 5'd3,
+    CHAIN_HELD = 5'd4,
+    CHAIN_READ = 5'd5,
+    CHAIN_SLOT = 5'd6,
+    CHAIN_DOWN = 5'd7,
+    CHAIN_FETCH = 5'd8,
+    CHAIN_VERIFY = 5'd9,
+    CHAIN_LOAD = 5'd10,
+    CHAIN_SUM = 5'd11,
+    CHAIN_TAG = 5'd12,
+    CHAIN_LINK = 5'd13,
+    CHAIN_LINK_WAIT = 5'd14,
+    CHAIN_DISCARD = 5'd15,
+    CHAIN_CLAIM = 5'd16
   } chain_state_e;
 
   // counter block commit of the re-encryption job

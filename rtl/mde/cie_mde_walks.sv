@@ -53,12 +53,12 @@ module cie_mde_walks
     output logic                        evb_reserve_o,
     output logic                        fill_done_o,
 
-    // write-back chain: its victim, its probes and its end
-    input logic      evict_take_i,
-    input meta_key_t evict_key_i,
-    input logic      chain_lookup_i,
-    input meta_key_t chain_lookup_key_i,
-    input logic      chain_idle_i,
+    // write-back chains: their probes and footprints
+    input logic                        chain_lookup_i,
+    input logic      [CHAIN_SLOTS-1:0] chain_active_i,
+    input page_idx_t                   chain_page_i  [CHAIN_SLOTS],
+    input level_t                      chain_low_i   [CHAIN_SLOTS],
+    input level_t                      chain_high_i  [CHAIN_SLOTS],
 
     // metadata line fetches, after the chain's
     output logic       fetch_valid_o,
@@ -119,30 +119,6 @@ module cie_mde_walks
       end
     end
     return index;
-  endfunction
-
-  // level and first page of a cache key
-  function automatic level_t key_level(meta_key_t key);
-    level_t level = '0;
-    if (key.kind == MDC_NODE) begin
-      for (int unsigned l = 1; l <= TOP_LEVEL; l++) begin
-        if (key.index >= level_base(level_t'(l))) begin
-          level = level_t'(l);
-        end
-      end
-    end
-    return level;
-  endfunction
-
-  function automatic page_idx_t key_page(meta_key_t key);
-    level_t level = key_level(key);
-    page_idx_t page = page_idx_t'(key.index);
-    for (int unsigned l = 1; l <= TOP_LEVEL; l++) begin
-      if (32'(level) == l) begin
-        page = page_idx_t'(key.index - level_base(level_t'(l))) << (3 * l);
-      end
-    end
-    return page;
   endfunction
 
   // two pages share the line of a level when they agree above its slots
@@ -234,13 +210,6 @@ module cie_mde_walks
   fetch_idx_t    offer_entry_q;
   logic          rbeat_walk;
   fetch_idx_t    rbeat_entry;
-
-  // footprint of the running chain: its page and the levels from its victim
-  // up to its highest probe
-  logic          chain_valid_q;
-  page_idx_t     chain_page_q;
-  level_t        chain_low_q;
-  level_t        chain_high_q;
 
   // fill of one walk, seen by the others a cycle later
   logic          fill_take_q;
@@ -516,46 +485,15 @@ module cie_mde_walks
     end
   end
 
-  // footprint of the running chain
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      chain_valid_q <= 1'b0;
-      chain_page_q  <= '0;
-      chain_low_q   <= '0;
-      chain_high_q  <= '0;
-    end else begin
-      if (evict_take_i) begin
-        chain_valid_q <= 1'b1;
-        chain_page_q  <= key_page(evict_key_i);
-        chain_low_q   <= key_level(evict_key_i);
-        chain_high_q  <= key_level(evict_key_i);
-      end else if (chain_idle_i) begin
-        chain_valid_q <= 1'b0;
-      end
-      if (chain_lookup_i && key_level(chain_lookup_key_i) > chain_high_q) begin
-        chain_high_q <= key_level(chain_lookup_key_i);
-      end
-    end
-  end
-
   // Without room in the eviction buffer a walk may still fill a line whose
   // set has a free or clean way, and the cache refuses the fill otherwise.
-  // Such a fill is not taken in the cycle of a chain probe, which would miss
-  // the line, nor into the set of the chain's highest level, because the
-  // chain updates the slot of its cached ancestor there.
+  // No fill is taken in the cycle of a chain probe, which would miss the
+  // line and fetch it again.
   always_comb begin
-    // only the set bits of the two keys are compared
-    /* verilator lint_off UNUSEDSIGNAL */
-    meta_key_t ancestor;
-    meta_key_t filled;
-    /* verilator lint_on UNUSEDSIGNAL */
-    ancestor = level_key(chain_high_q, chain_page_q);
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
-      filled = level_key(level[s], page[s]);
-      try_ok[s] = !chain_lookup_i && !fill_refused[s] && !(chain_valid_q
-          && filled.index[MDC_SET_W-1:0] == ancestor.index[MDC_SET_W-1:0]);
+      try_ok[s] = !chain_lookup_i && (evb_room_i || !fill_refused[s]);
     end
-    fill_request = fill_want & (evb_room_i ? '1 : try_ok);
+    fill_request = fill_want & try_ok;
     fill_try = !evb_room_i;
   end
 
@@ -579,14 +517,19 @@ module cie_mde_walks
     end
   end
 
-  // A walk is stale once the chain's footprint meets a line at or below the
+  // A walk is stale once a chain's footprint meets a line at or below the
   // highest level it has reached. Another walk's fill of such a line is
   // passed on as installed.
   always_comb begin
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
-      level_t top;
-      top = reach[s] < chain_high_q ? reach[s] : chain_high_q;
-      stale[s] = chain_valid_q && top >= chain_low_q && same_line(page[s], chain_page_q, top);
+      stale[s] = 1'b0;
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        level_t top;
+        top = reach[s] < chain_high_i[c] ? reach[s] : chain_high_i[c];
+        stale[s] |= chain_active_i[c] && top >= chain_low_i[c] && same_line(
+            page[s], chain_page_i[c], top
+        );
+      end
       installed[s] = fill_take_q && pick_t'(s) != fill_slot_q && fill_level_q <= reach[s]
           && same_line(page[s], fill_page_q, fill_level_q);
     end
