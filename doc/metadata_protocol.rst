@@ -319,12 +319,15 @@ has probed:
   is its page and the levels from its victim up to its highest probe, and
   it lasts until the chain ends.
 
-A stale walk sends no more fetches or lookups, installs nothing more and
-ends without a fault once its fetches and tag ops have been answered. Its
-waiting lookups then look up again and find the line in the cache or the
-eviction buffer, or start a new walk. The model's rule for a shared node
-fetch (the walk reads the node from the chain's entry) is met in this
-stricter form, and the table does not serve chain fetches. A walk whose
+A stale walk sends no more fetches or lookups and installs nothing more.
+Once its fetches and tag ops have been answered it keeps its slot and its
+waiting lookups, waits until no running chain covers the levels it had
+reached, and probes again from the counter block. It ends only when it has
+installed the block, found it cached, failed, or been stopped by a tree
+initialization, so a chain never makes the lookups behind a walk replay and
+start a new one. The model's rule for a shared node fetch (the walk reads
+the node from the chain's entry) is met in this stricter form, and the table
+does not serve chain fetches. A walk whose
 fill evicts a dirty victim goes on installing its lower levels unless the
 victim's chain makes it stale.
 
@@ -360,7 +363,8 @@ A chain goes through these steps:
 
 1. A walk fill that has room reserves an idle slot. Room means an idle
    slot, no other slot reserved, no chain waiting for entries, and at least
-   one buffer entry that no chain has claimed. The victim is taken into a
+   one buffer entry that no chain has claimed. The reserved slot counts one
+   entry as claimed until its victim arrives. The victim is taken into a
    free entry in the cycle the cache offers it, and the victim's tag key is
    asked for at once.
 2. The chain probes upward from the victim's parent to the first cached
@@ -423,6 +427,9 @@ run.
    * - ``four_chains``
      - Dirty blocks in four sets leave the cache at once. Every chain slot
        is busy at some point, and every page reads back through the tree.
+   * - ``walk_waits_for_chain``
+     - A read under an L1 node that a held chain has fetched starts exactly
+       one walk, which waits for the chain and then answers ``CTR_OK``.
 
 Design review coverage
 ======================

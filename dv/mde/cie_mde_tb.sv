@@ -868,6 +868,9 @@ module cie_mde_tb;
         chains_busy_max = CHAIN_SLOTS - $countones(u_dut.u_evb.chain_idle);
       end
       if (u_dut.evb_hit && u_dut.walk_lookup_q) evb_walk_hits++;
+      if ((|u_dut.u_evb.alloc_grant || |u_dut.u_evb.take) && u_dut.u_evb.free_vec == '0) begin
+        fail("eviction buffer entry taken with no entry free");
+      end
       if (u_dut.p1_walk_start && u_dut.p1_req_q.page == watched_page) walk_starts_of_page++;
     end
   end
@@ -1829,6 +1832,55 @@ module cie_mde_tb;
     return 1'b0;
   endfunction
 
+  // A walk whose path meets a running chain keeps its slot, waits for the
+  // chain to end and probes again, so the lookup behind it starts one walk.
+  task automatic test_walk_waits_for_chain();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{40, 41};
+    line_addr_t node = node_addr(1, 40);
+    int unsigned not_ok;
+    int unsigned node_reads;
+    ctr_status_e status;
+    test_begin("walk_waits_for_chain");
+    image_tree(image_pages);
+    one_op(41, 6, 1'b1, status);
+    check(status == CTR_OK, "write to page 41 failed");
+    for (int k = 1; k <= 4 * MDC_WAYS && line_cached(1, 40); k++) begin
+      one_op(page_idx_t'(42 + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
+      if (line_cached(1, 40)) begin
+        one_op(page_idx_t'(43 + 8 * MDC_SETS * k), 0, 1'b0, status);
+        check(status == CTR_OK, $sformatf("second read %0d beside the L1 node failed", k));
+      end
+    end
+    check(!line_cached(1, 40), "the shared L1 node is still cached");
+    node_reads  = reads_of(node);
+
+    // hold the tag answers, so the chain of block 41 stops at its node
+    tagger_hold = 1'b1;
+    for (int j = 1; j <= MDC_WAYS + 2; j++) begin
+      launch(page_idx_t'(41 + MDC_SETS * j), line_idx_t'(j), 1'b1);
+    end
+    for (int c = 0; c < 3000 && reads_of(node) == node_reads; c++) tick();
+    check(reads_of(node) > node_reads, "no chain fetched the L1 node");
+
+    // a read under the same node walks into the chain's footprint
+    walk_starts_of_page = 0;
+    watched_page = 40;
+    launch(40, 3, 1'b0);
+    tick(400);
+    tagger_hold = 1'b0;
+    wait_entries("walk_waits_for_chain", not_ok);
+    tick(400);
+    check(not_ok == 0, $sformatf("%0d lookups beside the chain failed", not_ok));
+    check(walk_starts_of_page == 1, $sformatf(
+          "%0d walks started for page 40, expected one", walk_starts_of_page));
+    check(!tree_failed && ctr_open, "tree failed with a walk waiting for a chain");
+    one_op(41, 6, 1'b0, status);
+    check(status == CTR_OK, "read-back of page 41 failed");
+    test_end("walk_waits_for_chain", checks_before);
+  endtask
+
   // Two dirty blocks under one L1 node that is not cached leave the cache
   // together. Their chains run at once, the later one waits for the node the
   // earlier one brought in, and both blocks then read back through the tree.
@@ -2200,6 +2252,7 @@ module cie_mde_tb;
     test_parallel_walks();
     test_two_chains_shared_parent();
     test_four_chains();
+    test_walk_waits_for_chain();
     test_shared_node_join();
     test_evb_held_block();
     test_walk_chain_pristine_node();

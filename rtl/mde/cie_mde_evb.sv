@@ -417,15 +417,15 @@ module cie_mde_evb
       free_count = free_count + COUNT_W'(free_vec[e]);
     end
     for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
-      claimed_count = claimed_count + COUNT_W'(claim_left_q[c]);
+      claimed_count = claimed_count + COUNT_W'(claim_left_q[c]) + COUNT_W'(chain_reserved[c]);
     end
-    spare_count = free_count - claimed_count;
+    spare_count = free_count > claimed_count ? free_count - claimed_count : '0;
   end
 
   assign free_entry = entry_first(free_vec);
 
   // Reservation: a walk fill takes an idle chain slot and one spare entry for
-  // its victim. No slot is reserved while a chain waits to claim entries, so
+  // its victim, which counts as claimed until the victim arrives. No slot is reserved while a chain waits to claim entries, so
   // that a long chain is not starved by short ones, nor during a tree
   // initialization.
   assign room_o = |chain_idle && !(|chain_reserved) && !(|claim_want) && spare_count != '0

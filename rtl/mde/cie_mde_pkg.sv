@@ -108,7 +108,8 @@ package cie_mde_pkg;
     WALK_FILL_WAIT = 4'd7,
     WALK_DRAIN = 4'd8,
     WALK_END = 4'd9,
-    WALK_HELD = 4'd10
+    WALK_HELD = 4'd10,
+    WALK_RESTART = 4'd11
   } walk_state_e;
 
   // eviction buffer entries and their write-back chain

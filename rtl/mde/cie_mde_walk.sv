@@ -126,6 +126,8 @@ module cie_mde_walk
   logic                           fail_q;
   logic                           fetching_q;
   logic                           stale_q;
+  logic                           restart_q;
+  logic                           restart;
   logic                           skip_q;
   logic                           unreserved_q;
   logic                           refused_q;
@@ -225,7 +227,7 @@ module cie_mde_walk
         beats_q[l] <= '0;
       end
     end else begin
-      if (state_q == WALK_IDLE) begin
+      if (state_q inside {WALK_IDLE, WALK_RESTART}) begin
         done_q  <= '0;
         error_q <= '0;
       end
@@ -320,7 +322,7 @@ module cie_mde_walk
       if (tag_take) begin
         key_want_q[tag_level] <= 1'b0;
       end
-      if (fail_q || state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE}) begin
+      if (fail_q || state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE, WALK_RESTART}) begin
         key_want_q <= '0;
       end
     end
@@ -331,7 +333,7 @@ module cie_mde_walk
   always_comb begin
     for (int unsigned l = 0; l < LEVELS; l++) begin
       tag_candidates[l] = done_q[l] && !error_q[l] && !tag_sent_q[l] && !fail_q
-          && !(state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE})          && (l != 0 || sum_age_q == 2'd2);
+          && !(state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE, WALK_RESTART})          && (l != 0 || sum_age_q == 2'd2);
     end
   end
 
@@ -376,7 +378,7 @@ module cie_mde_walk
       tag_done_q <= '0;
       no_key_q   <= '0;
     end else begin
-      if (state_q == WALK_IDLE) begin
+      if (state_q inside {WALK_IDLE, WALK_RESTART}) begin
         tag_sent_q <= '0;
         tag_done_q <= '0;
         no_key_q   <= '0;
@@ -416,6 +418,23 @@ module cie_mde_walk
   assign current = generation_q == generation_i;
   assign stale = stale_q || stale_i || !current;
 
+  // A walk made stale keeps its slot and its waiters. Once its fetches and
+  // tag ops are answered it waits until no chain covers its path, then
+  // probes again from the counter block.
+  assign restart = state_q == WALK_RESTART && !abort_i && current && !stale_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restart_q <= 1'b0;
+    end else if (state_q inside {WALK_IDLE, WALK_RESTART}) begin
+      restart_q <= 1'b0;
+    end else if (stale && current && !abort_i && !fail_q
+                 && state_q inside {WALK_PROBE, WALK_ANSWER, WALK_READ, WALK_SLOT, WALK_VERIFY,
+                                    WALK_FILL, WALK_FILL_WAIT}) begin
+      restart_q <= 1'b1;
+    end
+  end
+
   // Another walk that installs a line of this path after it was fetched here
   // installed the same content, verified against the same slot, so the walk
   // skips that fill. Before the walk has chosen its levels it ends instead.
@@ -424,7 +443,7 @@ module cie_mde_walk
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       installed_q <= '0;
-    end else if (state_q == WALK_IDLE) begin
+    end else if (state_q inside {WALK_IDLE, WALK_RESTART}) begin
       installed_q <= '0;
     end else if (installed_i) begin
       installed_q[installed_level_i] <= 1'b1;
@@ -441,6 +460,9 @@ module cie_mde_walk
         stale_q <= 1'b0;
         reach_q <= '0;
         generation_q <= generation_i;
+      end else if (restart) begin
+        stale_q <= 1'b0;
+        reach_q <= '0;
       end else if (state_q == WALK_HELD && !evb_valid_i[held_entry_q]) begin
         stale_q <= 1'b0;
       end else if (stale_i && state_q != WALK_HELD) begin
@@ -673,7 +695,20 @@ module cie_mde_walk
           if (fetching_q) begin
             fetching_q <= 1'b0;
           end else if (settled && !fault_valid_q) begin
+            state_q <= restart_q && current && !fail_q ? WALK_RESTART : WALK_END;
+          end
+        end
+        WALK_RESTART: begin
+          if (abort_i) begin
             state_q <= WALK_END;
+            fail_q  <= 1'b1;
+          end else if (!current) begin
+            state_q <= WALK_END;
+          end else if (restart) begin
+            state_q <= WALK_PROBE;
+            level_q <= '0;
+            pristine_q <= 1'b0;
+            refused_q <= 1'b0;
           end
         end
         WALK_END: state_q <= WALK_IDLE;
