@@ -321,8 +321,9 @@ has probed:
 
 A stale walk sends no more fetches or lookups and installs nothing more.
 Once its fetches and tag ops have been answered it keeps its slot and its
-waiting lookups, waits until no running chain covers the levels it had
-reached, and probes again from the counter block. It ends only when it has
+waiting lookups, waits until the chains that covered the levels it had
+reached have ended, and probes again from the counter block. Chains that
+start during that wait are not waited for. It ends only when it has
 installed the block, found it cached, failed, or been stopped by a tree
 initialization, so a chain never makes the lookups behind a walk replay and
 start a new one. The model's rule for a shared node fetch (the walk reads

@@ -17,17 +17,18 @@ module cie_mde_walk
     input tree_gen_t generation_i,
 
     // start and end of this slot's walk
-    input  logic      start_i,
-    input  page_idx_t start_page_i,
-    output logic      idle_o,
-    output logic      end_o,
-    output logic      fail_o,
-    output page_idx_t page_o,
-    output level_t    level_o,
-    output level_t    reach_o,
-    input  logic      stale_i,
-    input  logic      installed_i,
-    input  level_t    installed_level_i,
+    input  logic                        start_i,
+    input  page_idx_t                   start_page_i,
+    output logic                        idle_o,
+    output logic                        end_o,
+    output logic                        fail_o,
+    output page_idx_t                   page_o,
+    output level_t                      level_o,
+    output level_t                      reach_o,
+    input  logic                        stale_i,
+    input  logic      [CHAIN_SLOTS-1:0] stale_chains_i,
+    input  logic                        installed_i,
+    input  level_t                      installed_level_i,
 
     // metadata cache: the lookup and read ports when granted, and the fill port
     output logic               lookup_o,
@@ -127,6 +128,7 @@ module cie_mde_walk
   logic                           fetching_q;
   logic                           stale_q;
   logic                           restart_q;
+  logic         [CHAIN_SLOTS-1:0] wait_chains_q;
   logic                           restart;
   logic                           skip_q;
   logic                           unreserved_q;
@@ -419,9 +421,22 @@ module cie_mde_walk
   assign stale = stale_q || stale_i || !current;
 
   // A walk made stale keeps its slot and its waiters. Once its fetches and
-  // tag ops are answered it waits until no chain covers its path, then
-  // probes again from the counter block.
-  assign restart = state_q == WALK_RESTART && !abort_i && current && !stale_i;
+  // tag ops are answered it waits until the chains that covered its path
+  // then have ended, then probes again from the counter block. Chains that
+  // start meanwhile are not waited for, so that a busy subtree cannot hold
+  // the walk off for ever.
+  assign restart = state_q == WALK_RESTART && !abort_i && current
+      && (wait_chains_q & stale_chains_i) == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_chains_q <= '0;
+    end else if (state_q == WALK_DRAIN) begin
+      wait_chains_q <= stale_chains_i;
+    end else if (state_q == WALK_RESTART) begin
+      wait_chains_q <= wait_chains_q & stale_chains_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

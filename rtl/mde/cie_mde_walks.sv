@@ -127,95 +127,96 @@ module cie_mde_walks
   endfunction
 
   // per-slot signals
-  slot_vec_t     idle;
-  slot_vec_t     ended;
-  slot_vec_t     failed;
-  slot_vec_t     start;
-  page_idx_t     page             [   WALK_SLOTS];
-  level_t        level            [   WALK_SLOTS];
-  level_t        reach            [   WALK_SLOTS];
-  slot_vec_t     stale;
-  slot_vec_t     installed;
-  slot_vec_t     lookup_want;
-  slot_vec_t     lookup_grant;
-  meta_key_t     lookup_key       [   WALK_SLOTS];
-  slot_idx_t     probe_slot       [   WALK_SLOTS];
-  slot_vec_t     read_want;
-  slot_vec_t     read_grant;
-  mdc_read_t     read_req         [   WALK_SLOTS];
-  slot_vec_t     fill_want;
-  slot_vec_t     fill_request;
-  slot_vec_t     fill_refused;
-  slot_vec_t     try_ok;
-  slot_vec_t     fill_grant;
-  slot_vec_t     fill_wait;
-  slot_vec_t     fill_installed;
-  logic          fill_try;
-  pick_t         install_pick;
-  slot_vec_t     fill_valid;
-  mdc_fill_t     fill             [   WALK_SLOTS];
-  slot_vec_t     reserve;
-  slot_vec_t     fill_done;
-  slot_vec_t     fetch_want;
-  slot_vec_t     fetch_grant;
-  level_t        fetch_level      [   WALK_SLOTS];
-  slot_vec_t     tag_want;
-  slot_vec_t     tag_grant;
-  meta_tag_req_t tag_req          [   WALK_SLOTS];
-  slot_vec_t     key_want;
-  slot_vec_t     key_grant;
-  meta_key_req_t key_req          [   WALK_SLOTS];
-  slot_vec_t     fault_want;
-  slot_vec_t     fault_grant;
-  fault_event_t  fault            [   WALK_SLOTS];
-  slot_vec_t     rbeat_valid;
+  slot_vec_t                       idle;
+  slot_vec_t                       ended;
+  slot_vec_t                       failed;
+  slot_vec_t                       start;
+  page_idx_t                       page             [   WALK_SLOTS];
+  level_t                          level            [   WALK_SLOTS];
+  level_t                          reach            [   WALK_SLOTS];
+  slot_vec_t                       stale;
+  logic          [CHAIN_SLOTS-1:0] stale_chains     [   WALK_SLOTS];
+  slot_vec_t                       installed;
+  slot_vec_t                       lookup_want;
+  slot_vec_t                       lookup_grant;
+  meta_key_t                       lookup_key       [   WALK_SLOTS];
+  slot_idx_t                       probe_slot       [   WALK_SLOTS];
+  slot_vec_t                       read_want;
+  slot_vec_t                       read_grant;
+  mdc_read_t                       read_req         [   WALK_SLOTS];
+  slot_vec_t                       fill_want;
+  slot_vec_t                       fill_request;
+  slot_vec_t                       fill_refused;
+  slot_vec_t                       try_ok;
+  slot_vec_t                       fill_grant;
+  slot_vec_t                       fill_wait;
+  slot_vec_t                       fill_installed;
+  logic                            fill_try;
+  pick_t                           install_pick;
+  slot_vec_t                       fill_valid;
+  mdc_fill_t                       fill             [   WALK_SLOTS];
+  slot_vec_t                       reserve;
+  slot_vec_t                       fill_done;
+  slot_vec_t                       fetch_want;
+  slot_vec_t                       fetch_grant;
+  level_t                          fetch_level      [   WALK_SLOTS];
+  slot_vec_t                       tag_want;
+  slot_vec_t                       tag_grant;
+  meta_tag_req_t                   tag_req          [   WALK_SLOTS];
+  slot_vec_t                       key_want;
+  slot_vec_t                       key_grant;
+  meta_key_req_t                   key_req          [   WALK_SLOTS];
+  slot_vec_t                       fault_want;
+  slot_vec_t                       fault_grant;
+  fault_event_t                    fault            [   WALK_SLOTS];
+  slot_vec_t                       rbeat_valid;
 
   // round-robin pointers
-  pick_t         lookup_last_q;
-  pick_t         read_last_q;
-  pick_t         fill_last_q;
-  pick_t         fetch_last_q;
-  pick_t         tag_last_q;
-  pick_t         key_last_q;
-  pick_t         fault_last_q;
-  pick_t         lookup_pick;
-  pick_t         read_pick;
-  pick_t         fill_pick;
-  pick_t         fetch_pick;
-  pick_t         tag_pick;
-  pick_t         key_pick;
-  pick_t         fault_pick;
+  pick_t                           lookup_last_q;
+  pick_t                           read_last_q;
+  pick_t                           fill_last_q;
+  pick_t                           fetch_last_q;
+  pick_t                           tag_last_q;
+  pick_t                           key_last_q;
+  pick_t                           fault_last_q;
+  pick_t                           lookup_pick;
+  pick_t                           read_pick;
+  pick_t                           fill_pick;
+  pick_t                           fetch_pick;
+  pick_t                           tag_pick;
+  pick_t                           key_pick;
+  pick_t                           fault_pick;
 
   // pending fetches, by memory ID
-  fetch_vec_t    entry_valid_q;
-  fetch_vec_t    entry_started_q;
-  meta_key_t     entry_key_q      [FETCH_ENTRIES];
-  line_addr_t    entry_addr_q     [FETCH_ENTRIES];
-  level_t        entry_level_q    [FETCH_ENTRIES];
-  slot_vec_t     entry_waiters_q  [FETCH_ENTRIES];
-  fetch_vec_t    join_match;
-  logic          fetch_join;
-  fetch_idx_t    join_entry;
-  fetch_idx_t    free_entry;
-  fetch_idx_t    fetch_entry;
-  meta_key_t     fetch_key;
-  level_t        fetch_level_pick;
-  logic          fetch_issue;
-  logic          fetch_accept;
-  logic          fetch_taker;
-  logic          offer_q;
-  pick_t         offer_slot_q;
-  level_t        offer_level_q;
-  meta_key_t     offer_key_q;
-  fetch_idx_t    offer_entry_q;
-  logic          rbeat_walk;
-  fetch_idx_t    rbeat_entry;
+  fetch_vec_t                      entry_valid_q;
+  fetch_vec_t                      entry_started_q;
+  meta_key_t                       entry_key_q      [FETCH_ENTRIES];
+  line_addr_t                      entry_addr_q     [FETCH_ENTRIES];
+  level_t                          entry_level_q    [FETCH_ENTRIES];
+  slot_vec_t                       entry_waiters_q  [FETCH_ENTRIES];
+  fetch_vec_t                      join_match;
+  logic                            fetch_join;
+  fetch_idx_t                      join_entry;
+  fetch_idx_t                      free_entry;
+  fetch_idx_t                      fetch_entry;
+  meta_key_t                       fetch_key;
+  level_t                          fetch_level_pick;
+  logic                            fetch_issue;
+  logic                            fetch_accept;
+  logic                            fetch_taker;
+  logic                            offer_q;
+  pick_t                           offer_slot_q;
+  level_t                          offer_level_q;
+  meta_key_t                       offer_key_q;
+  fetch_idx_t                      offer_entry_q;
+  logic                            rbeat_walk;
+  fetch_idx_t                      rbeat_entry;
 
   // fill of one walk, seen by the others a cycle later
-  logic          fill_take_q;
-  pick_t         fill_slot_q;
-  page_idx_t     fill_page_q;
-  level_t        fill_level_q;
+  logic                            fill_take_q;
+  pick_t                           fill_slot_q;
+  page_idx_t                       fill_page_q;
+  level_t                          fill_level_q;
 
   // walk slots
   for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_slot
@@ -238,6 +239,7 @@ module cie_mde_walks
         .level_o               (level[s]),
         .reach_o               (reach[s]),
         .stale_i               (stale[s]),
+        .stale_chains_i        (stale_chains[s]),
         .installed_i           (installed[s]),
         .installed_level_i     (fill_level_q),
         .lookup_o              (lookup_want[s]),
@@ -522,14 +524,13 @@ module cie_mde_walks
   // passed on as installed.
   always_comb begin
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
-      stale[s] = 1'b0;
       for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
         level_t top;
         top = reach[s] < chain_high_i[c] ? reach[s] : chain_high_i[c];
-        stale[s] |= chain_active_i[c] && top >= chain_low_i[c] && same_line(
-            page[s], chain_page_i[c], top
-        );
+        stale_chains[s][c] = chain_active_i[c] && top >= chain_low_i[c] &&
+            same_line(page[s], chain_page_i[c], top);
       end
+      stale[s] = |stale_chains[s];
       installed[s] = fill_take_q && pick_t'(s) != fill_slot_q && fill_level_q <= reach[s]
           && same_line(page[s], fill_page_q, fill_level_q);
     end
