@@ -428,6 +428,10 @@ run.
    * - ``four_chains``
      - Dirty blocks in four sets leave the cache at once. Every chain slot
        is busy at some point, and every page reads back through the tree.
+   * - ``init_under_chains``
+     - A tree initialization starts while every chain slot is busy and
+       their tag answers are held. It ends without a fault, and the pages
+       read back under the new tree.
    * - ``walk_waits_for_chain``
      - A read under an L1 node that a held chain has fetched starts exactly
        one walk, which waits for the chain and then answers ``CTR_OK``.

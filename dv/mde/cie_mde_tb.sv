@@ -1832,6 +1832,52 @@ module cie_mde_tb;
     return 1'b0;
   endfunction
 
+  // A tree initialization while every chain slot is busy stops the chains
+  // without a fault, and the pages read back under the new tree.
+  task automatic test_init_under_chains();
+    int unsigned checks_before = checks;
+    int unsigned faults;
+    int unsigned not_ok;
+    ctr_status_e status;
+    test_begin("init_under_chains");
+    tree_initialize(1'b0);
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      dirty_set(3 + 2 * s);
+    end
+    faults = faults_seen;
+    chains_busy_max = 0;
+    tagger_hold = 1'b1;
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      for (int j = MDC_WAYS; j < MDC_WAYS + 3; j++) begin
+        launch(page_idx_t'(3 + 2 * s + j * MDC_SETS), line_idx_t'(s), 1'b1);
+      end
+    end
+    for (int c = 0; c < 3000 && chains_busy_max < CHAIN_SLOTS; c++) tick();
+    check(chains_busy_max == CHAIN_SLOTS, $sformatf(
+          "at most %0d chains at once before the initialization", chains_busy_max));
+    allow_unavailable = 1'b1;
+    fork
+      tree_initialize(1'b0);
+      begin
+        while (!tree_busy) tick();
+        tick(300);
+        tagger_hold = 1'b0;
+      end
+    join
+    wait_entries("init_under_chains", not_ok);
+    tick(200);
+    allow_unavailable = 1'b0;
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for chains stopped by an initialization", faults_seen - faults));
+    check(!tree_failed && ctr_open, "tree not open after the initialization");
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      one_op(page_idx_t'(3 + 2 * s), 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf(
+            "read of page %0d after the initialization failed", 3 + 2 * s));
+    end
+    test_end("init_under_chains", checks_before);
+  endtask
+
   // A walk whose path meets a running chain keeps its slot, waits for the
   // chain to end and probes again, so the lookup behind it starts one walk.
   task automatic test_walk_waits_for_chain();
@@ -2253,6 +2299,7 @@ module cie_mde_tb;
     test_two_chains_shared_parent();
     test_four_chains();
     test_walk_waits_for_chain();
+    test_init_under_chains();
     test_shared_node_join();
     test_evb_held_block();
     test_walk_chain_pristine_node();
