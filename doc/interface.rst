@@ -1142,6 +1142,16 @@ memory accesses with ID class 3. A line that fails its tag check is logged
 with fault type 1, and a line whose read returns a memory error with type 6,
 both with the internal bit set. The job leaves such a line as it is.
 
+A tag line of the page whose read returns a memory error is logged with
+fault type 4, the internal bit set, the tag line's address and the tree key
+slot, as for any tag line fetch. The job then leaves the lines of that tag
+line that it would have had to verify as they are, so they fail their tag
+check when they are read later. Lines of that tag line at (0, 0) need no tag
+and are written as encrypted zeros as usual.
+If the commit in step 3 fails because the walk of the counter block fails,
+that walk's fault (type 2, 3 or 4) is logged, the triggering write gets
+SLVERR and the job is abandoned with nothing changed.
+
 CNT_OVERFLOWS counts each committed job, and IRQ_STATUS bit 6 is set when a
 job ends, committed or abandoned. The job ends once every line has been
 written and answered by memory and the triggering write has started its
@@ -1478,6 +1488,14 @@ got.
 For a test this means that a request in flight at the zeroize either
 completes normally or gets SLVERR, and a write that gets SLVERR leaves its
 line unchanged in memory.
+
+Writes to one line keep their acceptance order through a zeroize. If an
+older write on the line is dropped, every younger write on that line is
+dropped too. Two writes W1 and W2 to one line that meet a zeroize therefore
+end in one of three ways: both complete and the line holds W2's bytes over
+W1's, W1 completes and W2 gets SLVERR and the line holds W1's bytes, or both
+get SLVERR and the line is unchanged. W2 never completes while W1 gets
+SLVERR.
 
 Lockdown
 --------
