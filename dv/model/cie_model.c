@@ -1327,6 +1327,13 @@ static void fault_response(uint64_t time, run_t *run, int error, int sole_wait)
       cie_regs_fault_doubt();
     }
   }
+
+  /* A counter-mode line left open can fail its tag check, for example a line that a
+   * re-encryption job skipped after its tag line read failed, so its entry is not predicted. */
+  if (error && run->either && run->policy == CIE_POLICY_CTR && run->wait_state == CIE_WAIT_NONE &&
+      run->fault_serial == 0) {
+    cie_regs_fault_doubt();
+  }
   if (run->fault_serial != 0) {
     cie_regs_fault_settle(time, run->fault_serial);
   }
@@ -1644,9 +1651,42 @@ static void key_drop_run(run_t *run)
   run->either = 1;
 }
 
-static unsigned key_drop_queue(burst_queue_t *queue, unsigned key_id)
+/* Runs of a zeroized key ID, gathered before any of them is dropped */
+typedef struct {
+  run_t **items;
+  size_t count;
+  size_t capacity;
+} run_list_t;
+
+static void run_list_push(run_list_t *list, run_t *run)
 {
-  unsigned dropped = 0;
+  if (list->count == list->capacity) {
+    list->capacity = list->capacity ? 2 * list->capacity : 16;
+    list->items = (run_t **)realloc(list->items, list->capacity * sizeof *list->items);
+    if (list->items == NULL) {
+      fprintf(stderr, "cie_model: out of memory\n");
+      abort();
+    }
+  }
+  list->items[list->count++] = run;
+}
+
+static size_t run_depth(const run_t *run)
+{
+  const run_t *other;
+  size_t depth = 0;
+
+  if (run->line == NULL) {
+    return 0;
+  }
+  for (other = run->line->head; other != NULL && other != run; other = other->line_next) {
+    depth++;
+  }
+  return depth;
+}
+
+static void key_drop_gather(burst_queue_t *queue, unsigned key_id, run_list_t *list)
+{
   burst_t *burst;
   unsigned i;
 
@@ -1654,31 +1694,58 @@ static unsigned key_drop_queue(burst_queue_t *queue, unsigned key_id)
     for (i = 0; i < burst->run_count; i++) {
       run_t *run = &burst->runs[i];
 
-      if (run->fault || run->unchecked || run->either || run->key_id != key_id ||
+      if (run->fault || run->unchecked || run->key_id != key_id ||
           run->policy == CIE_POLICY_BYPASS) {
         continue;
       }
-      key_drop_run(run);
-      dropped++;
+
+      /* an open run that waited through an alarm may now fail by the zeroize instead */
+      if (run->either) {
+        if (run->wait_state != CIE_WAIT_NONE) {
+          run->wait_state = CIE_WAIT_MIXED;
+        }
+        continue;
+      }
+      run_list_push(list, run);
     }
   }
-  return dropped;
 }
 
+/* Drop the youngest run of each line first. A dropped write gives its line back the image
+ * of the write before it, and that write may be dropped next, which must then give back the
+ * image from before both. Dropping the older write first would leave the younger one
+ * restoring the older write's image as known. */
 void cie_model_key_dropped(uint64_t time, unsigned key_id)
 {
-  unsigned dropped = 0;
+  run_list_t list = {NULL, 0, 0};
+  size_t deepest = 0;
+  size_t depth;
+  size_t index;
   unsigned i;
 
   for (i = 0; i < id_count; i++) {
-    dropped += key_drop_queue(&read_queue[i], key_id);
-    dropped += key_drop_queue(&write_queue[i], key_id);
+    key_drop_gather(&read_queue[i], key_id, &list);
+    key_drop_gather(&write_queue[i], key_id, &list);
   }
-  if (dropped) {
-    printf("cie_scoreboard: note t=%" PRIu64 " key ID %u dropped under %u lines in flight,"
+  for (index = 0; index < list.count; index++) {
+    depth = run_depth(list.items[index]);
+    if (depth > deepest) {
+      deepest = depth;
+    }
+  }
+  for (depth = deepest + 1; depth-- > 0;) {
+    for (index = 0; index < list.count; index++) {
+      if (run_depth(list.items[index]) == depth) {
+        key_drop_run(list.items[index]);
+      }
+    }
+  }
+  if (list.count) {
+    printf("cie_scoreboard: note t=%" PRIu64 " key ID %u dropped under %zu lines in flight,"
            " each may complete or fail\n",
-           time, key_id, dropped);
+           time, key_id, list.count);
   }
+  free(list.items);
 }
 
 static unsigned ctr_drop_queue(burst_queue_t *queue)
