@@ -134,6 +134,14 @@ Each test below runs on the large and the small build (``make test-top``).
        lines, same-line races (two seeds).
    * - xts_zeroize_under_load
      - Three rounds of zeroize under XTS traffic, then reload and read back.
+   * - xts_zeroize_line_pair
+     - Two whole-line XTS writes to one line, under two IDs or one, then a
+       zeroize of their key ID swept from 0 to 23 cycles after the second AW
+       over 48 rounds, with a reload and read-back of the line after each.
+       From the two B responses the line must hold the younger write, the
+       older write or its old ciphertext in DRAM, and the younger write must
+       never complete while the older one gets SLVERR. The sweep must reach
+       both a refused pair and a written pair.
    * - xts_reset
      - Reset under XTS traffic, a read in the first cycle after reset, keys
        loaded again and the XTS data read back.
@@ -286,6 +294,42 @@ Each test below runs on the large and the small build (``make test-top``).
        line. A committed job completes under the zeroize. After the reload
        both pages read back and CNT_OVERFLOWS matches the jobs the model
        saw.
+   * - ovf_abandon_key_wait_held
+     - A write at minor 127 during a health alarm with KEY_WAIT_LIMIT at 120,
+       followed 200 cycles later by reads, whole-line writes and partial
+       writes on its page and a read of its own line. The write gets SLVERR
+       with a type 8 entry, its line is unchanged in DRAM, CNT_OVERFLOWS
+       stays 0 and IRQ_STATUS bit 6 is set. Every held request completes
+       under the old major, at least one of them answered more than the
+       limit after the trigger. After the clear the write overflows the page.
+   * - ovf_abandon_zeroize_held
+     - The same write and held requests during an alarm whose limit is never
+       reached, so the job waits in its derivation step. After 600 cycles
+       nothing on the page has been answered, then the key ID is zeroized.
+       The trigger and every held request get SLVERR, no line of the page
+       changes in DRAM, no job is counted and the log stays empty. After the
+       reload the page reads back as before and the write overflows it.
+   * - ovf_alarm_after_commit_held
+     - A write at minor 127 on a fully written page with held requests
+       behind it, and a health alarm raised as soon as the job's first
+       re-encryption write is seen. The job completes (CNT_OVERFLOWS 1,
+       IRQ_STATUS bit 6), every held request completes with OKAY although
+       at least one is answered more than KEY_WAIT_LIMIT (120) cycles into
+       the alarm, and the log stays empty.
+   * - ovf_tag_line_error
+     - The tag line of lines 8 to 15 answers SLVERR while the job reads it.
+       The job commits and logs one internal type 4 entry with the tag
+       line's address and the tree key slot. Written lines 8 to 14 then fail
+       their tag check with type 1, never-written lines 9 to 15 read as
+       zeros, and the rest of the page reads back under the new major.
+   * - ovf_whole_line_major_change
+     - Whole-line writes to eight lines of a page, then its write at minor
+       127 with whole-line writes to the same lines behind it, and a whole,
+       partial, whole and partial write to the trigger line in a row, which
+       ends at (1, 3). On a second page, whole-line writes sent during a
+       health alarm after its overflow either complete or reach the
+       key-wait limit with a type 8 entry and leave the line unwritten.
+       Data, tags and the nonce set are checked by the model.
    * - zeroize_under_write_load
      - Three rounds of whole and partial counter-mode writes on two keys, one
        of which is zeroized mid-stream and reloaded. Writes that got SLVERR

@@ -96,6 +96,12 @@ class cie_tests;
       "ctr_overflow_many_pages": ctr_overflow_many_pages();
       "alarm_during_overflow": alarm_during_overflow();
       "zeroize_during_overflow": zeroize_during_overflow();
+      "ovf_abandon_key_wait_held": ovf_abandon_key_wait_held();
+      "ovf_abandon_zeroize_held": ovf_abandon_zeroize_held();
+      "ovf_alarm_after_commit_held": ovf_alarm_after_commit_held();
+      "ovf_tag_line_error": ovf_tag_line_error();
+      "ovf_whole_line_major_change": ovf_whole_line_major_change();
+      "xts_zeroize_line_pair": xts_zeroize_line_pair();
       "zeroize_under_write_load": zeroize_under_write_load();
       "health_alarm_during_derivation": health_alarm_during_derivation();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();
@@ -2566,6 +2572,7 @@ class cie_tests;
   `include "cie_tests_fault.svh"
   `include "cie_tests_ctr.svh"
   `include "cie_tests_ovf.svh"
+  `include "cie_tests_ovf_paths.svh"
   `include "cie_tests_meta.svh"
   `include "cie_tests_concurrency.svh"
   `include "cie_tests_coverage.svh"

@@ -1,0 +1,624 @@
+// Overflow failure paths and zeroize races
+
+localparam int unsigned PATH_TRIGGER = 61;
+localparam int unsigned PATH_KEY_WAIT_LIMIT = 120;
+localparam int unsigned PATH_HOLD_DELAY = 200;
+localparam int unsigned PATH_ZEROIZE_DELAY = 600;
+localparam int unsigned PATH_PAIR_ROUNDS = 48;
+
+// Raise the trigger line to minor 127 on a page written every stride lines
+task path_page(addr_t page_base, int unsigned stride);
+  addr_t raised[$];
+  for (int line = 0; line < 64; line += stride) begin
+    if (line != PATH_TRIGGER) ovf_rewrite(line_address(page_base, line), 1);
+  end
+  env.wait_idle();
+  raised.push_back(line_address(page_base, PATH_TRIGGER));
+  ovf_raise(raised);
+endtask
+
+task path_alarm_on(output longint unsigned rise_cycle);
+  bit [31:0] data;
+  cie_entropy::stuck_value = $urandom_range(1);
+  cie_entropy::stuck = 1'b1;
+  env.poll(REG_STATUS, STATUS_HEALTH_ALARM, STATUS_HEALTH_ALARM, "health alarm", 20_000, data);
+  rise_cycle = now_cycle();
+  cie_report::info($sformatf("health alarm seen at cycle %0d", rise_cycle));
+endtask
+
+task path_alarm_off();
+  bit [31:0] data;
+  cie_entropy::stuck = 1'b0;
+  env.reg_write(REG_HEALTH_CTRL, 32'h1);
+  env.reg_write(REG_IRQ_STATUS, IRQ_HEALTH | IRQ_FAULT_LOGGED);
+  env.poll(REG_STATUS, 32'hC, 32'h8, "reseed after the alarm clear", 50_000, data);
+endtask
+
+// Memory writes to the page's lines other than the trigger line
+function int unsigned path_page_writes(addr_t page_base);
+  int unsigned total = 0;
+  for (int index = 0; index < 64; index++) begin
+    line_addr_t line = line_of(line_address(page_base, index));
+    if (index != int'(PATH_TRIGGER) && dram.line_writes.exists(line))
+      total += dram.line_writes[line];
+  end
+  return total;
+endfunction
+
+// Send reads, whole-line writes and partial writes on the page once the trigger's job has
+// started. Lines 2 + 8k were written, 5 + 8k were not, and the trigger line is read last.
+task path_hold(addr_t page_base, cie_axi_txn trigger, int unsigned round, bit fails,
+               ref cie_axi_txn held[$]);
+  addr_t trigger_address = line_address(page_base, PATH_TRIGGER);
+  while (trigger.accept_cycle == 0) env.wait_cycles(1);
+  env.wait_cycles(PATH_HOLD_DELAY);
+  cie_report::info($sformatf("requests on the page %0d cycles after the trigger", PATH_HOLD_DELAY));
+  for (int index = 0; index < 6; index++) begin
+    addr_t read_address = line_address(page_base, 8 * index + 2);
+    addr_t whole_address = line_address(page_base, 8 * index + 4);
+    addr_t partial_address = line_address(page_base, 8 * index + 5);
+    if (fails) begin
+      ctr_line_fails[line_of(read_address)] = 1'b1;
+      ctr_line_fails[line_of(whole_address)] = 1'b1;
+      ctr_line_fails[line_of(partial_address)] = 1'b1;
+    end
+    held.push_back(ctr_read(AXI_ID_W'(8'hA0 + index), read_address));
+    held.push_back(
+        ctr_write_line(
+        AXI_ID_W'(8'hA8 + index), whole_address, ctr_pattern(line_of(whole_address), round)));
+    held.push_back(ovf_partial_write(AXI_ID_W'(8'hB0 + index), partial_address, round + 1));
+    if (!fails) begin
+      ovf_count_write(line_of(whole_address));
+      ovf_count_write(line_of(partial_address));
+    end
+  end
+  if (fails) ctr_line_fails[line_of(trigger_address)] = 1'b1;
+  else ctr_line_fails.delete(line_of(trigger_address));
+  held.push_back(ctr_read(AXI_ID_W'(8'hB8), trigger_address));
+endtask
+
+// Held requests answered only after the given cycle
+function int unsigned path_served_after(const ref cie_axi_txn held[$],
+                                        input longint unsigned cycle);
+  int unsigned count = 0;
+  foreach (held[index]) begin
+    cie_report::check(held[index].done_cycle != 0, $sformatf(
+                      "held request %s never answered", held[index].describe()));
+    if (held[index].done_cycle > cycle) count++;
+  end
+  return count;
+endfunction
+
+// Pop one entry raised by the metadata engine or a job and check every field
+task path_expect_internal_fault(line_addr_t line, bit [3:0] kind, int unsigned slot);
+  bit [31:0] count;
+  bit [31:0] data0;
+  bit [31:0] data1;
+  addr_t address = {line, 6'd0};
+  bit [31:0] expected1 = {1'b1, 1'b1, 2'b00, kind, 1'b0, 7'(slot), 8'd0, address[39:32]};
+  env.reg_read(REG_FAULT_COUNT, count);
+  cie_report::check(count[4:0] != 0, $sformatf(
+                    "fault log empty, expected an internal type %0d entry for %09h", kind, line));
+  env.reg_read(REG_FAULT_DATA0, data0);
+  env.reg_read(REG_FAULT_DATA1, data1);
+  cie_report::check(data0 == {address[31:6], 6'd0}, $sformatf(
+                    "FAULT_DATA0 %08h, expected %08h", data0, {address[31:6], 6'd0}));
+  cie_report::check(data1 == expected1, $sformatf(
+                    "FAULT_DATA1 %08h, expected %08h (internal, type %0d, slot %0d, ID 0, read)",
+                    data1,
+                    expected1,
+                    kind,
+                    slot
+                    ));
+  env.reg_write(REG_FAULT_POP, 32'h1);
+endtask
+
+// The job's new key cannot be derived through a health alarm, so the trigger reaches the
+// key-wait limit and the requests held on the page then run under the old major
+task ovf_abandon_key_wait_held();
+  bit ready;
+  addr_t page_base;
+  addr_t trigger;
+  cie_axi_txn write;
+  cie_axi_txn held[$];
+  line_t old_cipher;
+  longint unsigned alarm_cycle;
+  int unsigned late;
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 26 * PAGE_BYTES;
+  trigger   = line_address(page_base, PATH_TRIGGER);
+  path_page(page_base, 2);
+  env.reg_write(REG_KEY_WAIT_LIMIT, PATH_KEY_WAIT_LIMIT);
+
+  cie_report::info("health alarm, then the write at minor 127 and requests on its page");
+  path_alarm_on(alarm_cycle);
+  old_cipher = dram.peek(line_of(trigger));
+  ctr_line_fails[line_of(trigger)] = 1'b1;
+  write = ctr_write_line(8'h5B, trigger, ctr_pattern(line_of(trigger), 40));
+  path_hold(page_base, write, 41, 1'b0, held);
+  env.wait_idle();
+  ctr_line_fails.delete(line_of(trigger));
+
+  cie_report::info("trigger refused, nothing committed, held requests served");
+  cie_report::check(dram.peek(line_of(trigger)) == old_cipher,
+                    "abandoned job's triggering line changed in DRAM");
+  late = path_served_after(held, write.accept_cycle + PATH_KEY_WAIT_LIMIT);
+  cie_report::info($sformatf(
+                   "%0d of %0d held requests answered more than %0d cycles after the trigger",
+                   late,
+                   held.size(),
+                   PATH_KEY_WAIT_LIMIT
+                   ));
+  cie_report::check(late > 0, "no request on the page waited behind the job");
+  fault_settle();
+  ctr_expect_fault(line_of(trigger), 8'h5B, 0, 1'b1, FAULT_KEY_WAIT);
+  ctr_expect_log_empty("after the key-wait fault");
+  ovf_expect_jobs("after the abandoned job", 0, 1'b1);
+  ovf_expect_counter(line_of(trigger), 0, OVF_MINOR_MAX);
+  ovf_expect_page(0, page_base);
+
+  cie_report::info("alarm cleared, the write at minor 127 again");
+  path_alarm_off();
+  void'(ctr_write_line(8'h5B, trigger, ctr_pattern(line_of(trigger), 42)));
+  ovf_count_write(line_of(trigger));
+  env.wait_idle();
+  ovf_expect_jobs("after the second trigger", 1, 1'b1);
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
+
+// A zeroize while the job waits for its new key through an alarm. The limit is set far
+// above the test's length so that the job stays in its derivation step until the zeroize.
+task ovf_abandon_zeroize_held();
+  bit ready;
+  addr_t page_base;
+  addr_t other_base;
+  addr_t trigger;
+  cie_axi_txn write;
+  cie_axi_txn held[$];
+  line_t old_lines[64];
+  longint unsigned alarm_cycle;
+  int unsigned early = 0;
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 28 * PAGE_BYTES;
+  other_base = ctr_region_base(1) + 28 * PAGE_BYTES;
+  trigger = line_address(page_base, PATH_TRIGGER);
+  path_page(page_base, 2);
+  ctr_fill(other_base, 16);
+  env.reg_write(REG_KEY_WAIT_LIMIT, 32'd50_000_000);
+
+  cie_report::info("health alarm, then the write at minor 127 and requests on its page");
+  path_alarm_on(alarm_cycle);
+  for (int index = 0; index < 64; index++)
+    old_lines[index] = dram.peek(line_of(line_address(page_base, index)));
+  ctr_line_fails[line_of(trigger)] = 1'b1;
+  write = ctr_write_line(8'h5C, trigger, ctr_pattern(line_of(trigger), 50));
+  path_hold(page_base, write, 51, 1'b1, held);
+  for (int line = 0; line < 16; line++)
+    void'(ctr_read(random_id(16), line_address(other_base, line)));
+  env.wait_cycles(PATH_ZEROIZE_DELAY);
+  foreach (held[index]) if (held[index].done_cycle != 0) early++;
+  cie_report::check(write.done_cycle == 0 && early == 0, $sformatf(
+                    "trigger done at cycle %0d and %0d held requests answered before the zeroize",
+                    write.done_cycle,
+                    early
+                    ));
+
+  cie_report::info("zeroize of the page's key ID");
+  env.zeroize_key(0);
+  ctr_key_refused[0] = 1'b1;
+  env.wait_idle();
+  expect_within(key_vector(REG_KEY_BUSY_LO, 0), 32'd0, key_bit(0), 10_000);
+  void'(path_served_after(held, 0));
+  for (int index = 0; index < 64; index++) begin
+    line_addr_t line = line_of(line_address(page_base, index));
+    cie_report::check(dram.peek(line) == old_lines[index], $sformatf(
+                      "line %0d of the page changed in DRAM through the abandoned job", index));
+  end
+  ovf_expect_jobs("after the zeroize", 0, 1'b1);
+  ctr_expect_log_empty("after the zeroize");
+
+  cie_report::info("alarm cleared, key reloaded, the page is as it was");
+  path_alarm_off();
+  env.load_key(0, masters[0]);
+  ctr_key_refused.delete(0);
+  ctr_line_fails.delete();
+  ovf_expect_counter(line_of(trigger), 0, OVF_MINOR_MAX);
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+  ctr_read_back(other_base, 16);
+
+  cie_report::info("the write at minor 127 again");
+  void'(ctr_write_line(8'h5C, trigger, ctr_pattern(line_of(trigger), 52)));
+  ovf_count_write(line_of(trigger));
+  env.wait_idle();
+  ovf_expect_jobs("after the second trigger", 1, 1'b1);
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
+
+// A health alarm once the job has committed. The job completes, and the requests held behind
+// it count no key-wait cycles, so a limit far below the alarm's length refuses none of them.
+task ovf_alarm_after_commit_held();
+  bit ready;
+  addr_t page_base;
+  addr_t trigger;
+  cie_axi_txn write;
+  cie_axi_txn held[$];
+  longint unsigned alarm_cycle;
+  longint unsigned deadline;
+  int unsigned writes_before;
+  int unsigned late;
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 30 * PAGE_BYTES;
+  trigger   = line_address(page_base, PATH_TRIGGER);
+  path_page(page_base, 1);
+  env.reg_write(REG_KEY_WAIT_LIMIT, PATH_KEY_WAIT_LIMIT);
+
+  cie_report::info("write at minor 127 and requests on its page");
+  writes_before = path_page_writes(page_base);
+  write = ctr_write_line(8'h5D, trigger, ctr_pattern(line_of(trigger), 60));
+  ovf_count_write(line_of(trigger));
+  path_hold(page_base, write, 61, 1'b0, held);
+
+  // the first job write to another line of the page comes after the commit
+  deadline = now_cycle() + OVF_JOB_CYCLES;
+  while (now_cycle() < deadline && path_page_writes(page_base) == writes_before) env.wait_cycles(1);
+  cie_report::check(now_cycle() < deadline, "no re-encryption write seen, the job did not commit");
+  cie_report::info($sformatf("first re-encryption write at cycle %0d, alarm now", now_cycle()));
+  path_alarm_on(alarm_cycle);
+  env.wait_idle();
+
+  cie_report::info("job completed through the alarm, held requests served");
+  late = path_served_after(held, alarm_cycle + PATH_KEY_WAIT_LIMIT);
+  cie_report::info($sformatf(
+                   "%0d of %0d held requests answered more than %0d cycles into the alarm",
+                   late,
+                   held.size(),
+                   PATH_KEY_WAIT_LIMIT
+                   ));
+  cie_report::check(late > 0, "the job ended before the alarm had run past the key-wait limit");
+  ovf_expect_jobs("after the alarm", 1, 1'b1);
+  fault_settle();
+  ctr_expect_log_empty("after the alarm");
+  path_alarm_off();
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the read-back");
+  ctr_finish();
+endtask
+
+// A memory error on one of the page's tag lines while the job reads them
+task ovf_tag_line_error();
+  bit ready;
+  addr_t page_base;
+  addr_t trigger;
+  line_addr_t tag_line;
+  int unsigned reads_before;
+  env.cycle_budget = 2_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 32 * PAGE_BYTES;
+  trigger   = line_address(page_base, PATH_TRIGGER);
+  tag_line  = line_of(ctr_tag_address(line_of(line_address(page_base, 8))));
+  path_page(page_base, 2);
+
+  cie_report::info(
+      $sformatf(
+      "tag line %09h of lines 8 to 15 answers SLVERR, then the write at minor 127", tag_line));
+  reads_before = dram.line_reads.exists(tag_line) ? dram.line_reads[tag_line] : 0;
+  dram.read_error[tag_line] = AXI_RESP_SLVERR;
+  void'(ctr_write_line(8'h5E, trigger, ctr_pattern(line_of(trigger), 70)));
+  ovf_count_write(line_of(trigger));
+  env.wait_idle();
+  ovf_expect_jobs("after the overflow", 1, 1'b1);
+  cie_report::check(dram.line_reads.exists(tag_line) && dram.line_reads[tag_line] > reads_before,
+                    "the job did not read the failing tag line from memory");
+  fault_settle();
+  path_expect_internal_fault(tag_line, FAULT_META_FETCH, KEY_IDS);
+  ctr_expect_log_empty("after the tag line fault");
+  dram.read_error.delete(tag_line);
+
+  // lines never written need no tag, so the job still writes them as encrypted zeros
+  cie_report::info("written lines 8 to 14 were left as they were and fail their tag check");
+  for (int index = 8; index < 16; index++) begin
+    line_addr_t line = line_of(line_address(page_base, index));
+    if (index % 2 == 0) ctr_poisoned[line] = 1'b1;
+    void'(ctr_read(AXI_ID_W'(8'h70 + index), {line, 6'd0}));
+    env.wait_idle();
+    fault_settle();
+    if (index % 2 == 0) ctr_expect_fault(line, AXI_ID_W'(8'h70 + index), 0, 1'b0, FAULT_DATA_TAG);
+  end
+  ctr_expect_log_empty("after the reads of the skipped lines");
+
+  cie_report::info("the rest of the page reads back under the new major");
+  for (int index = 0; index < 64; index++) begin
+    if (index < 8 || index >= 16) void'(ctr_read(random_id(16), line_address(page_base, index)));
+  end
+  env.wait_idle();
+
+  cie_report::info("the skipped lines written again");
+  for (int index = 8; index < 16; index++) begin
+    addr_t address = line_address(page_base, index);
+    void'(ctr_write_line(random_id(16), address, ctr_pattern(line_of(address), 71)));
+    ovf_count_write(line_of(address));
+  end
+  env.wait_idle();
+  ctr_read_back(page_base, 64);
+  for (int index = 8; index < 16; index++) begin
+    void'(ctr_check_image(0, line_of(line_address(page_base, index)), 1'b0));
+  end
+  ctr_expect_log_empty("after the rewrite");
+  ctr_finish();
+endtask
+
+// Resolve writes whose outcome was left open, from their own B
+task path_resolve(const ref cie_axi_txn writes[$], const ref int unsigned rounds[$],
+                  output int unsigned refused);
+  refused = 0;
+  foreach (writes[index]) begin
+    line_addr_t line = line_of(writes[index].addr);
+    int unsigned id = int'(writes[index].id);
+    bit written = ctr_bresp_seen.exists(id) && ctr_bresp_seen[id] == AXI_RESP_OKAY;
+    ctr_unknown.delete(line);
+    ctr_line_open.delete(line);
+    if (written) begin
+      ctr_plain[line] = ctr_pattern(line, rounds[index]);
+      ctr_write_runs++;
+      ovf_count_write(line);
+    end else begin
+      refused++;
+    end
+  end
+endtask
+
+// Whole-line writes to one page on both sides of its overflow, and whole-line and partial
+// writes to one line in a row
+task ovf_whole_line_major_change();
+  bit ready;
+  addr_t page_base;
+  addr_t second_base;
+  addr_t trigger;
+  cie_axi_txn open_writes[$];
+  int unsigned open_rounds[$];
+  int unsigned refused;
+  longint unsigned alarm_cycle;
+  bit [31:0] count;
+  env.cycle_budget = 3_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(1, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 34 * PAGE_BYTES;
+  second_base = ctr_region_base(0) + 35 * PAGE_BYTES;
+  trigger = line_address(page_base, PATH_TRIGGER);
+  path_page(page_base, 2);
+
+  cie_report::info("whole-line writes before the overflow");
+  for (int index = 0; index < 8; index++) begin
+    addr_t address = line_address(page_base, 2 * index + 1);
+    void'(ctr_write_line(AXI_ID_W'(8'h20 + index), address, ctr_pattern(line_of(address), 80)));
+    ovf_count_write(line_of(address));
+  end
+  env.wait_idle();
+
+  cie_report::info("the write at minor 127, then whole-line writes to the same lines");
+  void'(ctr_write_line(8'h30, trigger, ctr_pattern(line_of(trigger), 81)));
+  ovf_count_write(line_of(trigger));
+  for (int index = 0; index < 8; index++) begin
+    addr_t address = line_address(page_base, 2 * index + 1);
+    void'(ctr_write_line(AXI_ID_W'(8'h20 + index), address, ctr_pattern(line_of(address), 82)));
+  end
+
+  cie_report::info("whole, partial, whole and partial writes to the trigger line in a row");
+  void'(ovf_partial_write(8'h30, trigger, 83));
+  void'(ctr_write_line(8'h31, trigger, ctr_pattern(line_of(trigger), 84)));
+  void'(ovf_partial_write(8'h32, trigger, 85));
+  for (int write_index = 0; write_index < 3; write_index++) ovf_count_write(line_of(trigger));
+  env.wait_idle();
+
+  // a write sent after the trigger may take its counter ahead of the job and be re-encrypted
+  for (int index = 0; index < 8; index++) begin
+    addr_t address = line_address(page_base, 2 * index + 1);
+    longint unsigned major;
+    int minor;
+    void'(cie_dpi_ctr_counter(64'(line_of(address)), major, minor));
+    ovf_expect_counter(line_of(address), 1, 1, 0);
+    if (major == 1 && minor inside {0, 1}) ovf_minor[line_of(address)] = minor;
+  end
+  ovf_expect_counter(line_of(trigger), 1, 3);
+  ovf_expect_jobs("after the first overflow", 1, 1'b1);
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+
+  cie_report::info("whole-line writes in a row on both sides of another page's overflow");
+  path_page(second_base, 4);
+  for (int index = 0; index < 4; index++) begin
+    addr_t address = line_address(second_base, 4 * index);
+    void'(ctr_write_line(AXI_ID_W'(8'h40 + index), address, ctr_pattern(line_of(address), 86)));
+    ovf_count_write(line_of(address));
+  end
+  env.wait_idle();
+  void'(ctr_write_line(
+      8'h48,
+      line_address(
+          second_base, PATH_TRIGGER
+      ),
+      ctr_pattern(
+          line_of(line_address(second_base, PATH_TRIGGER)), 87)
+  ));
+  ovf_count_write(line_of(line_address(second_base, PATH_TRIGGER)));
+  env.wait_idle();
+  ovf_expect_jobs("after the second overflow", 2, 1'b1);
+
+  // A whole-line write can look up its key under the major it last saw for the page, which
+  // the page has left, so through the alarm it may reach the limit or find the cached key.
+  cie_report::info("health alarm, then whole-line writes to the page that moved on");
+  env.reg_write(REG_KEY_WAIT_LIMIT, PATH_KEY_WAIT_LIMIT);
+  path_alarm_on(alarm_cycle);
+  for (int index = 0; index < 4; index++) begin
+    addr_t address = line_address(second_base, 4 * index);
+    ctr_line_open[line_of(address)] = 1'b1;
+    ctr_clear_seen(32'h50 + index);
+    open_writes.push_back(ctr_write_line(
+                          AXI_ID_W'(8'h50 + index), address, ctr_pattern(line_of(address), 88)));
+    open_rounds.push_back(88);
+  end
+  env.wait_idle();
+  env.wait_cycles(2);
+  path_resolve(open_writes, open_rounds, refused);
+  cie_report::info($sformatf(
+                   "%0d of %0d writes reached the key-wait limit", refused, open_writes.size()));
+  fault_settle();
+  foreach (open_writes[index]) begin
+    int unsigned id = int'(open_writes[index].id);
+    if (ctr_bresp_seen.exists(id) && ctr_bresp_seen[id] != AXI_RESP_OKAY)
+      ctr_expect_fault(line_of(open_writes[index].addr), AXI_ID_W'(id), 0, 1'b1, FAULT_KEY_WAIT);
+  end
+  ctr_expect_log_empty("after the writes through the alarm");
+  env.reg_read(counter_address(COUNT_OVERFLOWS), count);
+  cie_report::check(count == 2, $sformatf("CNT_OVERFLOWS reads %0d, expected 2", count));
+  path_alarm_off();
+  ovf_expect_page(0, second_base);
+
+  cie_report::info("the same lines written whole once more and read back");
+  for (int index = 0; index < 4; index++) begin
+    addr_t address = line_address(second_base, 4 * index);
+    void'(ctr_write_line(AXI_ID_W'(8'h50 + index), address, ctr_pattern(line_of(address), 89)));
+    ovf_count_write(line_of(address));
+  end
+  env.wait_idle();
+  ovf_expect_page(0, second_base);
+  ctr_read_back(second_base, 64);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the read-back");
+  ctr_finish();
+endtask
+
+// Every B response per ID, in order
+bit [1:0] path_bresps[int unsigned][$];
+
+task path_b_monitor();
+  forever begin
+    @(posedge env.sys.clk);
+    if (llc.vif.bvalid && llc.vif.bready) path_bresps[int'(llc.vif.bid)].push_back(llc.vif.bresp);
+  end
+endtask
+
+function line_t path_txn_line(cie_axi_txn txn);
+  line_t value;
+  for (int beat = 0; beat < BEATS; beat++) value[beat*DATA_W+:DATA_W] = txn.wdata[beat];
+  return value;
+endfunction
+
+// Two XTS writes to one line meet a zeroize of their key ID. The delay sweeps the zeroize
+// across the point where the older write starts its encryption.
+task xts_zeroize_line_pair();
+  addr_t base = TEST_BASE;
+  bit [31:0] page = 32'(TEST_BASE >> PAGE_OFFSET_W);
+  int unsigned outcomes[4];
+  env.cycle_budget = 3_000_000;
+  foreach (outcomes[index]) outcomes[index] = 0;
+  xts_keys(1);
+  env.set_region(0, page, page + 1, POLICY_XTS, 8'd0);
+  fill_lines(base, 64);
+  fork
+    path_b_monitor();
+  join_none
+
+  for (int round = 0; round < int'(PATH_PAIR_ROUNDS); round++) begin
+    addr_t address = line_address(base, round % 64);
+    line_addr_t line = line_of(address);
+    bit same_id = (round % 3 == 2);
+    bit [AXI_ID_W-1:0] first_id = 8'h10;
+    bit [AXI_ID_W-1:0] second_id = same_id ? 8'h10 : 8'h11;
+    int unsigned delay = round / 2;
+    line_t old_cipher = dram.peek(line);
+    line_t first_cipher;
+    line_t second_cipher;
+    line_t expected;
+    cie_axi_txn first;
+    cie_axi_txn second;
+    bit first_written;
+    bit second_written;
+    int unsigned outcome;
+    bit [1:0] first_responses[$];
+    bit [1:0] second_responses[$];
+    int second_index;
+
+    // warm the key pair, so that both writes start at once
+    void'(llc.read(8'h20, line_address(base, (round + 32) % 64)));
+    env.wait_idle();
+    path_bresps.delete();
+    first = llc.write(first_id, address);
+    second = llc.write(second_id, address);
+    first_cipher = xts_crypt(1'b1, env.regs.key1[0], env.regs.key2[0], line, path_txn_line(first));
+    second_cipher =
+        xts_crypt(1'b1, env.regs.key1[0], env.regs.key2[0], line, path_txn_line(second));
+    while (second.accept_cycle == 0) env.wait_cycles(1);
+    env.wait_cycles(delay);
+    env.zeroize_key(0);
+    env.wait_idle();
+    expect_within(key_vector(REG_KEY_BUSY_LO, 0), 32'd0, key_bit(0), 10_000);
+
+    // B responses of one ID come back in order, so the first is the older write's
+    if (path_bresps.exists(32'(first_id))) first_responses = path_bresps[32'(first_id)];
+    if (path_bresps.exists(32'(second_id))) second_responses = path_bresps[32'(second_id)];
+    first_written = first_responses.size() > 0 && first_responses[0] == AXI_RESP_OKAY;
+    second_index = same_id ? 1 : 0;
+    second_written = second_responses.size() > second_index &&
+        second_responses[second_index] == AXI_RESP_OKAY;
+    outcome = {first_written, second_written};
+    outcomes[outcome]++;
+    expected = second_written ? second_cipher : first_written ? first_cipher : old_cipher;
+    cie_report::info($sformatf(
+                     "round %0d, zeroize %0d cycles after the second AW%s: first %s, second %s",
+                     round,
+                     delay,
+                     same_id ? " (one ID)" : "",
+                     first_written ? "written" : "refused",
+                     second_written ? "written" : "refused"
+                     ));
+    cie_report::check(!(second_written && !first_written), $sformatf(
+                      "round %0d: the younger write completed and the older one was refused", round
+                      ));
+    cie_report::check(dram.peek(line) == expected, $sformatf(
+                      "round %0d: line %09h holds %0h in DRAM, expected %0h",
+                      round,
+                      line,
+                      dram.peek(
+                          line
+                      ),
+                      expected
+                      ));
+
+    cie_report::info("reload the key and read the line back");
+    env.load_key(0, masters[0]);
+    void'(llc.read(8'h21, address));
+    env.wait_idle();
+  end
+
+  cie_report::info($sformatf(
+                   "%0d rounds both refused, %0d only the older written, %0d both written, %0d only the younger written",
+                   outcomes[0],
+                   outcomes[2],
+                   outcomes[3],
+                   outcomes[1]
+                   ));
+  cie_report::check(outcomes[0] > 0 && outcomes[3] > 0,
+                    "the sweep did not reach both a refused pair and a written pair");
+  read_lines(base, 64);
+endtask
