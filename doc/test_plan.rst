@@ -326,9 +326,11 @@ Each test below runs on the large and the small build (``make test-top``).
      - Whole-line writes to eight lines of a page, then its write at minor
        127 with whole-line writes to the same lines behind it, and a whole,
        partial, whole and partial write to the trigger line in a row, which
-       ends at (1, 3). On a second page, whole-line writes sent during a
-       health alarm after its overflow either complete or reach the
-       key-wait limit with a type 8 entry and leave the line unwritten.
+       ends at (1, 3). A second page overflows, one line is written on each
+       of PKC_ENTRIES + 8 pages of another key ID, and whole-line writes to
+       the second page sent during a health alarm then either complete or
+       reach the key-wait limit with a type 8 entry and leave the line
+       unwritten (on the small build all four reached the limit).
        Data, tags and the nonce set are checked by the model.
    * - zeroize_under_write_load
      - Three rounds of whole and partial counter-mode writes on two keys, one

@@ -400,7 +400,7 @@ task ovf_whole_line_major_change();
   bit [31:0] count;
   env.cycle_budget = 3_000_000;
   env.stall_limit  = 20_000;
-  ovf_bring_up(1, ready);
+  ovf_bring_up(2, ready);
   if (!ready) return;
   page_base = ctr_region_base(0) + 34 * PAGE_BYTES;
   second_base = ctr_region_base(0) + 35 * PAGE_BYTES;
@@ -463,6 +463,16 @@ task ovf_whole_line_major_change();
   ovf_count_write(line_of(line_address(second_base, PATH_TRIGGER)));
   env.wait_idle();
   ovf_expect_jobs("after the second overflow", 2, 1'b1);
+
+  // Pages of the other key ID take more entries than the page-key cache holds, so the moved
+  // page's new key is likely gone when its writes come during the alarm.
+  cie_report::info($sformatf("one line on each of %0d pages of key ID 1", PKC_ENTRIES + 8));
+  for (int index = 0; index < int'(PKC_ENTRIES) + 8; index++) begin
+    addr_t address = ctr_region_base(1) + addr_t'(index) * PAGE_BYTES;
+    void'(ctr_write_line(random_id(16), address, ctr_pattern(line_of(address), 90)));
+    while (llc.aw_queue.size() + llc.writes_outstanding > 4) env.wait_cycles(1);
+  end
+  env.wait_idle();
 
   // A whole-line write can look up its key under the major it last saw for the page, which
   // the page has left, so through the alarm it may reach the limit or find the cached key.
