@@ -1489,6 +1489,11 @@ generate loop into one, so every point is written out on its own.
        whose write is not the oldest one outstanding). The interleave point
        exists only in the small build, because a large-build line is one
        memory beat and leaves no burst open for another ID to enter.
+   * - A tag line read answered with an error (ovf_tag_line_error, where
+       the re-encryption job reads it)
+     - ``cie_top``
+     - ``cp_mem_tag_read_error``: an R beat of ID class 1 with SLVERR or
+       DECERR
    * - Reset with requests in flight in every tracker state
      - ``cie_tracker``
      - ``cp_reset_with_<flag>``, one for each control flag of an entry: the

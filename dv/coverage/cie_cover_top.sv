@@ -204,6 +204,11 @@ module cie_cover_top
   cp_mem_write_decerr :
   cover property (@(posedge clk_i) mem_b_taken && mem_ime_bresp_i == AXI_RESP_DECERR);
 
+  // tag line read answered with an error
+  cp_mem_tag_read_error :
+  cover property (@(posedge clk_i) mem_r_taken && mem_ime_rid_i[7:6] == 2'd1 &&
+                  (mem_ime_rresp_i == AXI_RESP_SLVERR || mem_ime_rresp_i == AXI_RESP_DECERR));
+
   // R beat of one ID inside an open burst of another
   logic    r_burst_open;
   mem_id_t r_burst_id;
