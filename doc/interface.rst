@@ -1148,6 +1148,7 @@ slot, as for any tag line fetch. The job then leaves the lines of that tag
 line that it would have had to verify as they are, so they fail their tag
 check when they are read later. Lines of that tag line at (0, 0) need no tag
 and are written as encrypted zeros as usual.
+
 If the commit in step 3 fails because the walk of the counter block fails,
 that walk's fault (type 2, 3 or 4) is logged, the triggering write gets
 SLVERR and the job is abandoned with nothing changed.
@@ -1489,9 +1490,9 @@ For a test this means that a request in flight at the zeroize either
 completes normally or gets SLVERR, and a write that gets SLVERR leaves its
 line unchanged in memory.
 
-Writes to one line keep their acceptance order through a zeroize. If an
-older write on the line is dropped, every younger write on that line is
-dropped too. Two writes W1 and W2 to one line that meet a zeroize therefore
+Writes to one line keep their acceptance order through a zeroize. If the
+zeroize drops an older write on the line, it drops every younger write on
+that line too. Two writes W1 and W2 to one line that meet a zeroize therefore
 end in one of three ways: both complete and the line holds W2's bytes over
 W1's, W1 completes and W2 gets SLVERR and the line holds W1's bytes, or both
 get SLVERR and the line is unchanged. W2 never completes while W1 gets
