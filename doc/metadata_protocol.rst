@@ -10,8 +10,9 @@ entries. Every move is a chance to lose an increment, to trust an old copy or
 to wait forever, so the protocol was model-checked in Murphi before its RTL
 was written.
 
-The models are ``dv/murphi/cie_metadata_msg.m`` (messages between the units)
-and ``dv/murphi/cie_counter_pipe.m`` (the counter pipeline, cycle by cycle).
+The models are ``dv/murphi/cie_metadata_msg.m`` (messages between the units),
+``dv/murphi/cie_counter_pipe.m`` (the counter pipeline, cycle by cycle) and
+``dv/murphi/cie_chain_slots.m`` (write-back chain slots beside the walks).
 They are run with rumur, and the generated C is compiled with ``-O2 -mcx16``.
 
 
@@ -117,6 +118,123 @@ A read stops at the key stage with the zero-counter fast path or issues its
 keystream op when the AES slot is free, and verifies when its data arrives.
 
 
+Chain slot model
+================
+
+The chain slot model checks the write-back chains that run in slots of their
+own beside the walks, with one pending-fetch table for both. It is an
+asynchronous model like the message model, but it leaves out the data path,
+the tag lines and the overflow job, so that the tree and the eviction buffer
+can be larger. A request is a read or a write of one counter block, and a
+write increments the block. A read must see the last value written, and
+every line on chip must hold at least that value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Item
+     - Size in the model
+   * - Tree
+     - 3 counter blocks under one L1 node, with the root on chip
+   * - Metadata cache
+     - 1 set of 2 ways
+   * - Eviction buffer
+     - 3 entries, so one chain of two lines and a second victim fit
+   * - Chain slots, walks
+     - 2 chain slots, one walk per counter block
+   * - Tracker entries
+     - 2, at most one write per block in flight
+   * - Start state
+     - Every block written back once under the node at version 1, and
+       blocks 0 and 1 written again and dirty in both ways, so that two
+       sibling victims sit under an uncached parent from the first step
+   * - DRAM
+     - Fetches and write-backs in any order, one fetch or write-back error
+       and one tree initialization in the configurations that have them
+
+A walk probes its counter block's node. It holds the node if it is cached,
+waits on the eviction-buffer entry if a chain holds the node, and otherwise
+fetches the node through the pending-fetch table (or creates it when the
+root is pristine). It fetches its counter block at the same time, verifies
+the block against the node, and installs the node before the block.
+
+A chain takes a dirty line as its victim, probes its parent, and in one step
+reserves an entry for the victim and, if the parent is not cached, one for
+the parent, holds a cached parent, and takes the victim out of the cache.
+Its tag ops seal each entry bottom-up, each slot update goes into the held
+parent, the parent's entry or the root, and each entry retires once its
+write has been answered and its parent slot updated.
+
+Rules
+-----
+
+These are the rules that the chain slot model had to fix. The last column
+names the constant that switches a rule off in the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 35 20
+
+   * - Rule
+     - Reason
+     - Faulty variant
+   * - A chain whose parent is in another chain's entry, or in a fetch that
+       another chain has joined, waits until that entry retires and then
+       probes again. It may join a fetch that only walks wait for, and the
+       line then goes into its entry.
+     - Two chains under one uncached node would each bring in a copy and
+       write two versions of it.
+     - ``RULE_CHAIN_WAITS``
+   * - A walk that meets a chain's entry on its path verifies against that
+       entry and waits for it to retire. When the entry retires, the line is
+       installed for the walk if a free or clean way is left, and otherwise
+       the walk fetches the line again.
+     - A walk that fetched the node itself would install a second copy
+       beside the chain's entry.
+     - ``RULE_ENTRY_ONLY_COPY``
+   * - An entry is sealed in the step in which its tag op reads its content,
+       and a write that finds a sealed block waits for the entry to retire.
+     - A write that lands between the tag op and its result is written to
+       DRAM under a tag for the previous value, and the block then fails.
+     - ``RULE_SEAL_AT_TAG``
+   * - An install at retire takes a free or clean way only, otherwise the
+       entry retires without installing and its waiters fetch the line.
+     - Found by the model. With every way dirty, the install needs a chain
+       slot for a victim, and the slots are held by the retiring chain and
+       by chains that wait on the retiring entry.
+     - ``RULE_INSTALL_CLEAN_ONLY``
+   * - A chain reserves an entry for its victim and for every uncached level
+       up to its first cached ancestor before it takes the victim.
+     - Two victims that each hold the last free entry wait for each other's
+       parent entry.
+     - ``RULE_RESERVE_PATH``
+   * - A discarded chain wakes every walk and request that waits on one of
+       its entries, and they are answered SLVERR because the tree has
+       failed.
+     - Found by the model. A walk that joined the failed parent fetch would
+       otherwise wait forever.
+     - ``RULE_DISCARD_WAKES``
+   * - A tree initialization ends every walk and chain, drops their entries
+       and completes only once every write-back already sent has been
+       answered.
+     - Found by the model. An old write that lands after the new tree has
+       written the same line replaces it, and the next walk fails a clean
+       line.
+     - ``RULE_INIT_DRAIN``
+   * - A chain ends when the entries it took have retired, and it tells its
+       own entries from others by the chain that owns each one.
+     - Found by the model. Entries are reused as soon as they retire, so a
+       chain that checks entry indices alone can wait for an entry that
+       another chain has taken.
+     - none (model fix)
+   * - Walks install their levels top-down, and a walk holds its cached
+       node until its counter block is installed.
+     - A node dropped under a walk would leave the walk verifying against a
+       line that is no longer on chip.
+     - none
+
+
 Invariants
 ==========
 
@@ -132,7 +250,7 @@ Invariants
      - A verified read, a zero-counter read and a re-encryption read must
        match the last write of the line in the current epoch.
    * - Clean reads are never flagged
-     - Both
+     - All
      - A failed verification is an error unless the adversary, a memory error
        or a key change has touched the run.
    * - No (key, nonce) pair is used twice
@@ -142,13 +260,18 @@ Invariants
        epoch. The pipeline model also rejects a keystream op under a
        zeroized or replaced key.
    * - Counters never decrease
-     - Both
+     - All
      - Every on-chip copy of a counter (and in the pipeline model the copy in
        DRAM) is at least the last minor used for its line.
+   * - No version is tagged twice
+     - Chain
+     - Each seal of a counter block uses a larger value than the last seal
+       of that block, and each seal of the node a larger version.
    * - At most one copy of a metadata line on chip
-     - Message
+     - Message, chain
      - A counter block or node is held in at most one of the cache and the
-       eviction buffer.
+       eviction buffer. In the chain model a fetch counts once it is in an
+       entry or installed.
    * - Reservations are backed
      - Message
      - The count of reserved eviction buffer entries never exceeds the free
@@ -162,7 +285,7 @@ Invariants
        flight. The configuration with two IDs checks that this never blocks
        progress.
    * - Nothing deadlocks
-     - Both
+     - All
      - A state with a request in flight and no enabled rule is an error.
        Where the run is small enough, every state must also be able to reach
        a state with no request in flight.
@@ -415,7 +538,10 @@ exploration alone, and the whole target took 6 minutes 54 seconds with its
 five compiles. With other jobs loading the host (load average about 8 to
 16), the same runs found the same state counts but ``msg_tree`` took 244
 seconds, and in one run it reached the 300-second limit at 7.4 million
-states. On a busy host you can raise ``MODEL_TIMEOUT``.
+states. On a busy host you can raise ``MODEL_TIMEOUT``. The four ``chains_``
+configurations were run by ``dv/murphi/check_model.sh`` with the constants
+of ``murphi.mk``, ``chains_collide`` with 2 threads and the others with one,
+on the same host with a load average of about 8 to 14.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +576,22 @@ states. On a busy host you can raise ``MODEL_TIMEOUT``.
        initialization, four requests, progress check
      - 6,439,364
      - 61 s
+   * - ``chains_collide``
+     - Chain slot model from the preset tree, three reads or writes
+     - 7,496,771
+     - 215 s
+   * - ``chains_pristine``
+     - Chain slot model from a pristine tree, four reads or writes
+     - 2,218,250
+     - 116 s
+   * - ``chains_discard``
+     - Preset tree, two reads or writes, one fetch or write-back error
+     - 2,465,330
+     - 104 s
+   * - ``chains_init``
+     - Preset tree, two reads or writes, one tree initialization
+     - 953,895
+     - 53 s
 
 
 Counterexamples
@@ -458,10 +600,14 @@ Counterexamples
 Every counterexample is kept as a directed test case in ``dv/tests/cases/``,
 to be run against the RTL once counter mode exists. The steps in each file
 come from the error trace in ``build/murphi/<variant>.log``, written as
-stimulus at the ports and the DRAM model. All sixteen variants reproduced
-their counterexample in a run of ``make -j4 -f dv/murphi/murphi.mk
-model-variants MODEL_THREADS=1``, which took 7 minutes 43 seconds. The
-largest variant explored 10,664,137 states.
+stimulus at the ports and the DRAM model. The sixteen variants of the
+message and pipeline models reproduced their counterexample in a run of
+``make -j4 -f dv/murphi/murphi.mk model-variants MODEL_THREADS=1``, which
+took 7 minutes 43 seconds. The largest variant explored 10,664,137 states.
+The seven variants of the chain slot model were run one by one with
+``dv/murphi/check_model.sh`` and ``MODEL_THREADS=1``, each with the
+constants of its make target, and each reproduced its counterexample within
+26 seconds (at most 579,295 states).
 
 .. list-table::
    :header-rows: 1
@@ -518,6 +664,30 @@ largest variant explored 10,664,137 states.
    * - ``murphi_pipe_init_generation.txt``
      - ``pipe_init_generation`` (``pipe`` with ``RULE_INIT_GENERATION=false``)
      - Keystream op under a replaced key
+   * - ``murphi_chain_sibling_wait.txt``
+     - ``chains_chain_copy`` (``chains_collide`` with ``RULE_CHAIN_WAITS=false``)
+     - At most one copy on chip
+   * - ``murphi_walk_chain_entry.txt``
+     - ``chains_walk_copy`` (``chains_collide`` with ``RULE_ENTRY_ONLY_COPY=false``)
+     - At most one copy on chip
+   * - ``murphi_chain_tag_window.txt``
+     - ``chains_tag_window`` (``chains_collide`` with ``RULE_SEAL_AT_TAG=false``)
+     - Clean access flagged
+   * - ``murphi_install_dirty_set.txt``
+     - ``chains_install_dirty`` (``chains_collide`` with ``RULE_INSTALL_CLEAN_ONLY=false``)
+     - Deadlock
+   * - ``murphi_chain_path_reserve.txt``
+     - ``chains_no_reserve`` (``chains_collide`` with ``ENTRIES=2`` and ``RULE_RESERVE_PATH=false``)
+     - Deadlock
+   * - ``murphi_discard_waiters.txt``
+     - ``chains_discard_asleep`` (``chains_discard`` with ``RULE_DISCARD_WAKES=false``)
+     - Deadlock
+   * - ``murphi_init_old_writeback.txt``
+     - ``chains_init_early`` (``chains_init`` with ``RULE_INIT_DRAIN=false``)
+     - Clean access flagged
+   * - ``murphi_chain_entry_reuse.txt``
+     - First run of ``chains_collide``, before the model fix
+     - Deadlock
 
 
 What the models leave out
@@ -543,3 +713,16 @@ What the models leave out
 - Counters, versions and epochs are bounded (major 2, node version 7, one
   initialization). A run that would pass a bound stops with a model-bound
   error, and none of the runs above reached one.
+- The chain slot model has one L1 node under the root, so a chain is at
+  most two entries long and chains wait on one level above them only. It
+  has 2 chain slots instead of 4 and a single cache set, and its counter
+  value stands for the sum of a block's minors. Tag lines, data lines, the
+  overflow job and key derivation are left out, and a walk's levels are not
+  bounded by walk slots.
+- The chain slot model starts a chain on any dirty line at any time, which
+  covers every victim choice, so the choice that takes blocks before nodes
+  and clean lines before dirty ones is not checked. Its progress check
+  finds stuck states only, so a chain that is overtaken forever is not
+  found.
+- A tree-slot zeroize is the same step as a TREE_CMD in the chain slot
+  model, because both start a tree initialization.

@@ -5,6 +5,7 @@ MODEL_BUILD := build/murphi
 MODEL_CHECK := $(MODEL_DIR)/check_model.sh
 MESSAGE_MODEL := $(MODEL_DIR)/cie_metadata_msg.m
 PIPELINE_MODEL := $(MODEL_DIR)/cie_counter_pipe.m
+CHAIN_MODEL := $(MODEL_DIR)/cie_chain_slots.m
 
 # Message model configurations, each run on its own
 MSG_TREE :=
@@ -15,6 +16,12 @@ MSG_TAGS := ACTIVE_PAGES=1 META_EVICTIONS=false TAG_LINES=true \
 MSG_KEYS := ACTIVE_PAGES=1 ZEROIZE_BUDGET=1 INIT_BUDGET=1 \
   REPLAY_BUDGET=0 ERROR_BUDGET=0 CHECK_PROGRESS=true
 
+# Chain slot model configurations
+CHAINS_COLLIDE :=
+CHAINS_PRISTINE := PRESET_TREE=false REQUEST_BUDGET=4
+CHAINS_DISCARD := ERROR_BUDGET=1 REQUEST_BUDGET=2
+CHAINS_INIT := INIT_BUDGET=1 REQUEST_BUDGET=2
+
 .PHONY: model model-variants
 
 model:
@@ -23,6 +30,10 @@ model:
 	$(MODEL_CHECK) $(MESSAGE_MODEL) msg_tags $(MODEL_BUILD) pass $(MSG_TAGS)
 	$(MODEL_CHECK) $(MESSAGE_MODEL) msg_keys $(MODEL_BUILD) pass $(MSG_KEYS)
 	$(MODEL_CHECK) $(PIPELINE_MODEL) pipe $(MODEL_BUILD) pass
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_collide $(MODEL_BUILD) pass $(CHAINS_COLLIDE)
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_pristine $(MODEL_BUILD) pass $(CHAINS_PRISTINE)
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_discard $(MODEL_BUILD) pass $(CHAINS_DISCARD)
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_init $(MODEL_BUILD) pass $(CHAINS_INIT)
 
 # Each rule of the architecture switched off must give its counterexample.
 # The variants are independent, so you can run them with make -j.
@@ -41,7 +52,14 @@ MODEL_VARIANTS := variant-msg_drain_all \
   variant-pipe_fill_bypass \
   variant-pipe_early_increment \
   variant-pipe_install_generation \
-  variant-pipe_init_generation
+  variant-pipe_init_generation \
+  variant-chains_chain_copy \
+  variant-chains_walk_copy \
+  variant-chains_tag_window \
+  variant-chains_install_dirty \
+  variant-chains_no_reserve \
+  variant-chains_discard_asleep \
+  variant-chains_init_early
 
 .PHONY: $(MODEL_VARIANTS)
 
@@ -110,3 +128,31 @@ variant-pipe_install_generation:
 variant-pipe_init_generation:
 	$(MODEL_CHECK) $(PIPELINE_MODEL) pipe_init_generation $(MODEL_BUILD) \
 	  "zeroized or replaced key" RULE_INIT_GENERATION=false CHECK_PROGRESS=false
+
+variant-chains_chain_copy:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_chain_copy $(MODEL_BUILD) \
+	  "at most one copy" RULE_CHAIN_WAITS=false
+
+variant-chains_walk_copy:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_walk_copy $(MODEL_BUILD) \
+	  "at most one copy" RULE_ENTRY_ONLY_COPY=false
+
+variant-chains_tag_window:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_tag_window $(MODEL_BUILD) \
+	  "clean access flagged" RULE_SEAL_AT_TAG=false
+
+variant-chains_install_dirty:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_install_dirty $(MODEL_BUILD) \
+	  "deadlock" RULE_INSTALL_CLEAN_ONLY=false
+
+variant-chains_no_reserve:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_no_reserve $(MODEL_BUILD) \
+	  "deadlock" ENTRIES=2 RULE_RESERVE_PATH=false
+
+variant-chains_discard_asleep:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_discard_asleep $(MODEL_BUILD) \
+	  "deadlock" $(CHAINS_DISCARD) RULE_DISCARD_WAKES=false
+
+variant-chains_init_early:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_init_early $(MODEL_BUILD) \
+	  "clean access flagged" $(CHAINS_INIT) RULE_INIT_DRAIN=false
