@@ -1429,6 +1429,120 @@ The allowance ``O`` covers the gap from one result to the next request, which
 ``make test-pkc`` measures with the side lane and the GHASH unit loaded by
 other traffic and checks against 64 cycles.
 
+Longest wait of a counter-mode request
+--------------------------------------
+
+Under the same conditions as the key bound, a counter-mode request is
+answered within ``R`` cycles of its acceptance (AR or AW handshake to its
+last R beat or its B). The bound is built up from the waits of the metadata
+engine, one step at a time, with the memory model of the testbench (100 ns
+and the channel bandwidth of the build). ``R`` is ``CTR_REQUEST_BOUND`` in
+``rtl/pkc/cie_pkc_pkg.sv``, and the other terms have their own constants
+there.
+
+1. A memory access waits at most ``A = 45 + ceil(M x t)`` cycles: the 45
+   cycles of the memory latency, then the channel time ``t`` (1.125 cycles
+   per line on the large build, 4.5 on the small one) of every line that can
+   be queued ahead of it. These are ``M = 2 x TRACKERS + 4 x WALK_SLOTS +
+   EVB_ENTRIES + 2 x REENC_SLOTS`` lines: a data line and a tag line per
+   tracker entry, the pending-fetch table, the eviction buffer and a read and
+   a write per re-encryption slot.
+2. A chain that waits for no other chain ends within ``C = 2 x A + Wc + L x
+   G``: its parent fetches, sent at once, then its keys, asked as its lines
+   enter the buffer, then one tag op and slot update per level of its path,
+   and the write of its last entry. ``Wc`` is the chain-queue key wait given
+   above, ``L = TREE_LEVELS + 1`` is the number of lines on a path, and ``G
+   = 64`` is the allowance for one level's tag op, verification, fill or
+   slot update.
+3. A chain in a slot ends within ``E = CHAIN_SLOTS x C``, because it waits
+   only on chains above it in the tree, each in a slot of its own, and
+   those never wait on it.
+4. A fill that needs a dirty victim has it within ``V = (ceil(WALK_SLOTS /
+   CHAIN_SLOTS) + 1) x E``. At most one fill per walk slot waits for a chain
+   slot, the slots are given in the order the fills asked, and the chain then
+   waits for its reservation at most until the chains ahead of it end.
+5. A walk ends within ``K = W + A + E + L x (G + V)``: the keys of all its
+   levels, asked at once, and its fetches, sent at once, then at most one
+   wait for an eviction-buffer entry it meets, then one fill per level.
+6. A miss waits for a walk slot at most ``S = ceil((TRACKERS - 1) /
+   WALK_SLOTS) x K``, because the waiting misses are walked in turn, so each
+   tracker entry ahead of it is walked at most once first.
+7. A request held by a page's re-encryption job waits at most ``J = W +
+   ceil(63 / REENC_SLOTS) x (2 x A + G)``: the job's keys, then a read and a
+   write of each other line of the page, ``REENC_SLOTS`` at a time.
+8. The request then needs its page key, at most ``W``, one memory access
+   ``A`` and its release, within ``G``.
+
+``R = S + K + J + W + A + G``
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 15 15
+
+   * - Term
+     - Meaning
+     - Large build
+     - Small build
+   * - ``W``
+     - Longest wait for a key
+     - 322,628
+     - 117,402
+   * - ``Wc``
+     - Longest wait for a key of the chain queue
+     - 15,832
+     - 11,450
+   * - ``M``
+     - Lines that can be queued at the memory port ahead of an access
+     - 192
+     - 84
+   * - ``A``
+     - One memory access (``MEM_ACCESS_CYCLES``)
+     - 261
+     - 423
+   * - ``L``
+     - Lines on one path, counter block to top level
+     - 8
+     - 6
+   * - ``C``
+     - One chain on its own (``CHAIN_RUN_CYCLES``)
+     - 16,866
+     - 12,680
+   * - ``E``
+     - One chain in a slot, to its end (``CHAIN_END_CYCLES``)
+     - 67,464
+     - 50,720
+   * - ``V``
+     - A dirty victim for one fill (``VICTIM_WAIT_CYCLES``)
+     - 202,392
+     - 101,440
+   * - ``K``
+     - One walk (``WALK_CYCLES``)
+     - 2,010,001
+     - 777,569
+   * - ``S``
+     - A walk slot for a miss (``WALK_SLOT_WAIT_CYCLES``)
+     - 16,080,008
+     - 4,665,414
+   * - ``J``
+     - A re-encryption job (``JOB_CYCLES``)
+     - 327,316
+     - 131,962
+   * - ``R``
+     - Longest wait of a counter-mode request (``CTR_REQUEST_BOUND``)
+     - 18,740,278 cycles
+     - 5,692,834 cycles
+
+``R`` is the progress bound of the tracker checker and of the LLC-side
+properties in every top-level test. The testbench also checks it for every
+counter-mode request, and while a counter-mode request is outstanding its
+watchdog counts a stall against ``R`` rather than a shorter limit. No test
+holds a counter-mode request to a shorter limit than ``R``.
+
+Note that ``R`` is far above the waits you will see in practice, because it
+assumes that every wait on the way meets the worst case at once. Most of it
+is the walk slot term ``S``, which charges every tracker entry ahead of the
+request with a full walk whose every fill waits for a victim.
+
 Generations
 -----------
 
@@ -1525,11 +1639,20 @@ parent slot update or a write-back error of an older generation is dropped,
 so it is neither applied nor logged, and an older entry is never written to
 memory. No chain starts while the initialization runs. The initialization
 does not drop the cache until every chain has stopped, every write-back
-handed to memory has its response and the one chain tag op that can be
-outstanding has its answer. An op is therefore never more than one
-generation old while it is outstanding, and 2 bits cannot wrap onto a live
-op. The answer of a stopped chain's tag op is dropped even so, and a
-zeroize of the tree key slot logs no fault for the chains that it stops.
+handed to memory has its response and the tag op of every chain slot has
+its answer. An op is therefore never more than one generation old while it
+is outstanding, and 2 bits cannot wrap onto a live op. The answer of a
+stopped chain's tag op is dropped even so, and a zeroize of the tree key
+slot logs no fault for the chains that it stops.
+
+The initialization also ends every walk, frees the eviction-buffer entries
+and the held lines of the chains it stops, and answers every request that
+waits on one of them with SLVERR. An entry of an older generation is never
+read by a lookup or installed in the cache. A chain discarded because its
+parent fetch failed ends the same way, before the tree enters the
+tree-failed state: every walk that joined that fetch and every request that
+waits on one of the chain's entries gets SLVERR, and no request waits on
+its lines afterwards.
 
 Every line in the window then reads as zero. XTS and bypass traffic keeps
 running through the initialization. Before counter-mode traffic can run

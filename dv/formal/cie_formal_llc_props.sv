@@ -341,7 +341,7 @@ endmodule
 `ifndef FORMAL
 bind cie_axi_front cie_formal_llc_props #(
     .BURST_SLOTS(cie_pkg::TRACKERS + 24),
-    .PROGRESS_BOUND(cie_pkc_pkg::KEY_WAIT_BOUND)
+    .PROGRESS_BOUND(cie_pkc_pkg::CTR_REQUEST_BOUND)
 ) u_formal_llc_props (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

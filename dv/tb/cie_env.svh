@@ -72,16 +72,20 @@ class cie_env;
 
   // Count a stall from the later of the last progress and the last cycle with
   // nothing pending, so that a quiet wait is not charged to the next request.
+  // While counter-mode requests are outstanding, the limit is the specification's longest wait
+  // of such a request, because a test may hold them to no shorter limit.
   task watchdog();
     longint unsigned quiet_cycle = 0;
     while (!done) begin
+      longint unsigned limit = 64'(stall_limit);
       @(posedge sys.clk);
+      if (llc.ctr_outstanding > 0 && llc.ctr_limit > limit) limit = llc.ctr_limit;
       if (llc.pending() == 0) quiet_cycle = now_cycle();
-      if (llc.pending() > 0 && now_cycle() > last_progress() + 64'(stall_limit) &&
-          now_cycle() > quiet_cycle + 64'(stall_limit)) begin
+      if (llc.pending() > 0 && now_cycle() > last_progress() + limit &&
+          now_cycle() > quiet_cycle + limit) begin
         cie_report::error($sformatf(
                           "no progress for %0d cycles, %0d reads and %0d writes outstanding",
-                          stall_limit,
+                          limit,
                           llc.reads_outstanding,
                           llc.writes_outstanding
                           ));

@@ -42,6 +42,11 @@ class cie_llc_master;
   longint unsigned last_r_cycle;
   longint unsigned last_b_cycle;
 
+  // Counter-mode requests outstanding, each held to the specification's longest wait from
+  // acceptance to response
+  int unsigned ctr_outstanding;
+  longint unsigned ctr_limit = longint'(cie_pkc_pkg::CTR_REQUEST_BOUND);
+
   function new(virtual cie_axi_if #(.ID_W(AXI_ID_W)) vif, cie_reg_model regs, cie_dram_model dram);
     this.vif  = vif;
     this.regs = regs;
@@ -99,6 +104,23 @@ class cie_llc_master;
     return xts_crypt(1'b0, regs.key1[key_id], regs.key2[key_id], line, shadow_line(line));
   endfunction
 
+  function bit counter_mode(cie_axi_txn txn);
+    line_addr_t line = line_of(txn.beat_addr[0]);
+    return !txn.illegal && !regs.in_metadata(line) && regs.policy(line) == POLICY_CTR;
+  endfunction
+
+  function void ctr_done(cie_axi_txn txn);
+    longint unsigned latency = txn.done_cycle - txn.accept_cycle;
+    if (!counter_mode(txn)) return;
+    if (ctr_outstanding > 0) ctr_outstanding--;
+    cie_report::check(latency <= ctr_limit, $sformatf(
+                      "%s: answered %0d cycles after acceptance, above the counter-mode bound of %0d",
+                      txn.describe(),
+                      latency,
+                      ctr_limit
+                      ));
+  endfunction
+
   // Fix the expected read data when AR is accepted
   function void accept_read(cie_axi_txn txn);
     int unsigned count = txn.beats();
@@ -130,6 +152,7 @@ class cie_llc_master;
     end
     reads_out[txn.id].push_back(txn);
     reads_outstanding++;
+    if (counter_mode(txn)) ctr_outstanding++;
   endfunction
 
   // Apply the write to the shadow when AW is accepted
@@ -140,6 +163,7 @@ class cie_llc_master;
     line_mask_t plain_known[line_addr_t];
     line_mask_t plain_written[line_addr_t];
     txn.accept_cycle = now_cycle();
+    if (counter_mode(txn)) ctr_outstanding++;
     txn.lines(touched);
     foreach (touched[index]) begin
       if (line_fails(touched[index], 1'b1)) failed = 1'b1;
@@ -281,6 +305,7 @@ class cie_llc_master;
     if (txn.beats_done == txn.beats()) begin
       void'(reads_out[vif.rid].pop_front());
       txn.done_cycle = now_cycle();
+      ctr_done(txn);
       reads_outstanding--;
       reads_done++;
       last_r_cycle = now_cycle();
@@ -302,6 +327,7 @@ class cie_llc_master;
         "%s: BRESP %s, expected %s", txn.describe(), resp_name(vif.bresp), resp_name(txn.exp_bresp)
         ));
     txn.done_cycle = now_cycle();
+    ctr_done(txn);
     writes_outstanding--;
     writes_done++;
     last_b_cycle = now_cycle();
@@ -355,6 +381,7 @@ class cie_llc_master;
     aw_current = null;
     reads_outstanding = 0;
     writes_outstanding = 0;
+    ctr_outstanding = 0;
     run_open = 1'b0;
     vif.arvalid <= 1'b0;
     vif.awvalid <= 1'b0;

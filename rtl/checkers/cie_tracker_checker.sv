@@ -5,7 +5,7 @@ module cie_tracker_checker
   import cie_tracker_pkg::*;
 #(
     // the specification's longest wait for a key
-    parameter int unsigned PROGRESS_BOUND = cie_pkc_pkg::KEY_WAIT_BOUND
+    parameter int unsigned PROGRESS_BOUND = cie_pkc_pkg::CTR_REQUEST_BOUND
 ) (
     input logic clk_i,
     input logic rst_ni,

@@ -59,6 +59,35 @@ package cie_pkc_pkg;
   localparam int unsigned KEY_WAIT_BOUND = WAIT_JOBS * (DERIVE2_CYCLES + DERIVE_ALLOWANCE)
       + WAIT_PAIRS * (DERIVE4_CYCLES - DERIVE2_CYCLES) + WAITERS;
 
+  // longest wait of a chain's key and of a counter-mode request, as the
+  // specification computes them
+  localparam int unsigned CHAIN_TURNS = (EVB_ENTRIES + CHAIN_RUN - 1) / CHAIN_RUN;
+  localparam int unsigned CHAIN_KEY_WAIT_BOUND = (EVB_ENTRIES + CHAIN_TURNS)
+      * (DERIVE2_CYCLES + DERIVE_ALLOWANCE) + (1 + CHAIN_TURNS) * (DERIVE4_CYCLES - DERIVE2_CYCLES)
+      + WAITERS;
+  localparam int unsigned MEM_LATENCY_CYCLES = 45;
+  localparam int unsigned MEM_LINES_AHEAD = 2 * TRACKERS + 4 * WALK_SLOTS + EVB_ENTRIES
+      + 2 * REENC_SLOTS;
+  localparam int unsigned MEM_ACCESS_CYCLES = MEM_LATENCY_CYCLES
+      + (MEM_LINES_AHEAD * 9 * BEATS + 7) / 8;
+  localparam int unsigned PATH_LINES = TREE_LEVELS + 1;
+  localparam int unsigned LEVEL_ALLOWANCE = 64;
+  localparam int unsigned CHAIN_RUN_CYCLES = 2 * MEM_ACCESS_CYCLES + CHAIN_KEY_WAIT_BOUND
+      + PATH_LINES * LEVEL_ALLOWANCE;
+  localparam int unsigned CHAIN_END_CYCLES = CHAIN_SLOTS * CHAIN_RUN_CYCLES;
+  localparam int unsigned VICTIM_WAIT_CYCLES = ((WALK_SLOTS + CHAIN_SLOTS - 1) / CHAIN_SLOTS + 1)
+      * CHAIN_END_CYCLES;
+  localparam int unsigned WALK_CYCLES = KEY_WAIT_BOUND + MEM_ACCESS_CYCLES + CHAIN_END_CYCLES
+      + PATH_LINES * (LEVEL_ALLOWANCE + VICTIM_WAIT_CYCLES);
+  localparam int unsigned WALK_SLOT_WAIT_CYCLES = ((TRACKERS - 1 + WALK_SLOTS - 1) / WALK_SLOTS)
+      * WALK_CYCLES;
+  localparam int unsigned PAGE_LINES = 1 << (PAGE_OFFSET_W - LINE_OFFSET_W);
+  localparam int unsigned JOB_CYCLES = KEY_WAIT_BOUND
+      + ((PAGE_LINES - 1 + REENC_SLOTS - 1) / REENC_SLOTS)
+      * (2 * MEM_ACCESS_CYCLES + LEVEL_ALLOWANCE);
+  localparam int unsigned CTR_REQUEST_BOUND = WALK_SLOT_WAIT_CYCLES + WALK_CYCLES + JOB_CYCLES
+      + KEY_WAIT_BOUND + MEM_ACCESS_CYCLES + LEVEL_ALLOWANCE;
+
   // lookup into the cache from any client, a prefetch without a waiter
   typedef struct packed {
     waiter_idx_t waiter;
