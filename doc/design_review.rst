@@ -7,8 +7,10 @@ through it: operations that meet on the same state, full queues, errors and
 resets in mid-operation, and the timing and bandwidth budgets. Each row below
 is a fault that was shown with a failing case. The first twelve rows come
 from the review of the architecture, the next six from a second review of
-the fixes, and rows 19 to 24 from the review of the metadata concurrency
-change, which was made after the footprint tests starved. The rules that follow from them are part of the interface
+the fixes, rows 19 to 24 from the review of the metadata concurrency
+change, which was made after the footprint tests starved, and rows 25 to 31
+from the review of the write-back chain slots, the last two of which were
+found while checking that review. The rules that follow from them are part of the interface
 specification.
 
 .. list-table::
@@ -291,3 +293,92 @@ specification.
        progress bound are built (``make test-pkc``), and so are walk
        slots beside the chain. The eighteen write-back tests still fail,
        now limited by the one write-back chain
+   * - 25
+     - A read of line 5 sends its data fetch at once and waits for the walk
+       of its page's block. A whole-line write of line 9 at minor 127 is
+       served first and starts the page's job, which commits major m + 1
+       and rewrites line 5. The read then checks the old ciphertext at
+       (m + 1, 0) and gets SLVERR, with a lockdown if it is enabled.
+     - High
+     - A counter-mode read fetches its data line only once it holds its
+       counter value.
+     - ctr_overflow_under_traffic and the other overflow tests, with the
+       nonce set of the scoreboard. Not run in this review.
+   * - 26
+     - A whole-line write sends no lookup, so its increment is the only
+       source of its page's major, and it increments before its key is
+       pinned. An alarm then runs out the key-wait limit, the write is
+       dropped with its minor already advanced, and the next read of the
+       line fails on untampered data.
+     - High
+     - The write pins the key of its page's last answered major and its
+       increment carries that major. The engine increments only when the
+       block holds that major, and otherwise answers the block's major
+       without incrementing. A write to a page whose major is not known
+       looks up as before.
+     - ctr_key_wait_alarm and the counter-mode tests, with the nonce set.
+       A directed test of whole-line writes across a major change during an
+       alarm is not written yet.
+   * - 27
+     - A chain holds dirty block C1 at minor 5 when the tree key slot is
+       zeroized. Nothing ends the chain, so after the reload a read of C1 is
+       answered minor 5 from its entry instead of pristine and fails, or
+       waits for an entry that never retires, and the chain slots are lost.
+       The waiters of a discarded chain likewise wait forever.
+     - High
+     - An initialization or a discarded chain ends every walk and chain it
+       affects, frees their slots, entries and held lines, and answers or
+       wakes their waiters. An older entry is never read or installed, and
+       the initialization completes only once every older write-back has
+       seen its B.
+     - Chain slot model: ``chains_init`` and ``chains_discard`` pass, and
+       ``chains_init_early`` and ``chains_discard_asleep`` give their
+       counterexamples. Tests: meta_four_chains_tree_init,
+       meta_four_chains_tree_zeroize, meta_four_chains_fetch_error,
+       meta_tree_init_during_chains, meta_tree_zeroize_during_chains,
+       meta_chain_fetch_error_waiters, murphi_discard_waiters and
+       murphi_init_old_writeback.
+   * - 28
+     - Chain A fetches L1 node N into entry E, chains B to D meet E and
+       wait, and a walk waits on E, so E must be installed when it retires.
+       Every way of N's set is dirty, so the install needs a victim and a
+       chain slot, and the waiting chains hold the slots. Nothing moves.
+     - High
+     - An install at retire takes only a free or clean way. Otherwise the
+       entry retires without installing and its waiters fetch the line.
+       Retire and install are one step for the probes and the pending-fetch
+       table.
+     - Chain slot model: ``chains_collide`` passes, and
+       ``chains_install_dirty`` deadlocks without the rule. Tests:
+       meta_four_chains_dirty_set and murphi_install_dirty_set.
+   * - 29
+     - Each new page costs about 1,090 busy cycles of the masked unit, but
+       the small build's 24 trackers hold lines 0 to 23 of a page until its
+       key arrives and the other 40 lines enter at the channel rate, about
+       245 idle cycles per page. The unit is then busy about 82% of the
+       time, below the 90% figure.
+     - Medium
+     - The figure is 90% on the large build and 80% on the small build.
+     - ``make perf``, the new-page stream. Not run in this review.
+   * - 30
+     - Clean L1 node N, with dirty counter blocks below it, is evicted
+       first because it is clean, so every later write-back of those blocks
+       needs a fetch of N, as in row 28.
+     - Medium
+     - The victim choice takes counter blocks before nodes and lower levels
+       before higher ones, and a clean line before a dirty one within a
+       level.
+     - The chain-length figures of ``make perf`` and the write-back tests.
+       Not run in this review. The chain slot model starts a chain on any
+       dirty line, so it does not check the order.
+   * - 31
+     - Four chains pin up to eight keys beside the trackers and walks, and
+       keys of level 2 and up may use only the reserved share, so the small
+       build's 48 entries with 8 reserved leave 40 shared entries for up to
+       44 pins.
+     - High
+     - The shared entries number at least trackers + 2 x walk slots + 2 x
+       chain slots + 4, and the small build's share or entry count changes
+       to meet it.
+     - A case of ``make test-pkc`` in which every tracker, walk and chain
+       pins a key at once. Not run in this review.

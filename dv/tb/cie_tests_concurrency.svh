@@ -6,6 +6,25 @@ localparam int unsigned CONC_ACTIVATION_CYCLES = 4_000;
 localparam bit [31:0] CONC_IRQ_KEY_DONE = 32'h08;
 localparam int unsigned CONC_POOL_PAGES = MDC_LINES;
 localparam int unsigned CONC_IN_FLIGHT = 4;
+localparam int unsigned CONC_SETS = MDC_LINES / 4;
+localparam longint unsigned CONC_L1_NODES = META_WINDOW_PAGES >> 3;
+
+// Cases that the directed tests reached, one bit each, covered by dv/coverage/cie_cover_meta.sv
+typedef enum int unsigned {
+  CONC_CASE_PRISTINE_NODE,
+  CONC_CASE_TAG_WINDOW,
+  CONC_CASE_FETCH_ERROR,
+  CONC_CASE_FOUR_CHAINS,
+  CONC_CASE_INIT_HELD_WRITE
+} conc_case_e;
+static bit [4:0] conc_reached;
+
+typedef enum int unsigned {
+  CONC_PLAIN,
+  CONC_TREE_CMD,
+  CONC_ZEROIZE,
+  CONC_FETCH_ERROR
+} conc_event_e;
 
 // Pressure over as many scattered pages as the metadata cache has lines, with few writes in
 // flight. Every block and node that a chain seals needs its own tag-key derivation, and a larger
@@ -14,6 +33,26 @@ task conc_bring_up(output bit ready);
   meta_bring_up(ready);
   meta_in_flight = CONC_IN_FLIGHT;
 endtask
+
+// The pool of a directed test: pages whose counter blocks share the cache set of the page's
+// block, pages whose L1 nodes share the set of its L1 node N, then scattered pages. The low bits
+// of a block's page and of a node's line in the tree area select the set, and none of these pages
+// lies under N or under the page's node at the level to avoid.
+function void conc_make_pool(longint unsigned page, int unsigned avoid_level);
+  longint unsigned node = page >> 3;
+  int unsigned directed = CONC_POOL_PAGES / 4;
+  meta_make_pool(CONC_POOL_PAGES - 2 * directed, avoid_level, page);
+  for (int step = 1; step <= int'(directed); step++) begin
+    meta_pool.push_back((page + 64'(step) * CONC_SETS * 64) % META_WINDOW_PAGES);
+    meta_pool.push_back(
+        (((node + 64'(step) * CONC_SETS) % CONC_L1_NODES) << 3) + 64'(4 + step % 4));
+  end
+endfunction
+
+function void conc_mark(conc_case_e reached_case);
+  conc_reached[reached_case] = 1'b1;
+  cie_report::info($sformatf("case reached: %s", reached_case.name()));
+endfunction
 
 // Pages of a subtree that no earlier round touched, one per round
 function longint unsigned conc_fresh_page(int unsigned round, int unsigned level);
@@ -46,7 +85,7 @@ task meta_walk_chain_pristine_node();
     line_addr_t block = meta_line(0, page);
     int unsigned writes_before;
     int unsigned sibling = 1;
-    meta_make_pool(CONC_POOL_PAGES, 2, page);
+    conc_make_pool(page, 2);
 
     cie_report::info($sformatf("round %0d: page %0h dirty under a pristine node", round, page));
     void'(meta_write(page, 0, round));
@@ -74,6 +113,7 @@ task meta_walk_chain_pristine_node();
     env.wait_idle();
     cie_report::check(meta_writes(block) > writes_before, $sformatf(
                       "round %0d: block %09h never written back under pressure", round, block));
+    if (meta_writes(block) > writes_before && sibling > 1) conc_mark(CONC_CASE_PRISTINE_NODE);
 
     cie_report::info("read the pages back through their written-back metadata");
     meta_pressure("pressure before the read-back");
@@ -127,7 +167,7 @@ task meta_write_in_tag_window();
     longint unsigned page = conc_fresh_page(round + 8, 1);
     line_addr_t node = meta_line(1, page);
     int unsigned reads_before;
-    meta_make_pool(CONC_POOL_PAGES, 1, page);
+    conc_make_pool(page, 1);
     cie_report::info($sformatf("round %0d: N of page %0h written back once", round, page));
     conc_node_written(page, written);
     if (!written) return;
@@ -141,6 +181,7 @@ task meta_write_in_tag_window();
     while (meta_busy && meta_reads(node) == reads_before) env.wait_cycles(4);
     if (meta_reads(node) > reads_before) begin
       reached++;
+      conc_mark(CONC_CASE_TAG_WINDOW);
       cie_report::info("the chain fetches N, writes to P0 inside its window");
       for (int count = 0; count < 16; count++) begin
         void'(meta_write(page, count % 8, round * 64 + 2 + count, 8'h71));
@@ -181,7 +222,7 @@ task meta_chain_fetch_error_waiters();
   env.stall_limit  = 20_000;
   conc_bring_up(ready);
   if (!ready) return;
-  meta_make_pool(CONC_POOL_PAGES, 1, page);
+  conc_make_pool(page, 1);
 
   cie_report::info("P0 and P1 written back through N");
   conc_node_written(page, written);
@@ -232,6 +273,7 @@ task meta_chain_fetch_error_waiters();
   end
   meta_expect_fault(node, FAULT_CHAIN_DISCARD, "chain discard");
   ctr_expect_log_empty("after the chain discard");
+  if (cie_report::errors == 0) conc_mark(CONC_CASE_FETCH_ERROR);
 
   cie_report::info("walks after the failure are refused without memory access");
   ctr_key_open.delete(0);
@@ -318,6 +360,199 @@ endtask
 
 task meta_tree_zeroize_during_chains();
   meta_init_during_chains(1'b1);
+endtask
+
+// Four chains under one uncached node
+
+// The blocks of P0 to P7 are dirty under their L1 node N after N has been written back once.
+// Pressure on the sets of N and of the blocks then pushes the blocks out, and the first fetch of
+// N is held, so that the other chains meet its entry and the reads of P4 to P7 wait on it, while
+// the L1 nodes of the pool keep N's set full of dirty lines. The event lands while the fetch is
+// held: a TREE_CMD or a tree-slot zeroize, whose initialization must also wait for the B of a
+// block write-back held across it, or a memory error on that fetch of N.
+task conc_four_chains(conc_event_e event_kind, int unsigned round);
+  bit ready;
+  bit written;
+  bit fetched;
+  bit [31:0] status;
+  longint unsigned page = conc_fresh_page(40 + 4 * round + int'(event_kind), 1);
+  line_addr_t node = meta_line(1, page);
+  line_addr_t held_block = meta_line(0, page + 1);
+  int unsigned block_writes[8];
+  int unsigned held_writes;
+  int unsigned reads_before;
+  int unsigned chains = 0;
+  bit held_write_seen = 1'b0;
+  env.cycle_budget = 8_000_000;
+  conc_bring_up(ready);
+  if (!ready) return;
+  conc_make_pool(page, 1);
+
+  cie_report::info($sformatf("N of page %0h written back once, then P0 to P7 dirty", page));
+  conc_node_written(page, written);
+  if (!written) return;
+  for (int index = 0; index < 8; index++) void'(meta_write(page + 64'(index), 1, round + 1));
+  env.wait_idle();
+  foreach (block_writes[index]) block_writes[index] = meta_writes(meta_line(0, page + 64'(index)));
+
+  // arm the fetch of N, and the B of P1's block across an initialization
+  cie_report::info("pressure on the sets of N and of the blocks, with the fetch of N held");
+  dram.hold_read[node] = 1'b1;
+  if (event_kind == CONC_FETCH_ERROR) dram.read_error_once[node] = AXI_RESP_SLVERR;
+  if (event_kind == CONC_TREE_CMD || event_kind == CONC_ZEROIZE) dram.hold_bresp[held_block] = 1'b1;
+  held_writes  = meta_writes(held_block);
+  reads_before = meta_reads(node);
+  if (event_kind != CONC_PLAIN) ctr_key_open[0] = 1'b1;
+  meta_pressure_background("pressure under N", 2);
+  while (meta_busy && meta_reads(node) == reads_before) env.wait_cycles(4);
+  fetched = meta_reads(node) > reads_before;
+  cie_report::check(fetched, "N was never fetched again under the pressure");
+
+  // walks that need N, and writes behind the sealed blocks
+  if (fetched) begin
+    for (int index = 4; index < 8; index++)
+    void'(meta_read(page + 64'(index), 0, 8'hC0 + AXI_ID_W'(index)));
+    for (int index = 0; index < 4; index++)
+    void'(meta_write(page + 64'(index), 2, round + 2, 8'hC8 + AXI_ID_W'(index)));
+    env.wait_cycles(CONC_HOLD_CYCLES / 2);
+  end
+
+  // the event, with the fetch of N still held
+  if (event_kind == CONC_TREE_CMD || event_kind == CONC_ZEROIZE) begin
+    held_write_seen = meta_writes(held_block) > held_writes;
+    meta_drop_in_flight();
+    if (event_kind == CONC_ZEROIZE)
+      env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS));
+    else env.reg_write(REG_TREE_CMD, 32'h1);
+    meta_drop_in_flight();
+    env.wait_cycles(1);
+    ctr_key_refused[0] = 1'b1;
+  end
+  env.wait_cycles(CONC_HOLD_CYCLES / 2);
+  dram.hold_read.delete(node);
+
+  // an initialization waits for the held B of a write-back sent before it
+  if (held_write_seen) begin
+    env.wait_cycles(CONC_HOLD_CYCLES);
+    env.reg_read(REG_STATUS, status);
+    cie_report::check(
+        (status & STATUS_TREE_READY) == 0, $sformatf(
+        "STATUS %08h: tree ready while the B of block %09h is still held", status, held_block));
+    if ((status & STATUS_TREE_READY) == 0) conc_mark(CONC_CASE_INIT_HELD_WRITE);
+  end
+  dram.hold_bresp.delete(held_block);
+  meta_pressure_wait();
+  env.wait_idle();
+
+  // how many of P0 to P7 left through a chain while N was held or after
+  foreach (block_writes[index]) begin
+    chains += meta_writes(meta_line(0, page + 64'(index))) > block_writes[index];
+  end
+  cie_report::info($sformatf("%0d of the 8 blocks under N written back since N was dirty", chains));
+  if (fetched && chains >= 4) conc_mark(CONC_CASE_FOUR_CHAINS);
+
+  case (event_kind)
+    CONC_TREE_CMD, CONC_ZEROIZE: begin
+      meta_reload(ready);
+      if (!ready) return;
+      ctr_key_refused.delete(0);
+      ctr_key_open.delete(0);
+      cie_report::info("P0 to P7 read as zero, then are written and read under the new epoch");
+      conc_read_page(page, 1, 8'hD0);
+      for (int index = 0; index < 8; index++) void'(meta_read(page + 64'(index), 1, 8'hD1));
+      for (int index = 0; index < 8; index++) void'(meta_write(page + 64'(index), 1, round + 5));
+      env.wait_idle();
+      meta_pressure("pressure after the reload");
+      for (int index = 0; index < 8; index++) void'(meta_read(page + 64'(index), 1, 8'hD2));
+      env.wait_idle();
+    end
+    CONC_FETCH_ERROR: begin
+      env.reg_read(REG_STATUS, status);
+      cie_report::info($sformatf("STATUS %08h after the failed fetch of N", status));
+      if ((status & STATUS_TREE_FAILED) != 0) begin
+        meta_expect_fault(node, FAULT_CHAIN_DISCARD, "chain discard with waiters");
+        conc_mark(CONC_CASE_FETCH_ERROR);
+      end else begin
+        meta_expect_fault(node, FAULT_META_FETCH, "failed walk fetch of N");
+      end
+      meta_reinit(ready);
+      if (!ready) return;
+      ctr_key_open.delete(0);
+      cie_report::info("a new tree reads P0 to P7 as zero");
+      for (int index = 0; index < 8; index++) void'(meta_read(page + 64'(index), 0, 8'hD3));
+      env.wait_idle();
+    end
+    default: begin
+      cie_report::info("read P0 to P7 back through N");
+      meta_pressure("pressure before the read-back");
+      for (int index = 0; index < 8; index++) begin
+        void'(meta_read(page + 64'(index), 0, 8'hD4));
+        void'(meta_read(page + 64'(index), 1, 8'hD5));
+      end
+      for (int index = 0; index < 4; index++) void'(meta_read(page + 64'(index), 2, 8'hD6));
+      env.wait_idle();
+    end
+  endcase
+endtask
+
+task conc_four_chain_rounds(conc_event_e event_kind, int unsigned rounds);
+  for (int round = 0; round < int'(rounds); round++) begin
+    conc_four_chains(event_kind, round);
+    if (cie_report::errors > 0) return;
+  end
+  ctr_expect_log_empty("after the four-chain rounds");
+  ctr_finish();
+endtask
+
+task meta_four_chains_tree_init();
+  conc_four_chain_rounds(CONC_TREE_CMD, 1);
+endtask
+
+task meta_four_chains_tree_zeroize();
+  conc_four_chain_rounds(CONC_ZEROIZE, 1);
+endtask
+
+task meta_four_chains_fetch_error();
+  conc_four_chain_rounds(CONC_FETCH_ERROR, 1);
+endtask
+
+task meta_four_chains_dirty_set();
+  conc_four_chain_rounds(CONC_PLAIN, 2);
+endtask
+
+// Counterexamples of the chain slot model. The ports cannot order the chains' steps, so each
+// case runs the scenario that contains it, with the fetch of N or a B held where the case needs
+// a wait.
+task murphi_chain_sibling_wait();
+  conc_four_chain_rounds(CONC_PLAIN, 1);
+endtask
+
+task murphi_walk_chain_entry();
+  conc_four_chain_rounds(CONC_PLAIN, 1);
+endtask
+
+task murphi_install_dirty_set();
+  conc_four_chain_rounds(CONC_PLAIN, 2);
+endtask
+
+task murphi_chain_path_reserve();
+  conc_four_chain_rounds(CONC_PLAIN, 2);
+endtask
+
+task murphi_chain_entry_reuse();
+  conc_four_chain_rounds(CONC_PLAIN, 2);
+endtask
+
+task murphi_chain_tag_window();
+  meta_write_in_tag_window();
+endtask
+
+task murphi_discard_waiters();
+  conc_four_chain_rounds(CONC_FETCH_ERROR, 1);
+endtask
+
+task murphi_init_old_writeback();
+  conc_four_chain_rounds(CONC_TREE_CMD, 1);
 endtask
 
 // LOAD into the tree key slot while it holds a key
