@@ -54,6 +54,35 @@ function void conc_mark(conc_case_e reached_case);
   cie_report::info($sformatf("case reached: %s", reached_case.name()));
 endfunction
 
+// Push the L1 node N of a page out of the cache while it is clean and the dirty blocks under it
+// stay. Reads under other L1 nodes of N's set fill that set with clean nodes, and their blocks
+// are clean as well, so the victim choice takes them before the dirty blocks in their own sets.
+task conc_push_out_node(longint unsigned page);
+  longint unsigned saved[$] = meta_pool;
+  longint unsigned node = page >> 3;
+  meta_pool.delete();
+  for (int turn = 1; turn <= 16; turn++) begin
+    meta_pool.push_back(
+        (((node + 64'(turn) * CONC_SETS) % CONC_L1_NODES) << 3) + 64'(4 + turn % 4));
+  end
+  cie_report::info("reads under the other L1 nodes of N's set push N out clean");
+  meta_read_pool();
+  meta_pool = saved;
+endtask
+
+// Writes in the background to pages whose counter blocks share the sets of the first blocks
+// under the page's L1 node, eight pages for each set, so that those blocks leave through chains
+task conc_block_pressure(longint unsigned page, int unsigned blocks, string step,
+                         int unsigned rounds);
+  meta_pool.delete();
+  for (int turn = 1; turn <= 8; turn++) begin
+    for (int index = 0; index < int'(blocks); index++) begin
+      meta_pool.push_back((page + 64'(index) + 64'(turn) * CONC_SETS * 64) % META_WINDOW_PAGES);
+    end
+  end
+  meta_pressure_background(step, rounds);
+endtask
+
 // Pages of a subtree that no earlier round touched, one per round
 function longint unsigned conc_fresh_page(int unsigned round, int unsigned level);
   longint unsigned page = splitmix64(64'hC0C0_0000 + 64'(round)) % META_WINDOW_PAGES;
@@ -91,7 +120,8 @@ task meta_walk_chain_pristine_node();
     void'(meta_write(page, 0, round));
     env.wait_idle();
     writes_before = meta_writes(block);
-    meta_pressure_background("pressure on the block of page A", 3);
+    conc_push_out_node(page);
+    conc_block_pressure(page, 1, "pressure on the block of page A", 3);
 
     // one sibling walk every few hundred cycles per pool page, until the block reaches memory
     while (meta_busy && sibling < 8) begin
@@ -175,9 +205,10 @@ task meta_write_in_tag_window();
     cie_report::info("P0 dirty, then pushed out while the fetch of N is held");
     for (int line = 0; line < 8; line++) void'(meta_write(page, line, round * 64 + 1));
     env.wait_idle();
+    conc_push_out_node(page);
     dram.hold_read[node] = 1'b1;
     reads_before = meta_reads(node);
-    meta_pressure_background("pressure on the block of P0", 2);
+    conc_block_pressure(page, 1, "pressure on the block of P0", 2);
     while (meta_busy && meta_reads(node) == reads_before) env.wait_cycles(4);
     if (meta_reads(node) > reads_before) begin
       reached++;
@@ -235,11 +266,12 @@ task meta_chain_fetch_error_waiters();
         $sformatf("attempt %0d: P0 dirty, then pushed out with N held and failing once", attempt));
     void'(meta_write(page, 0, 1 + attempt));
     env.wait_idle();
+    conc_push_out_node(page);
     dram.read_error_once[node] = AXI_RESP_SLVERR;
     dram.hold_read[node] = 1'b1;
     reads_before = meta_reads(node);
     ctr_key_open[0] = 1'b1;
-    meta_pressure_background("eviction of P0", 2);
+    conc_block_pressure(page, 1, "eviction of P0", 2);
     while (meta_busy && meta_reads(node) == reads_before) env.wait_cycles(4);
     fetched = meta_reads(node) > reads_before;
     if (!fetched) begin
@@ -364,12 +396,13 @@ endtask
 
 // Four chains under one uncached node
 
-// The blocks of P0 to P7 are dirty under their L1 node N after N has been written back once.
-// Pressure on the sets of N and of the blocks then pushes the blocks out, and the first fetch of
-// N is held, so that the other chains meet its entry and the reads of P4 to P7 wait on it, while
-// the L1 nodes of the pool keep N's set full of dirty lines. The event lands while the fetch is
-// held: a TREE_CMD or a tree-slot zeroize, whose initialization must also wait for the B of a
-// block write-back held across it, or a memory error on that fetch of N.
+// N, the L1 node of P0 to P7, has been written back once. The blocks of P0 to P3 are made dirty
+// and N is pushed out clean, then writes to the sets of the four blocks push them out, and the
+// first fetch of N is held, so that the other chains meet its entry and the reads of the never
+// written P4 to P7 wait on it. The pool pages of those writes lie under other L1 nodes of N's
+// set, whose chains leave that set full of dirty nodes. The event lands while the fetch is held:
+// a TREE_CMD or a tree-slot zeroize, whose initialization must also wait for the B of a block
+// write-back held across it, or a memory error on that fetch of N.
 task conc_four_chains(conc_event_e event_kind, int unsigned round);
   bit ready;
   bit written;
@@ -378,7 +411,7 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
   longint unsigned page = conc_fresh_page(40 + 4 * round + int'(event_kind), 1);
   line_addr_t node = meta_line(1, page);
   line_addr_t held_block = meta_line(0, page + 1);
-  int unsigned block_writes[8];
+  int unsigned block_writes[4];
   int unsigned held_writes;
   int unsigned reads_before;
   int unsigned chains = 0;
@@ -388,12 +421,13 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
   if (!ready) return;
   conc_make_pool(page, 1);
 
-  cie_report::info($sformatf("N of page %0h written back once, then P0 to P7 dirty", page));
+  cie_report::info($sformatf("N of page %0h written back once, then P0 to P3 dirty", page));
   conc_node_written(page, written);
   if (!written) return;
-  for (int index = 0; index < 8; index++) void'(meta_write(page + 64'(index), 1, round + 1));
+  for (int index = 0; index < 4; index++) void'(meta_write(page + 64'(index), 1, round + 1));
   env.wait_idle();
   foreach (block_writes[index]) block_writes[index] = meta_writes(meta_line(0, page + 64'(index)));
+  conc_push_out_node(page);
 
   // arm the fetch of N, and the B of P1's block across an initialization
   cie_report::info("pressure on the sets of N and of the blocks, with the fetch of N held");
@@ -403,7 +437,7 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
   held_writes  = meta_writes(held_block);
   reads_before = meta_reads(node);
   if (event_kind != CONC_PLAIN) ctr_key_open[0] = 1'b1;
-  meta_pressure_background("pressure under N", 2);
+  conc_block_pressure(page, 4, "pressure on the blocks under N", 2);
   while (meta_busy && meta_reads(node) == reads_before) env.wait_cycles(4);
   fetched = meta_reads(node) > reads_before;
   cie_report::check(fetched, "N was never fetched again under the pressure");
@@ -448,8 +482,8 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
   foreach (block_writes[index]) begin
     chains += meta_writes(meta_line(0, page + 64'(index))) > block_writes[index];
   end
-  cie_report::info($sformatf("%0d of the 8 blocks under N written back since N was dirty", chains));
-  if (fetched && chains >= 4) conc_mark(CONC_CASE_FOUR_CHAINS);
+  cie_report::info($sformatf("%0d of the blocks of P0 to P3 written back through chains", chains));
+  if (fetched && chains == 4) conc_mark(CONC_CASE_FOUR_CHAINS);
 
   case (event_kind)
     CONC_TREE_CMD, CONC_ZEROIZE: begin

@@ -23,3 +23,6 @@ lint_off -rule SYNCASYNCNET -file "rtl/*" -match "*rst_ni*"
 
 // The longest key wait is the progress bound of the simulation checkers, which unit lint leaves out.
 lint_off -rule UNUSEDPARAM -file "rtl/pkc/cie_pkc_pkg.sv" -match "*KEY_WAIT_BOUND*"
+
+// The longest counter-mode request wait is the progress bound of the tracker checker and the testbench, which unit lint leaves out.
+lint_off -rule UNUSEDPARAM -file "rtl/pkc/cie_pkc_pkg.sv" -match "*CTR_REQUEST_BOUND*"
