@@ -416,9 +416,6 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
   int unsigned reads_before;
   int unsigned chains = 0;
   bit held_write_seen = 1'b0;
-  env.cycle_budget = 8_000_000;
-  conc_bring_up(ready);
-  if (!ready) return;
   conc_make_pool(page, 1);
 
   cie_report::info($sformatf("N of page %0h written back once, then P0 to P3 dirty", page));
@@ -530,6 +527,10 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
 endtask
 
 task conc_four_chain_rounds(conc_event_e event_kind, int unsigned rounds);
+  bit ready;
+  env.cycle_budget = 8_000_000;
+  conc_bring_up(ready);
+  if (!ready) return;
   for (int round = 0; round < int'(rounds); round++) begin
     conc_four_chains(event_kind, round);
     if (cie_report::errors > 0) return;
