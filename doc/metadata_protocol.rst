@@ -607,7 +607,12 @@ took 7 minutes 43 seconds. The largest variant explored 10,664,137 states.
 The seven variants of the chain slot model were run one by one with
 ``dv/murphi/check_model.sh`` and ``MODEL_THREADS=1``, each with the
 constants of its make target, and each reproduced its counterexample within
-26 seconds (at most 579,295 states).
+26 seconds (at most 579,295 states). Their eight cases run as top-level tests
+of the same names. The ports cannot order a chain's steps, so each one runs
+the scenario that contains its case: four chains under one node whose first
+fetch is held in the DRAM model (``meta_four_chains_*`` in
+``dv/tb/cie_tests_concurrency.svh``), or, for the tag window, the test
+``meta_write_in_tag_window``.
 
 .. list-table::
    :header-rows: 1
