@@ -8,6 +8,7 @@ localparam int unsigned CONC_POOL_PAGES = MDC_LINES;
 localparam int unsigned CONC_IN_FLIGHT = 4;
 localparam int unsigned CONC_SETS = MDC_LINES / 4;
 localparam longint unsigned CONC_L1_NODES = META_WINDOW_PAGES >> 3;
+localparam int unsigned CONC_QUIET_CYCLES = 2_000;
 
 // Cases that the directed tests reached, one bit each, covered by dv/coverage/cie_cover_meta.sv
 typedef enum int unsigned {
@@ -48,6 +49,19 @@ function void conc_make_pool(longint unsigned page, int unsigned avoid_level);
         (((node + 64'(step) * CONC_SETS) % CONC_L1_NODES) << 3) + 64'(4 + step % 4));
   end
 endfunction
+
+// A chain started by the last fill may still be at the memory port after the last response, so
+// a test ends only once the port has been quiet for a while.
+task conc_finish();
+  int unsigned quiet = 0;
+  env.wait_idle();
+  for (int cycle = 0; cycle < 200_000 && quiet < CONC_QUIET_CYCLES; cycle++) begin
+    env.wait_cycles(1);
+    if (dram.reads.size() + dram.aws.size() + dram.wbeats.size() + dram.bresps.size() == 0) quiet++;
+    else quiet = 0;
+  end
+  ctr_finish();
+endtask
 
 function void conc_mark(conc_case_e reached_case);
   conc_reached[reached_case] = 1'b1;
@@ -158,7 +172,7 @@ task meta_walk_chain_pristine_node();
   cie_report::info($sformatf("%0d sibling walks started before the block of A reached memory", early
                    ));
   ctr_expect_log_empty("after the pristine node rounds");
-  ctr_finish();
+  conc_finish();
 endtask
 
 // Counter-mode write in a block's tag window
@@ -231,7 +245,7 @@ task meta_write_in_tag_window();
   end
   cie_report::check(reached > 0, "no chain of a written block fetched its parent while writes ran");
   ctr_expect_log_empty("after the tag window rounds");
-  ctr_finish();
+  conc_finish();
 endtask
 
 // Chain whose parent fetch fails, with waiters
@@ -335,7 +349,7 @@ task meta_chain_fetch_error_waiters();
   void'(meta_write(page, 0, 3, 8'hB1));
   void'(meta_read(page, 0, 8'hB2));
   env.wait_idle();
-  ctr_finish();
+  conc_finish();
 endtask
 
 // Tree initialization or tree-slot zeroize with walks and chains in flight
@@ -536,7 +550,7 @@ task conc_four_chain_rounds(conc_event_e event_kind, int unsigned rounds);
     if (cie_report::errors > 0) return;
   end
   ctr_expect_log_empty("after the four-chain rounds");
-  ctr_finish();
+  conc_finish();
 endtask
 
 task meta_four_chains_tree_init();
