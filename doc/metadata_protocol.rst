@@ -541,7 +541,9 @@ seconds, and in one run it reached the 300-second limit at 7.4 million
 states. On a busy host you can raise ``MODEL_TIMEOUT``. The four ``chains_``
 configurations were run by ``dv/murphi/check_model.sh`` with the constants
 of ``murphi.mk``, ``chains_collide`` with 2 threads and the others with one,
-on the same host with a load average of about 8 to 14.
+on the same host with a load average of about 8 to 14. Run with one thread
+on a host with a load average near 20, ``chains_collide`` reached the
+300-second limit, so it needs at least 2 threads.
 
 .. list-table::
    :header-rows: 1
