@@ -1063,7 +1063,7 @@ from the tree at that time as follows.
      - ``rtl/pkc/cie_pkc_queue.sv``, lines of the two derivation queues
      - M80, M81
      - ``pkc``
-     - 1 killed, M81 open
+     - 2 killed
    * - anorthite
      - ``rtl/pkc/cie_pkc_queue.sv``, lines of the chain-first turn
      - M82
@@ -1073,12 +1073,12 @@ from the tree at that time as follows.
      - ``rtl/pkc/cie_pkc.sv``, lines of the reserved tree-key share
      - M83, M84
      - ``pkc``
-     - 1 killed, M84 open
+     - 2 killed
    * - microcline
      - ``rtl/pkc/cie_pkc.sv``, lines of the prefetch port
      - M85, M86
      - ``pkc``
-     - 1 killed, M85 open
+     - 2 killed
 
 For example, the first draw is
 ``python3 dv/mutants/draw.py --seed tourmaline --count 4 --test mde`` with

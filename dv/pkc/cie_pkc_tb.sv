@@ -1019,6 +1019,9 @@ module cie_pkc_tb
     queue_order();
     prefetch_join();
     upper_reservation();
+    chain_queue_repeat();
+    upper_victim_share();
+    prefetch_hold();
 
     neighbours_on = 1'b0;
     repeat (LANE_LATENCY + 2) @(posedge clk);
@@ -1043,5 +1046,235 @@ module cie_pkc_tb
       $finish;
     end
   end
+
+  // Prefetches the interface lets wait without a pin, 40 in the large build
+  // and 10 in the small one, and more by the entries taken off the reserved share.
+  localparam int unsigned PREFETCH_HOLD = ((PKC_ENTRIES >= 128) ? 40 : 10) + TREE_RESERVE - RESERVE;
+  localparam int unsigned HOLD_CYCLES = 200;
+  localparam int unsigned PAGE_LOOKUPS = 60;
+
+  // page keys that tracker lookups asked for, by phase
+  int unsigned page_phase = 0;
+  bit page_first[bit [127:0]];
+  bit page_again[bit [127:0]];
+  int unsigned prefetches_taken = 0;
+
+  // record page-key lookups and count prefetch handshakes
+  always @(posedge clk) begin
+    if (rst_n && trk_pkc_lookup_valid && pkc_trk_lookup_ready && trk_pkc_lookup.ctr
+        && ctr_valid[trk_pkc_lookup.key_id]) begin
+      bit [127:0] page_key;
+      page_key = {32'(trk_pkc_lookup.key_id), 32'(trk_pkc_lookup.page), 64'(trk_pkc_lookup.major)};
+      if (page_phase == 1) begin
+        page_first[page_key] = 1'b1;
+      end else if (page_phase == 2) begin
+        page_again[page_key] = 1'b1;
+      end
+    end
+    if (rst_n && mde_key_req_valid && key_mde_req_ready) begin
+      prefetches_taken++;
+    end
+  end
+
+  function automatic bit was_issued(meta_key_req_t key);
+    foreach (issued[k]) begin
+      if (same_node(issued[k], key)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // derivation request waiting at the key store for this key
+  function automatic bit asking_for(meta_key_req_t key);
+    pkc_tag_t asked;
+    asked = '{
+        slot: pkc_ks_derive.slot,
+        domain: pkc_ks_derive.job.block[0][127:120],
+        object: pkc_ks_derive.job.block[0][111:64],
+        epoch: pkc_ks_derive.job.block[0][63:0],
+        gen: '0
+    };
+    return pkc_ks_derive_valid && same_node(asked, key);
+  endfunction
+
+  // Restart the cache empty, so that the next case knows where each key
+  // lands. Stop the neighbours' side ops first, because the reset drops any
+  // still in the lane.
+  task automatic restart_cache();
+    neighbours_on = 1'b0;
+    repeat (LANE_LATENCY + 20) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (4) @(posedge clk);
+    neighbours_on = 1'b1;
+  endtask
+
+  // Ask again for a chain key that waits in the chain queue, in every cycle
+  // while the key ahead of it is checked, then withdraw both and give their
+  // entries to new order keys. The new keys must still be derived in the
+  // order they were asked for, so no stale chain queue place may survive.
+  task automatic chain_queue_repeat();
+    logic [63:0] version;
+    meta_key_req_t first_chain;
+    meta_key_req_t second_chain;
+    meta_key_req_t repeated;
+    meta_key_req_t order_key;
+    meta_key_req_t fresh[3];
+    meta_key_req_t derived[$];
+    $display("[pkc] chain key asked for again while the chain key ahead of it is checked");
+    restart_cache();
+    version = 64'h0000_0F00_0000_0000 + 64'(key_offset) * 128;
+    first_chain = node_key(1, 500, version, 1'b1);
+    second_chain = node_key(1, 501, version, 1'b1);
+    repeated = node_key(1, 502, version, 1'b1);
+    order_key = node_key(1, 503, version, 1'b0);
+    foreach (fresh[k]) fresh[k] = node_key(1, 510 + k, version + 128, 1'b0);
+
+    // queue three chain keys and an order key behind the held unit
+    issued.delete();
+    recording   = 1'b1;
+    derive_hold = 1'b1;
+    prefetches.push_back(first_chain);
+    prefetches.push_back(second_chain);
+    prefetches.push_back(repeated);
+    prefetches.push_back(order_key);
+    repeat (20) @(posedge clk);
+
+    // repeat the third chain key until the second one is issued
+    derive_hold = 1'b0;
+    for (int c = 0; c < int'(DRAIN_LIMIT) && !was_issued(second_chain); c++) begin
+      if (prefetches.size() < 2) begin
+        prefetches.push_back(repeated);
+      end
+      @(posedge clk);
+    end
+    prefetches.delete();
+    report(was_issued(second_chain), "second chain key never issued");
+
+    // hold the unit once the third chain key is issued, so the order key waits
+    for (int c = 0; c < int'(DRAIN_LIMIT) && !was_issued(repeated); c++) begin
+      @(posedge clk);
+    end
+    derive_hold = 1'b1;
+    report(was_issued(repeated), "repeated chain key never issued");
+    for (int c = 0; c < int'(DRAIN_LIMIT) && !asking_for(order_key); c++) begin
+      @(posedge clk);
+    end
+    report(asking_for(order_key), "order key not asked for after three chain keys");
+
+    // withdraw every tree key, then reuse the freed entries for order keys
+    zeroize(slot_t'(KEY_IDS));
+    working_ctr[KEY_IDS] = random_key();
+    ctr_valid[KEY_IDS] <= 1'b1;
+    repeat (4) @(posedge clk);
+    foreach (fresh[k]) prefetches.push_back(fresh[k]);
+    repeat (20) @(posedge clk);
+    issued.delete();
+    derive_hold = 1'b0;
+    settle("order keys after the chain key repeat");
+    recording = 1'b0;
+
+    // check the order keys' turn
+    foreach (issued[k]) begin
+      foreach (fresh[f]) begin
+        if (same_node(issued[k], fresh[f])) begin
+          derived.push_back(fresh[f]);
+        end
+      end
+    end
+    report(derived.size() == 3, $sformatf("%0d of 3 order keys derived", derived.size()));
+    foreach (derived[k]) begin
+      report(derived[k] == fresh[k], $sformatf(
+             "order key %0d derived as number %0d", derived[k].object[39:0] - 510, k));
+    end
+    $display("[pkc] chain key repeat: %0d order keys derived in turn", derived.size());
+  endtask
+
+  // Fill the reserved share with installed upper tree keys, which all
+  // count as used, beside page keys in the shared entries, and ask for one
+  // upper key more. It must take a reserved entry, so the page keys stay.
+  task automatic upper_victim_share();
+    logic [63:0] version;
+    int unsigned derived_before;
+    int unsigned expected;
+    $display("[pkc] upper tree key with the reserved share full of used keys, %0d reserved entries",
+             RESERVE);
+    restart_cache();
+    version = 64'h0000_1000_0000_0000 + 64'(key_offset) * 128;
+
+    // cache page keys in the lowest shared entries
+    ctr_percent = 100;
+    page_span = 1;
+    page_first.delete();
+    page_again.delete();
+    page_phase = 1;
+    run_traffic("page keys beside the reserved share", PAGE_LOOKUPS, 0);
+    page_phase = 0;
+
+    // install one upper key per reserved entry, then one more
+    for (int k = 0; k < int'(RESERVE); k++) begin
+      prefetches.push_back(node_key(2 + k % 2, 600 + k, version, 1'b0));
+    end
+    settle("upper tree keys in the reserved share");
+    prefetches.push_back(node_key(3, 700, version, 1'b0));
+    settle("one upper tree key more");
+
+    // ask for the same page keys again
+    derived_before = derivations;
+    page_phase = 2;
+    run_traffic("the same page keys again", PAGE_LOOKUPS, 0);
+    page_phase = 0;
+    expected   = 0;
+    foreach (page_again[key]) begin
+      if (!page_first.exists(key)) begin
+        expected++;
+      end
+    end
+    $display("[pkc] upper tree key: %0d page keys asked for, %0d derived again, %0d new",
+             page_first.size(), derivations - derived_before, expected);
+    report(derivations - derived_before == expected, $sformatf(
+           "%0d page keys derived again after an upper tree key took an entry, %0d were new",
+           derivations - derived_before,
+           expected
+           ));
+    page_span = PAGES;
+  endtask
+
+  // Offer prefetches one at a time behind the held unit, each once the last
+  // has settled into the waiting count. Exactly PREFETCH_HOLD are taken,
+  // and the next one waits until the keys are derived.
+  task automatic prefetch_hold();
+    logic [63:0] version;
+    int unsigned taken;
+    int unsigned offered;
+    bit held;
+    $display("[pkc] prefetches while keys wait without a pin, limit %0d", PREFETCH_HOLD);
+    restart_cache();
+    version = 64'h0000_1100_0000_0000 + 64'(key_offset) * 128;
+    derive_hold = 1'b1;
+    taken = 0;
+    held = 1'b0;
+    while (!held && taken <= PREFETCH_HOLD) begin
+      offered = prefetches_taken;
+      prefetches.push_back(node_key(1, 800 + taken, version, 1'b0));
+      for (int c = 0; c < int'(HOLD_CYCLES) && prefetches_taken == offered; c++) begin
+        @(posedge clk);
+      end
+      if (prefetches_taken == offered) begin
+        held = 1'b1;
+      end else begin
+        taken++;
+        repeat (10) @(posedge clk);
+      end
+    end
+    $display("[pkc] prefetch limit: %0d taken, the next one %0s", taken,
+             held ? "held back" : "taken as well");
+    report(held && taken == PREFETCH_HOLD, $sformatf(
+           "%0d prefetches taken before the port held back, limit %0d", taken, PREFETCH_HOLD));
+    derive_hold = 1'b0;
+    settle("prefetches after the hold");
+  endtask
 
 endmodule
