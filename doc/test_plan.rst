@@ -1104,8 +1104,8 @@ still there, and M20 had been waived and M26 proved before they were
 dropped. Their lines are now found by line number, and ``make mutants``
 reports a row whose text is on several lines as MOVED instead of dropping
 it. M30 is killed by the register file testbench's partial-strobe test, M50
-by the metadata cache testbench, and M52 is proved by eqy. M20 and M26 are
-open survivors. The rows M01, M02, M10, M13 and M39 left because later work removed or
+by the metadata cache testbench, and M20, M26 and M52 are proved by eqy on
+the small build. The rows M01, M02, M10, M13 and M39 left because later work removed or
 rewrote their lines, and M22 because it did not build. No recorded run shows
 any of these six surviving, so they were not put back.
 
@@ -1163,8 +1163,8 @@ job slots and the new ones from runs of these rows alone beside it.
      - 76
      - killed
 
-``ctr_smoke`` does not catch M65. The tracker testbench keeps M20, M26 and
-M74, which survive it and run it in full. M43 left the table when the page-key
+``ctr_smoke`` does not catch M65. The tracker testbench keeps M74, which
+survives it and runs it in full. M43 left the table when the page-key
 cache's derivation pick was rewritten to load from registered state.
 
 Formal proofs
