@@ -1104,8 +1104,8 @@ still there, and M20 had been waived and M26 proved before they were
 dropped. Their lines are now found by line number, and ``make mutants``
 reports a row whose text is on several lines as MOVED instead of dropping
 it. M30 is killed by the register file testbench's partial-strobe test, M50
-by the metadata cache testbench, and M20, M26 and M52 are proved by eqy on
-the small build. The rows M01, M02, M10, M13 and M39 left because later work removed or
+by the metadata cache testbench, M20 is proved by eqy on both builds, and
+M26 and M52 on the small build. The rows M01, M02, M10, M13 and M39 left because later work removed or
 rewrote their lines, and M22 because it did not build. No recorded run shows
 any of these six surviving, so they were not put back.
 

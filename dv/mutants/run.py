@@ -295,19 +295,27 @@ def run_one(fields, usage):
     lines[index] = current[:len(current) - len(current.lstrip())] + new
     source.write_text("\n".join(lines))
 
-    # an equivalent mutant is proved with its eqy script instead of a test
+    # An equivalent mutant is proved with its eqy script instead of a test, and
+    # a row with a script for a second build (M20.large.eqy) needs both.
     proof = ROOT / "dv/mutants/eqy" / f"{ident}.eqy"
     if proof.exists():
-        script = base / f"{ident}.eqy"
-        script.write_text(proof.read_text().replace("{root}", str(ROOT)).replace("{copy}", str(copy)))
-        with open(log, "a") as out:
-            process = subprocess.Popen(["eqy", "-j", PROOF_JOBS, "-f", str(script), "-d", str(base / "eqy")], cwd=base,
-                                       stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
-            status, usage["proof"] = wait_with_usage(process, PROOF_TIMEOUT, group=False)
+        proofs = [proof, *sorted((ROOT / "dv/mutants/eqy").glob(f"{ident}.*.eqy"))]
+        usage["proof"] = 0.0
+        for each in proofs:
+            name = each.name[:-len(".eqy")]
+            script = base / each.name
+            script.write_text(each.read_text().replace("{root}", str(ROOT)).replace("{copy}", str(copy)))
+            with open(log, "a") as out:
+                process = subprocess.Popen(["eqy", "-j", PROOF_JOBS, "-f", str(script), "-d", str(base / f"eqy_{name}")],
+                                           cwd=base, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+                status, seconds = wait_with_usage(process, PROOF_TIMEOUT, group=False)
+            usage["proof"] += seconds
             if status is None:
-                return f"UNPROVED {ident} {operator} {path}:{number} eqy stopped after {PROOF_TIMEOUT} s"
-        verdict = "PROVED" if status == 0 else "UNPROVED"
-        return f"{verdict:8} {ident} {operator} {path}:{number} eqy"
+                return f"UNPROVED {ident} {operator} {path}:{number} eqy {name} stopped after {PROOF_TIMEOUT} s"
+            if status != 0:
+                return f"UNPROVED {ident} {operator} {path}:{number} eqy {name}"
+        names = ", ".join(each.name for each in proofs)
+        return f"PROVED   {ident} {operator} {path}:{number} eqy {names}"
 
     # build and run the catching test; only a failed check or the cycle watchdog kills
     if name in UNIT_BENCHES:

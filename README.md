@@ -133,7 +133,7 @@ The top-level test runs are the largest part of `make test`. The Verilator runti
 
 A test listed in `dv/tests/cases/known_failures.txt` is stopped at 150,000 cycles and reported as a known failure, because most of the listed tests run until a progress check fires, which can take several hundred thousand cycles. Set `KNOWN_FAILURE_CYCLE_CAP=0` to run them to their own cycle budget. A listed test that passes within the cap is counted as passed.
 
-The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`). Before the copies, `make mutants` builds the tree's own top-level testbenches, and runs each unit testbench that a row needs on the tree unless a build of it is already newer than the sources, which also shows that the bench passes without a fault. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. Rows start longest first, by their wall-clock time in the last whole run, kept in `dv/mutants/row_seconds.tsv`, where an R marks a row whose copy finds almost nothing in the compiler cache and is compiled at -O0. `run.py` writes these times to `build/mutants/row_seconds.tsv` after every run, and you copy that file over the committed one after a whole run. A row that is not listed starts by the length of its kind (eqy proof, tracker testbench, top-level test, other unit testbench). `make mutants` runs one row per core (`MUTANT_JOBS` to change). It prints each verdict as the row ends with its wall-clock time, the CPU time of its build and run (or of its unit testbench, or its proof) and how many objects its copy took from the compiler cache, and keeps the verdicts in table order in `build/mutants/summary.txt`. Its last lines give the CPU time by step and the count of each verdict. A unit testbench run is stopped after 1,800 s (`MUTANT_UNIT_TIMEOUT`) and an eqy proof after 3,600 s (`MUTANT_PROOF_TIMEOUT`, run with two eqy jobs, `MUTANT_PROOF_JOBS`), and neither counts as a kill or a proof.
+The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`). Before the copies, `make mutants` builds the tree's own top-level testbenches, and runs each unit testbench that a row needs on the tree unless a build of it is already newer than the sources, which also shows that the bench passes without a fault. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. Rows start longest first, by their wall-clock time in the last whole run, kept in `dv/mutants/row_seconds.tsv`, where an R marks a row whose copy finds almost nothing in the compiler cache and is compiled at -O0. `run.py` writes these times to `build/mutants/row_seconds.tsv` after every run, and you copy that file over the committed one after a whole run. A row that is not listed starts by the length of its kind (eqy proof, tracker testbench, top-level test, other unit testbench). `make mutants` runs one row per core (`MUTANT_JOBS` to change). It prints each verdict as the row ends with its wall-clock time, the CPU time of its build and run (or of its unit testbench, or its proof) and how many objects its copy took from the compiler cache, and keeps the verdicts in table order in `build/mutants/summary.txt`. Its last lines give the CPU time by step and the count of each verdict. A unit testbench run is stopped after 1,800 s (`MUTANT_UNIT_TIMEOUT`) and an eqy proof after 3,600 s (`MUTANT_PROOF_TIMEOUT`, run with two eqy jobs, `MUTANT_PROOF_JOBS`), and neither counts as a kill or a proof. A proved row keeps its eqy script in `dv/mutants/eqy/` under its id, and a second script for the other build (`M20.large.eqy` beside `M20.eqy`) must prove as well.
 
 When the RTL changes, a row's line is found again by its text if that text is in the file exactly once. A row whose text is on several lines is reported as MOVED, and one whose text is gone as GONE, and both fail the run. `python3 dv/mutants/run.py --check` lists every row's state without running anything, and `--follow` also writes the new line numbers of the rows found once into the table. You must set the line of a MOVED row by hand, on the line that now does the same job.
 
