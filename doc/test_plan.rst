@@ -1267,7 +1267,7 @@ from the tree at that time as follows.
      - ``rtl/pkc/cie_pkc_queue.sv``, lines of the two derivation queues
      - M80, M81
      - ``pkc``
-     - 1 killed, M81 open
+     - 2 killed
    * - anorthite
      - ``rtl/pkc/cie_pkc_queue.sv``, lines of the chain-first turn
      - M82
@@ -1277,12 +1277,12 @@ from the tree at that time as follows.
      - ``rtl/pkc/cie_pkc.sv``, lines of the reserved tree-key share
      - M83, M84
      - ``pkc``
-     - 1 killed, M84 open
+     - 2 killed
    * - microcline
      - ``rtl/pkc/cie_pkc.sv``, lines of the prefetch port
      - M85, M86
      - ``pkc``
-     - 1 killed, M85 open
+     - 2 killed
 
 For example, the first draw is
 ``python3 dv/mutants/draw.py --seed tourmaline --count 4 --test mde`` with
@@ -1308,8 +1308,8 @@ still there, and M20 had been waived and M26 proved before they were
 dropped. Their lines are now found by line number, and ``make mutants``
 reports a row whose text is on several lines as MOVED instead of dropping
 it. M30 is killed by the register file testbench's partial-strobe test, M50
-by the metadata cache testbench, and M52 is proved by eqy. M20 and M26 are
-open survivors. The rows M01, M02, M10, M13 and M39 left because later work removed or
+by the metadata cache testbench, M20 is proved by eqy on both builds, and
+M26 and M52 on the small build. The rows M01, M02, M10, M13 and M39 left because later work removed or
 rewrote their lines, and M22 because it did not build. No recorded run shows
 any of these six surviving, so they were not put back.
 
@@ -1367,8 +1367,8 @@ job slots and the new ones from runs of these rows alone beside it.
      - 76
      - killed
 
-``ctr_smoke`` does not catch M65. The tracker testbench keeps M20, M26 and
-M74, which survive it and run it in full. M43 left the table when the page-key
+``ctr_smoke`` does not catch M65. The tracker testbench keeps M74, which
+survives it and runs it in full. M43 left the table when the page-key
 cache's derivation pick was rewritten to load from registered state.
 
 Formal proofs
