@@ -59,6 +59,9 @@ Ports
    * - Fill
      - visible to lookups 2 cycles after acceptance when a free or clean way exists, later behind a dirty victim
      - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped
+   * - Clean-only fill
+     - installed as a fill without a dirty victim, or refused in the cycle after acceptance
+     - a fill taken with ``eng_mdc_fill_clean_only_i`` high. It takes a free way or a clean line that is neither held nor being written, and otherwise ``fill_refused`` pulses and the fill is dropped. It never evicts a dirty line and never waits for a way
    * - Eviction
      - valid 3 cycles after the victim choice, held until taken
      - key and 64 bytes of a dirty victim; the fill installs in the cycle after the handoff
@@ -170,7 +173,7 @@ Walks
 
 Up to 8 or 4 walks run at once, beside the write-back chain, and the lookups of a page wait only for the walk of its counter block (see Walks in the RTL in ``doc/metadata_protocol.rst``). A walk probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
 
-Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. A free way or a clean line that no write lookup has kept is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
+Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. The engine drives ``eng_mdc_fill_clean_only_i`` low, so none of its fills is clean-only. A free way or a clean line that no write lookup has kept is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
 
 Eviction buffer
 ---------------

@@ -12,6 +12,9 @@ module cie_mdc_tb;
   localparam int unsigned MINOR_BASE = 64;
   localparam int unsigned SLOT_BASE = 64;
 
+  // port timing from the cache's guide, in cycles after fill acceptance
+  localparam longint unsigned CLEAN_ONLY_REFUSE_DELAY = 1;
+
   logic clk;
   logic rst_n;
 
@@ -35,6 +38,8 @@ module cie_mdc_tb;
   logic fill_valid;
   logic fill_ready;
   mdc_fill_t fill_req;
+  logic fill_clean_only;
+  logic fill_refused;
   logic evict_valid;
   logic evict_ready;
   mdc_evict_t evict;
@@ -80,11 +85,12 @@ module cie_mdc_tb;
       .eng_mdc_fill_valid_i         (fill_valid),
       .mdc_eng_fill_ready_o         (fill_ready),
       .eng_mdc_fill_i               (fill_req),
+      .eng_mdc_fill_clean_only_i    (fill_clean_only),
       .mdc_eng_evict_valid_o        (evict_valid),
       .eng_mdc_evict_ready_i        (evict_ready),
       .mdc_eng_evict_o              (evict),
       .eng_mdc_invalidate_i         (invalidate),
-      .mdc_eng_fill_refused_o       (),
+      .mdc_eng_fill_refused_o       (fill_refused),
       .eng_mdc_tag_invalidate_i     (1'b0),
       .eng_mdc_tag_write_valid_i    (tag_write_valid),
       .mdc_eng_tag_write_ready_o    (tag_write_ready),
@@ -238,6 +244,9 @@ module cie_mdc_tb;
   int unsigned count_evict;
   int unsigned count_read;
   int unsigned count_fill;
+  int unsigned count_refused;
+  longint unsigned fill_accept_cycle;
+  longint unsigned refuse_delay;
   mdc_lookup_status_e last_lookup_status;
   mdc_update_status_e last_update_status;
   field_t last_old_value;
@@ -277,6 +286,7 @@ module cie_mdc_tb;
   mdc_read_t next_read_req;
   bit next_fill;
   mdc_fill_t next_fill_req;
+  bit next_fill_clean_only;
   bit fill_pending;
   bit next_invalidate;
   int unsigned evict_ready_percent;
@@ -594,6 +604,15 @@ module cie_mdc_tb;
       end
     end
 
+    // a refused fill leaves nothing on chip
+    if (fill_refused) begin
+      if (trace) $display("[mdc] %0d fill %s refused", cycle, key_text(fill_key));
+      check(fill_busy, "fill refused with no fill running");
+      count_refused++;
+      refuse_delay = cycle - fill_accept_cycle;
+      if (model.exists(fill_key)) model.delete(fill_key);
+    end
+
     // a fill has ended once the port is ready again
     if (fill_ready) begin
       fill_busy = 1'b0;
@@ -703,7 +722,8 @@ module cie_mdc_tb;
       };
       if (evicted.exists(fill_req.key)) evicted.delete(fill_req.key);
       fill_busy = 1'b1;
-      fill_key  = fill_req.key;
+      fill_key = fill_req.key;
+      fill_accept_cycle = cycle;
     end
 
     if (invalidate) begin
@@ -1078,6 +1098,7 @@ module cie_mdc_tb;
     next_update = 1'b0;
     next_read = 1'b0;
     next_fill = 1'b0;
+    next_fill_clean_only = 1'b0;
     next_invalidate = 1'b0;
     next_tag_write = 1'b0;
     next_tag_lookup = 1'b0;
@@ -1115,6 +1136,7 @@ module cie_mdc_tb;
     if (next_fill) begin
       fill_pending = 1'b1;
       fill_req = next_fill_req;
+      fill_clean_only = next_fill_clean_only;
     end
     fill_valid  = fill_pending;
     invalidate  = next_invalidate;
@@ -1369,6 +1391,74 @@ module cie_mdc_tb;
     settle();
     lookup_line(fill_key, 1'b0);
     check(last_lookup_status == LOOKUP_HIT, "fill into a set of kept blocks not installed");
+    end_test();
+  endtask
+
+  task automatic fill_clean_only_line(meta_key_t key);
+    next_fill = 1'b1;
+    next_fill_clean_only = 1'b1;
+    next_fill_req = '{key: key, dirty: 1'b0, keep_dirty: 1'b0, data: random_line()};
+    tick();
+    while (fill_pending || fill_busy) tick();
+  endtask
+
+  // RULE_CLEAN_ONLY_FILL: a clean-only fill takes a free or clean way at once,
+  // and is otherwise refused without an eviction
+  task automatic test_clean_only_fill();
+    meta_key_t keys[4];
+    meta_key_t first = make_key(MDC_NODE, 12, 30);
+    meta_key_t second = make_key(MDC_NODE, 12, 31);
+    meta_key_t third = make_key(MDC_NODE, 12, 32);
+    int unsigned evictions;
+    int unsigned refusals;
+    begin_test("clean_only_fill");
+    evict_ready_percent = 100;
+    for (int w = 0; w < 4; w++) begin
+      keys[w] = make_key(MDC_COUNTER, 12, w);
+      fill_line(keys[w], 1'b1);
+    end
+
+    // refuse when every way is dirty
+    evictions = count_evict;
+    refusals  = count_refused;
+    fill_clean_only_line(first);
+    check(count_refused == refusals + 1, "clean-only fill into a dirty set was not refused");
+    check(refuse_delay == CLEAN_ONLY_REFUSE_DELAY, $sformatf(
+          "refusal %0d cycles after acceptance, expected %0d", refuse_delay, CLEAN_ONLY_REFUSE_DELAY
+          ));
+    check(count_evict == evictions, "clean-only fill evicted a dirty line");
+    lookup_line(first, 1'b0);
+    check(last_lookup_status == LOOKUP_MISS, "refused fill was installed");
+    for (int w = 0; w < 4; w++) begin
+      lookup_line(keys[w], 1'b0);
+      check(last_lookup_status == LOOKUP_HIT, "dirty line lost to a refused fill");
+    end
+
+    // the default fill into the same set still evicts a dirty line
+    fill_line(first, 1'b0);
+    settle();
+    check(count_evict == evictions + 1, "default fill did not evict a dirty line");
+
+    // take the clean way without an eviction
+    evictions = count_evict;
+    refusals  = count_refused;
+    fill_clean_only_line(second);
+    settle();
+    check(count_refused == refusals, "clean-only fill refused with a clean way in its set");
+    check(count_evict == evictions, "clean-only fill evicted a dirty line");
+    lookup_line(second, 1'b0);
+    check(last_lookup_status == LOOKUP_HIT, "clean-only fill not installed");
+    lookup_line(first, 1'b0);
+    check(last_lookup_status == LOOKUP_MISS, "clean line not replaced by the clean-only fill");
+
+    // refuse rather than wait for a held clean way
+    lookup_line(second, 1'b1);
+    refusals = count_refused;
+    fill_clean_only_line(third);
+    check(count_refused == refusals + 1, "clean-only fill waited for a held clean way");
+    check(count_evict == evictions, "clean-only fill evicted a dirty line");
+    release_key(second);
+    settle();
     end_test();
   endtask
 
@@ -1773,6 +1863,8 @@ module cie_mdc_tb;
     read_valid = 1'b0;
     fill_valid = 1'b0;
     fill_pending = 1'b0;
+    fill_clean_only = 1'b0;
+    count_refused = 0;
     invalidate = 1'b0;
     evict_ready = 1'b0;
     random_tags = 1'b0;
@@ -1801,6 +1893,7 @@ module cie_mdc_tb;
     test_slice_forward();
     test_evict_stall();
     test_keep_victim();
+    test_clean_only_fill();
     test_sealed_check();
     test_fill_bypass();
     test_invalidate();

@@ -40,6 +40,7 @@ module cie_mdc_checker
     input logic        [MDC_LINES-1:0] line_held_q,
     input logic        [ MDC_WAYS-1:0] lookup_match,
     input fill_state_e                 fill_state_q,
+    input logic                        fill_clean_only_q,
     input logic                        victim_found,
     input mdc_way_t                    victim_way,
     input mdc_set_t                    fill_set,
@@ -162,6 +163,10 @@ module cie_mdc_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_state_q == FILL_EVICT_READ |-> line_valid_q[victim_line] && line_dirty_q[victim_line])
   else $error("eviction of a clean or invalid line");
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_state_q == FILL_EVICT_READ |-> !fill_clean_only_q)
+  else $error("clean-only fill evicted a dirty line");
 
   // the eviction output holds until taken, unless the array is invalidated
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -292,6 +297,7 @@ bind cie_mdc cie_mdc_checker u_mdc_checker (
     .line_held_q                  (u_lines.line_held_q),
     .lookup_match                 (u_lines.lookup_match),
     .fill_state_q                 (u_lines.fill_state_q),
+    .fill_clean_only_q            (u_lines.fill_clean_only_q),
     .victim_found                 (u_lines.victim_found),
     .victim_way                   (u_lines.victim_way),
     .fill_set                     (u_lines.fill_set),

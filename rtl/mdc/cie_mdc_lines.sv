@@ -33,6 +33,7 @@ module cie_mdc_lines
     input  logic       eng_mdc_fill_valid_i,
     output logic       mdc_eng_fill_ready_o,
     input  mdc_fill_t  eng_mdc_fill_i,
+    input  logic       eng_mdc_fill_clean_only_i,
     output logic       mdc_eng_evict_valid_o,
     input  logic       eng_mdc_evict_ready_i,
     output mdc_evict_t mdc_eng_evict_o,
@@ -86,6 +87,7 @@ module cie_mdc_lines
   fill_state_e                        fill_state_q;
   fill_state_e                        fill_state_d;
   mdc_fill_t                          fill_q;
+  logic                               fill_clean_only_q;
   mdc_way_t                           victim_way_q;
   mdc_way_t                           victim_rr_q;
   mdc_set_t                           fill_set;
@@ -198,7 +200,10 @@ module cie_mdc_lines
   assign install = fill_state_q == FILL_WRITE && !eng_mdc_invalidate_i;
   assign internal_slot = fill_state_q inside {FILL_EVICT_READ, FILL_WRITE};
   assign fill_accept = eng_mdc_fill_valid_i && mdc_eng_fill_ready_o;
-  assign fill_refuse = fill_state_q == FILL_CHOOSE && victim_found && victim_dirty && fill_q.keep_dirty;
+  // A clean-only fill is refused at once when no free or clean way can be
+  // taken, and never waits for one.
+  assign fill_refuse = fill_state_q == FILL_CHOOSE
+      && (fill_clean_only_q ? !victim_found : victim_found && victim_dirty && fill_q.keep_dirty);
   assign mdc_eng_fill_refused_o = fill_refuse;
   assign mdc_eng_fill_ready_o = ready_q && fill_state_q == FILL_IDLE;
   assign evict_take = evict_valid_q && eng_mdc_evict_ready_i;
@@ -497,12 +502,14 @@ module cie_mdc_lines
       way_candidates = way_free;
     end else if (|(way_clean & ~way_kept)) begin
       way_candidates = way_clean & ~way_kept;
-    end else if (|(way_dirty & ~way_kept)) begin
+    end else if (|(way_dirty & ~way_kept) && !fill_clean_only_q) begin
       way_candidates = way_dirty & ~way_kept;
     end else if (|way_clean) begin
       way_candidates = way_clean;
-    end else begin
+    end else if (!fill_clean_only_q) begin
       way_candidates = way_dirty;
+    end else begin
+      way_candidates = '0;
     end
     victim_found = |way_candidates;
     victim_way   = way_pick(way_candidates, victim_rr_q);
@@ -562,6 +569,7 @@ module cie_mdc_lines
   always_ff @(posedge clk_i) begin
     if (fill_accept) begin
       fill_q <= eng_mdc_fill_i;
+      fill_clean_only_q <= eng_mdc_fill_clean_only_i;
     end
     if (fill_state_q == FILL_EVICT_CAPTURE) begin
       evict_q.key  <= tag_key(line_tag_q[victim_line], fill_set);

@@ -1060,6 +1060,7 @@ module cie_mde
       .eng_mdc_fill_valid_i         (mdc_fill_valid),
       .mdc_eng_fill_ready_o         (mdc_fill_ready),
       .eng_mdc_fill_i               (mdc_fill),
+      .eng_mdc_fill_clean_only_i    (1'b0),
       .mdc_eng_evict_valid_o        (mdc_evict_valid),
       .eng_mdc_evict_ready_i        (mdc_evict_ready),
       .mdc_eng_evict_o              (mdc_evict),
