@@ -75,7 +75,7 @@ Ports
 Ordering rules
 --------------
 
-An update reads its slices in its first cycle and writes them in the second. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
+An update reads its slices in its first cycle and writes them in the second. An increment toggles the bits of its field in place in the field's two-slice window, under a mask shifted from the write stage registers while the RAM is read, so the RAM data passes no shifter on its way back to the RAM. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
 
 Tag-line array
 ==============

@@ -44,6 +44,7 @@ module cie_mdc_lines
 );
 
   typedef logic [MDC_WAYS-1:0] way_vec_t;
+  typedef logic [2*SLICE_W-1:0] window_t;
 
   function automatic meta_tag_t key_tag(meta_key_t key);
     return {key.kind, key.index[META_INDEX_W-1:MDC_SET_W]};
@@ -159,12 +160,12 @@ module cie_mdc_lines
   logic                               major_ok;
   field_t                             write_mask_q;
   mdc_line_t                          write_fill_line_q;
-  logic               [2*SLICE_W-1:0] window;
-  logic               [2*SLICE_W-1:0] window_mask;
-  logic               [2*SLICE_W-1:0] window_new;
+  window_t                            window;
+  window_t                            window_mask;
+  window_t                            window_value;
+  window_t                            window_ones;
+  window_t                            window_new;
   field_t                             field_old;
-  field_t                             field_new;
-  field_t                             field_ones;
   logic                               field_overflow;
   logic                               update_write;
   logic                               answer_valid_q;
@@ -363,27 +364,30 @@ module cie_mdc_lines
     end
   end
 
-  // Bit i of field_ones is set when bits i to 0 of the old field are all
-  // ones. It is built in six doubling steps so the increment stays shallow.
+  // Increment the field in place in its two-slice window, so the RAM data
+  // passes no shifter on its way back to the RAM. A field bit toggles when
+  // every window bit below it is one, with the bits outside the field counted
+  // as ones, which is a prefix AND in seven doubling steps. The shifted mask
+  // and value come from the write stage registers and settle during the read.
   always_comb begin
-    field_ones = field_old;
-    for (int unsigned step = 1; step < FIELD_W; step = step * 2) begin
-      field_ones = field_ones & ((field_ones << step) | ((field_t'(1) << step) - 1'b1));
-    end
+    window_mask  = {{SLICE_W{1'b0}}, write_mask_q} << write_shift_q;
+    window_value = {{SLICE_W{1'b0}}, write_value_q & write_mask_q} << write_shift_q;
   end
 
   // merge the field into its slices
   always_comb begin
     window = {slice_data[write_hi_q[SLICE_IDX_W-1:0]], slice_data[write_lo_q[SLICE_IDX_W-1:0]]};
-    field_old = FIELD_W'(window >> write_shift_q) & write_mask_q;
-    field_overflow = write_op_q == FIELD_INCREMENT && field_old == write_mask_q;
-    if (write_op_q == FIELD_INCREMENT) begin
-      field_new = (field_old ^ {field_ones[FIELD_W-2:0], 1'b1}) & write_mask_q;
-    end else begin
-      field_new = write_value_q & write_mask_q;
+    window_ones = window | ~window_mask;
+    for (int unsigned step = 1; step < 2 * SLICE_W; step = step * 2) begin
+      window_ones = window_ones & ((window_ones << step) | ((window_t'(1) << step) - 1'b1));
     end
-    window_mask = {{SLICE_W{1'b0}}, write_mask_q} << write_shift_q;
-    window_new  = (window & ~window_mask) | ({{SLICE_W{1'b0}}, field_new} << write_shift_q);
+    field_old = FIELD_W'(window >> write_shift_q) & write_mask_q;
+    field_overflow = write_op_q == FIELD_INCREMENT && (window & window_mask) == window_mask;
+    if (write_op_q == FIELD_INCREMENT) begin
+      window_new = window ^ ({window_ones[2*SLICE_W-2:0], 1'b1} & window_mask);
+    end else begin
+      window_new = (window & ~window_mask) | window_value;
+    end
   end
 
   assign major_ok = !write_check_q || slice_data[0] == write_value_q;
