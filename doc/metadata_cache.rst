@@ -101,7 +101,7 @@ Ports
      - merged or installed 1 cycle after acceptance, 2 more cycles when a dirty line must move to the hold
      - tags valid on chip are kept; a fill that finds no way is dropped and its waiters look up again
    * - Write-back
-     - held until taken
+     - offered exactly 3 cycles after the eviction read of its line when no other write-back is offered or waiting (see below), then held until taken
      - key, 64 bytes and a strobe per dirty tag from a hold entry
    * - Acknowledge
      - frees the hold entry at the next edge
@@ -117,6 +117,8 @@ Hold and fetch rules
 --------------------
 
 An evicted dirty tag line moves to the hold and serves lookups until memory acknowledges its write. A lookup of a tag that the held copy does not have answers ``BUSY``, so the line is not fetched while its write is outstanding, and a line whose older copy is in the hold is not evicted a second time (RULE_TAG_HOLD). A dirty line with a fetch outstanding is not evicted, so no write-back of a line is issued while a fetch of it is outstanding, and the fill merges into the on-chip copy (RULE_TAG_FETCH_ORDER).
+
+The eviction read is the one cycle in which the array reads the whole victim line, and apart from an invalidate it is the only cycle after reset in which ``mdc_eng_tag_lookup_ready_o`` is low. The line is captured into its hold entry in the next cycle. If the write-back port offers nothing in the cycle after the eviction read and no other evicted line is waiting to be offered, the line's write-back is offered exactly 3 cycles after its eviction read (RULE_TAG_WRITEBACK_CYCLE). Otherwise it is offered later, after the write-backs that wait, lowest hold entry first.
 
 Metadata engine
 ===============

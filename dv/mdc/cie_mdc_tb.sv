@@ -14,6 +14,8 @@ module cie_mdc_tb;
 
   // port timing from the cache's guide, in cycles after fill acceptance
   localparam longint unsigned CLEAN_ONLY_REFUSE_DELAY = 1;
+  // and of a tag line write-back, in cycles after its eviction read
+  localparam longint unsigned TAG_WRITEBACK_DELAY = 3;
 
   logic clk;
   logic rst_n;
@@ -766,6 +768,11 @@ module cie_mdc_tb;
   tag_wb_rec_t tag_wb[$];
   tag_lookup_rec_t tag_lookup_rec[$];
   bit tag_wb_seen;
+  bit tag_ready_seen;
+  longint unsigned tag_evict_reads[$];
+  longint unsigned tag_timed_read;
+  bit tag_timed_valid;
+  int unsigned count_tag_timed;
   bit tag_fill_pending;
   int unsigned writeback_ready_percent;
   int unsigned ack_percent;
@@ -836,6 +843,9 @@ module cie_mdc_tb;
     tag_lookup_rec.delete();
     tag_wb_seen = 1'b0;
     tag_fill_pending = 1'b0;
+    tag_ready_seen = 1'b0;
+    tag_evict_reads.delete();
+    tag_timed_valid = 1'b0;
   endfunction
 
   // tag stimulus for the next edge
@@ -890,6 +900,7 @@ module cie_mdc_tb;
   task automatic observe_tags();
     tag_lookup_rec_t lookup;
     tag_ref_t reference;
+    longint unsigned evict_read;
     if (trace && tag_answer_valid) begin
       $display("[mdc] %0d tag answer %s slot %0d tag %h", cycle, tag_answer.status.name(),
                tag_answer.slot, tag_answer.tag);
@@ -948,6 +959,38 @@ module cie_mdc_tb;
           end
           default: count_tag_busy++;
         endcase
+      end
+    end
+
+    // RULE_TAG_WRITEBACK_CYCLE: an eviction read is the one cycle in which a
+    // lookup is refused. Its write-back must come exactly TAG_WRITEBACK_DELAY
+    // cycles later when the port is idle in the cycle after the read and no
+    // other evicted line waits to be offered.
+    if (tag_lookup_ready) begin
+      tag_ready_seen = 1'b1;
+    end else if (tag_ready_seen) begin
+      tag_evict_reads.push_back(cycle);
+    end
+    if (!writeback_valid && tag_evict_reads.size() == 1 && tag_evict_reads[0] == cycle - 1) begin
+      tag_timed_read  = tag_evict_reads[0];
+      tag_timed_valid = 1'b1;
+    end
+    if (writeback_valid && !tag_wb_seen) begin
+      check(tag_evict_reads.size() != 0, "write-back offered without an eviction read");
+      if (tag_evict_reads.size() != 0) begin
+        evict_read = tag_evict_reads.pop_front();
+        if (tag_timed_valid && evict_read == tag_timed_read) begin
+          tag_timed_valid = 1'b0;
+          count_tag_timed++;
+          check(cycle - evict_read == TAG_WRITEBACK_DELAY, $sformatf(
+                "RULE_TAG_WRITEBACK_CYCLE: write-back of %s offered %0d cycles after its eviction read, expected %0d",
+                tag_text(
+                    writeback.key
+                ),
+                cycle - evict_read,
+                TAG_WRITEBACK_DELAY
+                ));
+        end
       end
     end
 
@@ -1811,6 +1854,7 @@ module cie_mdc_tb;
   task automatic test_tag_random(string name, int unsigned cycles, int unsigned sets,
                                  int unsigned keys);
     int unsigned hits = count_tag_hit;
+    int unsigned timed = count_tag_timed;
     begin_test(name);
     random_tags = 1'b1;
     random_tag_sets = sets;
@@ -1834,6 +1878,9 @@ module cie_mdc_tb;
     random_tags = 1'b0;
     tag_settle();
     check(count_tag_hit > hits, "no tag lookup hit");
+    check(count_tag_timed > timed, "no write-back was timed against its eviction read");
+    $display("[mdc] %s: %0d write-backs timed against their eviction read", name,
+             count_tag_timed - timed);
     end_test();
   endtask
 
@@ -1865,6 +1912,7 @@ module cie_mdc_tb;
     fill_pending = 1'b0;
     fill_clean_only = 1'b0;
     count_refused = 0;
+    count_tag_timed = 0;
     invalidate = 1'b0;
     evict_ready = 1'b0;
     random_tags = 1'b0;
