@@ -57,6 +57,8 @@ module cie_keystore_shares
   logic [ENTRIES-1:0] stale;
   logic [ENTRIES-1:0] stale_q;
   logic wipe_valid;
+  logic [ENTRIES-1:0] stale_below;
+  logic [ENTRIES-1:0] wipe_first;
   logic [ENTRY_W-1:0] wipe_entry;
   logic [ENTRIES-1:0] wipe_onehot;
 
@@ -114,16 +116,21 @@ module cie_keystore_shares
   assign stale = dirty_q & ~ks_entry_live_i;
   assign wipe_valid = |stale_q;
 
+  // Find the lowest stale entry through a prefix OR of log2(ENTRIES) levels.
+  // A scan from the top entry down is mapped to a chain through every entry.
   always_comb begin
+    stale_below = stale_q;
+    for (int unsigned shift = 1; shift < ENTRIES; shift = shift * 2) begin
+      stale_below = stale_below | (stale_below << shift);
+    end
+    wipe_first = stale_q & ~(stale_below << 1);
     wipe_entry = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (stale_q[entry]) begin
-        wipe_entry = ENTRY_W'(entry);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (wipe_first[entry]) begin
+        wipe_entry = wipe_entry | ENTRY_W'(entry);
       end
     end
-    for (int entry = 0; entry < ENTRIES; entry++) begin
-      wipe_onehot[entry] = wipe_write && wipe_entry == ENTRY_W'(entry);
-    end
+    wipe_onehot = wipe_write ? wipe_first : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
