@@ -29,7 +29,7 @@ module cie_tracker_arbiter
     if (!rst_ni) begin
       above_q <= '0;
     end else if (grant_valid_o) begin
-      above_q <= ~(pick | (pick - trk_vec_t'(1)));
+      above_q <= above_one(pick);
     end
   end
 

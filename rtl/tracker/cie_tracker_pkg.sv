@@ -226,8 +226,25 @@ package cie_tracker_pkg;
     return swapped;
   endfunction
 
+  // OR of each bit with every bit below it, in log2(TRACKERS) levels
+  function automatic trk_vec_t prefix_or(trk_vec_t vec);
+    trk_vec_t result;
+    result = vec;
+    for (int unsigned shift = 1; shift < TRACKERS; shift = shift * 2) begin
+      result = result | (result << shift);
+    end
+    return result;
+  endfunction
+
+  // Find the lowest set bit through the prefix OR. The form vec & (~vec + 1)
+  // is mapped to a ripple carry chain across every entry.
   function automatic trk_vec_t first_one(trk_vec_t vec);
-    return vec & (~vec + trk_vec_t'(1));
+    return vec & ~(prefix_or(vec) << 1);
+  endfunction
+
+  // bits above a one-hot vector
+  function automatic trk_vec_t above_one(trk_vec_t onehot);
+    return prefix_or(onehot) << 1;
   endfunction
 
   function automatic trk_idx_t encode(trk_vec_t onehot);
