@@ -936,7 +936,7 @@ task counters_after_random();
   addr_t bypass_base = TEST_BASE + 8 * PAGE_BYTES;
   bit [31:0] xts_page = 32'(xts_base >> PAGE_OFFSET_W);
   int unsigned counts[TRAFFIC_COUNTERS];
-  int unsigned ctr_lines_ok = 0;
+  int unsigned ctr_reads_ok = 0;
   bit ctr_pages[line_addr_t];
   bit xts_keys_used[int unsigned];
   bit [31:0] value[ALL_COUNTERS];
@@ -1003,8 +1003,10 @@ task counters_after_random();
       counts[txn.write?COUNT_WRITE : COUNT_READ]++;
       if (counter_mode ? ctr_fails(line) : env.regs.refused(line)) counts[COUNT_ERROR]++;
       if (!env.regs.access_fault(line)) counts[COUNT_BYPASS+env.regs.policy(line)]++;
+      // Every counter-mode read looks up its counter. A whole-line write to a
+      // page of known major may not, so writes give no lower bound.
       if (counter_mode) begin
-        ctr_lines_ok++;
+        if (!txn.write) ctr_reads_ok++;
         ctr_pages[ovf_page_of(line)] = 1'b1;
       end
       if (env.regs.policy(line) == POLICY_XTS) xts_keys_used[int'(env.regs.key_id(line))] = 1'b1;
@@ -1042,11 +1044,11 @@ task counters_after_random();
                     value[COUNT_META_WRITES],
                     expected
                     ));
-  cie_report::check(value[COUNT_CTR_HITS] + value[COUNT_CTR_MISSES] >= ctr_lines_ok, $sformatf(
-                    "CNT_CTR_HITS %0d and CNT_CTR_MISSES %0d sum below the %0d counter-mode runs",
+  cie_report::check(value[COUNT_CTR_HITS] + value[COUNT_CTR_MISSES] >= ctr_reads_ok, $sformatf(
+                    "CNT_CTR_HITS %0d and CNT_CTR_MISSES %0d sum below the %0d counter-mode reads",
                     value[COUNT_CTR_HITS],
                     value[COUNT_CTR_MISSES],
-                    ctr_lines_ok
+                    ctr_reads_ok
                     ));
   cie_report::check(value[COUNT_KEY_MISSES] >= ctr_pages.size() + xts_keys_used.size(), $sformatf(
                     "CNT_KEY_MISSES reads %0d, below %0d counter-mode pages and %0d XTS keys",
@@ -1057,11 +1059,11 @@ task counters_after_random();
   cie_report::check(value[COUNT_OVERFLOWS] == 0, $sformatf(
                     "CNT_OVERFLOWS reads %0d without a line at minor 127", value[COUNT_OVERFLOWS]));
   cie_report::info($sformatf(
-                   "%0d read runs, %0d write runs, %0d errors, %0d counter-mode runs on %0d pages",
+                   "%0d read runs, %0d write runs, %0d errors, %0d counter-mode reads on %0d pages",
                    counts[COUNT_READ],
                    counts[COUNT_WRITE],
                    counts[COUNT_ERROR],
-                   ctr_lines_ok,
+                   ctr_reads_ok,
                    ctr_pages.size()
                    ));
   ctr_finish();
