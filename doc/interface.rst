@@ -1523,7 +1523,7 @@ there.
    * - ``W``
      - Longest wait for a key
      - 322,628
-     - 117,402
+     - 135,770
    * - ``Wc``
      - Longest wait for a key of the chain queue
      - 15,832
@@ -1555,19 +1555,19 @@ there.
    * - ``K``
      - One walk (``WALK_CYCLES``)
      - 2,010,001
-     - 777,569
+     - 795,937
    * - ``S``
      - A walk slot for a miss (``WALK_SLOT_WAIT_CYCLES``)
      - 16,080,008
-     - 4,665,414
+     - 4,775,622
    * - ``J``
      - A re-encryption job (``JOB_CYCLES``)
      - 327,316
-     - 131,962
+     - 150,330
    * - ``R``
      - Longest wait of a counter-mode request (``CTR_REQUEST_BOUND``)
      - 18,740,278 cycles
-     - 5,692,834 cycles
+     - 5,858,146 cycles
 
 ``R`` is the progress bound of the tracker checker and of the LLC-side
 properties in every top-level test. The testbench also checks it for every
