@@ -1156,8 +1156,8 @@ module cie_pkc_tb
   end
 
   // Prefetches the interface lets wait without a pin, 40 in the large build
-  // and 10 in the small one, and more by the entries taken off the reserved share.
-  localparam int unsigned PREFETCH_HOLD = ((PKC_ENTRIES >= 128) ? 40 : 10) + TREE_RESERVE - RESERVE;
+  // and 18 in the small one, and more by the entries taken off the reserved share.
+  localparam int unsigned PREFETCH_HOLD = ((PKC_ENTRIES >= 128) ? 40 : 18) + TREE_RESERVE - RESERVE;
   localparam int unsigned HOLD_CYCLES = 200;
   localparam int unsigned PAGE_LOOKUPS = 60;
 
