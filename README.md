@@ -91,7 +91,7 @@ Built and tested:
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| in the test window | 3.45 | not run (d = 1) | `make leakage` |
 | Leakage at the result cycle 509, which presents the recombined session key and lies outside the window, \|t\| first order and second order (a stated limit, not a verdict) | 14.22 and 9.85 | 15.55, second order not run | `make leakage` |
 | Leakage, zero-mask control, max \|t\| in the test window (must exceed 4.5) | 596.86 | 596.86 | `make leakage` |
-| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 96.5% and 86.7%, branches below target; 195 of 195 | 97.0% and 93.3%, 192 of 192 | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 97.7% and 92.4%; 197 of 201, four missed | 97.8% and 94.8%; 194 of 198, four missed | `make coverage` (in `.ci/run`) |
 | Formal proofs at reduced sizes (8 trackers, 2 AXI IDs, 128-bit data path) | release ordering, per-ID order and one response per request bounded to depth 16, one-burst order to 20, tracker step bound to 36, no unbounded proof | same proofs | `make formal` |
 | Unbounded proofs of release, order and once by k-induction at depth 8, 600 s each | none proved: release and order timed out, once has a counterexample to induction from a free state | same proofs | `make formal-prove` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
@@ -150,7 +150,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree on a clean clone, with an empty HOME on this 8-core machine with nothing else running, took 2,385 s (39.8 minutes): lint 31 s, elaboration 163 s beside lint and test, `make test` 941 s (6,691 CPU seconds, 819 passed, 0 failed, 49 known-failure runs), `make coverage` 4 s, `make mutants` 1,406 s (10,176 CPU seconds, 79 rows) and `make formal` 594 s beside the mutants. The previous landing's run took 1,858 s with 72 rows. The mutant phase spends 7,711 CPU seconds building the copies' testbenches, 2,293 in unit testbench rows, 443 in eqy proofs and 124 running top-level tests. Seven rows moved from the tracker testbench, which runs all of its tests for every row, to single top-level tests, and the copies of the rows that find few objects in the compiler cache compile at -O0 (M05, M21, M42, M46, M47, marked R in `dv/mutants/row_seconds.tsv`), but the larger metadata engine and the seven new rows took more than that saved. The test phase grew with the walk slots, the tracker-level checker bound into every top-level run and four new tests.
+- CI misses the requirements' aim of half an hour. In the `.ci/run` of this tree on a clean clone, with an empty HOME on this 8-core machine, lint took 31 s, elaboration 147 s beside lint and test, `make test` 1,613 s (876 passed, 0 failed, 68 known-failure runs) and `make coverage` 6 s. The mutant phase had run 22 of its 77 rows in its first 20 minutes, because the copies of the rows caught by a top-level test found none of their objects in the compiler cache and each built its testbench again (about 280 CPU seconds a row), so the whole run was not timed. The previous landing's run took 2,385 s. The test phase grew with 26 new top-level tests, the larger metadata engine and the counter-mode request bound, which lets a stuck counter-mode test run to its own cycle budget.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a level's tag key only when it reaches that level. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A counter block or node held in the eviction buffer is not served from there: its lookup waits for the entry to retire and walks again. A walk that meets a chain's line keeps its slot and its lookups and waits for the chains on its path to end, then probes again, instead of verifying against the eviction-buffer entry, and it can go stale again if new chains keep entering its path. An entry is not installed in the cache when it retires. The cache's clean-only fill, which such an install needs, is built and tested in `make test-mdc` but the engine does not use it yet. Walks check the tree generation on their tag answers and through their stale flag, and no test drives a stale install. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops, eight 512-bit levels per slot (32 Kbit on the large build), not in a RAM. `cie_mde.sv` (about 1,200 lines), `cie_mde_evb.sv` (about 830), `cie_mde_chain.sv` (about 670) and `cie_pkc.sv` are longer than the house limit of about 600 lines of logic. The chain arbitration, claim counting and path compares have not been synthesized. No mutant rows have been drawn for the walk slots, the chain slots, the pending-fetch table or the tree generation. The victim choice by kind and level (counter blocks before nodes, lower levels first) is not in this release: it passed `make test-mdc`, but three cases of `make test-mde` (walk_dirty_victim, memory_flips, evb_held_block) set up their evictions through the clean-first order and failed under it.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, at the LLC-level progress assertion, at the testbench's response limit or at the 150,000-cycle known-failure cap. With four chain slots, on the engine's own tree before the merge, walk_vs_sibling_eviction on the small build (seed scolecite, `make test-one BUILD=small TEST=walk_vs_sibling_eviction KNOWN_FAILURE_CYCLE_CAP=0`, counted from `+mde_trace`) still stops at the progress assertion, near cycle 147,500 (near 133,500 with one chain). Its 31 chains took 14,488 cycles on average and 35,556 at most, four at once, and its 71 walks 5,181 on average. With one chain the walks had ended and restarted on the chain's lines thousands of times. writeback_stress_scattered and murphi_chain_reservation stop at the same assertion near cycles 127,000 and 164,500. Where a chain spends its time was not measured. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the older Murphi counterexample tests, the directed tests of the metadata concurrency rules, and the new tests of four chains with a tree initialization, a tree-slot zeroize, a failing parent fetch and a set of dirty lines, with the chain-slot model's cases that fail. On the tree before the chain slots were merged, meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_four_chains_tree_init, meta_four_chains_tree_zeroize, meta_four_chains_dirty_set and murphi_install_dirty_set passed on the small build when run to their end, past the cap, and the large build's four-chain tests did not finish within the runner's 600 s limit. They were not run to their end on this tree. meta_chain_fetch_error_waiters, meta_four_chains_fetch_error and murphi_discard_waiters reach the discard of a chain with waiters and pass their own checks, but the scoreboard then reports 44 to 59 errors after the tree is initialized again: it expects STATUS 0 and SLVERR where the design shows STATUS 0x2 during the initialization and answers OKAY with the written data after it. Which side is wrong has not been settled against the specification. murphi_chain_tag_window (small build) and meta_walk_chain_pristine_node (large build) end with a metadata write still waiting for its B, and murphi_chain_sibling_wait and murphi_walk_chain_entry (large build) with a metadata read still without its data, which the scoreboard counts as an access without a response. On the large build murphi_chain_entry_reuse, murphi_chain_path_reserve and murphi_install_dirty_set did not finish within the runner's 600 s limit.
@@ -175,4 +175,4 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
-- `make coverage` misses its branch threshold on the large build. In the `.ci/run` of this tree, lines reach 96.5% (large) and 97.0% (small), branches 86.7% (large, against 90%) and 93.3% (small), and every cover point is hit (195 of 195 and 192 of 192). The metadata engine is the unit under 90%: 89.9% of lines and 71.9% of branches on the large build, 90.9% and 83.2% on the small one. Its walk slots added branches that only the write-back traffic reaches, and the runs of the known failures, which hold most of that traffic, are not counted. reg_read_every_register, which makes the register reads of the cover points, failed on the large build on the coverage branch of this release, because the C reference model kept TAG_BASE_HI bit 0 and PROT_BASE_HI bits 3:0, which lie below the alignment of their areas and read as zero by the interface specification. The model now reads them as zero and the test passes on both builds. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
+- `make coverage` misses its cover points on both builds. In the `.ci/run` of this tree, lines reach 97.7% (large) and 97.8% (small) and branches 92.4% and 94.8%, so both thresholds are met, but four of the new metadata cover points are missed on each build (cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback, cp_meta_write_in_tag_window). Their tests are known failures, whose runs are not counted, and these points are set by flags of the tests rather than by design signals. The metadata engine alone is under 90% of its branches (86.6% large, 89.3% small), because the write-back traffic that reaches its chain branches is mostly in the known failures. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
