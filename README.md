@@ -150,7 +150,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI misses the requirements' aim of half an hour. In the `.ci/run` of this tree on a clean clone, with an empty HOME on this 8-core machine, lint took 31 s, elaboration 147 s beside lint and test, `make test` 1,613 s (876 passed, 0 failed, 68 known-failure runs) and `make coverage` 6 s. The mutant phase had run 22 of its 77 rows in its first 20 minutes, because the copies of the rows caught by a top-level test found none of their objects in the compiler cache and each built its testbench again (about 280 CPU seconds a row), so the whole run was not timed. The previous landing's run took 2,385 s. The test phase grew with 26 new top-level tests, the larger metadata engine and the counter-mode request bound, which lets a stuck counter-mode test run to its own cycle budget.
+- CI misses the requirements' aim of half an hour. In the `.ci/run` of this tree on a clean clone, with an empty HOME on this 8-core machine, lint took 31 s, elaboration 147 s beside lint and test, `make test` 1,613 s (876 passed, 0 failed, 68 known-failure runs) and `make coverage` 6 s. The mutant phase had run 22 of its 77 rows in its first 20 minutes, because the copies of the rows caught by a top-level test found none of their objects in the compiler cache and each built its testbench again (about 280 CPU seconds a row), so the whole run was not timed. The previous landing's run took 2,385 s. The test phase grew with 18 new top-level tests, the larger metadata engine and the counter-mode request bound, which lets a stuck counter-mode test run to its own cycle budget.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a level's tag key only when it reaches that level. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A counter block or node held in the eviction buffer is not served from there: its lookup waits for the entry to retire and walks again. A walk that meets a chain's line keeps its slot and its lookups and waits for the chains on its path to end, then probes again, instead of verifying against the eviction-buffer entry, and it can go stale again if new chains keep entering its path. An entry is not installed in the cache when it retires. The cache's clean-only fill, which such an install needs, is built and tested in `make test-mdc` but the engine does not use it yet. Walks check the tree generation on their tag answers and through their stale flag, and no test drives a stale install. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops, eight 512-bit levels per slot (32 Kbit on the large build), not in a RAM. `cie_mde.sv` (about 1,200 lines), `cie_mde_evb.sv` (about 830), `cie_mde_chain.sv` (about 670) and `cie_pkc.sv` are longer than the house limit of about 600 lines of logic. The chain arbitration, claim counting and path compares have not been synthesized. No mutant rows have been drawn for the walk slots, the chain slots, the pending-fetch table or the tree generation. The victim choice by kind and level (counter blocks before nodes, lower levels first) is not in this release: it passed `make test-mdc`, but three cases of `make test-mde` (walk_dirty_victim, memory_flips, evb_held_block) set up their evictions through the clean-first order and failed under it.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, at the LLC-level progress assertion, at the testbench's response limit or at the 150,000-cycle known-failure cap. With four chain slots, on the engine's own tree before the merge, walk_vs_sibling_eviction on the small build (seed scolecite, `make test-one BUILD=small TEST=walk_vs_sibling_eviction KNOWN_FAILURE_CYCLE_CAP=0`, counted from `+mde_trace`) still stops at the progress assertion, near cycle 147,500 (near 133,500 with one chain). Its 31 chains took 14,488 cycles on average and 35,556 at most, four at once, and its 71 walks 5,181 on average. With one chain the walks had ended and restarted on the chain's lines thousands of times. writeback_stress_scattered and murphi_chain_reservation stop at the same assertion near cycles 127,000 and 164,500. Where a chain spends its time was not measured. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the older Murphi counterexample tests, the directed tests of the metadata concurrency rules, and the new tests of four chains with a tree initialization, a tree-slot zeroize, a failing parent fetch and a set of dirty lines, with the chain-slot model's cases that fail. On the tree before the chain slots were merged, meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_four_chains_tree_init, meta_four_chains_tree_zeroize, meta_four_chains_dirty_set and murphi_install_dirty_set passed on the small build when run to their end, past the cap, and the large build's four-chain tests did not finish within the runner's 600 s limit. They were not run to their end on this tree. meta_chain_fetch_error_waiters, meta_four_chains_fetch_error and murphi_discard_waiters reach the discard of a chain with waiters and pass their own checks, but the scoreboard then reports 44 to 59 errors after the tree is initialized again: it expects STATUS 0 and SLVERR where the design shows STATUS 0x2 during the initialization and answers OKAY with the written data after it. Which side is wrong has not been settled against the specification. murphi_chain_tag_window (small build) and meta_walk_chain_pristine_node (large build) end with a metadata write still waiting for its B, and murphi_chain_sibling_wait and murphi_walk_chain_entry (large build) with a metadata read still without its data, which the scoreboard counts as an access without a response. On the large build murphi_chain_entry_reuse, murphi_chain_path_reserve and murphi_install_dirty_set did not finish within the runner's 600 s limit.
