@@ -167,7 +167,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - `make synth` misses 2222 ps on both builds. On `9e8868c`, this release's tree, the small build misses by 721.1 ps after repair on 945 failing endpoints and the large build by 2,329.7 ps with more than 5,000. On the large build the worst group runs inside the tracker, from an entry's request fields into entry control, and the next start in the metadata engine's tree state (into the page-key cache's issue-bank read address, −1,635.8 ps, and the tracker's side-lane counter, −1,477.1 ps) and in its wait state (into the walks' parent tags, −1,627.4 ps, and the metadata cache's victim pointer, −1,300.1 ps). On the small build the worst group is the wait state into the walks' parent tags (−721.1 ps), then the walks' chain state into the tracker's write queue (−432.9 ps) and the cache's victim pointer (−417.5 ps). Before repair the worst path of both builds is the tracker's write queue count into its slots (−6,522.1 ps large, −2,459.9 ps small), which repair_design brings within the figures above. `make synth` of this tree took 85.6 min (large) and 22.6 min (small) with both builds at once. The second attempts were timed per unit with `make synth-unit`. On the large build the page-key cache went from −677.2 ps to −618.5 ps between registers with its own registered pin state for the victim search, and is now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and every entry tag. Its waiters' pick is at −480.4 ps. The key store's wipe went from −643.2 ps to −36.4 ps on 66 endpoints, and the register file's counters take their events from a register, so no counter path fails. With its side-lane, memory B and job-hold inputs registered, the tracker is at −1,464.0 ps on the small build (was −1,572.2 ps) and at −341.5 ps between registers (was −205.1 ps), from an entry's request fields into entry control. It was not timed on the large build, so the side lane's tag path (−1,945.6 ps on an earlier large build) has not been timed again. The metadata engine alone is at −370.2 ps on the small build, from its tree state into the cache's victim way. A registered victim choice brought it to +18.3 ps between registers but is not in this release (see below). After two attempts these groups stay listed here with their best figures. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged. In this release's per-unit runs (`make synth-unit`, slack after repair, all paths and between registers), the tracker on the large build was at −2,445.4 and −2,173.6 ps on the release's starting tree. Most of it came from every pick finding its first set entry as `vec & (~vec + 1)`, which Yosys maps to a carry chain across the 64 entries, costing about 37 ps per entry index. The picks now find it through a prefix OR in log2 levels with the same grants. Together with registered picks for the memory request, unpin, fault and write response, the read stream's side fields read through its held entry index, and tweak candidates from the entries' key flags, the tracker reached −1,565.0 and −461.4 ps on the large build and −1,320.5 and −2.1 ps on the small one, with the worst paths going straight from an input (memory read beat, increment answer) to an output. Those registered picks added a cycle to an XTS write's tweak, memory request and write response, and the large build's XTS streaming writes fell from 91.1% to 88.9% of bypass (`make test-one BUILD=large TEST=perf_xts_bandwidth`), below the target, so only the prefix OR is in this release, and the tracker with it alone has not been synthesized. The page-key cache now finds the next victim of each share a cycle ahead, two searches side by side, and takes the tree initialization through a register at its input. It is at −549.1 ps on the large build (from −530.3 ps on the starting tree, measured the same day), now from the previous entry register through the second-stage hit check into the derivation queue's push, with the victim search at −339.5 ps, and at −51.3 ps on the small build with +452.5 ps between registers. The key store's wipe pick through a prefix OR is at +410.4 ps between registers on the large build, and −204.4 ps on two port-to-port paths. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
 - The metadata cache's victim choice from registered state, checked one cycle later, is not in this release. Its earlier failure in random_evicting_footprint was traced: a lookup in the victim-choice cycle still hit the victim, and a read two cycles later, in the install cycle, still found it, which is exactly how far apart the write-back chain looks up its cached ancestor and reads it, so the chain carried on with a line being replaced, its slot update answered GONE and the chain was discarded (fault type 7). With a read of the chosen line missing from the check cycle until the line has left, and fills beside a chain kept off lines that a lookup found since they were accepted, `make test-mde` and `make test-mdc` passed with one chain and new cache cases (victim_read, found_kept) that fail on the old rules, and the engine's unit timing on the small build was −897.1 ps on all paths and −77.6 ps between registers with no failing register endpoint in the cache (`make synth-unit UNIT=mde BUILD=small`). Merged with the four chain slots, `make test-mde` hung in random_evicting_footprint on the small build (requests still in flight after 20,000 cycles) and walk_waits_for_chain no longer reached its case on either build. The cause was not found in time, so the registered choice was left out. The cache's clean-only fill, its in-place increment and the stated tag write-back cycle are in this release.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
-- The mutant table misses its requirement, because more rows stay open than the two that may be waived. It has 77 rows. M03 and M33 are waived with their reasons in the table, and four rows are open survivors, listed with their reasons in `dv/mutants/known_survivors.txt`: M26 (proved equivalent by eqy on the small build only, the large build's run was stopped on one register partition, so `make mutants` reports it proved while the row stays open), M42 (the page-key cache's pin and flag loop run one index past its last entry; eqy reached 28 of about 370 partitions in 16 minutes on either build, stuck on the entry tag register), M57 (a zeroize that withdraws counter-mode lookups only when the generation also moved, now on the line that computes the generation kill, where it still survives `make test-pkc`; the sequential proof with the key store's generation as an assumption is not written) and M74 (the keystream bit of a re-encryption op's lane tag; a proof over the tracker and the AES pipeline is not written). In this release M81 and M85 are killed by new page-key cache cases (a chain key asked for again while the one ahead of it is checked, and prefetches offered one at a time behind a held key store), M70 by the metadata cache testbench's check of the cycle at which the tag array offers a write-back, which `doc/metadata_cache.rst` now states, and M20 is proved equivalent by eqy on both builds over `cie_tracker.sv` with its submodules as black boxes (614 s with one eqy job, through the experimental `--keep-hierarchy` option of yosys-slang). The M81 and M84 cases rely on free entries being taken lowest first, which the interface does not specify. M83 and M84 left the table because the page-key cache's victim search was rewritten and their lines are gone. M57 was set on the line that now computes the same generation kill, with the same fault, and M68 and M69 on the chain module's lines that now hold the slot-update answer check and the parent-tag compare, where both are killed. M20, M26, M40, M42, M52, M53 and M75 were set by hand on the line that now does the same job, because their text is on several lines of their files, and 15 rows were followed by `python3 dv/mutants/run.py --follow`. These verdicts come from `make mutants MUTANTS=...` runs of single rows on the release's branches and on this tree, and the whole table runs in `.ci/run`.
+- The mutant table misses its requirement, because more rows stay open than the two that may be waived. It has 77 rows. M03 and M33 are waived with their reasons in the table, and four rows are open survivors, listed with their reasons in `dv/mutants/known_survivors.txt`: M26 (an eqy script over the tracker entries proved it on the small build once in 1,175 s, but in this tree's CI run one partition had not finished after 28 minutes, and the large build's run was stopped on one register partition, so no script is kept and the row survives its tracker testbench), M42 (the page-key cache's pin and flag loop run one index past its last entry; eqy reached 28 of about 370 partitions in 16 minutes on either build, stuck on the entry tag register), M57 (a zeroize that withdraws counter-mode lookups only when the generation also moved, now on the line that computes the generation kill, where it still survives `make test-pkc`; the sequential proof with the key store's generation as an assumption is not written) and M74 (the keystream bit of a re-encryption op's lane tag; a proof over the tracker and the AES pipeline is not written). In this release M81 and M85 are killed by new page-key cache cases (a chain key asked for again while the one ahead of it is checked, and prefetches offered one at a time behind a held key store), M70 by the metadata cache testbench's check of the cycle at which the tag array offers a write-back, which `doc/metadata_cache.rst` now states, and M20 is proved equivalent by eqy on both builds over `cie_tracker.sv` with its submodules as black boxes (614 s with one eqy job, through the experimental `--keep-hierarchy` option of yosys-slang). The M81 and M84 cases rely on free entries being taken lowest first, which the interface does not specify. M83 and M84 left the table because the page-key cache's victim search was rewritten and their lines are gone. M57 was set on the line that now computes the same generation kill, with the same fault, and M68 and M69 on the chain module's lines that now hold the slot-update answer check and the parent-tag compare, where both are killed. M20, M26, M40, M42, M52, M53 and M75 were set by hand on the line that now does the same job, because their text is on several lines of their files, and 15 rows were followed by `python3 dv/mutants/run.py --follow`. These verdicts come from `make mutants MUTANTS=...` runs of single rows on the release's branches and on this tree, and the whole table runs in `.ci/run`.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
