@@ -241,8 +241,8 @@ module cie_tracker
   logic rresp_enable;
   logic rresp_rd_en;
   buf_addr_t rresp_rd_addr;
-  rresp_side_t rresp_grant_side;
-  logic rresp_grant_blank;
+  rresp_side_t rresp_line_side;
+  logic rresp_line_blank;
   logic rresp_done;
   trk_idx_t rresp_done_idx;
   rresp_side_t rresp_out_side;
@@ -639,9 +639,9 @@ module cie_tracker
       .start_valid_i(write_queue_out_valid),
       .start_ready_o(write_queue_out_ready),
       .start_idx_i  (write_queue_out[TRK_IDX_W-1:0]),
-      .start_blank_i(1'b0),
-      .start_side_i (1'b0),
       .line_idx_o   (wstream_line_idx),
+      .line_blank_i (1'b0),
+      .line_side_i  (1'b0),
       .line_beat_o  (wstream_line_beat),
       .beat_ready_i (wstream_beat_ready),
       .beat_land_i  (wstream_beat_land),
@@ -773,9 +773,6 @@ module cie_tracker
       .rst_ni                  (rst_ni),
       .entry_ctl_i             (entry_ctl),
       .entry_info_i            (entry_info),
-      .answer_valid_i          (pkc_trk_answer_valid_i),
-      .answer_idx_i            (pkc_trk_answer_i.idx),
-      .answer_entry_i          (pkc_trk_answer_i.entry),
       .tweak_cand_i            (tweak_cand),
       .tweak_grant_o           (tweak_grant),
       .tweak_done_o            (tweak_done),
@@ -954,24 +951,22 @@ module cie_tracker
 
   assign rresp_grant_idx = encode(rresp_grant);
 
-  // error lines and counter-mode lines at (0, 0) are answered with zero data
+  // The stream reads the side fields of its line from the entry, a cycle after
+  // the grant, so that no field mux follows the pick. The entry latches gated
+  // at the grant, and its error only matters once the line is gated.
   always_comb begin
-    rresp_grant_side  = '0;
-    rresp_grant_blank = 1'b0;
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      if (rresp_grant[i]) begin
-        rresp_grant_side.id = rresp_grant_side.id | entry_info[i].id;
-        rresp_grant_side.error = rresp_grant_side.error | entry_ctl[i].error;
-        rresp_grant_side.desc = rresp_grant_side.desc | entry_info[i].desc;
-        rresp_grant_side.attributed = rresp_grant_side.attributed | entry_info[i].attributed;
-        rresp_grant_side.policy = policy_e'(rresp_grant_side.policy | entry_info[i].policy);
-        rresp_grant_side.gated = rresp_grant_side.gated |
-            (entry_ctl[i].ctr && !entry_ctl[i].error && !entry_ctl[i].ctr_zero);
-        rresp_grant_side.idx = rresp_grant_side.idx | trk_idx_t'(i);
-        rresp_grant_blank = rresp_grant_blank | entry_ctl[i].error | entry_ctl[i].ctr_zero;
-      end
-    end
+    rresp_line_side.id = entry_info[rresp_line_idx].id;
+    rresp_line_side.error = entry_ctl[rresp_line_idx].error;
+    rresp_line_side.desc = entry_info[rresp_line_idx].desc;
+    rresp_line_side.attributed = entry_info[rresp_line_idx].attributed;
+    rresp_line_side.policy = entry_info[rresp_line_idx].policy;
+    rresp_line_side.gated = entry_ctl[rresp_line_idx].gated;
+    rresp_line_side.idx = rresp_line_idx;
   end
+
+  // answer error lines and counter-mode lines at (0, 0) with zero data
+  assign rresp_line_blank = !entry_ctl[rresp_line_idx].gated &&
+                            (entry_ctl[rresp_line_idx].error || entry_ctl[rresp_line_idx].ctr_zero);
 
   // stream read beats from the output buffer as they land
   assign rresp_beat_ready = (land_count[rresp_line_idx] > land_count_t'(rresp_line_beat));
@@ -987,9 +982,9 @@ module cie_tracker
       .start_valid_i(rresp_grant_valid),
       .start_ready_o(rresp_start_ready),
       .start_idx_i  (rresp_grant_idx),
-      .start_blank_i(rresp_grant_blank),
-      .start_side_i (rresp_grant_side),
       .line_idx_o   (rresp_line_idx),
+      .line_blank_i (rresp_line_blank),
+      .line_side_i  (rresp_line_side),
       .line_beat_o  (rresp_line_beat),
       .beat_ready_i (rresp_beat_ready),
       .beat_land_i  (rresp_beat_land),

@@ -391,8 +391,8 @@ module cie_tracker_entries
                            (ctl_q[i].wdata_done && ctl_q[i].partial && ctl_q[i].ctr_answered &&
                             !ctl_q[i].ctr_zero && !ctl_q[i].incr_sent));
       end else begin
-        tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem &&
-                          (ctl_q[i].key_ready || answer_ready[i]) && !ctl_q[i].tweak_issued;
+        tweak_cand_o[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && ctl_q[i].key_ready &&
+                          !ctl_q[i].tweak_issued;
       end
       late_cand[i] = ctl_q[i].inserted && !ctl_q[i].no_mem && !ctl_q[i].write && !ctl_q[i].ctr &&
                      ctl_q[i].raw_held && ctl_q[i].tweak_done && !ctl_q[i].late_started;

@@ -14,14 +14,16 @@ module cie_tracker_stream
     input logic rst_ni,
 
     // line to stream
-    input  logic                  start_valid_i,
-    output logic                  start_ready_o,
-    input  trk_idx_t              start_idx_i,
-    input  logic                  start_blank_i,
-    input  logic     [SIDE_W-1:0] start_side_i,
+    input  logic     start_valid_i,
+    output logic     start_ready_o,
+    input  trk_idx_t start_idx_i,
+
+    // attributes of the line under way, read at line_idx_o from the cycle after its start
+    output trk_idx_t              line_idx_o,
+    input  logic                  line_blank_i,
+    input  logic     [SIDE_W-1:0] line_side_i,
 
     // beat under way, whether it is in the buffer yet or lands now
-    output trk_idx_t              line_idx_o,
     output beat_idx_t             line_beat_o,
     input  logic                  beat_ready_i,
     input  logic                  beat_land_i,
@@ -48,9 +50,6 @@ module cie_tracker_stream
   logic line_valid_q;
   trk_idx_t line_idx_q;
   beat_idx_t line_beat_q;
-  logic line_blank_q;
-  logic [SIDE_W-1:0] line_side_q;
-
   logic read_valid_q;
   beat_idx_t read_beat_q;
   logic read_blank_q;
@@ -69,14 +68,14 @@ module cie_tracker_stream
   // read a beat once it has landed and the FIFO will have room for it
   assign pop = out_valid_o && out_ready_i;
   assign credit = (int'(fifo_count) + int'(read_valid_q)) < (FIFO_DEPTH + int'(pop));
-  assign issue = line_valid_q && credit && enable_i && (line_blank_q || beat_ready_i);
+  assign issue = line_valid_q && credit && enable_i && (line_blank_i || beat_ready_i);
   assign last = (line_beat_q == beat_idx_t'(BEATS - 1));
   assign start_ready_o = !line_valid_q || (step && last);
 
   // A beat landing now goes straight into the FIFO when no buffer read is
   // under way, which saves the buffer read. The FIFO takes no push while
   // full, even in a cycle that pops, so a full FIFO waits for the buffer read.
-  assign forward = line_valid_q && !line_blank_q && beat_land_i && !read_valid_q &&
+  assign forward = line_valid_q && !line_blank_i && beat_land_i && !read_valid_q &&
                    (int'(fifo_count) < FIFO_DEPTH);
   assign step = issue || forward;
 
@@ -105,24 +104,22 @@ module cie_tracker_stream
     end
   end
 
-  // hold line and read attributes
+  // hold the line and the read attributes
   always_ff @(posedge clk_i) begin
     if (start_valid_i && start_ready_o) begin
-      line_idx_q   <= start_idx_i;
-      line_blank_q <= start_blank_i;
-      line_side_q  <= start_side_i;
+      line_idx_q <= start_idx_i;
     end
     if (issue) begin
       read_beat_q  <= line_beat_q;
-      read_blank_q <= line_blank_q;
-      read_side_q  <= line_side_q;
+      read_blank_q <= line_blank_i;
+      read_side_q  <= line_side_i;
     end
   end
 
   // queue the buffer output or the forwarded beat
   always_comb begin
     if (forward) begin
-      fifo_in = {line_side_q, line_beat_q, land_data_i};
+      fifo_in = {line_side_i, line_beat_q, land_data_i};
     end else begin
       fifo_in = {read_side_q, read_beat_q, read_blank_q ? WIDTH'(0) : buf_rd_data_i};
     end

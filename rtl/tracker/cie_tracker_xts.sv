@@ -11,11 +11,6 @@ module cie_tracker_xts
     input entry_ctl_t  [TRACKERS-1:0] entry_ctl_i,
     input entry_info_t [TRACKERS-1:0] entry_info_i,
 
-    // key answer, its entry read before the entry table holds it
-    input logic     answer_valid_i,
-    input trk_idx_t answer_idx_i,
-    input pkc_idx_t answer_entry_i,
-
     // tweak and encryption scheduling
     input  trk_vec_t tweak_cand_i,
     output trk_vec_t tweak_grant_o,
@@ -292,11 +287,9 @@ module cie_tracker_xts
 
   assign tweak_grant_idx = encode(tweak_grant_o);
 
-  // Read K2 for the granted entry. An entry answered in this cycle takes its
-  // tweak at once, and the cache answers only after the key is written.
+  // read K2 for the granted entry
   assign trk_pkc_issue_rd_valid_o = tweak_grant_valid;
-  assign trk_pkc_issue_rd_entry_o = (answer_valid_i && (answer_idx_i == tweak_grant_idx)) ?
-      answer_entry_i : entry_info_i[tweak_grant_idx].pkc_entry;
+  assign trk_pkc_issue_rd_entry_o = entry_info_i[tweak_grant_idx].pkc_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
