@@ -41,6 +41,7 @@ rtl/pkc/cie_pkc_derive.sv
 rtl/pkc/cie_pkc.sv
 rtl/tracker/cie_tracker_pkg.sv
 rtl/tracker/cie_tracker_arbiter.sv
+rtl/tracker/cie_tracker_pick.sv
 rtl/tracker/cie_tracker_alloc.sv
 rtl/tracker/cie_tracker_stream.sv
 rtl/tracker/cie_tracker_entries.sv

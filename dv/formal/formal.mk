@@ -8,7 +8,8 @@ FORMAL_SOURCES := dv/formal/cie_build_pkg.sv rtl/pkg/cie_pkg.sv rtl/lib/cie_ram_
   rtl/lib/cie_ram_1p.sv rtl/lib/cie_fifo.sv rtl/aes/cie_aes_pkg.sv rtl/aes/cie_aes_side_arb.sv \
   rtl/front/cie_axi_front_pkg.sv rtl/front/cie_axi_front_split.sv rtl/front/cie_axi_front_wdata.sv \
   rtl/front/cie_axi_front_rdata.sv rtl/front/cie_axi_front_bresp.sv rtl/front/cie_axi_front.sv \
-  rtl/tracker/cie_tracker_pkg.sv rtl/tracker/cie_tracker_arbiter.sv rtl/tracker/cie_tracker_alloc.sv \
+  rtl/tracker/cie_tracker_pkg.sv rtl/tracker/cie_tracker_arbiter.sv rtl/tracker/cie_tracker_pick.sv \
+  rtl/tracker/cie_tracker_alloc.sv \
   rtl/tracker/cie_tracker_stream.sv rtl/tracker/cie_tracker_entries.sv rtl/tracker/cie_tracker_xts.sv \
   rtl/tracker/cie_tracker_reenc.sv rtl/tracker/cie_tracker_land.sv rtl/tracker/cie_tracker.sv \
   dv/formal/cie_formal_wait.sv dv/formal/cie_formal_mem.sv dv/formal/cie_formal_aes.sv \

@@ -9,6 +9,7 @@ TRK_TEST_BUILDS := large small
 TRK_TEST_SOURCES = rtl/pkg/cie_pkg.sv rtl/pkc/cie_pkc_pkg.sv rtl/lib/cie_sync.sv rtl/lib/cie_ram_1r1w.sv \
   rtl/lib/cie_fifo.sv -f rtl/cie_aes.f rtl/aes/cie_aes_side_arb.sv \
   -f rtl/cie_ghash.f rtl/tracker/cie_tracker_pkg.sv rtl/tracker/cie_tracker_arbiter.sv \
+  rtl/tracker/cie_tracker_pick.sv \
   rtl/tracker/cie_tracker_alloc.sv rtl/tracker/cie_tracker_stream.sv \
   rtl/tracker/cie_tracker_entries.sv rtl/tracker/cie_tracker_xts.sv rtl/tracker/cie_tracker_reenc.sv \
   rtl/tracker/cie_tracker_land.sv \

@@ -137,6 +137,8 @@ module cie_tracker
   trk_vec_t mem_ready;
   trk_vec_t write_vec;
   trk_vec_t mem_req;
+  trk_vec_t mem_pick;
+  logic mem_take;
   trk_vec_t mem_grant;
   logic mem_grant_valid;
   trk_idx_t mem_grant_idx;
@@ -521,30 +523,25 @@ module cie_tracker
   assign mem_req = reenc_mem_turn ? '0 : (mem_ready & ~(write_queue_in_ready ? '0 : write_vec));
   assign mem_issue_en = !mem_req_valid_q || mem_trk_req_ready_i;
 
-  cie_tracker_arbiter u_mem_arbiter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (mem_req),
-      .enable_i     (mem_issue_en),
-      .grant_o      (mem_grant),
-      .grant_valid_o(mem_grant_valid)
+  // Pick an entry a cycle ahead and read its fields through the held index,
+  // so that the memory port's ready never reaches the pick.
+  cie_tracker_pick u_mem_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (mem_req),
+      .take_i     (mem_issue_en),
+      .valid_o    (mem_grant_valid),
+      .grant_o    (mem_pick),
+      .grant_idx_o(mem_grant_idx)
   );
 
-  assign mem_grant_idx = encode(mem_grant);
+  assign mem_take = mem_issue_en && mem_grant_valid;
+  assign mem_grant = mem_take ? mem_pick : '0;
 
   // XTS and counter-mode writes both send ciphertext from the output buffer
-  always_comb begin
-    mem_grant_write = 1'b0;
-    mem_grant_xts   = 1'b0;
-    mem_grant_line  = '0;
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      if (mem_grant[i]) begin
-        mem_grant_write = mem_grant_write | mem_write[i];
-        mem_grant_xts   = mem_grant_xts | entry_ctl[i].xts | entry_ctl[i].ctr;
-        mem_grant_line  = mem_grant_line | entry_info[i].line_addr;
-      end
-    end
-  end
+  assign mem_grant_write = mem_write[mem_grant_idx];
+  assign mem_grant_xts = entry_ctl[mem_grant_idx].xts || entry_ctl[mem_grant_idx].ctr;
+  assign mem_grant_line = entry_info[mem_grant_idx].line_addr;
 
   // the job takes the memory request register when no entry wants it
   assign reenc_mem_grant = reenc_mem_valid && mem_issue_en && !mem_grant_valid &&
@@ -560,7 +557,7 @@ module cie_tracker
   end
 
   always_ff @(posedge clk_i) begin
-    if (mem_issue_en && mem_grant_valid) begin
+    if (mem_take) begin
       mem_req_q.id <= {MEM_CLASS_DATA, MEM_ID_INDEX_W'(mem_grant_idx)};
       mem_req_q.line_addr <= mem_grant_line;
       mem_req_q.write <= mem_grant_write;
@@ -581,7 +578,7 @@ module cie_tracker
   ) u_write_queue (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .in_valid_i((mem_grant_valid && mem_grant_write) || (reenc_mem_grant && reenc_mem_req.write)),
+      .in_valid_i((mem_take && mem_grant_write) || (reenc_mem_grant && reenc_mem_req.write)),
       .in_ready_o(write_queue_in_ready),
       .in_data_i  (mem_grant_valid ? {1'b0, mem_grant_xts, mem_grant_idx} :
                                      {1'b1, 1'b0, trk_idx_t'(reenc_mem_req.id[MEM_ID_INDEX_W-1:0])}),
