@@ -195,6 +195,8 @@ module cie_tracker
   logic lookup_valid_q;
   pkc_lookup_t lookup_q;
   trk_vec_t unpin_cand;
+  trk_vec_t unpin_pick;
+  trk_idx_t unpin_idx;
   trk_vec_t unpin_grant;
   logic unpin_grant_valid;
   logic release_valid_q;
@@ -264,6 +266,9 @@ module cie_tracker
   logic rresp_beat_land;
 
   trk_vec_t bresp_cand;
+  logic bresp_pick_valid;
+  trk_vec_t bresp_pick;
+  trk_idx_t bresp_idx;
   trk_vec_t bresp_grant;
   logic bresp_grant_valid;
   logic bline_in_ready;
@@ -301,6 +306,7 @@ module cie_tracker
   data_tag_t [TRACKERS-1:0] residual;
   trk_vec_t check_pass;
   trk_vec_t fault_cand;
+  trk_vec_t fault_pick;
   trk_vec_t fault_grant;
   logic fault_grant_valid;
   trk_idx_t fault_grant_idx;
@@ -732,16 +738,18 @@ module cie_tracker
   assign trk_pkc_lookup_o = lookup_q;
 
   // release pins, one per cycle
-  cie_tracker_arbiter u_unpin_arbiter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (unpin_cand),
-      .enable_i     (1'b1),
-      .grant_o      (unpin_grant),
-      .grant_valid_o(unpin_grant_valid)
+  cie_tracker_pick u_unpin_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (unpin_cand),
+      .take_i     (1'b1),
+      .valid_o    (unpin_grant_valid),
+      .grant_o    (unpin_pick),
+      .grant_idx_o(unpin_idx)
   );
 
-  assign unpin_entry = entry_info[encode(unpin_grant)].pkc_entry;
+  assign unpin_grant = unpin_grant_valid ? unpin_pick : '0;
+  assign unpin_entry = entry_info[unpin_idx].pkc_entry;
 
   assign reenc_release_grant = reenc_release_valid && !unpin_grant_valid;
 
@@ -1046,29 +1054,27 @@ module cie_tracker
   assign trk_cnt_read_valid_o = fe_trk_rrun_done_i && rrun_queue_out_valid;
 
   // pick the next write line to answer
-  cie_tracker_arbiter u_bresp_arbiter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (bresp_cand),
-      .enable_i     (bline_in_ready),
-      .grant_o      (bresp_grant),
-      .grant_valid_o(bresp_grant_valid)
+  cie_tracker_pick u_bresp_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (bresp_cand),
+      .take_i     (bline_in_ready),
+      .valid_o    (bresp_pick_valid),
+      .grant_o    (bresp_pick),
+      .grant_idx_o(bresp_idx)
   );
+
+  assign bresp_grant_valid = bresp_pick_valid && bline_in_ready;
+  assign bresp_grant = bresp_grant_valid ? bresp_pick : '0;
 
   // a line answered in the cycle of its memory B takes the B's error with it
   always_comb begin
-    bresp_grant_line = '0;
-    for (int unsigned i = 0; i < TRACKERS; i++) begin
-      if (bresp_grant[i]) begin
-        bresp_grant_line.line.id = bresp_grant_line.line.id | entry_info[i].id;
-        bresp_grant_line.line.error = bresp_grant_line.line.error | entry_ctl[i].error |
-            (bresp_entry_q[i] && bresp_error_q);
-        bresp_grant_line.line.burst_last = bresp_grant_line.line.burst_last |
-            entry_info[i].desc.burst_last;
-        bresp_grant_line.attributed = bresp_grant_line.attributed | entry_info[i].attributed;
-        bresp_grant_line.policy = policy_e'(bresp_grant_line.policy | entry_info[i].policy);
-      end
-    end
+    bresp_grant_line.line.id = entry_info[bresp_idx].id;
+    bresp_grant_line.line.error = entry_ctl[bresp_idx].error ||
+                                  (bresp_entry_q[bresp_idx] && bresp_error_q);
+    bresp_grant_line.line.burst_last = entry_info[bresp_idx].desc.burst_last;
+    bresp_grant_line.attributed = entry_info[bresp_idx].attributed;
+    bresp_grant_line.policy = entry_info[bresp_idx].policy;
   end
 
   // queue write completions
@@ -1250,16 +1256,17 @@ module cie_tracker
                        !ghash_trk_result_i.tag[REENC_GHASH_BIT];
 
   // raise line faults, one per cycle
-  cie_tracker_arbiter u_fault_arbiter (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .req_i        (fault_cand),
-      .enable_i     (1'b1),
-      .grant_o      (fault_grant),
-      .grant_valid_o(fault_grant_valid)
+  cie_tracker_pick u_fault_pick (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (fault_cand),
+      .take_i     (1'b1),
+      .valid_o    (fault_grant_valid),
+      .grant_o    (fault_pick),
+      .grant_idx_o(fault_grant_idx)
   );
 
-  assign fault_grant_idx   = encode(fault_grant);
+  assign fault_grant = fault_grant_valid ? fault_pick : '0;
 
   assign reenc_fault_grant = reenc_fault_valid && !fault_grant_valid;
 
