@@ -43,7 +43,7 @@ module cie_tracker_pick
     end else if (load) begin
       valid_q <= (open != '0);
       if (open != '0) begin
-        above_q <= ~(pick | (pick - trk_vec_t'(1)));
+        above_q <= above_one(pick);
       end
     end
   end
