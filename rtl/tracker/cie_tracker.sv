@@ -179,6 +179,7 @@ module cie_tracker
   logic mem_bresp;
   trk_idx_t mem_bresp_idx;
   trk_vec_t bresp_entry_q;
+  trk_vec_t bresp_entry_d;
   logic bresp_error_q;
   logic side_done_q;
   trk_idx_t side_done_idx_q;
@@ -204,6 +205,7 @@ module cie_tracker
   logic [PKC_IDX_W-1:0] unpin_entry;
 
   trk_vec_t tweak_cand;
+  logic answer_ready;
   trk_vec_t tweak_grant;
   logic tweak_done;
   trk_idx_t tweak_done_idx;
@@ -423,6 +425,7 @@ module cie_tracker
       .land_i              (land),
       .mem_bresp_sel_i     (bresp_entry_q),
       .mem_bresp_error_i   (bresp_error_q),
+      .mem_bresp_next_i    (bresp_entry_d),
       .lookup_grant_i      (lookup_grant),
       .answer_i            (pkc_trk_answer_valid_i),
       .answer_data_i       (pkc_trk_answer_i),
@@ -673,11 +676,15 @@ module cie_tracker
   assign mem_bresp_idx = trk_idx_t'(mem_trk_bresp_i.id[MEM_ID_INDEX_W-1:0]);
 
   // Register the decoded B entry, so that the entries take their B from flops.
+  // The write response pick sees the B a cycle earlier, so that its
+  // registered grant is ready in the cycle the entry takes the B.
+  assign bresp_entry_d = mem_bresp ? decode(mem_bresp_idx) : '0;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       bresp_entry_q <= '0;
     end else begin
-      bresp_entry_q <= mem_bresp ? decode(mem_bresp_idx) : '0;
+      bresp_entry_q <= bresp_entry_d;
     end
   end
 
@@ -773,11 +780,17 @@ module cie_tracker
   assign trk_pkc_release_entry_o = release_entry_q;
 
   // tweaks, data lanes and the landing of read beats
+  assign answer_ready = (pkc_trk_answer_i.status == PKC_READY);
+
   cie_tracker_xts u_xts (
       .clk_i                   (clk_i),
       .rst_ni                  (rst_ni),
       .entry_ctl_i             (entry_ctl),
       .entry_info_i            (entry_info),
+      .answer_valid_i          (pkc_trk_answer_valid_i),
+      .answer_ready_i          (answer_ready),
+      .answer_idx_i            (pkc_trk_answer_i.idx),
+      .answer_entry_i          (pkc_trk_answer_i.entry),
       .tweak_cand_i            (tweak_cand),
       .tweak_grant_o           (tweak_grant),
       .tweak_done_o            (tweak_done),

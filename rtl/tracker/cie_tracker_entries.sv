@@ -33,6 +33,7 @@ module cie_tracker_entries
     input land_t    land_i,
     input trk_vec_t mem_bresp_sel_i,
     input logic     mem_bresp_error_i,
+    input trk_vec_t mem_bresp_next_i,
 
     // key steps
     input trk_vec_t                  lookup_grant_i,
@@ -484,7 +485,7 @@ module cie_tracker_entries
                           (ctl_q[i].ctr && !ctl_q[i].error && ctl_q[i].ks_done &&
                            ctl_q[i].tweak_done && (land_count_q[i] != '0)));
       bresp_cand_o[i] = ctl_q[i].inserted && ctl_q[i].write && ctl_q[i].head && !ctl_q[i].picked &&
-                        ctl_q[i].wdata_done && finished[i];
+                        ctl_q[i].wdata_done && (finished[i] || (mem_bresp_next_i[i] && settled[i]));
       entry_free_o[i] = ctl_q[i].inserted && ctl_q[i].responded && ctl_q[i].released &&
                         !ctl_q[i].pinned && !ctl_q[i].fault_pending;
     end

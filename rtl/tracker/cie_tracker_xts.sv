@@ -11,6 +11,12 @@ module cie_tracker_xts
     input entry_ctl_t  [TRACKERS-1:0] entry_ctl_i,
     input entry_info_t [TRACKERS-1:0] entry_info_i,
 
+    // key answer, which starts an XTS tweak without a pick
+    input logic     answer_valid_i,
+    input logic     answer_ready_i,
+    input trk_idx_t answer_idx_i,
+    input pkc_idx_t answer_entry_i,
+
     // tweak and encryption scheduling
     input  trk_vec_t tweak_cand_i,
     output trk_vec_t tweak_grant_o,
@@ -121,7 +127,11 @@ module cie_tracker_xts
 
   logic tweak_grant_valid;
   trk_idx_t tweak_grant_idx;
+  logic answer_tweak;
+  trk_vec_t arb_grant;
+  logic arb_grant_valid;
   logic side_valid_q;
+  logic side_drop_q;
   trk_idx_t side_idx_q;
   line_addr_t side_line_q;
   logic side_ctr_q;
@@ -275,27 +285,40 @@ module cie_tracker_xts
            !(post_read && (kind == ENC_XTS)) && !(queue_full && (kind == ENC_CTR_WRITE));
   endfunction
 
+  // An XTS entry whose key answer arrives now reads its K2 in this cycle,
+  // ahead of the pick. The answer comes from flops and names its entry, so
+  // nothing is arbitrated. Its status is decided late in the page-key cache,
+  // so it only marks the entry and cancels the side-lane op a cycle later.
+  assign answer_tweak = answer_valid_i && entry_ctl_i[answer_idx_i].inserted &&
+                        entry_ctl_i[answer_idx_i].xts && !entry_ctl_i[answer_idx_i].no_mem &&
+                        !entry_ctl_i[answer_idx_i].tweak_issued;
+
   // pick one tweak per cycle
   cie_tracker_arbiter u_tweak_arbiter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .req_i        (tweak_cand_i),
-      .enable_i     (1'b1),
-      .grant_o      (tweak_grant_o),
-      .grant_valid_o(tweak_grant_valid)
+      .enable_i     (!answer_tweak),
+      .grant_o      (arb_grant),
+      .grant_valid_o(arb_grant_valid)
   );
 
-  assign tweak_grant_idx = encode(tweak_grant_o);
+  assign tweak_grant_valid = answer_tweak || arb_grant_valid;
+  assign tweak_grant_o = answer_tweak ? (answer_ready_i ? decode(answer_idx_i) : '0) : arb_grant;
+  assign tweak_grant_idx = answer_tweak ? answer_idx_i : encode(arb_grant);
 
   // read K2 for the granted entry
   assign trk_pkc_issue_rd_valid_o = tweak_grant_valid;
-  assign trk_pkc_issue_rd_entry_o = entry_info_i[tweak_grant_idx].pkc_entry;
+  assign trk_pkc_issue_rd_entry_o = answer_tweak ? answer_entry_i :
+                                                   entry_info_i[tweak_grant_idx].pkc_entry;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       side_valid_q <= 1'b0;
+      side_drop_q  <= 1'b0;
     end else begin
       side_valid_q <= tweak_grant_valid;
+      side_drop_q  <= answer_tweak && !answer_ready_i;
     end
   end
 
@@ -309,7 +332,7 @@ module cie_tracker_xts
   end
 
   // encrypt the line number under K2, or J0 under the page key
-  assign trk_side_valid_o = side_valid_q;
+  assign trk_side_valid_o = side_valid_q && !side_drop_q;
   assign trk_side_key_o = pkc_trk_issue_key_i;
   assign trk_side_data_o = side_ctr_q ? ctr_block(
       line_idx_t'(side_line_q), side_minor_q, 32'd1
