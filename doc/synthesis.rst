@@ -210,6 +210,22 @@ The paths below failed in earlier runs and were cut with a register stage in the
      - LOAD slot through the live bits of every entry into the wipe pick, the dirty bits and the share RAM address
      - the stale entries (``stale_q``), from which the wipe is picked as a one-hot vector
      - A withdrawn entry is wiped one cycle later. An entry that turns live in the cycle of its wipe is zeroed long before its activation result is written.
+   * - Tracker (``cie_tracker``)
+     - memory port ready through the memory request pick into the request register, the write queue and the entries' memory-ready bits
+     - a registered pick (``cie_tracker_pick``, ``u_mem_pick``), whose held entry index reads the line address and kind
+     - A memory request leaves one cycle later. An XTS write asks for memory as its encryption is picked, about eight cycles ahead of its W beat, so its B does not move.
+   * - Tracker (``cie_tracker``)
+     - unpin, fault and write response picks into the release, fault and B-line registers and the entries
+     - registered picks (``u_unpin_pick``, ``u_fault_pick``, ``u_bresp_pick``)
+     - A pin is returned and a fault raised one cycle later. The write response pick sees the memory B in the cycle it arrives, so a write is still answered one cycle after its B.
+   * - Tracker (``cie_tracker_xts``)
+     - page-key answer through the tweak candidates and the tweak pick into the issue-bank read address and the side-lane fields (``side_ctr_q``, ``side_minor_q``)
+     - none for the pick, whose candidates now come from the entries' key flags. An XTS entry whose answer arrives reads its K2 through the answer's own entry number, and the answer's status reaches only the entries and a register that cancels the side-lane op (``side_drop_q``).
+     - A counter-mode J0 starts one cycle after its key answer. An XTS tweak starts in the cycle of its answer, as before, and a tweak whose answer turns out NO_KEY reads K2 but never reaches the side lane.
+   * - Tracker (``cie_tracker``)
+     - entries' fields through the read response pick into the read stream's side fields
+     - none, the stream reads its side fields (ID, descriptor, error and gated flag) through its held entry index from the cycle after its start
+     - None. The entry latches its gated flag at the grant, and a later change of its error flag only matters to a gated line, which then fails on the entry's own flag.
 
 Checks
 ======
@@ -721,6 +737,115 @@ The page-key cache was timed again with ``make synth-unit UNIT=pkc`` after the v
 The data bank is 640 bits wide instead of 896, because a counter-mode entry keeps only its H powers and L*H there and the re-encryption job reads K from the issue bank, as the tracker entries do. That removes four of the eighteen macros in each build (four ``fakeregfile_128x64`` or 1,100.8 µm² on the large build, four ``fakeregfile_64x64`` or 917.3 µm² on the small build). The small build's eight extra entries fit in the same 64-word macros. With them and the second victim search its standard cells grow by 1,278 µm², against 917 µm² of macros saved, and the large build's grow by 272 µm², against 1,101 µm² saved.
 
 On the large build the victim search now ends in its own register, and its worst path (−339.5 ps, ``shared_victim_q`` back into itself) is shorter than the −480.9 ps from the clock hand into the queue push before. No entry tag fails. The tree initialization no longer reaches the tracker's answer port. The limiting path of the unit now runs from the previous allocation's entry (``prev_entry_q``) through the hit check of the lookup in its second stage into the derivation queue's push (−549.1 ps) and the used bits (−339.7 ps). The waiters' round-robin pick into the answer still fails by −458.6 ps. The port paths that fail come from the GHASH unit's result valid through the end of an install into the waiters (114 endpoints, −249.4 ps at worst) and from the key store's zeroize broadcast into the answer's status (−346.9 ps, port to port).
+
+Tracker picks
+-------------
+
+Every pick over the tracker entries takes one entry per cycle for a shared resource. The memory request, unpin, fault and write response picks are registered (``cie_tracker_pick``). Each takes its requests from entry flops, holds its grant in flops, reads the fields of the granted entry through the held index in the next cycle and keeps that entry out of the following pick. A held grant whose entry no longer requests is dropped. The tweak pick takes its candidates from the entries' key flags, and the first set bit of every pick is found through a prefix OR (``first_one`` in ``cie_tracker_pkg``).
+
+Registered picks put a cycle into every step that waits for one. On an XTS write that is the tweak, the memory request and the response, and on the large build the entry then lives two cycles longer and the XTS write stream falls to 88.9% of bypass. Two of the three cycles are hidden again:
+
+- An XTS entry whose page-key answer arrives reads its K2 in that cycle, through the answer's own entry number and ahead of the tweak pick. The answer's status is decided late in the page-key cache, where a zeroize turns a READY answer into NO_KEY in the cycle it leaves, so the status only marks the entry and cancels the side-lane op through a register a cycle later.
+- The write response pick sees the memory B in the cycle it arrives, one cycle before the entry takes it from its register. Its grant is then ready in the cycle the entry finishes.
+
+The memory request is still one cycle later, but an XTS write asks for memory as its encryption is picked, about eight cycles before its ciphertext lands and its W beat can leave, so its B does not move. The mean step times of an XTS write in the large build's write stream of ``perf_xts_bandwidth`` (seed hematite) are below, in cycles after the entry's reservation. The first column is the figure given in ``doc/test_plan.rst`` for the tree before the picks. The other two were measured with ``make test-one BUILD=large TEST=perf_xts_bandwidth TB_COVERAGE=0`` on ``61349ea`` and ``330e53c``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Before the registered picks
+     - Registered picks only
+     - With the answer and B taken early
+   * - Key answer
+     - 7.0
+     - 7.0
+     - 7.0
+   * - Tweak done
+     - 16.0
+     - 17.0
+     - 16.0
+   * - Encryption issued
+     - 18.0
+     - 19.0
+     - 18.0
+   * - Memory write requested
+     - 19.1
+     - 21.0
+     - 20.1
+   * - Last memory W beat
+     - 28.2
+     - 29.3
+     - 28.2
+   * - Memory B
+     - 76.4
+     - 77.3
+     - 76.4
+   * - Response
+     - 77.4
+     - 79.3
+     - 77.4
+   * - Entry free
+     - 78.4
+     - 80.3
+     - 78.4
+   * - XTS write stream, % of bypass
+     - 91.1%
+     - 88.9%
+     - 91.1%
+
+The read latencies did not change, and every bandwidth figure stays above its target. The figures below were measured on ``330e53c`` with ``make test-one BUILD=<build> TEST=<test> TB_COVERAGE=0`` (``TB_TIMEOUT=3600`` for ``perf_ctr_bandwidth``). The counter-mode stream figures of the tree before the picks are those in the README, which were not measured again here.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test and figure
+     - Large build
+     - Small build
+   * - ``perf_xts_bandwidth``, XTS reads, writes and even mix, % of bypass (target 90%)
+     - 95.8%, 91.1%, 95.2%
+     - 98.9%, 100.0%, 100.0%
+   * - ``perf_xts_latency``, XTS read latency (target at most 16)
+     - 12 cycles for each of the 64 reads
+     - 12 cycles for each of the 64 reads
+   * - ``perf_ctr_latency``, counter-mode read latency with a metadata hit (target at most 8)
+     - 6 cycles for each of the 64 reads
+     - 8 cycles for each of the 64 reads
+   * - ``perf_ctr_bandwidth``, counter-mode reads, writes and even mix, % of bypass (target 90%)
+     - 98.6%, 97.2%, 93.8% (99.9%, 97.2%, 94.5% before)
+     - 98.3%, 100.0%, 100.0% (98.5%, 100.0%, 100.0% before)
+
+A counter-mode read also asks for memory a cycle later through the registered memory request pick. The small losses in the counter-mode read and mix streams were not traced to a step.
+
+The tracker was timed with ``make synth-unit UNIT=tracker BUILD=<build>`` on ``330e53c``, one or two runs at a time on the shared machine (a load of about 15 on 8 cores). The before row of the large build is the run on ``2855f9b``, the tree before any of the pick changes, as recorded for that run and not repeated here. Slack is given after repair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Area
+     - All paths
+     - Between registers
+     - Worst groups
+   * - large, ``2855f9b``
+     - 53,304 µm²
+     - −2,445.4 ps, 5,000+ endpoints
+     - −2,173.6 ps, 3,922 endpoints
+     - from the metadata engine's commit answer into the read stream's side fields and the entries' control, from the page-key answer to the issue-bank read entry (−2,146.8 ps), and between registers from the entries' fields into the read stream's side fields (−2,173.6 ps) and the entries' control (−2,166.6 ps)
+   * - large, ``330e53c``
+     - 54,915 µm², 45 macros
+     - −1,559.3 ps, 4,986 endpoints (1,172 port to port, 3,673 port to register, 138 register to register)
+     - −392.3 ps, 2,551 endpoints
+     - from a memory read beat to the data-key read valid and entry (−1,559.3 ps), from the page-key answer to the issue-bank read entry (−1,390.9 ps), from the metadata engine's increment answer to the read response valid (−1,194.5 ps) and into the entries' control (−945.2 ps, 512 endpoints), and between registers from the entries' fields into the re-encryption job's state (−392.3 ps), the XTS key bypass (−381.8 ps), the counter lookup register (``ctr_q``, −381.5 ps) and the entries' control (−365.1 ps, 250 endpoints)
+   * - small, ``330e53c``
+     - 28,967 µm², 13 macros
+     - −1,214.4 ps, 1,902 endpoints (786 port to port, 1,116 port to register)
+     - +28.0 ps, none failing
+     - from a memory read beat to the data-key read entry (−1,214.4 ps), from the page-key answer to the issue-bank read entry (−1,112.3 ps), and from the metadata engine's commit answer to the read response valid (−1,103.0 ps) and into the entries' control (−654.9 ps, 192 endpoints)
+
+Yosys took 2,431 s on the large build and 469 s on the small build. No group into the read stream's side fields, the side-lane fields of the XTS path or the write response pick is among the ten worst port groups of either build or the ten worst groups between registers of the large build (the small build has no failing group between registers), so the large build's former worst group between registers (entries' fields into the read stream's side fields) no longer limits the unit.
+
+Every failing path of the small build starts at a unit input. On the large build the worst path of all but 138 failing endpoints starts at a unit input, although 2,551 endpoints also fail on a path between registers. Those port paths have a third of the cycle on each side of the unit and must be judged in ``make synth``. The page-key answer reaches the issue-bank read entry through the early K2 read of an XTS tweak, whose entry check (an indexed read of the entry's flags) selects between the answer's entry and the tweak pick's index, and the pick's index then passes the entry multiplexer. The picks still combinational are the page-key and counter lookups, the increments, the tags, the encryption and keystream ops, the read responses and the stream starts.
 
 Metadata cache area
 -------------------
