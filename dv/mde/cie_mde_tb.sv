@@ -66,6 +66,7 @@ module cie_mde_tb;
   logic tree_busy;
   logic tree_failed;
   logic ctr_open;
+  logic ctr_open_q;
   logic tree_init;
   logic [95:0] ks_epoch;
   logic epoch_req;
@@ -502,7 +503,7 @@ module cie_mde_tb;
                    answer.major, answer.minor, answer.tag);
         end
         if (answer.status == CTR_OK) begin
-          check(ctr_open || tree_busy, "OK answer while the tree is not open");
+          check(ctr_open || ctr_open_q || tree_busy, "OK answer while the tree is not open");
           check(answer.major == expected.major && answer.minor == expected.minor, $sformatf(
                 "page %0d line %0d counter %0d/%0d, expected %0d/%0d",
                 entry[e].page,
@@ -869,10 +870,17 @@ module cie_mde_tb;
     repeat (n) @(negedge clk);
   endtask
 
-  // walk and chain slots in use and eviction buffer hits of walk probes
+  // An answer is formed in the cycle before it is given, so a tree that
+  // fails at that edge may still answer it OK.
+  always @(posedge clk) begin
+    ctr_open_q <= ctr_open;
+  end
+
+  // walk and chain slots in use, and eviction buffer hits of walks and lookups
   int unsigned walks_busy_max;
   int unsigned chains_busy_max;
   int unsigned evb_walk_hits;
+  int unsigned evb_lookup_hits;
   int unsigned walk_starts_of_page;
   page_idx_t   watched_page;
 
@@ -885,6 +893,7 @@ module cie_mde_tb;
         chains_busy_max = CHAIN_SLOTS - $countones(u_dut.u_evb.chain_idle);
       end
       if (u_dut.evb_hit && u_dut.walk_lookup_q) evb_walk_hits++;
+      if (u_dut.p1_buffer) evb_lookup_hits++;
       if ((|u_dut.u_evb.alloc_grant || |u_dut.u_evb.take) && u_dut.u_evb.free_vec == '0) begin
         fail("eviction buffer entry taken with no entry free");
       end
@@ -2129,15 +2138,18 @@ module cie_mde_tb;
   endtask
 
   // A block held in the eviction buffer while its write-back waits for its
-  // response is walked again only after the entry retires.
+  // response answers reads from the entry. A write to it walks again only
+  // after the entry retires.
   task automatic test_evb_held_block();
     int unsigned checks_before = checks;
     int unsigned hits;
+    int unsigned lookup_hits;
     int unsigned not_ok;
     test_begin("evb_held_block");
     tree_initialize(1'b0);
     dirty_set(9);
     hits = evb_walk_hits;
+    lookup_hits = evb_lookup_hits;
     bresp_delay = 150;
     launch(page_idx_t'(9 + MDC_WAYS * MDC_SETS), 1, 1'b1);
     for (int c = 0; c < 2000 && u_dut.evb_valid == '0; c++) begin
@@ -2147,9 +2159,14 @@ module cie_mde_tb;
     for (int w = 0; w < MDC_WAYS; w++) begin
       launch(page_idx_t'(9 + w * MDC_SETS), 2, 1'b0);
     end
+    tick(4);
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      launch(page_idx_t'(9 + w * MDC_SETS), 5, 1'b1);
+    end
     wait_entries("evb_held_block", not_ok);
     bresp_delay = 0;
     check(not_ok == 0, $sformatf("%0d lookups beside the held block failed", not_ok));
+    check(evb_lookup_hits > lookup_hits, "no read was answered from the eviction buffer");
     check(evb_walk_hits > hits, "no walk probe found the block in the eviction buffer");
     for (int w = 0; w <= MDC_WAYS; w++) begin
       ctr_status_e status;

@@ -208,6 +208,9 @@ module cie_mde
   logic                                      p1_skip;
   logic                                      p1_read;
   logic                                      p1_miss;
+  logic                                      p1_buffer;
+  major_t                                    p2_buffer_major_q;
+  minor_t                                    p2_buffer_minor_q;
   logic                                      p1_walk_start;
   logic                                      p1_wait;
   wait_state_e                               p1_wait_state;
@@ -268,7 +271,11 @@ module cie_mde
   logic                                      evb_hit;
   evb_idx_t                                  evb_entry;
   node_tag_t                                 evb_slot_tag;
+  logic                                      evb_entry_ready;
   logic               [     EVB_ENTRIES-1:0] evb_valid;
+  logic               [     EVB_ENTRIES-1:0] evb_ready;
+  major_t                                    evb_major;
+  minor_t                                    evb_minor;
   logic                                      root_write;
   slot_idx_t                                 root_slot;
   node_tag_t                                 root_tag;
@@ -422,7 +429,8 @@ module cie_mde
           line: wait_entry_q[replay_idx].line,
           write: wait_entry_q[replay_idx].write,
           missed: wait_entry_q[replay_idx].missed,
-          fault: wait_state_q[replay_idx] == WAIT_FAULT
+          fault: wait_state_q[replay_idx] == WAIT_FAULT,
+          from_buffer: 1'b0
       };
     end else begin
       p0_req = '{
@@ -431,7 +439,8 @@ module cie_mde
           line: trk_mde_lookup_i.line,
           write: trk_mde_lookup_i.write,
           missed: 1'b0,
-          fault: 1'b0
+          fault: 1'b0,
+          from_buffer: 1'b0
       };
     end
   end
@@ -470,13 +479,17 @@ module cie_mde
   assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !engine_read
       && !commit_read;
   assign p1_miss = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_MISS;
+
+  // A read whose block waits in the eviction buffer is answered from the
+  // entry. A write still walks, and its walk waits for the entry to retire.
+  assign p1_buffer = p1_miss && evb_hit && !p1_req_q.write;
   // A miss joins the walk of its page, or starts one in a free slot. A new
   // miss starts no walk while earlier misses wait for a slot, and none starts
   // during a tree initialization.
   assign walk_any_end = |walk_end;
   assign walk_match_end = walk_end[walk_match_slot];
-  assign p1_walk_start = p1_miss && !walk_match && walk_free && !busy && !(|first_q)
-      && (p1_req_q.missed || !(|walk_waiting));
+  assign p1_walk_start = p1_miss && !p1_buffer && !walk_match && walk_free && !busy
+      && !(|first_q) && (p1_req_q.missed || !(|walk_waiting));
 
   always_comb begin
     p1_wait = 1'b0;
@@ -485,7 +498,7 @@ module cie_mde
       if (mdc_lookup_answer.status == LOOKUP_HIT) begin
         p1_wait = !(p1_read && mdc_read_ready);
       end else if (mdc_lookup_answer.status == LOOKUP_MISS) begin
-        p1_wait = 1'b1;
+        p1_wait = !p1_buffer;
         if (p1_walk_start || (walk_match && !walk_match_end)) begin
           p1_wait_state = WAIT_WALK;
         end else if (!walk_match && !walk_free && !walk_any_end && !chain_done) begin
@@ -520,16 +533,20 @@ module cie_mde
       p1_req_q <= p0_req;
     end
     if (p1_valid_q) begin
-      p2_req_q  <= p1_req_q;
+      p2_req_q <= p1_req_q;
+      p2_req_q.from_buffer <= p1_buffer;
       p2_skip_q <= p1_skip;
       p2_line_q <= mdc_lookup_answer.line;
+      p2_buffer_major_q <= evb_major;
+      p2_buffer_minor_q <= evb_minor;
     end
   end
 
   // P2: take the major and the minor from the read
-  assign p2_retry = p2_valid_q && !p2_skip_q && !mdc_read_answer.hit;
-  assign p2_major = mdc_read_answer.data[0];
-  assign p2_minor = minor_t'(field_extract(mdc_read_answer.data, minor_offset(p2_req_q.line)));
+  assign p2_retry = p2_valid_q && !p2_skip_q && !p2_req_q.from_buffer && !mdc_read_answer.hit;
+  assign p2_major = p2_req_q.from_buffer ? p2_buffer_major_q : mdc_read_answer.data[0];
+  assign p2_minor = p2_req_q.from_buffer ? p2_buffer_minor_q
+      : minor_t'(field_extract(mdc_read_answer.data, minor_offset(p2_req_q.line)));
 
   always_ff @(posedge clk_i) begin
     if (p2_valid_q) begin
@@ -610,7 +627,7 @@ module cie_mde
     if (p4_answer) begin
       answer_q <= answer;
     end
-    if (p4_answer && answer.status == CTR_OK) begin
+    if (p4_answer && answer.status == CTR_OK && !p4_req_q.from_buffer) begin
       handle_q[p4_req_q.idx] <= p4_line_q;
       recent_page_q[answer_slot] <= p4_req_q.page;
       recent_line_q[answer_slot] <= p4_line_q;
@@ -623,7 +640,7 @@ module cie_mde
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       recent_valid_q <= '0;
-    end else if (p4_answer && answer.status == CTR_OK) begin
+    end else if (p4_answer && answer.status == CTR_OK && !p4_req_q.from_buffer) begin
       recent_valid_q[answer_slot] <= 1'b1;
     end
   end
@@ -889,8 +906,10 @@ module cie_mde
       .evb_probe_slot_o  (evb_probe_slot),
       .evb_hit_i         (evb_hit),
       .evb_entry_i       (evb_entry),
+      .evb_entry_ready_i (evb_entry_ready),
       .evb_slot_tag_i    (evb_slot_tag),
       .evb_valid_i       (evb_valid),
+      .evb_ready_i       (evb_ready),
       .evb_room_i        (evb_room),
       .evb_reserve_o     (evb_reserve),
       .fill_done_o       (fill_done),
@@ -964,8 +983,15 @@ module cie_mde
       .walk_probe_slot_i (evb_probe_slot),
       .probe_hit_o       (evb_hit),
       .probe_entry_o     (evb_entry),
+      .probe_ready_o     (evb_entry_ready),
       .probe_slot_tag_o  (evb_slot_tag),
       .entry_valid_o     (evb_valid),
+      .entry_ready_o     (evb_ready),
+      .pipe_probe_i      (p0_valid),
+      .pipe_probe_key_i  (level_key('0, p0_req.page)),
+      .pipe_probe_line_i (p0_req.line),
+      .probe_major_o     (evb_major),
+      .probe_minor_o     (evb_minor),
       .lookup_o          (chain_lookup),
       .lookup_key_o      (chain_lookup_key),
       .lookup_answer_i   (mdc_lookup_answer),
@@ -1145,7 +1171,8 @@ module cie_mde
 
   // miss counters
   assign mde_count_o = '{
-          ctr_hit: p4_answer && answer.status == CTR_OK && !p4_req_q.missed,
+          ctr_hit: p4_answer && answer.status == CTR_OK && !p4_req_q.missed
+              && !p4_req_q.from_buffer,
           ctr_miss: p1_miss && !p1_req_q.missed,
           meta_fetch: count_meta_fetch,
           tag_fetch: count_tag_fetch,

@@ -59,6 +59,7 @@ module cie_mde_chain
     output logic       alloc_want_o,
     input  logic       alloc_grant_i,
     input  evb_idx_t   alloc_entry_i,
+    output logic       alloc_pristine_o,
 
     // held ancestor in the metadata cache
     output logic      holding_o,
@@ -243,6 +244,7 @@ module cie_mde_chain
       ? evb_count_t'(chain_top_t'(TOP_LEVEL + 1) - {1'b0, victim_level_q} - 1'b1)
       : evb_count_t'(top_q - {1'b0, victim_level_q} - 1'b1);
   assign alloc_want_o = state_q == CHAIN_DOWN && !abort_i && !stale;
+  assign alloc_pristine_o = parent_tag_q == '0;
 
   // held ancestor
   assign holding_o = holding_q;

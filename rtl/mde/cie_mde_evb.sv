@@ -39,8 +39,17 @@ module cie_mde_evb
     input  slot_idx_t                   walk_probe_slot_i,
     output logic                        probe_hit_o,
     output evb_idx_t                    probe_entry_o,
+    output logic                        probe_ready_o,
     output node_tag_t                   probe_slot_tag_o,
     output logic      [EVB_ENTRIES-1:0] entry_valid_o,
+    output logic      [EVB_ENTRIES-1:0] entry_ready_o,
+
+    // probe by the lookup pipeline, answered with the block's counters
+    input  logic                        pipe_probe_i,
+    input  meta_key_t                   pipe_probe_key_i,
+    input  line_idx_t                   pipe_probe_line_i,
+    output major_t                      probe_major_o,
+    output minor_t                      probe_minor_o,
 
     // metadata cache: lookup, slot read and slot update of the first cached ancestor
     output logic               lookup_o,
@@ -152,6 +161,12 @@ module cie_mde_evb
     return line[SLOT_BASE+32'(slot)*NODE_TAG_W+:NODE_TAG_W];
   endfunction
 
+  function automatic minor_t block_minor(line_data_t data, line_idx_t line_index);
+    logic [LINE_W-1:0] line;
+    line = data;
+    return line[MINOR_BASE+32'(line_index)*MINOR_W+:MINOR_W];
+  endfunction
+
   // level of a victim key, and the first page below it
   function automatic level_t key_level(meta_key_t key);
     level_t level = '0;
@@ -191,6 +206,7 @@ module cie_mde_evb
   entry_vec_t                      acked_q;
   entry_vec_t                      linked_q;
   entry_vec_t                      write_fault_q;
+  entry_vec_t                      ready_q;
   entry_vec_t                      free_vec;
   entry_vec_t                      retire_vec;
   entry_vec_t                      write_candidates;
@@ -210,6 +226,10 @@ module cie_mde_evb
   entry_vec_t                      probe_match;
   logic                            probe_hit_q;
   evb_idx_t                        probe_entry_q;
+  logic                            probe_ready_q;
+  major_t                          probe_major_q;
+  minor_t                          probe_minor_q;
+  evb_idx_t                        probe_first;
   node_tag_t                       probe_slot_tag_q;
   chain_vec_t                      conflict;
   logic                            conflict_q;
@@ -243,6 +263,7 @@ module cie_mde_evb
   evb_count_t                      claim_left_q        [CHAIN_SLOTS];
   chain_vec_t                      alloc_want;
   chain_vec_t                      alloc_grant;
+  chain_vec_t                      alloc_pristine;
   chain_vec_t                      holding;
   meta_key_t                       hold_key            [CHAIN_SLOTS];
   chain_vec_t                      release_want;
@@ -350,6 +371,7 @@ module cie_mde_evb
         .alloc_want_o      (alloc_want[c]),
         .alloc_grant_i     (alloc_grant[c]),
         .alloc_entry_i     (free_entry),
+        .alloc_pristine_o  (alloc_pristine[c]),
         .holding_o         (holding[c]),
         .hold_key_o        (hold_key[c]),
         .release_o         (release_want[c]),
@@ -414,6 +436,7 @@ module cie_mde_evb
       retire_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e];
       write_candidates[e] = state_q[e] == EVB_SEALED && !issued_q[e] && entry_fresh[e];
       entry_valid_o[e] = !free_vec[e];
+      entry_ready_o[e] = !free_vec[e] && ready_q[e];
       free_count = free_count + COUNT_W'(free_vec[e]);
     end
     for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
@@ -466,8 +489,9 @@ module cie_mde_evb
     probe_grant[owner_q_chain] = owner_valid_q;
   end
 
-  // probe: a chain's key, or the walk's
-  assign probe_key = |chain_lookup ? chain_probe_key[owner_q_chain] : walk_probe_key_i;
+  // probe: a chain's key, the lookup pipeline's, or the walk's
+  assign probe_key = |chain_lookup ? chain_probe_key[owner_q_chain]
+      : pipe_probe_i ? pipe_probe_key_i : walk_probe_key_i;
   assign probe_slot = walk_probe_slot_i;
   assign lookup_o = |chain_lookup;
   assign lookup_key_o = chain_probe_key[owner_q_chain];
@@ -494,15 +518,20 @@ module cie_mde_evb
       probe_hit_q <= 1'b0;
       conflict_q  <= 1'b0;
     end else begin
-      probe_hit_q <= (walk_probe_i || |chain_lookup) && |probe_match && !drop_i;
+      probe_hit_q <= (walk_probe_i || pipe_probe_i || |chain_lookup) && |probe_match && !drop_i;
       conflict_q  <= |chain_lookup && |conflict;
     end
   end
 
+  assign probe_first = entry_first(probe_match);
+
   always_ff @(posedge clk_i) begin
-    if (walk_probe_i || |chain_lookup) begin
-      probe_entry_q <= entry_first(probe_match);
-      probe_slot_tag_q <= slot_tag(data_q[entry_first(probe_match)], probe_slot);
+    if (walk_probe_i || pipe_probe_i || |chain_lookup) begin
+      probe_entry_q <= probe_first;
+      probe_ready_q <= ready_q[probe_first];
+      probe_slot_tag_q <= slot_tag(data_q[probe_first], probe_slot);
+      probe_major_q <= data_q[probe_first][0];
+      probe_minor_q <= block_minor(data_q[probe_first], pipe_probe_line_i);
     end
     if (|chain_lookup) begin
       conflict_chain_q <= chain_first(conflict);
@@ -511,6 +540,9 @@ module cie_mde_evb
 
   assign probe_hit_o = probe_hit_q;
   assign probe_entry_o = probe_entry_q;
+  assign probe_ready_o = probe_ready_q;
+  assign probe_major_o = probe_major_q;
+  assign probe_minor_o = probe_minor_q;
   assign probe_slot_tag_o = probe_slot_tag_q;
 
   // Claims and allocations: one chain a cycle, and none in the cycle a
@@ -684,7 +716,7 @@ module cie_mde_evb
       chain_active_o[c] = active[c];
       chain_page_o[c] = page[c];
       chain_low_o[c] = low[c];
-      chain_high_o[c] = high[c];
+      chain_high_o[c] = chain_state[c] inside {CHAIN_PROBE, CHAIN_ANSWER} ? high[c] : reach[c];
     end
   end
 
@@ -709,6 +741,7 @@ module cie_mde_evb
       acked_q <= '0;
       linked_q <= '0;
       write_fault_q <= '0;
+      ready_q <= '0;
       for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
         state_q[e] <= EVB_FREE;
         entry_gen_q[e] <= '0;
@@ -719,6 +752,7 @@ module cie_mde_evb
       acked_q <= '0;
       linked_q <= '0;
       write_fault_q <= '0;
+      ready_q <= '0;
       for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
         state_q[e] <= EVB_FREE;
       end
@@ -753,17 +787,22 @@ module cie_mde_evb
         state_q[free_entry] <= EVB_OPEN;
         entry_gen_q[free_entry] <= generation_i;
         owner_q[free_entry] <= chain_first(chain_reserved);
+        ready_q[free_entry] <= 1'b1;
       end
       if (|alloc_grant) begin
         state_q[free_entry] <= EVB_OPEN;
         entry_gen_q[free_entry] <= generation_i;
         owner_q[free_entry] <= alloc_pick;
+        ready_q[free_entry] <= alloc_pristine[alloc_pick];
       end
 
       // seal as the tag op takes the content, linked once the parent holds it
       for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
         if (seal[c]) begin
           state_q[level_entry[c]] <= EVB_SEALED;
+        end
+        if (verify_write[c] || seal[c]) begin
+          ready_q[level_entry[c]] <= 1'b1;
         end
         if (link[c]) begin
           linked_q[level_entry[c]] <= 1'b1;

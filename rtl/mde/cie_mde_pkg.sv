@@ -77,6 +77,7 @@ package cie_mde_pkg;
     logic write;
     logic missed;
     logic fault;
+    logic from_buffer;
   } pipe_req_t;
 
   // lookups waiting off the pipeline, one per tracker entry

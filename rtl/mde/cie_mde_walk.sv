@@ -25,6 +25,8 @@ module cie_mde_walk
     output page_idx_t                   page_o,
     output level_t                      level_o,
     output level_t                      reach_o,
+    output logic                        span_valid_o,
+    output level_t                      span_o,
     input  logic                        stale_i,
     input  logic      [CHAIN_SLOTS-1:0] stale_chains_i,
     input  logic                        installed_i,
@@ -56,8 +58,10 @@ module cie_mde_walk
     output slot_idx_t                   evb_probe_slot_o,
     input  logic                        evb_hit_i,
     input  evb_idx_t                    evb_entry_i,
+    input  logic                        evb_entry_ready_i,
     input  node_tag_t                   evb_slot_tag_i,
     input  logic      [EVB_ENTRIES-1:0] evb_valid_i,
+    input  logic      [EVB_ENTRIES-1:0] evb_ready_i,
     input  logic                        evb_room_i,
     output logic                        evb_reserve_o,
     output logic                        fill_done_o,
@@ -136,6 +140,9 @@ module cie_mde_walk
   logic                           installed;
   logic                           stale;
   level_t                         reach_q;
+  logic                           span_valid_q;
+  level_t                         span_q;
+  logic                           held_wait;
   tree_gen_t                      generation_q;
   logic                           current;
   level_t                         fetch_level_q;
@@ -191,6 +198,8 @@ module cie_mde_walk
   assign page_o = page_q;
   assign level_o = level_q;
   assign reach_o = reach_q;
+  assign span_valid_o = span_valid_q;
+  assign span_o = span_q;
   assign lookup_o = state_q == WALK_PROBE && !abort_i && !stale;
   assign evb_probe_slot_o = parent_slot(level_q - 1'b1, page_q);
   assign lookup_key_o = level_key(level_q, page_q);
@@ -478,7 +487,7 @@ module cie_mde_walk
       end else if (restart) begin
         stale_q <= 1'b0;
         reach_q <= '0;
-      end else if (state_q == WALK_HELD && !evb_valid_i[held_entry_q]) begin
+      end else if (state_q == WALK_HELD && held_wait) begin
         stale_q <= 1'b0;
       end else if (stale_i && state_q != WALK_HELD) begin
         stale_q <= 1'b1;
@@ -492,6 +501,26 @@ module cie_mde_walk
       end
     end
   end
+
+  // Levels this walk will install: every level that missed both the cache
+  // and the eviction buffer. A chain bringing in one of them is a conflict.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      span_valid_q <= 1'b0;
+      span_q <= '0;
+    end else if ((state_q == WALK_IDLE && start_i) || restart) begin
+      span_valid_q <= 1'b0;
+      span_q <= '0;
+    end else if (state_q == WALK_ANSWER && !evb_hit_i && lookup_answer_i.status == LOOKUP_MISS
+                 && (!span_valid_q || level_q > span_q)) begin
+      span_valid_q <= 1'b1;
+      span_q <= level_q;
+    end
+  end
+
+  // A block in the buffer is waited on until it retires. A node entry that a
+  // chain has not yet filled is waited on until it holds verified content.
+  assign held_wait = !evb_valid_i[held_entry_q] || (level_q != '0 && evb_ready_i[held_entry_q]);
 
   // Walk: probe upward to the first cached level or the root. A zero slot
   // makes every level below pristine, created as zero lines without a fetch.
@@ -552,7 +581,7 @@ module cie_mde_walk
             state_q <= WALK_DRAIN;
           end else if (evb_hit_i) begin
             // a line held in the eviction buffer serves reads only
-            if (level_q == '0) begin
+            if (level_q == '0 || !evb_entry_ready_i) begin
               state_q <= WALK_HELD;
               held_entry_q <= evb_entry_i;
             end else begin
@@ -597,7 +626,7 @@ module cie_mde_walk
           if (abort_i) begin
             state_q <= WALK_DRAIN;
             fail_q  <= 1'b1;
-          end else if (!evb_valid_i[held_entry_q]) begin
+          end else if (held_wait) begin
             state_q <= WALK_PROBE;
           end
         end

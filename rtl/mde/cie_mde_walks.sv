@@ -47,8 +47,10 @@ module cie_mde_walks
     output slot_idx_t                   evb_probe_slot_o,
     input  logic                        evb_hit_i,
     input  evb_idx_t                    evb_entry_i,
+    input  logic                        evb_entry_ready_i,
     input  node_tag_t                   evb_slot_tag_i,
     input  logic      [EVB_ENTRIES-1:0] evb_valid_i,
+    input  logic      [EVB_ENTRIES-1:0] evb_ready_i,
     input  logic                        evb_room_i,
     output logic                        evb_reserve_o,
     output logic                        fill_done_o,
@@ -134,6 +136,8 @@ module cie_mde_walks
   page_idx_t                       page             [   WALK_SLOTS];
   level_t                          level            [   WALK_SLOTS];
   level_t                          reach            [   WALK_SLOTS];
+  slot_vec_t                       span_valid;
+  level_t                          span             [   WALK_SLOTS];
   slot_vec_t                       stale;
   logic          [CHAIN_SLOTS-1:0] stale_chains     [   WALK_SLOTS];
   slot_vec_t                       installed;
@@ -238,6 +242,8 @@ module cie_mde_walks
         .page_o                (page[s]),
         .level_o               (level[s]),
         .reach_o               (reach[s]),
+        .span_valid_o          (span_valid[s]),
+        .span_o                (span[s]),
         .stale_i               (stale[s]),
         .stale_chains_i        (stale_chains[s]),
         .installed_i           (installed[s]),
@@ -262,8 +268,10 @@ module cie_mde_walks
         .evb_probe_slot_o      (probe_slot[s]),
         .evb_hit_i             (evb_hit_i),
         .evb_entry_i           (evb_entry_i),
+        .evb_entry_ready_i     (evb_entry_ready_i),
         .evb_slot_tag_i        (evb_slot_tag_i),
         .evb_valid_i           (evb_valid_i),
+        .evb_ready_i           (evb_ready_i),
         .evb_room_i            (evb_room_i && fill_grant[s]),
         .evb_reserve_o         (reserve[s]),
         .fill_done_o           (fill_done[s]),
@@ -519,16 +527,17 @@ module cie_mde_walks
     end
   end
 
-  // A walk is stale once a chain's footprint meets a line at or below the
-  // highest level it has reached. Another walk's fill of such a line is
-  // passed on as installed.
+  // A walk is stale once a line it will install is one that a chain holds or
+  // brings in. Both sets are runs of levels on one path, so comparing their
+  // highest common level is enough. Another walk's fill of a line on this
+  // path is passed on as installed.
   always_comb begin
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
       for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
         level_t top;
-        top = reach[s] < chain_high_i[c] ? reach[s] : chain_high_i[c];
-        stale_chains[s][c] = chain_active_i[c] && top >= chain_low_i[c] &&
-            same_line(page[s], chain_page_i[c], top);
+        top = span[s] < chain_high_i[c] ? span[s] : chain_high_i[c];
+        stale_chains[s][c] = chain_active_i[c] && span_valid[s] && top >= chain_low_i[c]
+            && same_line(page[s], chain_page_i[c], top);
       end
       stale[s] = |stale_chains[s];
       installed[s] = fill_take_q && pick_t'(s) != fill_slot_q && fill_level_q <= reach[s]
