@@ -529,6 +529,33 @@ is its entry index, so the beats go to the chain whose current level uses
 that entry. Tag ops carry the chain's slot and generation, and a chain takes
 only the answers with both.
 
+A walk and a chain meet only where the walk would install a line that the
+chain holds or brings in. The walk keeps a span, the highest level that
+missed both the cache and the buffer, and each chain shows the levels from
+its victim to the highest level it has probed, or once its probe has ended,
+to the highest level it brings in. The walk is stale only when the two runs
+share a line, and it then waits in its slot for that chain to end before it
+probes again. Walks under a sibling of a chain's victim are not affected.
+
+A walk whose probe finds a line in the buffer reads it there and installs
+nothing for it. A counter block in the buffer makes the walk wait until the
+entry retires. A node entry that its chain has not yet fetched and verified
+makes the walk wait until the entry holds verified content, after which the
+walk takes its slot from the entry as from a cached node. A read lookup
+whose counter block is in the buffer is answered from the entry without a
+walk, and the answer sets no line handle for later increments. A write
+lookup still walks, so its increment goes into a cached line.
+
+An entry that a walk has found is installed in the cache when it retires.
+The buffer offers it as a clean-only fill once it is written and linked,
+only in a cycle in which no walk fill is offered. The cache takes a free or
+clean way, or refuses in the next cycle, and the entry is freed after that
+cycle in both cases. Walk fills are held back for the two cycles in which the
+cache handles the install. A refused entry retires without installing, and
+the walks waiting on it fetch the line. No entry is installed during a tree
+initialization or while the tree has failed, and an entry of an older tree
+never is.
+
 A tree initialization stops every chain at its next safe point and frees
 its open entries, and its sealed entries retire once written. A discarded
 chain does the same for its own entries only, releases its held ancestor,
@@ -557,7 +584,20 @@ run.
        read back under the new tree.
    * - ``walk_waits_for_chain``
      - A read under an L1 node that a held chain has fetched starts exactly
-       one walk, which waits for the chain and then answers ``CTR_OK``.
+       one walk, which waits on the chain's node entry, takes its slot from
+       it and answers ``CTR_OK``. The node is fetched once.
+   * - ``evb_held_block``
+     - Reads of a block held in the buffer are answered from the entry, and
+       a write to it walks and waits on the entry.
+   * - ``install_at_retire``
+     - A write to a held block in a set with a clean way is served by the
+       install at retire, so the block is not fetched again.
+   * - ``retire_without_install``
+     - With every way of the set dirty the install is refused, and the
+       waiting walk fetches the block.
+   * - ``stale_install``
+     - A tree initialization while a walk waits on a held block installs
+       nothing, and the block reads back under the new tree.
 
 Design review coverage
 ======================

@@ -881,6 +881,9 @@ module cie_mde_tb;
   int unsigned chains_busy_max;
   int unsigned evb_walk_hits;
   int unsigned evb_lookup_hits;
+  int unsigned evb_installs;
+  int unsigned evb_install_refusals;
+  int unsigned walk_node_holds;
   int unsigned walk_starts_of_page;
   page_idx_t   watched_page;
 
@@ -894,10 +897,26 @@ module cie_mde_tb;
       end
       if (u_dut.evb_hit && u_dut.walk_lookup_q) evb_walk_hits++;
       if (u_dut.p1_buffer) evb_lookup_hits++;
+      if (u_dut.evb_install_wait && !u_dut.mdc_fill_refused) evb_installs++;
+      if (u_dut.evb_install_wait && u_dut.mdc_fill_refused) evb_install_refusals++;
+      if (u_dut.evb_install_valid && u_dut.mdc_fill_ready
+          && u_dut.u_evb.entry_gen_q[u_dut.u_evb.install_entry] != u_dut.generation) begin
+        fail("eviction buffer entry of an older tree installed");
+      end
       if ((|u_dut.u_evb.alloc_grant || |u_dut.u_evb.take) && u_dut.u_evb.free_vec == '0) begin
         fail("eviction buffer entry taken with no entry free");
       end
       if (u_dut.p1_walk_start && u_dut.p1_req_q.page == watched_page) walk_starts_of_page++;
+    end
+  end
+
+  // count cycles of walks held on a node entry that is not filled yet
+  for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_walk_watch
+    always @(negedge clk) begin
+      if (rst_n && u_dut.u_walks.gen_slot[s].u_walk.state_q == cie_mde_pkg::WALK_HELD
+          && u_dut.u_walks.gen_slot[s].u_walk.level_q != '0) begin
+        walk_node_holds++;
+      end
     end
   end
 
@@ -1961,6 +1980,7 @@ module cie_mde_tb;
     line_addr_t node = node_addr(1, 40);
     int unsigned not_ok;
     int unsigned node_reads;
+    int unsigned holds;
     ctr_status_e status;
     test_begin("walk_waits_for_chain");
     image_tree(image_pages);
@@ -1985,7 +2005,8 @@ module cie_mde_tb;
     for (int c = 0; c < 3000 && reads_of(node) == node_reads; c++) tick();
     check(reads_of(node) > node_reads, "no chain fetched the L1 node");
 
-    // a read under the same node walks into the chain's footprint
+    // a read under the same node waits on the chain's node entry
+    holds = walk_node_holds;
     walk_starts_of_page = 0;
     watched_page = 40;
     launch(40, 3, 1'b0);
@@ -1996,6 +2017,9 @@ module cie_mde_tb;
     check(not_ok == 0, $sformatf("%0d lookups beside the chain failed", not_ok));
     check(walk_starts_of_page == 1, $sformatf(
           "%0d walks started for page 40, expected one", walk_starts_of_page));
+    check(walk_node_holds > holds, "the walk never waited on the chain's node entry");
+    check(reads_of(node) == node_reads + 1, $sformatf(
+          "L1 node fetched %0d times beside the chain, expected once", reads_of(node) - node_reads));
     check(!tree_failed && ctr_open, "tree failed with a walk waiting for a chain");
     one_op(41, 6, 1'b0, status);
     check(status == CTR_OK, "read-back of page 41 failed");
@@ -2174,6 +2198,87 @@ module cie_mde_tb;
       check(status == CTR_OK, $sformatf("read-back of page %0d failed", 9 + w * MDC_SETS));
     end
     test_end("evb_held_block", checks_before);
+  endtask
+
+  // page of the first counter block waiting in the eviction buffer
+  function automatic page_idx_t held_block();
+    for (int e = EVB_ENTRIES - 1; e >= 0; e--) begin
+      if (u_dut.evb_valid[e] && u_dut.u_evb.key_q[e].kind == MDC_COUNTER) begin
+        return page_idx_t'(u_dut.u_evb.key_q[e].index);
+      end
+    end
+    return '0;
+  endfunction
+
+  // A write to a block held in the eviction buffer walks and waits on the
+  // entry. When the entry retires it is installed clean if its set has a
+  // clean way, so the block is not fetched again. With every way dirty the
+  // install is refused and the walk fetches the block.
+  task automatic test_install_at_retire(string name, bit clean_way);
+    int unsigned checks_before = checks;
+    int unsigned installs = evb_installs;
+    int unsigned refusals = evb_install_refusals;
+    int unsigned fetches;
+    int unsigned not_ok;
+    page_idx_t held;
+    ctr_status_e status;
+    test_begin(name);
+    tree_initialize(1'b0);
+    dirty_set(11);
+    bresp_delay = 200;
+    launch(page_idx_t'(11 + MDC_WAYS * MDC_SETS), 1, !clean_way);
+    for (int c = 0; c < 2000 && u_dut.evb_valid == '0; c++) tick();
+    check(u_dut.evb_valid != '0, "no dirty block entered the eviction buffer");
+    held = held_block();
+    fetches = reads_of(block_addr(held));
+    launch(held, 4, 1'b1);
+    wait_entries(name, not_ok);
+    bresp_delay = 0;
+    check(not_ok == 0, $sformatf("%0d lookups beside the held block failed", not_ok));
+    if (clean_way) begin
+      check(evb_installs > installs, "the retiring block was not installed");
+      check(reads_of(block_addr(held)) == fetches, $sformatf(
+            "block %0d fetched %0d times after its install", held,
+            reads_of(block_addr(held)) - fetches));
+    end else begin
+      check(evb_install_refusals > refusals, "no install was refused in the dirty set");
+      check(reads_of(block_addr(held)) > fetches, "block not fetched after a refused install");
+    end
+    one_op(held, 4, 1'b0, status);
+    check(status == CTR_OK, $sformatf("read-back of page %0d failed", held));
+    test_end(name, checks_before);
+  endtask
+
+  // A tree initialization while a walk waits on a held block ends the walk
+  // and drops the entry without installing it. The block then reads back
+  // under the new tree.
+  task automatic test_stale_install();
+    int unsigned checks_before = checks;
+    int unsigned installs = evb_installs;
+    int unsigned not_ok;
+    page_idx_t held;
+    ctr_status_e status;
+    test_begin("stale_install");
+    tree_initialize(1'b0);
+    dirty_set(13);
+    bresp_delay = 300;
+    launch(page_idx_t'(13 + MDC_WAYS * MDC_SETS), 1, 1'b0);
+    for (int c = 0; c < 2000 && u_dut.evb_valid == '0; c++) tick();
+    check(u_dut.evb_valid != '0, "no dirty block entered the eviction buffer");
+    held = held_block();
+    launch(held, 4, 1'b1);
+    for (int c = 0; c < 200 && u_dut.u_evb.wanted_q == '0; c++) tick();
+    check(u_dut.u_evb.wanted_q != '0, "no walk waits on the held block");
+    allow_unavailable = 1'b1;
+    tree_initialize(1'b0);
+    wait_entries("stale_install", not_ok);
+    tick(400);
+    bresp_delay = 0;
+    allow_unavailable = 1'b0;
+    check(evb_installs == installs, "an entry was installed across the initialization");
+    one_op(held, 4, 1'b0, status);
+    check(status == CTR_OK, $sformatf("read of page %0d under the new tree failed", held));
+    test_end("stale_install", checks_before);
   endtask
 
   // The chain of a dirty block climbs into its pristine L1 node while walks
@@ -2386,6 +2491,9 @@ module cie_mde_tb;
     test_init_under_chains();
     test_shared_node_join();
     test_evb_held_block();
+    test_install_at_retire("install_at_retire", 1'b1);
+    test_install_at_retire("retire_without_install", 1'b0);
+    test_stale_install();
     test_walk_chain_pristine_node();
     test_no_space();
     test_tag_errors();

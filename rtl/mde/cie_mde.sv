@@ -275,6 +275,14 @@ module cie_mde
   logic               [     EVB_ENTRIES-1:0] evb_valid;
   logic               [     EVB_ENTRIES-1:0] evb_ready;
   major_t                                    evb_major;
+  logic                                      evb_install_valid;
+  mdc_fill_t                                 evb_install;
+  logic                                      evb_install_wait;
+  logic                                      walk_fill_valid;
+  logic                                      walk_fill_offered_q;
+  logic                                      install_busy;
+  logic                                      install_write_q;
+  mdc_fill_t                                 walk_fill;
   minor_t                                    evb_minor;
   logic                                      root_write;
   slot_idx_t                                 root_slot;
@@ -899,10 +907,10 @@ module cie_mde
       .read_block_i      (chain_read),
       .read_ready_i      (mdc_read_ready),
       .read_answer_i     (mdc_read_answer),
-      .fill_valid_o      (mdc_fill_valid),
-      .fill_o            (mdc_fill),
-      .fill_ready_i      (mdc_fill_ready),
-      .fill_refused_i    (mdc_fill_refused),
+      .fill_valid_o      (walk_fill_valid),
+      .fill_o            (walk_fill),
+      .fill_ready_i      (mdc_fill_ready && !evb_install_valid && !install_busy),
+      .fill_refused_i    (mdc_fill_refused && !evb_install_wait),
       .evb_probe_slot_o  (evb_probe_slot),
       .evb_hit_i         (evb_hit),
       .evb_entry_i       (evb_entry),
@@ -964,6 +972,7 @@ module cie_mde
       .generation_i      (generation),
       .abort_i           (busy),
       .drop_i            (mdc_invalidate),
+      .failed_i          (mde_tree_failed_o),
       .room_o            (evb_room),
       .reserve_i         (evb_reserve),
       .fill_done_i       (fill_done),
@@ -987,6 +996,10 @@ module cie_mde
       .probe_slot_tag_o  (evb_slot_tag),
       .entry_valid_o     (evb_valid),
       .entry_ready_o     (evb_ready),
+      .install_valid_o   (evb_install_valid),
+      .install_o         (evb_install),
+      .install_ready_i   (mdc_fill_ready && !walk_fill_valid && !walk_fill_offered_q),
+      .install_wait_o    (evb_install_wait),
       .pipe_probe_i      (p0_valid),
       .pipe_probe_key_i  (level_key('0, p0_req.page)),
       .pipe_probe_line_i (p0_req.line),
@@ -1034,6 +1047,24 @@ module cie_mde
       .fault_take_i      (!mem_fault_valid && !walk_fault_valid),
       .quiet_o           (evb_quiet)
   );
+
+  // A retiring entry is installed only in a cycle with no walk fill offered,
+  // and walk fills are held back until the cache has chosen a way for it.
+  // Otherwise a walk would offer its fill to a busy cache, and its request
+  // could change as other walks come and go before the cache takes it.
+  assign mdc_fill_valid = evb_install_valid || (walk_fill_valid && !install_busy);
+  assign mdc_fill = evb_install_valid ? evb_install : walk_fill;
+  assign install_busy = evb_install_wait || install_write_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_fill_offered_q <= 1'b0;
+      install_write_q <= 1'b0;
+    end else begin
+      walk_fill_offered_q <= walk_fill_valid && !mdc_fill_ready && !mdc_invalidate;
+      install_write_q <= evb_install_wait;
+    end
+  end
 
   // The chains release their held ancestors on the job's release port.
   assign commit_release = job_release || chain_release;
@@ -1086,7 +1117,7 @@ module cie_mde
       .eng_mdc_fill_valid_i         (mdc_fill_valid),
       .mdc_eng_fill_ready_o         (mdc_fill_ready),
       .eng_mdc_fill_i               (mdc_fill),
-      .eng_mdc_fill_clean_only_i    (1'b0),
+      .eng_mdc_fill_clean_only_i    (evb_install_valid),
       .mdc_eng_evict_valid_o        (mdc_evict_valid),
       .eng_mdc_evict_ready_i        (mdc_evict_ready),
       .mdc_eng_evict_o              (mdc_evict),

@@ -14,6 +14,7 @@ module cie_mde_evb
     input tree_gen_t generation_i,
     input logic abort_i,
     input logic drop_i,
+    input logic failed_i,
 
     // reservation for a walk fill, and the dirty victim it evicts
     output logic                         room_o,
@@ -50,6 +51,12 @@ module cie_mde_evb
     input  line_idx_t                   pipe_probe_line_i,
     output major_t                      probe_major_o,
     output minor_t                      probe_minor_o,
+
+    // clean install of a retiring entry that a walk has met
+    output logic      install_valid_o,
+    output mdc_fill_t install_o,
+    input  logic      install_ready_i,
+    output logic      install_wait_o,
 
     // metadata cache: lookup, slot read and slot update of the first cached ancestor
     output logic               lookup_o,
@@ -207,6 +214,13 @@ module cie_mde_evb
   entry_vec_t                      linked_q;
   entry_vec_t                      write_fault_q;
   entry_vec_t                      ready_q;
+  entry_vec_t                      wanted_q;
+  entry_vec_t                      install_vec;
+  evb_idx_t                        install_entry;
+  logic                            install_take;
+  logic                            install_wait_q;
+  evb_idx_t                        install_entry_q;
+  logic                            walk_probe_q;
   entry_vec_t                      free_vec;
   entry_vec_t                      retire_vec;
   entry_vec_t                      write_candidates;
@@ -433,7 +447,9 @@ module cie_mde_evb
     for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
       entry_fresh[e] = entry_gen_q[e] == generation_i;
       free_vec[e] = state_q[e] == EVB_FREE;
-      retire_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e];
+      install_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e] && wanted_q[e]
+          && entry_fresh[e];
+      retire_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e] && !install_vec[e];
       write_candidates[e] = state_q[e] == EVB_SEALED && !issued_q[e] && entry_fresh[e];
       entry_valid_o[e] = !free_vec[e];
       entry_ready_o[e] = !free_vec[e] && ready_q[e];
@@ -524,6 +540,40 @@ module cie_mde_evb
   end
 
   assign probe_first = entry_first(probe_match);
+
+  // Install at retire: an entry that a walk has found is offered to the cache
+  // as a clean line once written and linked. The cache takes a free or clean
+  // way or refuses in the next cycle, and the entry is freed after that
+  // cycle either way, so a probe finds the line in exactly one place. The
+  // offer is made only when the fill port is ready, so it never has to be
+  // held unchanged.
+  assign install_entry = entry_first(install_vec);
+  assign install_valid_o = |install_vec && !install_wait_q && !abort_i && !drop_i && !failed_i
+      && install_ready_i;
+  assign install_take = install_valid_o;
+  assign install_wait_o = install_wait_q;
+  assign install_o = '{
+          key: key_q[install_entry],
+          dirty: 1'b0,
+          keep_dirty: 1'b0,
+          data: data_q[install_entry]
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      install_wait_q <= 1'b0;
+      walk_probe_q <= 1'b0;
+    end else begin
+      install_wait_q <= install_take;
+      walk_probe_q <= walk_probe_i && !(|chain_lookup) && !pipe_probe_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (install_take) begin
+      install_entry_q <= install_entry;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (walk_probe_i || pipe_probe_i || |chain_lookup) begin
@@ -742,6 +792,7 @@ module cie_mde_evb
       linked_q <= '0;
       write_fault_q <= '0;
       ready_q <= '0;
+      wanted_q <= '0;
       for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
         state_q[e] <= EVB_FREE;
         entry_gen_q[e] <= '0;
@@ -753,6 +804,7 @@ module cie_mde_evb
       linked_q <= '0;
       write_fault_q <= '0;
       ready_q <= '0;
+      wanted_q <= '0;
       for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
         state_q[e] <= EVB_FREE;
       end
@@ -765,6 +817,17 @@ module cie_mde_evb
           acked_q[e]  <= 1'b0;
           linked_q[e] <= 1'b0;
         end
+      end
+
+      // free an installed or refused entry, and mark entries walks have met
+      if (install_wait_q) begin
+        state_q[install_entry_q]  <= EVB_FREE;
+        issued_q[install_entry_q] <= 1'b0;
+        acked_q[install_entry_q]  <= 1'b0;
+        linked_q[install_entry_q] <= 1'b0;
+      end
+      if (walk_probe_q && probe_hit_q) begin
+        wanted_q[probe_entry_q] <= 1'b1;
       end
 
       // Free the open entries of a discarded or stopped chain. Its sealed
@@ -788,12 +851,14 @@ module cie_mde_evb
         entry_gen_q[free_entry] <= generation_i;
         owner_q[free_entry] <= chain_first(chain_reserved);
         ready_q[free_entry] <= 1'b1;
+        wanted_q[free_entry] <= 1'b0;
       end
       if (|alloc_grant) begin
         state_q[free_entry] <= EVB_OPEN;
         entry_gen_q[free_entry] <= generation_i;
         owner_q[free_entry] <= alloc_pick;
         ready_q[free_entry] <= alloc_pristine[alloc_pick];
+        wanted_q[free_entry] <= 1'b0;
       end
 
       // seal as the tag op takes the content, linked once the parent holds it
