@@ -499,7 +499,8 @@ A chain goes through these steps:
    ancestor, all at once, and waits until enough unclaimed entries are free.
 4. The missing levels are brought in from the top down. Each is fetched and
    verified against its parent's slot, or created as zeros under a zero
-   slot.
+   slot. The tag key of a fetched level is asked for as its first beat
+   lands, with the version that beat holds.
 5. Tags are computed from the victim upward. Each tag goes into the slot of
    the next level in the chain, then into the held ancestor with a cache
    update, or into the root for a top-level node. The hold is then released.

@@ -2019,7 +2019,8 @@ module cie_mde_tb;
           "%0d walks started for page 40, expected one", walk_starts_of_page));
     check(walk_node_holds > holds, "the walk never waited on the chain's node entry");
     check(reads_of(node) == node_reads + 1, $sformatf(
-          "L1 node fetched %0d times beside the chain, expected once", reads_of(node) - node_reads));
+          "L1 node fetched %0d times beside the chain, expected once", reads_of(node) - node_reads
+          ));
     check(!tree_failed && ctr_open, "tree failed with a walk waiting for a chain");
     one_op(41, 6, 1'b0, status);
     check(status == CTR_OK, "read-back of page 41 failed");
@@ -2220,7 +2221,7 @@ module cie_mde_tb;
     int unsigned refusals = evb_install_refusals;
     int unsigned fetches;
     int unsigned not_ok;
-    page_idx_t held;
+    page_idx_t   held;
     ctr_status_e status;
     test_begin(name);
     tree_initialize(1'b0);
@@ -2238,8 +2239,12 @@ module cie_mde_tb;
     if (clean_way) begin
       check(evb_installs > installs, "the retiring block was not installed");
       check(reads_of(block_addr(held)) == fetches, $sformatf(
-            "block %0d fetched %0d times after its install", held,
-            reads_of(block_addr(held)) - fetches));
+            "block %0d fetched %0d times after its install",
+            held,
+            reads_of(
+                block_addr(held)
+            ) - fetches
+            ));
     end else begin
       check(evb_install_refusals > refusals, "no install was refused in the dirty set");
       check(reads_of(block_addr(held)) > fetches, "block not fetched after a refused install");
@@ -2256,7 +2261,7 @@ module cie_mde_tb;
     int unsigned checks_before = checks;
     int unsigned installs = evb_installs;
     int unsigned not_ok;
-    page_idx_t held;
+    page_idx_t   held;
     ctr_status_e status;
     test_begin("stale_install");
     tree_initialize(1'b0);

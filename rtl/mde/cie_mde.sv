@@ -385,6 +385,7 @@ module cie_mde
   logic                                      count_tag_fetch;
   logic                                      count_meta_fetch;
   logic                                      count_meta_write;
+  logic                                      count_hit;
 
 
   // replay waiting lookups ahead of new ones
@@ -553,8 +554,9 @@ module cie_mde
   // P2: take the major and the minor from the read
   assign p2_retry = p2_valid_q && !p2_skip_q && !p2_req_q.from_buffer && !mdc_read_answer.hit;
   assign p2_major = p2_req_q.from_buffer ? p2_buffer_major_q : mdc_read_answer.data[0];
-  assign p2_minor = p2_req_q.from_buffer ? p2_buffer_minor_q
-      : minor_t'(field_extract(mdc_read_answer.data, minor_offset(p2_req_q.line)));
+  assign p2_minor = p2_req_q.from_buffer ? p2_buffer_minor_q : minor_t'(field_extract(
+      mdc_read_answer.data, minor_offset(p2_req_q.line)
+  ));
 
   always_ff @(posedge clk_i) begin
     if (p2_valid_q) begin
@@ -1200,10 +1202,11 @@ module cie_mde
     end
   end
 
-  // miss counters
+  // miss counters, with answers from the eviction buffer counted as misses
+  assign count_hit = p4_answer && answer.status == CTR_OK && !p4_req_q.missed
+      && !p4_req_q.from_buffer;
   assign mde_count_o = '{
-          ctr_hit: p4_answer && answer.status == CTR_OK && !p4_req_q.missed
-              && !p4_req_q.from_buffer,
+          ctr_hit: count_hit,
           ctr_miss: p1_miss && !p1_req_q.missed,
           meta_fetch: count_meta_fetch,
           tag_fetch: count_tag_fetch,

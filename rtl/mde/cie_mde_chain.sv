@@ -33,6 +33,7 @@ module cie_mde_chain
     output level_t       high_o,
     output level_t       reach_o,
     output evb_idx_t     level_entry_o,
+    output level_t       level_o,
     output logic         fetch_wait_o,
     output logic         tag_out_o,
 
@@ -230,6 +231,7 @@ module cie_mde_chain
   assign high_o = high_q;
   assign reach_o = reach_q;
   assign level_entry_o = level_entry;
+  assign level_o = level_q;
   assign fetch_wait_o = state_q == CHAIN_FETCH && fetch_sent_q;
   assign tag_out_o = tag_out_q;
 

@@ -46,11 +46,11 @@ module cie_mde_evb
     output logic      [EVB_ENTRIES-1:0] entry_ready_o,
 
     // probe by the lookup pipeline, answered with the block's counters
-    input  logic                        pipe_probe_i,
-    input  meta_key_t                   pipe_probe_key_i,
-    input  line_idx_t                   pipe_probe_line_i,
-    output major_t                      probe_major_o,
-    output minor_t                      probe_minor_o,
+    input  logic      pipe_probe_i,
+    input  meta_key_t pipe_probe_key_i,
+    input  line_idx_t pipe_probe_line_i,
+    output major_t    probe_major_o,
+    output minor_t    probe_minor_o,
 
     // clean install of a retiring entry that a walk has met
     output logic      install_valid_o,
@@ -263,6 +263,10 @@ module cie_mde_evb
   level_t                          high                [CHAIN_SLOTS];
   level_t                          reach               [CHAIN_SLOTS];
   evb_idx_t                        level_entry         [CHAIN_SLOTS];
+  level_t                          chain_level         [CHAIN_SLOTS];
+  chain_vec_t                      key_want_q;
+  meta_key_req_t                   chain_key_q         [CHAIN_SLOTS];
+  chain_idx_t                      key_pick;
   chain_vec_t                      fetch_wait;
   chain_vec_t                      tag_out;
   chain_vec_t                      reserve;
@@ -366,6 +370,7 @@ module cie_mde_evb
         .high_o            (high[c]),
         .reach_o           (reach[c]),
         .level_entry_o     (level_entry[c]),
+        .level_o           (chain_level[c]),
         .fetch_wait_o      (fetch_wait[c]),
         .tag_out_o         (tag_out[c]),
         .probe_want_o      (probe_want[c]),
@@ -562,10 +567,10 @@ module cie_mde_evb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       install_wait_q <= 1'b0;
-      walk_probe_q <= 1'b0;
+      walk_probe_q   <= 1'b0;
     end else begin
       install_wait_q <= install_take;
-      walk_probe_q <= walk_probe_i && !(|chain_lookup) && !pipe_probe_i;
+      walk_probe_q   <= walk_probe_i && !(|chain_lookup) && !pipe_probe_i;
     end
   end
 
@@ -757,8 +762,43 @@ module cie_mde_evb
     end
   end
 
-  assign key_req_valid_o = key_req_valid_q;
-  assign key_req_o = key_req_q;
+  // Ask for the key of a fetched parent as its first beat lands, with the
+  // version it holds, so the derivation runs while the rest of the line
+  // arrives and before its tag op.
+  assign key_pick = chain_first(key_want_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_want_q <= '0;
+    end else if (drop_i) begin
+      key_want_q <= '0;
+    end else begin
+      if (key_req_ready_i && !key_req_valid_q && |key_want_q) begin
+        key_want_q[key_pick] <= 1'b0;
+      end
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        if (rbeat_mine[c] && rbeat_i.beat == '0 && !rbeat_i.error) begin
+          key_want_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      if (rbeat_mine[c] && rbeat_i.beat == '0) begin
+        chain_key_q[c] <= '{
+            chain: 1'b1,
+            kind: META_NODE,
+            object: (48'(chain_level[c]) << 40) | 48'(page[c] >> (3 * 32'(chain_level[c]))),
+            epoch: 64'(rbeat_i.data[63:7])
+        };
+      end
+    end
+  end
+
+  assign key_req_valid_o = key_req_valid_q || |key_want_q;
+  assign key_req_o = key_req_valid_q ? key_req_q : chain_key_q[key_pick];
 
   // footprints for the walks
   always_comb begin
