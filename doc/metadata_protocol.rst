@@ -562,10 +562,11 @@ its open entries, and its sealed entries retire once written. A discarded
 chain does the same for its own entries only, releases its held ancestor,
 and fails the tree.
 
-You can follow the chains with ``+mde_trace`` on the unit testbench
-(``make test-mde``), which prints every chain's start and end by slot. The
-checker prints the mean and longest walk and chain times at the end of each
-run.
+You can follow the chains with ``+mde_trace``, on the unit testbench
+(``make test-mde``) or on a top-level test binary, which prints every
+chain's start and end by slot and, every 10,000 cycles, the chain slot
+cycles spent so far in each chain state. The checker prints the mean and
+longest walk and chain times at the end of each run that reaches its end.
 
 .. list-table:: Unit testbench cases of the chain slots
    :header-rows: 1

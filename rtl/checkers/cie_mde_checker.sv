@@ -42,7 +42,8 @@ module cie_mde_checker
     input logic chain_idle,
     input logic evb_room,
     input logic mdc_fill_valid,
-    input logic waits_empty
+    input logic waits_empty,
+    input cie_mde_pkg::chain_state_e chain_state[CHAIN_SLOTS]
 );
   import cie_mdc_pkg::*;
 
@@ -228,6 +229,30 @@ module cie_mde_checker
     end
   end
 
+  // Chain slot cycles by chain state, for the trace's status line
+  localparam int unsigned CHAIN_STATES = 17;
+
+  longint unsigned state_cycles_q[CHAIN_STATES];
+
+  initial begin
+    for (int unsigned s = 0; s < CHAIN_STATES; s++) begin
+      state_cycles_q[s] = 0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    longint unsigned cycles[CHAIN_STATES];
+    cycles = state_cycles_q;
+    if (rst_ni) begin
+      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+        if (32'(chain_state[c]) < CHAIN_STATES) begin
+          cycles[32'(chain_state[c])] += 1;
+        end
+      end
+      state_cycles_q <= cycles;
+    end
+  end
+
   // Walk and chain trace, with +mde_trace, and a status line every 10,000 cycles
   bit trace_on;
 
@@ -256,9 +281,18 @@ module cie_mde_checker
         $display("[mde] %0d status: slot free %0d, chain idle %0d, room %0d, fill %0d, %s %0d %0d",
                  profile_cycle_q, walk_free, chain_idle, evb_room, mdc_fill_valid,
                  "waits empty, lookup valid", waits_empty, trk_mde_lookup_valid_i);
+        $display("[mde] %0d chain slot cycles by state: %s", profile_cycle_q, state_summary());
       end
     end
   end
+
+  function automatic string state_summary();
+    string text = "";
+    for (int unsigned s = 0; s < CHAIN_STATES; s++) begin
+      text = {text, $sformatf(" %s %0d", cie_mde_pkg::chain_state_e'(s), state_cycles_q[s])};
+    end
+    return text;
+  endfunction
 
   final begin
     if (walk_count_q != 0 || chain_count_q != 0) begin
@@ -310,5 +344,6 @@ bind cie_mde cie_mde_checker u_mde_checker (
     .chain_idle                 (chain_idle),
     .evb_room                   (evb_room),
     .mdc_fill_valid             (mdc_fill_valid),
-    .waits_empty                (waits_empty)
+    .waits_empty                (waits_empty),
+    .chain_state                (u_evb.chain_state)
 );
