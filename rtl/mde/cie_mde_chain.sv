@@ -33,6 +33,7 @@ module cie_mde_chain
     output level_t       high_o,
     output level_t       reach_o,
     output evb_idx_t     level_entry_o,
+    output level_t       level_o,
     output logic         fetch_wait_o,
     output logic         tag_out_o,
 
@@ -59,6 +60,7 @@ module cie_mde_chain
     output logic       alloc_want_o,
     input  logic       alloc_grant_i,
     input  evb_idx_t   alloc_entry_i,
+    output logic       alloc_pristine_o,
 
     // held ancestor in the metadata cache
     output logic      holding_o,
@@ -229,6 +231,7 @@ module cie_mde_chain
   assign high_o = high_q;
   assign reach_o = reach_q;
   assign level_entry_o = level_entry;
+  assign level_o = level_q;
   assign fetch_wait_o = state_q == CHAIN_FETCH && fetch_sent_q;
   assign tag_out_o = tag_out_q;
 
@@ -243,6 +246,7 @@ module cie_mde_chain
       ? evb_count_t'(chain_top_t'(TOP_LEVEL + 1) - {1'b0, victim_level_q} - 1'b1)
       : evb_count_t'(top_q - {1'b0, victim_level_q} - 1'b1);
   assign alloc_want_o = state_q == CHAIN_DOWN && !abort_i && !stale;
+  assign alloc_pristine_o = parent_tag_q == '0;
 
   // held ancestor
   assign holding_o = holding_q;
