@@ -29,6 +29,8 @@ module cie_pkc_checker
     input logic           [                               ENTRIES-1:0] free_vec,
     input logic           [                               ENTRIES-1:0] evict_vec,
     input logic                                                        alloc_s2,
+    input logic                                                        lookup_valid_s2_q,
+    input logic           [                               ENTRIES-1:0] match_s2,
     input pkc_idx_t                                                    victim_entry,
     input logic                                                        victim_found,
     input logic           [                               ENTRIES-1:0] entry_kill,
@@ -130,6 +132,10 @@ module cie_pkc_checker
       trk_pkc_release_valid_i |-> int'(trk_pkc_release_entry_i) < ENTRIES
       && entry_pinned[trk_pkc_release_entry_i])
   else $error("release of an entry without a pin");
+
+  // The hit check reads entry state through the match as a one-hot vector.
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_s2_q |-> $onehot0(match_s2))
+  else $error("lookup matched more than one entry");
 
   // replacement finds an unpinned victim
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -239,6 +245,8 @@ bind cie_pkc cie_pkc_checker #(
     .free_vec               (free_vec),
     .evict_vec              (evict_vec),
     .alloc_s2               (alloc_s2),
+    .lookup_valid_s2_q      (lookup_valid_s2_q),
+    .match_s2               (match_s2),
     .victim_entry           (victim_entry),
     .victim_found           (upper_room ? upper_victim_q.found : shared_victim_q.found),
     .entry_kill             (entry_kill),

@@ -92,6 +92,7 @@ module cie_pkc
   localparam int unsigned PREFETCH_MARGIN = 4;
   localparam int unsigned PREFETCH_MAX = ENTRIES - RESERVE - WAITERS - PREFETCH_MARGIN;
   localparam int unsigned COUNT_W = ENTRY_W + 1;
+  localparam int unsigned LEAF_COUNT = 2 ** ENTRY_W;
 
   typedef logic [ENTRIES-1:0] entry_vec_t;
   typedef logic [BANK_W-1:0] bank_word_t;
@@ -127,15 +128,24 @@ module cie_pkc
     $error("MDU_TAG_W leaves no sequence bits beside the entry index");
   end
 
-  // lowest set bit of an entry vector
+  // Find the lowest set bit with a tree of two-way picks, zero if none. A
+  // loop that overwrites the index maps to a chain as long as the vector.
   function automatic pkc_idx_t first_entry(entry_vec_t vector);
-    pkc_idx_t index = '0;
-    for (int i = ENTRIES - 1; i >= 0; i--) begin
-      if (vector[i]) begin
-        index = pkc_idx_t'(i);
-      end
+    logic     [  LEAF_COUNT-1:0] leaf;
+    logic     [2*LEAF_COUNT-1:0] found;
+    pkc_idx_t                    index [2*LEAF_COUNT];
+    leaf = LEAF_COUNT'(vector);
+    found[0] = 1'b0;
+    index[0] = '0;
+    for (int unsigned i = 0; i < LEAF_COUNT; i++) begin
+      found[LEAF_COUNT+i] = leaf[i];
+      index[LEAF_COUNT+i] = leaf[i] ? pkc_idx_t'(i) : '0;
     end
-    return index;
+    for (int unsigned n = LEAF_COUNT - 1; n >= 1; n--) begin
+      found[n] = found[2*n] || found[2*n+1];
+      index[n] = found[2*n] ? index[2*n] : index[2*n+1];
+    end
+    return index[1];
   endfunction
 
   // first set bit at or after start, wrapping
@@ -206,6 +216,7 @@ module cie_pkc
   entry_vec_t                   match_s2;
   logic                         prev_alloc_q;
   pkc_idx_t                     prev_entry_q;
+  entry_vec_t                   prev_onehot_q;
   pkc_tag_t                     prev_tag_q;
   logic                         hit_s2;
   logic                         hit_ready_s2;
@@ -494,9 +505,10 @@ module cie_pkc
 
   // Stage 2: resolve. The match was taken before the previous lookup's
   // allocation, so that entry is masked out and a lookup of the same key
-  // joins it instead.
+  // joins it instead. Tags of valid entries are unique, so at most one entry
+  // matches and the reads below are AND-OR reductions over the match.
   assign install_onehot = entry_onehot(install_write, install_entry_q);
-  assign match_s2 = match_s2_q & entry_valid_q & ~entry_onehot(prev_alloc_q, prev_entry_q);
+  assign match_s2 = match_s2_q & entry_valid_q & ~prev_onehot_q;
   assign hit_s2 = |match_s2;
   assign hit_entry_s2 = first_entry(match_s2);
   assign hit_ready_s2 = |(match_s2 & (entry_ready_q | install_onehot));
@@ -616,7 +628,7 @@ module cie_pkc
         entry_used_q <= entry_used_q & ~used_clear;
       end
       if (lookup_valid_s2_q && hit_s2) begin
-        entry_used_q[hit_entry_s2] <= 1'b1;
+        entry_used_q <= entry_used_q | match_s2;
       end
       if (install_write) begin
         entry_used_q[install_entry_q] <= 1'b1;
@@ -640,10 +652,12 @@ module cie_pkc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      prev_alloc_q <= 1'b0;
-      prev_entry_q <= '0;
+      prev_alloc_q  <= 1'b0;
+      prev_onehot_q <= '0;
+      prev_entry_q  <= '0;
     end else begin
-      prev_alloc_q <= alloc_s2;
+      prev_alloc_q  <= alloc_s2;
+      prev_onehot_q <= entry_onehot(alloc_s2, victim_entry);
       if (alloc_s2) begin
         prev_entry_q <= victim_entry;
       end
@@ -752,7 +766,7 @@ module cie_pkc
     end else begin
       for (int unsigned e = 0; e < ENTRIES; e++) begin
         victim_pinned_q[e] <= entry_pins_next[e] != '0 || (attach_valid
-            && (match_s2[e] || (join_s2 && prev_entry_q == pkc_idx_t'(e))));
+            && (match_s2[e] || (join_s2 && prev_onehot_q[e])));
       end
     end
   end
@@ -809,8 +823,8 @@ module cie_pkc
   // A chain lookup or prefetch that finds its key still waiting also puts the
   // entry in the chain queue. Pushes are taken a cycle after the lookup so
   // that they start from flops.
-  assign promote_valid = lookup_valid_s2_q && chain_s2_q && !no_key_s2 && (hit_s2 || join_s2)
-      && entry_need_q[attach_entry];
+  assign promote_valid = lookup_valid_s2_q && chain_s2_q && !no_key_s2
+      && |((match_s2 | (join_s2 ? prev_onehot_q : '0)) & entry_need_q);
 
   cie_pkc_queue #(
       .ENTRIES(ENTRIES)

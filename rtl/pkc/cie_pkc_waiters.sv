@@ -39,6 +39,8 @@ module cie_pkc_waiters
     output pkc_idx_t     late_unpin_entry_o
 );
 
+  localparam int unsigned LEAF_COUNT = 2 ** WAITER_W;
+
   logic         [     WAITERS-1:0] busy_q;
   wait_state_e                     state_q        [WAITERS];
   wait_state_e                     state_now      [WAITERS];
@@ -78,22 +80,29 @@ module cie_pkc_waiters
     end
   end
 
+  // Find the lowest set bit with a tree of two-way picks, zero if none,
+  // because a loop that overwrites the index maps to a chain.
+  function automatic waiter_idx_t first_waiter(logic [WAITERS-1:0] vector);
+    logic        [  LEAF_COUNT-1:0] leaf;
+    logic        [2*LEAF_COUNT-1:0] found;
+    waiter_idx_t                    index [2*LEAF_COUNT];
+    leaf = LEAF_COUNT'(vector);
+    found[0] = 1'b0;
+    index[0] = '0;
+    for (int unsigned i = 0; i < LEAF_COUNT; i++) begin
+      found[LEAF_COUNT+i] = leaf[i];
+      index[LEAF_COUNT+i] = leaf[i] ? waiter_idx_t'(i) : '0;
+    end
+    for (int unsigned n = LEAF_COUNT - 1; n >= 1; n--) begin
+      found[n] = found[2*n] || found[2*n+1];
+      index[n] = found[2*n] ? index[2*n] : index[2*n+1];
+    end
+    return index[1];
+  endfunction
+
   // pick round robin after the last answer
-  always_comb begin
-    pick_valid = 1'b0;
-    pick_idx   = '0;
-    for (int i = WAITERS - 1; i >= 0; i--) begin
-      if (resolved[i]) begin
-        pick_valid = 1'b1;
-        pick_idx   = waiter_idx_t'(i);
-      end
-    end
-    for (int i = WAITERS - 1; i >= 0; i--) begin
-      if (resolved_upper[i]) begin
-        pick_idx = waiter_idx_t'(i);
-      end
-    end
-  end
+  assign pick_valid = |resolved;
+  assign pick_idx   = |resolved_upper ? first_waiter(resolved_upper) : first_waiter(resolved);
 
   assign pick_state = state_now[pick_idx];
 
