@@ -144,6 +144,7 @@ module cie_keystore
   logic derive_read;
   logic derive_issue;
   logic derive_drop;
+  logic derive_ready_q;
   ks_derive_req_t derive;
   logic accept;
   logic withdraw;
@@ -243,7 +244,8 @@ module cie_keystore
   assign derive = pkc_ks_derive_i;
   assign issue_open = !pending_q && mdu_ks_req_ready_i;
   assign load_issue = issue_open && (load_state_q == LOAD_ISSUE) && !load_abort;
-  assign derive_try = issue_open && (load_state_q != LOAD_ISSUE) && pkc_ks_derive_valid_i;
+  assign derive_try = issue_open && (load_state_q != LOAD_ISSUE) && pkc_ks_derive_valid_i
+      && !derive_ready_q;
   assign derive_fresh = (derive.gen == gen_q[derive.slot])
       && (derive.xts ? key_valid_q[derive.slot] : ctr_valid_q[derive.slot])
       && !mde_ks_tree_init_i;
@@ -318,7 +320,18 @@ module cie_keystore
     end
   end
 
-  assign ks_pkc_derive_ready_o = derive_drop || (accept && !pending_activate_q);
+  // Answer the cache from a register to keep the masked unit's ready and the
+  // cache's request off each other's ports. The request is still offered in
+  // the cycle of the answer, so it is not tried again then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      derive_ready_q <= 1'b0;
+    end else begin
+      derive_ready_q <= derive_drop || (accept && !pending_activate_q);
+    end
+  end
+
+  assign ks_pkc_derive_ready_o = derive_ready_q;
 
   // Follow the running job. The key store is the only requester, so the
   // masked unit being ready again means the job has ended, with its result

@@ -54,6 +54,8 @@ module cie_keystore_shares
   logic walk_step;
 
   logic [ENTRIES-1:0] dirty_q;
+  logic work_dirty_q;
+  logic [ENTRY_W-1:0] work_entry_q;
   logic [ENTRIES-1:0] stale;
   logic [ENTRIES-1:0] stale_q;
   logic wipe_valid;
@@ -180,6 +182,22 @@ module cie_keystore_shares
     end
   end
 
+  // Mark an activation result's entry a cycle after its write is chosen, to
+  // keep the LOAD slot off the dirty bits. The entry is live in the cycle of
+  // the result, so the wipe pick of the next cycle cannot hold it, and a later
+  // wipe sees the mark.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      work_dirty_q <= 1'b0;
+      work_entry_q <= '0;
+    end else begin
+      work_dirty_q <= ks_work_valid_i;
+      if (ks_work_valid_i) begin
+        work_entry_q <= ks_work_entry_i;
+      end
+    end
+  end
+
   // Entries that may still hold key material. The RAMs keep their contents
   // through a reset, so every entry is wiped once after it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -189,8 +207,8 @@ module cie_keystore_shares
       if (wipe_write) begin
         dirty_q[wipe_entry] <= 1'b0;
       end
-      if (ks_work_valid_i) begin
-        dirty_q[ks_work_entry_i] <= 1'b1;
+      if (work_dirty_q) begin
+        dirty_q[work_entry_q] <= 1'b1;
       end
       if (refresh_write) begin
         dirty_q[walk_entry_q] <= 1'b1;
