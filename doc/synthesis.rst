@@ -210,6 +210,14 @@ The paths below failed in earlier runs and were cut with a register stage in the
      - LOAD slot through the live bits of every entry into the wipe pick, the dirty bits and the share RAM address
      - the stale entries (``stale_q``), from which the wipe is picked as a one-hot vector
      - A withdrawn entry is wiped one cycle later. An entry that turns live in the cycle of its wipe is zeroed long before its activation result is written.
+   * - Key store (``cie_keystore_shares``)
+     - LOAD slot through the check of an activation result into the dirty bits
+     - the dirty mark of an activation result (``work_dirty_q``, ``work_entry_q``)
+     - The entry is marked dirty one cycle after its write is chosen. It is live in that cycle, so no wipe is picked for it in between.
+   * - Key store (``cie_keystore``)
+     - the masked unit's ready and the cache's request through the acceptance or the drop of a derivation into the cache's ready, port to port
+     - the answer to the cache (``derive_ready_q``)
+     - The cache sees a derivation taken or dropped one cycle later, and the key store does not try the same request again in that cycle. Each derivation request is therefore held one cycle longer.
 
 Checks
 ======
@@ -721,6 +729,51 @@ The page-key cache was timed again with ``make synth-unit UNIT=pkc`` after the v
 The data bank is 640 bits wide instead of 896, because a counter-mode entry keeps only its H powers and L*H there and the re-encryption job reads K from the issue bank, as the tracker entries do. That removes four of the eighteen macros in each build (four ``fakeregfile_128x64`` or 1,100.8 µm² on the large build, four ``fakeregfile_64x64`` or 917.3 µm² on the small build). The small build's eight extra entries fit in the same 64-word macros. With them and the second victim search its standard cells grow by 1,278 µm², against 917 µm² of macros saved, and the large build's grow by 272 µm², against 1,101 µm² saved.
 
 On the large build the victim search now ends in its own register, and its worst path (−339.5 ps, ``shared_victim_q`` back into itself) is shorter than the −480.9 ps from the clock hand into the queue push before. No entry tag fails. The tree initialization no longer reaches the tracker's answer port. The limiting path of the unit now runs from the previous allocation's entry (``prev_entry_q``) through the hit check of the lookup in its second stage into the derivation queue's push (−549.1 ps) and the used bits (−339.7 ps). The waiters' round-robin pick into the answer still fails by −458.6 ps. The port paths that fail come from the GHASH unit's result valid through the end of an install into the waiters (114 endpoints, −249.4 ps at worst) and from the key store's zeroize broadcast into the answer's status (−346.9 ps, port to port).
+
+Fourth pass on the page-key cache and the key store
+---------------------------------------------------
+
+On the large build the page-key cache's limiting path of the third pass ran through about 70 cells in series (mostly ``AO21``). Each lowest-entry search was written as a loop that overwrites the index, and Yosys maps that loop to a chain through every entry. The hit check of the lookup's second stage used such a search before the derivation queue's push, and so did the victim search and the waiters' round-robin pick. The searches are now trees of two-way picks of depth log2 of the entry count, with the same result, zero when no bit is set. The previous allocation is masked out of the match through a registered one-hot copy of its entry (``prev_onehot_q``). The push of a chain key and the used bits read the match itself, because the tags of valid entries are unique and the match has at most one bit set, which the checker asserts. A lookup is answered in the same cycle as before.
+
+The key store registers the dirty mark of an activation result and its answer to the cache (see `Register stages for timing`_). The key store's take of random words (``rng_kst_valid_i`` to ``kst_rng_take_o``) is still a port-to-port path through one gate. The take may only be high in a cycle with the valid, as the checkers of both units require, so no register stage fits there. The randomness unit itself does not use the take.
+
+All runs below were made with ``make synth-unit`` on the shared machine. The before figures of the page-key cache are those of the third pass (``4fcc3d2``, the same RTL as the base of this pass), and those of the key store come from runs on the base of this pass (``9892ca7``) made on the same day as the after runs. The large page-key cache's after run was made on ``cb6f9fc`` with the key store's changes not yet committed, which do not enter ``cie_pkc``, and with port budgets read before the key store's answer register. Its budget for ``ks_pkc_derive_ready_i`` is therefore tighter than that of the committed tree. The other after runs were made on ``ba5a796``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Worst slack, all paths, before
+     - Worst slack, all paths, after
+     - Register to register, before
+     - Register to register, after
+     - Standard-cell area, after
+   * - page-key cache, large
+     - −549.1 ps, 349 endpoints
+     - −131.5 ps, 21 endpoints
+     - −549.1 ps, 245 endpoints
+     - +325.0 ps
+     - 34,344 µm² (was 34,071 µm²)
+   * - page-key cache, small
+     - −51.3 ps, 3 endpoints
+     - +66.6 ps
+     - +452.5 ps
+     - +638.2 ps
+     - 13,827 µm² (was 13,734 µm²)
+   * - key store, large
+     - −156.4 ps, 2 endpoints
+     - −156.3 ps, 1 endpoint
+     - +699.5 ps
+     - +648.2 ps
+     - 3,211 µm² (was 3,232 µm²)
+   * - key store, small
+     - −206.9 ps, 2 endpoints
+     - −147.9 ps, 1 endpoint
+     - +1,254.0 ps
+     - +1,217.1 ps
+     - 1,743 µm² (was 1,763 µm²)
+
+Every endpoint of the large page-key cache that still fails is a port path. The key store's zeroize slot reaches the answer's status through the check of a READY answer against the withdrawn slot (``ks_zeroize_slot_i`` to ``pkc_trk_answer_o``, −131.5 ps, port to port), and the GHASH unit's result valid reaches the waiters' wait counters through the end of an install (``ghash_pkc_valid_i`` to ``u_waiters.count_q``, −69.8 ps at 20 endpoints). Its worst path between registers runs from the registered tree initialization into the waiters' wait counters. Both builds of the key store fail only on the randomness take, and their worst paths between registers (from the pending locks into the generations on the large build, from the LOAD slot into the slot flags on the small one) have the same logic before and after, so the differences in those columns come from the tools.
 
 Metadata cache area
 -------------------
