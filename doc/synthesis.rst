@@ -775,6 +775,8 @@ All runs below were made with ``make synth-unit`` on the shared machine. The bef
 
 Every endpoint of the large page-key cache that still fails is a port path. The key store's zeroize slot reaches the answer's status through the check of a READY answer against the withdrawn slot (``ks_zeroize_slot_i`` to ``pkc_trk_answer_o``, −131.5 ps, port to port), and the GHASH unit's result valid reaches the waiters' wait counters through the end of an install (``ghash_pkc_valid_i`` to ``u_waiters.count_q``, −69.8 ps at 20 endpoints). Its worst path between registers runs from the registered tree initialization into the waiters' wait counters. Both builds of the key store fail only on the randomness take, and their worst paths between registers (from the pending locks into the generations on the large build, from the LOAD slot into the loaded key before and into the slot flags after on the small one) run through logic that did not change, so the differences in those columns come from the tools.
 
+The key store's answer register holds each derivation request one cycle longer, against about 510 cycles for the derivation itself. On ``ba5a796``, with a testbench built with coverage, ``make test-one BUILD=large TEST=perf_ctr_latency`` gives 6 cycles at most over its 64 reads, and ``make test-one BUILD=large TEST=perf_ctr_new_page`` gives 95.7% of bypass for new-page reads and 11.5% for new-page writes. No run of the new-page case was made on the base of this pass, so the change in that figure is not measured.
+
 Metadata cache area
 -------------------
 
