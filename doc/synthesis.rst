@@ -226,6 +226,14 @@ The paths below failed in earlier runs and were cut with a register stage in the
      - entries' fields through the read response pick into the read stream's side fields
      - none, the stream reads its side fields (ID, descriptor, error and gated flag) through its held entry index from the cycle after its start
      - None. The entry latches its gated flag at the grant, and a later change of its error flag only matters to a gated line, which then fails on the entry's own flag.
+   * - Key store (``cie_keystore_shares``)
+     - LOAD slot through the check of an activation result into the dirty bits
+     - the dirty mark of an activation result (``work_dirty_q``, ``work_entry_q``)
+     - The entry is marked dirty one cycle after its write is chosen. It is live in that cycle, so no wipe is picked for it in between.
+   * - Key store (``cie_keystore``)
+     - the masked unit's ready and the cache's request through the acceptance or the drop of a derivation into the cache's ready, port to port
+     - the answer to the cache (``derive_ready_q``)
+     - The cache sees a derivation taken or dropped one cycle later, and the key store does not try the same request again in that cycle. Each derivation request is therefore held one cycle longer.
 
 Checks
 ======
@@ -846,6 +854,53 @@ The tracker was timed with ``make synth-unit UNIT=tracker BUILD=<build>`` on ``3
 Yosys took 2,431 s on the large build and 469 s on the small build. No group into the read stream's side fields, the side-lane fields of the XTS path or the write response pick is among the ten worst port groups of either build or the ten worst groups between registers of the large build (the small build has no failing group between registers), so the large build's former worst group between registers (entries' fields into the read stream's side fields) no longer limits the unit.
 
 Every failing path of the small build starts at a unit input. On the large build the worst path of all but 138 failing endpoints starts at a unit input, although 2,551 endpoints also fail on a path between registers. Those port paths have a third of the cycle on each side of the unit and must be judged in ``make synth``. The page-key answer reaches the issue-bank read entry through the early K2 read of an XTS tweak, whose entry check (an indexed read of the entry's flags) selects between the answer's entry and the tweak pick's index, and the pick's index then passes the entry multiplexer. The picks still combinational are the page-key and counter lookups, the increments, the tags, the encryption and keystream ops, the read responses and the stream starts.
+
+Fourth pass on the page-key cache and the key store
+---------------------------------------------------
+
+On the large build the page-key cache's limiting path of the third pass ran through about 70 cells in series (mostly ``AO21``). Each lowest-entry search was written as a loop that overwrites the index, and Yosys maps that loop to a chain through every entry. The hit check of the lookup's second stage used such a search before the derivation queue's push, and so did the victim search and the waiters' round-robin pick. The searches are now trees of two-way picks of depth log2 of the entry count, with the same result, zero when no bit is set. The previous allocation is masked out of the match through a registered one-hot copy of its entry (``prev_onehot_q``). The push of a chain key and the used bits read the match itself, because the tags of valid entries are unique and the match has at most one bit set, which the checker asserts. A lookup is answered in the same cycle as before.
+
+The key store registers the dirty mark of an activation result and its answer to the cache (see `Register stages for timing`_). The key store's take of random words (``rng_kst_valid_i`` to ``kst_rng_take_o``) is still a port-to-port path through one gate. The take may only be high in a cycle with the valid, as the checkers of both units require, so no register stage fits there. The randomness unit itself does not use the take.
+
+All runs below were made with ``make synth-unit`` on the shared machine. The before figures of the page-key cache are those of the third pass (``4fcc3d2``, the same RTL as the base of this pass), and those of the key store come from runs on the base of this pass (``9892ca7``) made on the same day as the after runs. The large page-key cache's after run was made on ``cb6f9fc`` with the key store's changes not yet committed, which do not enter ``cie_pkc``, and with port budgets read before the key store's answer register. Its budget for ``ks_pkc_derive_ready_i`` is therefore tighter than that of the committed tree. The other after runs were made on ``ba5a796``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Worst slack, all paths, before
+     - Worst slack, all paths, after
+     - Register to register, before
+     - Register to register, after
+     - Standard-cell area, after
+   * - page-key cache, large
+     - −549.1 ps, 349 endpoints
+     - −131.5 ps, 21 endpoints
+     - −549.1 ps, 245 endpoints
+     - +325.0 ps
+     - 34,344 µm² (was 34,071 µm²)
+   * - page-key cache, small
+     - −51.3 ps, 3 endpoints
+     - +66.6 ps
+     - +452.5 ps
+     - +638.2 ps
+     - 13,827 µm² (was 13,734 µm²)
+   * - key store, large
+     - −156.4 ps, 2 endpoints
+     - −156.3 ps, 1 endpoint
+     - +699.5 ps
+     - +648.2 ps
+     - 3,211 µm² (was 3,232 µm²)
+   * - key store, small
+     - −206.9 ps, 2 endpoints
+     - −147.9 ps, 1 endpoint
+     - +1,254.0 ps
+     - +1,217.1 ps
+     - 1,743 µm² (was 1,763 µm²)
+
+Every endpoint of the large page-key cache that still fails is a port path. The key store's zeroize slot reaches the answer's status through the check of a READY answer against the withdrawn slot (``ks_zeroize_slot_i`` to ``pkc_trk_answer_o``, −131.5 ps, port to port), and the GHASH unit's result valid reaches the waiters' wait counters through the end of an install (``ghash_pkc_valid_i`` to ``u_waiters.count_q``, −69.8 ps at 20 endpoints). Its worst path between registers runs from the registered tree initialization into the waiters' wait counters. Both builds of the key store fail only on the randomness take, and their worst paths between registers (from the pending locks into the generations on the large build, from the LOAD slot into the loaded key before and into the slot flags after on the small one) run through logic that did not change, so the differences in those columns come from the tools.
+
+The key store's answer register holds each derivation request one cycle longer, against about 510 cycles for the derivation itself. On ``ba5a796``, with a testbench built with coverage, ``make test-one BUILD=large TEST=perf_ctr_latency`` gives 6 cycles at most over its 64 reads, and ``make test-one BUILD=large TEST=perf_ctr_new_page`` gives 95.7% of bypass for new-page reads and 11.5% for new-page writes. No run of the new-page case was made on the base of this pass, so the change in that figure is not measured.
 
 Metadata cache area
 -------------------
