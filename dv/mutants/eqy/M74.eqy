@@ -41,6 +41,11 @@ use sat
 depth 1
 timeout 10
 
+[strategy smt]
+use sby
+depth 2
+engine smtbmc yices
+
 [strategy pdr]
 use sby
 depth 2
