@@ -25,8 +25,8 @@ iopadmap -widthparam WIDTH -inpad cie_m57_gen_model moved_o:unused_i cie_pkc/w:g
 setparam -unset WIDTH t:cie_m57_gen_model
 rename -enumerate -pattern gen_model_% cie_pkc/t:cie_m57_gen_model
 cd cie_pkc
-connect -port gen_model_0 \kill_xts_i kill_xts
-connect -port gen_model_0 \tree_init_i tree_init_q
+connect -port gen_model_0 kill_xts_i kill_xts
+connect -port gen_model_0 tree_init_i tree_init_q
 cd
 flatten cie_pkc
 hierarchy -top cie_pkc
@@ -43,8 +43,8 @@ iopadmap -widthparam WIDTH -inpad cie_m57_gen_model moved_o:unused_i cie_pkc/w:g
 setparam -unset WIDTH t:cie_m57_gen_model
 rename -enumerate -pattern gen_model_% cie_pkc/t:cie_m57_gen_model
 cd cie_pkc
-connect -port gen_model_0 \kill_xts_i kill_xts
-connect -port gen_model_0 \tree_init_i tree_init_q
+connect -port gen_model_0 kill_xts_i kill_xts
+connect -port gen_model_0 tree_init_i tree_init_q
 cd
 flatten cie_pkc
 hierarchy -top cie_pkc
@@ -65,6 +65,7 @@ gold-nomatch u_waiters.answer_valid_q
 gate-nomatch u_waiters.answer_valid_q
 
 [collect *]
+nojoin entry_tag_q
 join *
 
 [strategy sat]
