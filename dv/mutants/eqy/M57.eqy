@@ -32,6 +32,8 @@ flatten cie_pkc
 hierarchy -top cie_pkc
 prep -top cie_pkc
 memory_map
+async2sync
+expose -evert-dff cie_pkc/c:* cie_pkc/c:*$driver$tree_init_q %d cie_pkc/c:*$driver$answer_init_q %d cie_pkc/c:*$driver$answer_valid_q %d
 opt_clean
 
 [gate]
@@ -50,6 +52,8 @@ flatten cie_pkc
 hierarchy -top cie_pkc
 prep -top cie_pkc
 memory_map
+async2sync
+expose -evert-dff cie_pkc/c:* cie_pkc/c:*$driver$tree_init_q %d cie_pkc/c:*$driver$answer_init_q %d cie_pkc/c:*$driver$answer_valid_q %d
 opt_clean
 
 [match *]
@@ -65,18 +69,12 @@ gold-nomatch u_waiters.answer_valid_q
 gate-nomatch u_waiters.answer_valid_q
 
 [collect *]
-nojoin entry_tag_q
 join *
 
 [strategy sat]
 use sat
 depth 2
 timeout 10
-
-[strategy smt]
-use sby
-depth 2
-engine smtbmc yices
 
 [strategy pdr]
 use sby
