@@ -3,8 +3,8 @@
 # on the small build, which has no submodules. Every bit of a net is kept in
 # one partition, which gives about 120 partitions instead of thousands. A
 # partition that SAT cannot close within 10 s goes to k-induction with Yices,
-# which closes the wide entry registers (info_q, ctl_q) in about a minute
-# each, where ABC's PDR needs up to 12 minutes, and then to PDR.
+# which closes the entry register info_q in about two minutes where ABC's PDR
+# needed 12, and then to PDR.
 [gold]
 read_slang {root}/rtl/build/small/cie_build_pkg.sv {root}/rtl/pkg/cie_pkg.sv {root}/rtl/aes/cie_aes_pkg.sv {root}/rtl/pkc/cie_pkc_pkg.sv {root}/rtl/tracker/cie_tracker_pkg.sv {root}/rtl/tracker/cie_tracker_entries.sv --top cie_tracker_entries
 prep -top cie_tracker_entries
