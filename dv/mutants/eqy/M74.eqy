@@ -7,7 +7,10 @@
 # therefore sees both returned tags through cie_m74_tag_fold, and the internal
 # tag nets that carry the folded bit are not matched. The tracker's own
 # submodules are the same on both sides and are compared as black boxes.
-# cie_tracker_reenc, the faulty file, is covered by M74.reenc.eqy.
+# cie_tracker_reenc, the faulty file, is covered by M74.reenc.eqy. That the
+# tracker sends both issue tags through one mux (trk_aes_tag_o) and reads the
+# returned tags only in these two modules is read from cie_tracker.sv and is
+# not proved.
 [gold]
 read_slang {root}/rtl/build/small/cie_build_pkg.sv {root}/rtl/pkg/cie_pkg.sv {root}/rtl/lib/cie_ram_1r1w.sv {root}/rtl/lib/cie_fifo.sv {root}/rtl/aes/cie_aes_pkg.sv {root}/rtl/pkc/cie_pkc_pkg.sv {root}/rtl/tracker/cie_tracker_pkg.sv {root}/rtl/tracker/cie_tracker_arbiter.sv {root}/rtl/tracker/cie_tracker_xts.sv --top cie_tracker_xts --keep-hierarchy
 blackbox cie_fifo* cie_ram_1r1w* cie_tracker_arbiter*
