@@ -296,7 +296,7 @@ def run_one(fields, usage):
     source.write_text("\n".join(lines))
 
     # An equivalent mutant is proved with its eqy script instead of a test, and
-    # a row with a script for a second build (M20.large.eqy) needs both.
+    # a row with a second script (M74.reenc.eqy) needs both.
     proof = ROOT / "dv/mutants/eqy" / f"{ident}.eqy"
     if proof.exists():
         proofs = [proof, *sorted((ROOT / "dv/mutants/eqy").glob(f"{ident}.*.eqy"))]
