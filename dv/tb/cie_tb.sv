@@ -235,6 +235,21 @@ module cie_tb;
     cie_irq_line::level = ime_irq_o;
   end
 
+  // Derivation unit activity for the measurements
+  always @(posedge clk_i) begin
+    if (u_dut.u_mdu.mdu_busy_o) cie_mdu_activity::busy_cycles++;
+    if (u_dut.u_mdu.ks_mdu_req_valid_i && u_dut.u_mdu.mdu_ks_req_ready_o) begin
+      cie_mdu_activity::jobs++;
+    end
+    if (u_dut.u_mdu.mdu_pkc_key_valid_o) cie_mdu_activity::session_keys++;
+    if ((ime_llc_rvalid_o && llc_ime_rready_i && ime_llc_rlast_o)
+        || (ime_llc_bvalid_o && llc_ime_bready_i)) begin
+      cie_mdu_activity::busy_at_response = cie_mdu_activity::busy_cycles;
+      cie_mdu_activity::jobs_at_response = cie_mdu_activity::jobs;
+      cie_mdu_activity::keys_at_response = cie_mdu_activity::session_keys;
+    end
+  end
+
   // Nothing handshakes while the engine is in reset
   logic [10:0] reset_handshakes;
   assign reset_handshakes = {

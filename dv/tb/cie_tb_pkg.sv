@@ -79,6 +79,17 @@ package cie_tb_pkg;
     static int unsigned mem_wbeats;
   endclass
 
+  // Derivation unit activity, counted every cycle from the unit's ports. The counts are
+  // also kept as they stood at the last LLC response, so that a stream's share ends there.
+  class cie_mdu_activity;
+    static longint unsigned busy_cycles;
+    static longint unsigned jobs;
+    static longint unsigned session_keys;
+    static longint unsigned busy_at_response;
+    static longint unsigned jobs_at_response;
+    static longint unsigned keys_at_response;
+  endclass
+
   `include "cie_tb_util.svh"
   `include "cie_axi_txn.svh"
   `include "cie_reg_model.svh"

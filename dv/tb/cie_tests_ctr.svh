@@ -9,6 +9,17 @@ localparam int unsigned CTR_READ_LATENCY_LIMIT = 8;
 localparam int unsigned CTR_TREE_TIMEOUT = 20_000;
 localparam bit [3:0] FAULT_DATA_TAG = 4'd1;
 localparam bit [3:0] FAULT_KEY_WAIT = 4'd8;
+localparam real CTR_NEW_PAGE_BUSY_TARGET = (BEATS == 1) ? 90.0 : 80.0;
+
+// Derivation unit over one measured stream
+typedef struct {
+  longint unsigned cycles;
+  longint unsigned busy;
+  longint unsigned jobs;
+  longint unsigned keys;
+  real share;
+  real keys_per_page;
+} ctr_derivation_t;
 
 key_t ctr_tree_master;
 epoch_t ctr_epoch;
@@ -1134,9 +1145,12 @@ endtask
 
 // Stream over every line of a list of pages, one direction
 task ctr_page_stream(string policy, string name, addr_t pages[$], bit write, bit counter_mode,
-                     output real rate);
+                     output real rate, output ctr_derivation_t derivation);
   longint unsigned start;
   longint unsigned stop;
+  longint unsigned busy_start;
+  longint unsigned keys_start;
+  longint unsigned jobs_start;
   int unsigned lines = pages.size() * 64;
   for (int line = 0; line < int'(lines); line++) begin
     addr_t address = line_address(pages[line/64], line % 64);
@@ -1147,11 +1161,27 @@ task ctr_page_stream(string policy, string name, addr_t pages[$], bit write, bit
     else void'(llc.read(id, address));
   end
   start = now_cycle();
+  busy_start = cie_mdu_activity::busy_cycles;
+  keys_start = cie_mdu_activity::session_keys;
+  jobs_start = cie_mdu_activity::jobs;
   env.wait_idle();
   stop = (llc.last_r_cycle > llc.last_b_cycle) ? llc.last_r_cycle : llc.last_b_cycle;
   rate = real'(lines) / real'(stop - start);
   $display("PERF %s %-7s %-13s %0d lines in %0d cycles: %0.3f lines/cycle, %0.2f GB/s", BUILD_NAME,
            policy, name, lines, stop - start, rate, rate * LINE_BYTES / CLOCK_PERIOD_NS);
+
+  // derivation unit over the same cycles
+  derivation.cycles = stop - start;
+  derivation.busy = cie_mdu_activity::busy_at_response - busy_start;
+  derivation.keys = cie_mdu_activity::keys_at_response - keys_start;
+  derivation.jobs = cie_mdu_activity::jobs_at_response - jobs_start;
+  derivation.share = 100.0 * real'(derivation.busy) / real'(derivation.cycles);
+  derivation.keys_per_page = real'(derivation.keys) / real'(pages.size());
+  if (!counter_mode) return;
+  $display(
+      "PERF %s counter %s derivation unit busy %0d of %0d cycles (%0.1f%%), %0d jobs, %0d session keys, %0.2f per page",
+      BUILD_NAME, name, derivation.busy, derivation.cycles, derivation.share, derivation.jobs,
+      derivation.keys, derivation.keys_per_page);
 endtask
 
 function void ctr_report_share(string figure, real ctr_rate, real bypass_rate);
@@ -1172,6 +1202,8 @@ task perf_ctr_distinct();
   bit [31:0] first_page = 32'(first >> PAGE_OFFSET_W);
   real bypass_rate[2];
   real ctr_rate[2];
+  ctr_derivation_t unused;
+  ctr_derivation_t derivation[2];
   env.cycle_budget = 4_000_000;
   env.stall_limit = 50_000;
   dram.jitter = 0;
@@ -1181,8 +1213,8 @@ task perf_ctr_distinct();
     ctr_pages.push_back(first + addr_t'(page * stride_pages) * PAGE_BYTES);
   end
   cie_report::info($sformatf("bypass reference over %0d pages", pages));
-  ctr_page_stream("bypass", "reads", bypass_pages, 1'b0, 1'b0, bypass_rate[0]);
-  ctr_page_stream("bypass", "writes", bypass_pages, 1'b1, 1'b0, bypass_rate[1]);
+  ctr_page_stream("bypass", "reads", bypass_pages, 1'b0, 1'b0, bypass_rate[0], unused);
+  ctr_page_stream("bypass", "writes", bypass_pages, 1'b1, 1'b0, bypass_rate[1], unused);
 
   ctr_bring_up(1, ready);
   if (!ready) return;
@@ -1194,8 +1226,8 @@ task perf_ctr_distinct();
   end
 
   cie_report::info("streams over the written pages");
-  ctr_page_stream("counter", "distinct reads", ctr_pages, 1'b0, 1'b1, ctr_rate[0]);
-  ctr_page_stream("counter", "distinct writes", ctr_pages, 1'b1, 1'b1, ctr_rate[1]);
+  ctr_page_stream("counter", "distinct reads", ctr_pages, 1'b0, 1'b1, ctr_rate[0], derivation[0]);
+  ctr_page_stream("counter", "distinct writes", ctr_pages, 1'b1, 1'b1, ctr_rate[1], derivation[1]);
   ctr_report_share("distinct reads", ctr_rate[0], bypass_rate[0]);
   ctr_report_share("distinct writes", ctr_rate[1], bypass_rate[1]);
   ctr_finish();
@@ -1211,6 +1243,9 @@ task perf_ctr_new_page();
   addr_t write_pages[$];
   real bypass_rate[2];
   real ctr_rate[2];
+  ctr_derivation_t unused;
+  ctr_derivation_t derivation[2];
+  string names[2] = '{"new-page reads", "new-page writes"};
   env.cycle_budget = 3_000_000;
   env.stall_limit = 20_000;
   dram.jitter = 0;
@@ -1221,16 +1256,35 @@ task perf_ctr_new_page();
     read_pages.push_back(ctr_region_base(0) + addr_t'(pages + page) * PAGE_BYTES);
   end
   cie_report::info($sformatf("bypass reference over %0d pages", pages));
-  ctr_page_stream("bypass", "reads", bypass_pages, 1'b0, 1'b0, bypass_rate[0]);
-  ctr_page_stream("bypass", "writes", bypass_pages, 1'b1, 1'b0, bypass_rate[1]);
+  ctr_page_stream("bypass", "reads", bypass_pages, 1'b0, 1'b0, bypass_rate[0], unused);
+  ctr_page_stream("bypass", "writes", bypass_pages, 1'b1, 1'b0, bypass_rate[1], unused);
 
   ctr_bring_up(1, ready);
   if (!ready) return;
   cie_report::info($sformatf("streams into %0d new pages each", pages));
-  ctr_page_stream("counter", "new-page reads", read_pages, 1'b0, 1'b1, ctr_rate[0]);
-  ctr_page_stream("counter", "new-page writes", write_pages, 1'b1, 1'b1, ctr_rate[1]);
+  ctr_page_stream("counter", "new-page reads", read_pages, 1'b0, 1'b1, ctr_rate[0], derivation[0]);
+  ctr_page_stream("counter", "new-page writes", write_pages, 1'b1, 1'b1, ctr_rate[1],
+                  derivation[1]);
   ctr_report_share("new-page reads", ctr_rate[0], bypass_rate[0]);
   ctr_report_share("new-page writes", ctr_rate[1], bypass_rate[1]);
+
+  // Hold the derivation unit to its busy target in every stream that derives keys. A stream
+  // that derives none, such as reads of never-written lines, has nothing to keep it busy.
+  for (int stream = 0; stream < 2; stream++) begin
+    if (derivation[stream].keys == 0) begin
+      $display("PERF %s counter %s derivation unit busy %0.1f%% with no key derived (no target)",
+               BUILD_NAME, names[stream], derivation[stream].share);
+      continue;
+    end
+    $display("PERF %s counter %s derivation unit busy %0.1f%% (target at least %0.0f%%)",
+             BUILD_NAME, names[stream], derivation[stream].share, CTR_NEW_PAGE_BUSY_TARGET);
+    cie_report::check(derivation[stream].share >= CTR_NEW_PAGE_BUSY_TARGET, $sformatf(
+                      "derivation unit busy %0.1f%% of the %s, below the %0.0f%% target",
+                      derivation[stream].share,
+                      names[stream],
+                      CTR_NEW_PAGE_BUSY_TARGET
+                      ));
+  end
 
   cie_report::info("read back the written pages");
   foreach (write_pages[page]) ctr_read_back(write_pages[page], 64);
