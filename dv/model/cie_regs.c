@@ -147,6 +147,7 @@ enum { TREE_NONE, TREE_INIT, TREE_READY };
 typedef struct {
   int state;
   int failed;
+  int failed_before_init;
   int doubt;
   unsigned serial;
   int epoch_known;
@@ -341,6 +342,7 @@ static void tree_init_start(uint64_t time)
   }
   keys.slots[config.key_ids].state = KEY_EMPTY;
   tree.state = TREE_INIT;
+  tree.failed_before_init = tree.failed || tree.doubt;
   tree.failed = 0;
   tree.doubt = 0;
   tree.serial++;
@@ -428,7 +430,8 @@ static void observe_read(unsigned addr, uint32_t prdata)
         !(prdata & STATUS_TREE_INIT_BUSY)) {
       tree.state = TREE_READY;
     }
-    if (prdata & STATUS_TREE_FAILED) {
+    /* the old tree's failed bit stays set until its initialization ends */
+    if ((prdata & STATUS_TREE_FAILED) && tree.state != TREE_INIT) {
       tree.failed = 1;
     }
     if (keys.alarm_cleared && (prdata & STATUS_STARTUP_DONE) && !(prdata & STATUS_HEALTH_ALARM) &&
@@ -1047,7 +1050,7 @@ static void status_register(reg_info_t *info, unsigned addr)
       if (keys.load_running) {
         info->compare_mask &= ~STATUS_KEY_BUSY;
       }
-      if (tree.doubt) {
+      if (tree.doubt || (tree.state == TREE_INIT && tree.failed_before_init)) {
         info->compare_mask &= ~STATUS_TREE_FAILED;
       }
       break;
