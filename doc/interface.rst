@@ -973,6 +973,17 @@ its parent, which in turn becomes dirty. When the engine writes counter
 blocks, nodes and tag lines back to DRAM is not specified, so a test can
 check the metadata in DRAM for consistency but cannot predict it.
 
+The write-back chains under way when the last LLC response leaves can go on
+fetching and writing back metadata afterwards. Once the LLC traffic has
+stopped, the next step of such a chain waits at most for the keys already
+queued, so the memory port is never left with no access outstanding for
+more than ``Q = N x (T2 + O) + X x (T4 - T2)`` cycles while a chain is
+under way (terms as in `Longest wait for a key`_). Q is 102,144 cycles in
+the large build and 39,312 in the small build. A testbench must therefore
+see no memory access outstanding for Q cycles after the last response
+before it treats the engine as idle and checks that every metadata read has
+its data and every metadata write its B.
+
 Line encryption and tag
 -----------------------
 

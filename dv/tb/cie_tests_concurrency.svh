@@ -8,7 +8,14 @@ localparam int unsigned CONC_POOL_PAGES = MDC_LINES;
 localparam int unsigned CONC_IN_FLIGHT = 4;
 localparam int unsigned CONC_SETS = MDC_LINES / 4;
 localparam longint unsigned CONC_L1_NODES = META_WINDOW_PAGES >> 3;
-localparam int unsigned CONC_QUIET_CYCLES = 2_000;
+
+// Longest quiet spell of the memory port while a chain is still under way: every key that can
+// wait derived once, with the XTS pairs at four blocks
+localparam int unsigned CONC_KEY_QUEUE =
+    (PKC_ENTRIES < TRACKERS + WALK_SLOTS * (TREE_LEVELS + 1) + EVB_ENTRIES) ?
+    PKC_ENTRIES : TRACKERS + WALK_SLOTS * (TREE_LEVELS + 1) + EVB_ENTRIES;
+localparam int unsigned CONC_PAIR_JOBS = (KEY_IDS < TRACKERS) ? KEY_IDS : TRACKERS;
+localparam int unsigned CONC_QUIET_CYCLES = CONC_KEY_QUEUE * (510 + 64) + CONC_PAIR_JOBS * (958 - 510);
 
 // Cases that the directed tests reached, one bit each, covered by dv/coverage/cie_cover_meta.sv
 typedef enum int unsigned {
@@ -50,16 +57,23 @@ function void conc_make_pool(longint unsigned page, int unsigned avoid_level);
   end
 endfunction
 
-// A chain started by the last fill may still be at the memory port after the last response, so
-// a test ends only once the port has been quiet for a while.
+// Chains and walks under way at the last response may still fetch and write back metadata, so
+// a test ends only once the memory port has had nothing outstanding for the quiet spell.
 task conc_finish();
   int unsigned quiet = 0;
+  longint unsigned start;
   env.wait_idle();
-  for (int cycle = 0; cycle < 200_000 && quiet < CONC_QUIET_CYCLES; cycle++) begin
+  start = now_cycle();
+  cie_report::info($sformatf("waiting for %0d quiet cycles at the memory port", CONC_QUIET_CYCLES));
+  while (quiet < CONC_QUIET_CYCLES) begin
     env.wait_cycles(1);
     if (dram.reads.size() + dram.aws.size() + dram.wbeats.size() + dram.bresps.size() == 0) quiet++;
     else quiet = 0;
   end
+  cie_report::info($sformatf(
+                   "memory port quiet from %0d cycles after the last response",
+                   now_cycle() - start - CONC_QUIET_CYCLES
+                   ));
   ctr_finish();
 endtask
 
