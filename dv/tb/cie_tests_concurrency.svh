@@ -479,6 +479,10 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
   // the event, with the fetch of N still held
   if (event_kind == CONC_TREE_CMD || event_kind == CONC_ZEROIZE) begin
     held_write_seen = meta_writes(held_block) > held_writes;
+    if (!held_write_seen) begin
+      dram.hold_bresp.delete(held_block);
+      conc_hold_meta_bresp(held_block, held_write_seen);
+    end
     meta_drop_in_flight();
     if (event_kind == CONC_ZEROIZE)
       env.reg_write(REG_KEY_CMD, key_command(KEY_OP_ZEROIZE, KEY_IDS));
@@ -552,6 +556,29 @@ task conc_four_chains(conc_event_e event_kind, int unsigned round);
       env.wait_idle();
     end
   endcase
+endtask
+
+// The blocks under N wait for the held fetch of N, so P1's block rarely reaches memory before
+// the event. Hold the B of the next counter block or node write-back instead, which must keep
+// the initialization from ending just as well.
+task conc_hold_meta_bresp(output line_addr_t line, output bit held);
+  held = 1'b0;
+  for (int cycle = 0; cycle < int'(CONC_HOLD_CYCLES) && !held; cycle++) begin
+    foreach (dram.bresps[index]) begin
+      if (cie_reg_model::in_area(
+              CTR_AREA | 1, CTR_AREA_LOG2, dram.bresps[index].line
+          ) || cie_reg_model::in_area(
+              TREE_AREA | 1, TREE_AREA_LOG2, dram.bresps[index].line
+          )) begin
+        line = dram.bresps[index].line;
+        dram.hold_bresp[line] = 1'b1;
+        held = 1'b1;
+        cie_report::info($sformatf("B of the write-back of line %09h held", line));
+        break;
+      end
+    end
+    if (!held) env.wait_cycles(1);
+  end
 endtask
 
 task conc_four_chain_rounds(conc_event_e event_kind, int unsigned rounds);
