@@ -630,17 +630,49 @@ when ``make perf`` stops at a missed target.
      - Counter-mode streaming reads and writes over every line of MDC_LINES
        / 2 written pages spaced 512 pages apart, whose counter blocks and L1
        to L3 nodes need about twice the metadata cache, as a share of bypass
-       over as many lines
+       over as many lines, with the derivation unit's busy share and its
+       session keys per page in each stream
      - Never, a known limit without a target
    * - perf_ctr_new_page
      - Counter-mode streaming reads and writes into 64 pages each that were
        never touched since the tree was initialized, so every page derives
-       its key, as a share of bypass over as many lines. The written pages
-       are then read back.
-     - Never, a known limit without a target
+       its key, as a share of bypass over as many lines, with the derivation
+       unit's busy share and its session keys per page in each stream. The
+       written pages are then read back.
+     - The busy share of a stream that derives keys is below 90% (large
+       build) or 80% (small build). The bandwidth has no target.
 
 Read latency is counted from the last memory R beat of a line to the last
 LLC R beat of the same read, with one read in flight at a time.
+
+The busy share of the derivation unit is the number of cycles in which the
+``mdu_busy_o`` port of ``u_mdu`` in ``cie_top`` is asserted, divided by the
+cycles of the stream, from the cycle in which its requests are queued to its
+last response. The testbench reads the port through a hierarchical
+reference. Session keys are counted from ``mdu_pkc_key_valid_o`` and jobs
+from the request handshake of the unit over the same cycles. A read of a
+never-written line takes the zero-counter path and derives no key, so the
+new-page read stream has no busy target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Stream, ``make test-one TEST=<test> TB_COVERAGE=0 TB_TIMEOUT=3600``
+     - Large build
+     - Small build
+   * - perf_ctr_new_page, new-page writes
+     - 80.1% busy (target 90%), 1.00 keys per page, 11.5% of bypass
+     - 63.5% busy (target 80%), 1.19 keys per page, 30.4% of bypass
+   * - perf_ctr_new_page, new-page reads
+     - 0.0% busy, no key derived, 95.7% of bypass
+     - 0.0% busy, no key derived, 112.5% of bypass
+   * - perf_ctr_distinct, distinct reads
+     - LARGE_D_READS
+     - 76.3% busy, 3.91 keys per page, 11.2% of bypass
+   * - perf_ctr_distinct, distinct writes
+     - LARGE_D_WRITES
+     - 82.7% busy, 4.44 keys per page, 10.6% of bypass
 
 The tracker checker also profiles the XTS write stream of
 ``perf_xts_bandwidth`` and prints the mean cycle, counted from the entry's
