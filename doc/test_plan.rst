@@ -658,7 +658,7 @@ new-page read stream has no busy target.
    :header-rows: 1
    :widths: 40 30 30
 
-   * - Stream, ``make test-one TEST=<test> TB_COVERAGE=0 TB_TIMEOUT=3600``
+   * - Stream
      - Large build
      - Small build
    * - perf_ctr_new_page, new-page writes
@@ -668,11 +668,19 @@ new-page read stream has no busy target.
      - 0.0% busy, no key derived, 95.7% of bypass
      - 0.0% busy, no key derived, 112.5% of bypass
    * - perf_ctr_distinct, distinct reads
-     - LARGE_D_READS
+     - 85.5% busy, 3.99 keys per page, 3.0% of bypass
      - 76.3% busy, 3.91 keys per page, 11.2% of bypass
    * - perf_ctr_distinct, distinct writes
-     - LARGE_D_WRITES
+     - 88.8% busy, 5.08 keys per page, 2.5% of bypass
      - 82.7% busy, 4.44 keys per page, 10.6% of bypass
+
+These figures come from ``make test-one BUILD=<build> TEST=<test>
+TB_COVERAGE=0 TB_TIMEOUT=3600 KNOWN_FAILURE_CYCLE_CAP=0`` with the seeds of
+``dv/tests/cases/perf.txt``. Each session key keeps the unit busy for about
+509 cycles. Both builds miss the busy target in the new-page write stream,
+so perf_ctr_new_page is a known failure. perf_ctr_distinct passed on the
+large build in 959,919 cycles, which took 1,281 s, longer than the runner's
+default limit of 600 s.
 
 The tracker checker also profiles the XTS write stream of
 ``perf_xts_bandwidth`` and prints the mean cycle, counted from the entry's
