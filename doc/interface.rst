@@ -1231,8 +1231,8 @@ tree-failed state (STATUS.tree_failed), logs a fault of type 7 and answers
 every counter-mode request with SLVERR, without memory access, until the
 tree is initialized. Requests that already hold a counter value complete.
 XTS and bypass traffic is not affected. STATUS.tree_failed stays set while
-the initialization runs and clears only in its last step, in the cycle in
-which STATUS.tree_ready is set. Once that step has been seen, the new tree
+the initialization runs and clears only in its last step, where
+STATUS.tree_ready is set. Once that step has been seen, the new tree
 is not failed, and counter-mode lines read as zero and can be written again
 after the keys are loaded.
 
