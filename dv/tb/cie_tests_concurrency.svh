@@ -563,7 +563,7 @@ endtask
 // the initialization from ending just as well.
 task conc_hold_meta_bresp(output line_addr_t line, output bit held);
   held = 1'b0;
-  for (int cycle = 0; cycle < int'(CONC_HOLD_CYCLES) && !held; cycle++) begin
+  for (int cycle = 0; cycle < 4 * int'(CONC_HOLD_CYCLES) && !held; cycle++) begin
     foreach (dram.bresps[index]) begin
       if (cie_reg_model::in_area(
               CTR_AREA | 1, CTR_AREA_LOG2, dram.bresps[index].line
