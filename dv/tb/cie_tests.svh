@@ -102,6 +102,7 @@ class cie_tests;
       "ovf_tag_line_error": ovf_tag_line_error();
       "ovf_whole_line_major_change": ovf_whole_line_major_change();
       "xts_zeroize_line_pair": xts_zeroize_line_pair();
+      "ovf_commit_fetch_error": ovf_commit_fetch_error();
       "zeroize_under_write_load": zeroize_under_write_load();
       "health_alarm_during_derivation": health_alarm_during_derivation();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();

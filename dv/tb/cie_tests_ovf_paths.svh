@@ -632,3 +632,161 @@ task xts_zeroize_line_pair();
                     "the sweep did not reach both a refused pair and a written pair");
   read_lines(base, 64);
 endtask
+
+// Pages of key ID 1 whose reads sweep the metadata cache. They are spaced 512 pages apart so
+// that each brings its own block and nodes up to L3, and there are fewer of them than the
+// page-key cache holds, so a sweep during a health alarm finds every key it needs.
+localparam int unsigned PATH_POOL_PAGES = (BEATS == 1) ? 96 : 32;
+localparam int unsigned PATH_POOL_STRIDE = 512;
+localparam int unsigned PATH_POOL_REGION = 2;
+localparam int unsigned PATH_SWEEPS = 8;
+localparam longint unsigned PATH_POOL_FIRST = 64'd1 << (PAGES_LOG2 - 1);
+
+function addr_t path_pool_address(int unsigned index, int unsigned line);
+  return meta_page_address(PATH_POOL_FIRST + 64'(index) * PATH_POOL_STRIDE, line);
+endfunction
+
+task path_pool_region();
+  bit [31:0] first = 32'(path_pool_address(0, 0) >> PAGE_OFFSET_W);
+  bit [31:0] last = 32'(path_pool_address(PATH_POOL_PAGES - 1, 0) >> PAGE_OFFSET_W);
+  env.set_region(PATH_POOL_REGION, first, last, POLICY_CTR, 8'd1);
+endtask
+
+// Read one never-written line of every pool page and wait for those reads only, because
+// requests held behind a job may still be waiting
+task path_sweep(int unsigned round);
+  cie_axi_txn reads[$];
+  longint unsigned deadline;
+  bit done;
+  for (int index = 0; index < int'(PATH_POOL_PAGES); index++) begin
+    addr_t address = path_pool_address(index, (round * 5 + index) % 64);
+    reads.push_back(ctr_read(AXI_ID_W'(8'hC0 + index % 16), address));
+    while (llc.ar_queue.size() > 16) env.wait_cycles(1);
+  end
+  deadline = now_cycle() + OVF_JOB_CYCLES;
+  do begin
+    env.wait_cycles(1);
+    done = 1'b1;
+    foreach (reads[index]) if (reads[index].done_cycle == 0) done = 1'b0;
+  end while (!done && now_cycle() < deadline);
+  cie_report::check(done, $sformatf(
+                    "sweep %0d: pool reads still open after %0d cycles", round, OVF_JOB_CYCLES));
+endtask
+
+// Sweep until the metadata line has been written back once more
+task path_evict(line_addr_t line, string step, output bit evicted);
+  int unsigned writes_before = meta_writes(line);
+  int unsigned sweeps = 0;
+  evicted = 1'b0;
+  while (sweeps < PATH_SWEEPS && !evicted) begin
+    path_sweep(sweeps);
+    sweeps++;
+    evicted = meta_writes(line) > writes_before;
+  end
+  cie_report::info($sformatf(
+                   "%s: metadata line %09h %s after %0d sweeps",
+                   step,
+                   line,
+                   evicted ? "written back" : "still held",
+                   sweeps
+                   ));
+  cie_report::check(evicted, $sformatf(
+                    "%s: metadata line %09h not written back after %0d sweeps of %0d pages",
+                    step,
+                    line,
+                    PATH_SWEEPS,
+                    PATH_POOL_PAGES
+                    ));
+endtask
+
+// The counter block leaves the cache while the job waits for its new key through an alarm, and
+// the commit's walk then reads it back with a memory error
+task ovf_commit_fetch_error();
+  bit ready;
+  bit evicted;
+  addr_t page_base;
+  addr_t trigger;
+  line_addr_t block;
+  cie_axi_txn write;
+  cie_axi_txn held[$];
+  line_t old_cipher;
+  longint unsigned alarm_cycle;
+  longint unsigned clear_cycle;
+  int unsigned reads_before;
+  int unsigned early = 0;
+  int unsigned late;
+  env.cycle_budget = 3_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 36 * PAGE_BYTES;
+  trigger = line_address(page_base, PATH_TRIGGER);
+  block = meta_line(0, (page_base - PROT_WINDOW) >> PAGE_OFFSET_W);
+  path_page(page_base, 2);
+  path_pool_region();
+
+  // Write the block back once first, so that its tag key is derived and cached and the walk
+  // that brings it back during the alarm needs no derivation.
+  cie_report::info($sformatf("counter block %09h written back before the overflow", block));
+  path_evict(block, "before the trigger", evicted);
+  if (!evicted) return;
+  reads_before = meta_reads(block);
+  void'(ctr_read(8'h60, line_address(page_base, 0)));
+  env.wait_idle();
+  cie_report::check(meta_reads(block) > reads_before,
+                    "read on the page did not fetch its counter block again");
+
+  cie_report::info("health alarm, then the write at minor 127 and requests on its page");
+  env.reg_write(REG_KEY_WAIT_LIMIT, 32'd50_000_000);
+  path_alarm_on(alarm_cycle);
+  old_cipher = dram.peek(line_of(trigger));
+  ctr_line_fails[line_of(trigger)] = 1'b1;
+  write = ctr_write_line(8'h5F, trigger, ctr_pattern(line_of(trigger), 90));
+  path_hold(page_base, write, 91, 1'b0, held);
+
+  cie_report::info("sweep the metadata cache while the job waits for its key");
+  path_evict(block, "during the alarm", evicted);
+  foreach (held[index]) if (held[index].done_cycle != 0) early++;
+  cie_report::check(write.done_cycle == 0 && early == 0, $sformatf(
+                    "trigger done at cycle %0d and %0d held requests answered before the commit",
+                    write.done_cycle,
+                    early
+                    ));
+
+  cie_report::info("block read answers SLVERR once, alarm cleared");
+  reads_before = meta_reads(block);
+  dram.read_error_once[block] = AXI_RESP_SLVERR;
+  path_alarm_off();
+  clear_cycle = now_cycle();
+  env.wait_idle();
+  ctr_line_fails.delete(line_of(trigger));
+
+  cie_report::info("commit failed, nothing changed, held requests served under the old major");
+  cie_report::check(!dram.read_error_once.exists(block) && meta_reads(block) > reads_before,
+                    "the commit did not read the counter block from memory");
+  cie_report::check(dram.peek(line_of(trigger)) == old_cipher,
+                    "abandoned job's triggering line changed in DRAM");
+  late = path_served_after(held, clear_cycle);
+  cie_report::check(late == held.size(), $sformatf(
+                    "%0d of %0d held requests answered before the alarm was cleared",
+                    held.size() - late,
+                    held.size()
+                    ));
+  fault_settle();
+  path_expect_internal_fault(block, FAULT_META_FETCH, KEY_IDS);
+  ctr_expect_log_empty("after the failed commit");
+  ovf_expect_jobs("after the failed commit", 0, 1'b1);
+  ovf_expect_counter(line_of(trigger), 0, OVF_MINOR_MAX);
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+
+  cie_report::info("the write at minor 127 again");
+  void'(ctr_write_line(8'h5F, trigger, ctr_pattern(line_of(trigger), 92)));
+  ovf_count_write(line_of(trigger));
+  env.wait_idle();
+  ovf_expect_jobs("after the second trigger", 1, 1'b1);
+  ovf_expect_page(0, page_base);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
