@@ -333,19 +333,29 @@ Each test below runs on the large and the small build (``make test-top``).
        unwritten (on the small build all four reached the limit).
        Data, tags and the nonce set are checked by the model.
    * - ovf_commit_fetch_error
-     - A page's dirty counter block is written back once by reads that
-       sweep the metadata cache over never-written pages of key ID 1 (96
-       pages in the large build, 32 in the small one, 512 pages apart), and
-       a read brings it back. During a health alarm with a limit that is
-       never reached, the write at minor 127 and the held requests of
-       ovf_abandon_key_wait_held are sent, and the sweep is repeated until
-       the block is written back again. Its next memory read answers SLVERR
-       once and the alarm is cleared. The commit's walk reads the block, the
-       trigger gets SLVERR and its line is unchanged in DRAM, the log holds
-       exactly one internal type 4 entry with the block's address and the
-       tree key slot, CNT_OVERFLOWS stays 0 and IRQ_STATUS bit 6 is set.
-       Every held request is answered after the clear and completes under
-       the old major. The write at minor 127 then overflows the page.
+     - Whole-line writes to eight pages of key ID 1, one set count apart,
+       whose counter blocks fall in the cache set of the page's block push
+       that dirty block out, and
+       every pool block is written back once so that its tag key is cached. A
+       read brings the page's block back. During a health alarm with a limit
+       that is never reached, the write at minor 127 and the held requests of
+       ovf_abandon_key_wait_held are sent, and eight more rounds of pool writes
+       push the block out again (it is clean, because an increment at minor 127
+       changes nothing). Its next memory read answers SLVERR once and the alarm
+       is cleared. The commit's walk reads the block, the trigger gets SLVERR
+       and its line is unchanged in DRAM, the log holds exactly one internal
+       type 4 entry with the block's address and the tree key slot,
+       CNT_OVERFLOWS stays 0 and IRQ_STATUS bit 6 is set. Every held request is
+       answered after the clear and completes under the old major. The write at
+       minor 127 then overflows the page.
+   * - ovf_commit_tree_failed
+     - The same steps, with the write-back of one pool block during the alarm
+       answered SLVERR, so the tree fails before the commit. The trigger and
+       every held request get SLVERR, no line of the page changes in DRAM, the
+       log holds exactly one internal type 5 entry with the pool block's
+       address (its key slot field is shown, not checked), CNT_OVERFLOWS stays
+       0 and IRQ_STATUS bit 6 is set. A tree initialization and a reload of the
+       keys then let the page be written and read back.
    * - zeroize_under_write_load
      - Three rounds of whole and partial counter-mode writes on two keys, one
        of which is zeroized mid-stream and reloaded. Writes that got SLVERR

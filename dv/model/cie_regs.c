@@ -428,7 +428,8 @@ static void observe_read(unsigned addr, uint32_t prdata)
         !(prdata & STATUS_TREE_INIT_BUSY)) {
       tree.state = TREE_READY;
     }
-    if (prdata & STATUS_TREE_FAILED) {
+    /* an initialization clears tree_failed only at its end, so the bit it shows is the old one */
+    if ((prdata & STATUS_TREE_FAILED) && tree.state != TREE_INIT) {
       tree.failed = 1;
     }
     if (keys.alarm_cleared && (prdata & STATUS_STARTUP_DONE) && !(prdata & STATUS_HEALTH_ALARM) &&
@@ -1047,7 +1048,7 @@ static void status_register(reg_info_t *info, unsigned addr)
       if (keys.load_running) {
         info->compare_mask &= ~STATUS_KEY_BUSY;
       }
-      if (tree.doubt) {
+      if (tree.doubt || tree.state == TREE_INIT) {
         info->compare_mask &= ~STATUS_TREE_FAILED;
       }
       break;

@@ -103,6 +103,7 @@ class cie_tests;
       "ovf_whole_line_major_change": ovf_whole_line_major_change();
       "xts_zeroize_line_pair": xts_zeroize_line_pair();
       "ovf_commit_fetch_error": ovf_commit_fetch_error();
+      "ovf_commit_tree_failed": ovf_commit_tree_failed();
       "zeroize_under_write_load": zeroize_under_write_load();
       "health_alarm_during_derivation": health_alarm_during_derivation();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();

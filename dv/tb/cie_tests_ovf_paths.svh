@@ -633,45 +633,60 @@ task xts_zeroize_line_pair();
   read_lines(base, 64);
 endtask
 
-// Pages of key ID 1 whose reads sweep the metadata cache. They are spaced 512 pages apart so
-// that each brings its own block and nodes up to L3, and there are fewer of them than the
-// page-key cache holds, so a sweep during a health alarm finds every key it needs.
-localparam int unsigned PATH_POOL_PAGES = (BEATS == 1) ? 96 : 32;
-localparam int unsigned PATH_POOL_STRIDE = 512;
+// Pages of key ID 1 whose counter blocks share the cache set of the page under test, one set
+// count apart. The cache takes a clean victim before a dirty one, so only writes to them push a
+// dirty block out. They are few, so that their page keys and tag keys stay cached through a
+// health alarm.
+localparam int unsigned PATH_POOL_PAGES = 8;
+localparam int unsigned PATH_POOL_STRIDE = MDC_LINES / 4;
 localparam int unsigned PATH_POOL_REGION = 2;
 localparam int unsigned PATH_SWEEPS = 8;
-localparam longint unsigned PATH_POOL_FIRST = 64'd1 << (PAGES_LOG2 - 1);
+
+longint unsigned path_pool_first;
+int unsigned path_sweeps;
 
 function addr_t path_pool_address(int unsigned index, int unsigned line);
-  return meta_page_address(PATH_POOL_FIRST + 64'(index) * PATH_POOL_STRIDE, line);
+  return meta_page_address(path_pool_first + 64'(index) * PATH_POOL_STRIDE, line);
 endfunction
 
-task path_pool_region();
-  bit [31:0] first = 32'(path_pool_address(0, 0) >> PAGE_OFFSET_W);
-  bit [31:0] last = 32'(path_pool_address(PATH_POOL_PAGES - 1, 0) >> PAGE_OFFSET_W);
+task path_pool_region(longint unsigned page);
+  bit [31:0] first;
+  bit [31:0] last;
+  path_pool_first = (64'd1 << (PAGES_LOG2 - 1)) + page % PATH_POOL_STRIDE;
+  first = 32'(path_pool_address(0, 0) >> PAGE_OFFSET_W);
+  last = 32'(path_pool_address(PATH_POOL_PAGES - 1, 0) >> PAGE_OFFSET_W);
   env.set_region(PATH_POOL_REGION, first, last, POLICY_CTR, 8'd1);
 endtask
 
-// Read one never-written line of every pool page and wait for those reads only, because
-// requests held behind a job may still be waiting
-task path_sweep(int unsigned round);
-  cie_axi_txn reads[$];
+// Write one line of every pool page and wait for those writes only, because requests held
+// behind a job may still be waiting
+task path_sweep();
+  cie_axi_txn writes[$];
   longint unsigned deadline;
   bit done;
   for (int index = 0; index < int'(PATH_POOL_PAGES); index++) begin
-    addr_t address = path_pool_address(index, (round * 5 + index) % 64);
-    reads.push_back(ctr_read(AXI_ID_W'(8'hC0 + index % 16), address));
-    while (llc.ar_queue.size() > 16) env.wait_cycles(1);
+    addr_t address = path_pool_address(index, path_sweeps % 64);
+    writes.push_back(ctr_write_line(
+                     AXI_ID_W'(8'hC0 + index), address, ctr_pattern(line_of(address), path_sweeps)
+                     ));
   end
+  path_sweeps++;
   deadline = now_cycle() + OVF_JOB_CYCLES;
   do begin
     env.wait_cycles(1);
     done = 1'b1;
-    foreach (reads[index]) if (reads[index].done_cycle == 0) done = 1'b0;
+    foreach (writes[index]) if (writes[index].done_cycle == 0) done = 1'b0;
   end while (!done && now_cycle() < deadline);
-  cie_report::check(done, $sformatf(
-                    "sweep %0d: pool reads still open after %0d cycles", round, OVF_JOB_CYCLES));
+  cie_report::check(done, $sformatf("pool writes still open after %0d cycles", OVF_JOB_CYCLES));
 endtask
+
+function bit path_pool_written();
+  for (int index = 0; index < int'(PATH_POOL_PAGES); index++) begin
+    longint unsigned page = path_pool_first + 64'(index) * PATH_POOL_STRIDE;
+    if (meta_writes(meta_line(0, page)) == 0) return 1'b0;
+  end
+  return 1'b1;
+endfunction
 
 // Sweep until the metadata line has been written back once more
 task path_evict(line_addr_t line, string step, output bit evicted);
@@ -679,7 +694,7 @@ task path_evict(line_addr_t line, string step, output bit evicted);
   int unsigned sweeps = 0;
   evicted = 1'b0;
   while (sweeps < PATH_SWEEPS && !evicted) begin
-    path_sweep(sweeps);
+    path_sweep();
     sweeps++;
     evicted = meta_writes(line) > writes_before;
   end
@@ -691,7 +706,7 @@ task path_evict(line_addr_t line, string step, output bit evicted);
                    sweeps
                    ));
   cie_report::check(evicted, $sformatf(
-                    "%s: metadata line %09h not written back after %0d sweeps of %0d pages",
+                    "%s: metadata line %09h not written back after %0d sweeps of %0d pages in its set",
                     step,
                     line,
                     PATH_SWEEPS,
@@ -699,11 +714,36 @@ task path_evict(line_addr_t line, string step, output bit evicted);
                     ));
 endtask
 
+// Raise the trigger line, then write the page's counter block back once and bring it in again
+// with a read, so that its tag key is derived and cached and a walk or write-back of the block
+// during a health alarm needs no derivation
+task path_commit_prepare(addr_t page_base, output line_addr_t block, output bit ready);
+  int unsigned reads_before;
+  longint unsigned page = (page_base - PROT_WINDOW) >> PAGE_OFFSET_W;
+  block = meta_line(0, page);
+  path_page(page_base, 2);
+  path_pool_region(page);
+  cie_report::info($sformatf("counter block %09h written back before the overflow", block));
+  path_evict(block, "before the trigger", ready);
+  if (!ready) return;
+
+  // write back every pool block once, so that its tag key is cached too
+  for (int sweep = 0; sweep < int'(PATH_SWEEPS) && !path_pool_written(); sweep++) path_sweep();
+  ready = path_pool_written();
+  cie_report::check(ready, "a pool block was never written back");
+  if (!ready) return;
+
+  reads_before = meta_reads(block);
+  void'(ctr_read(8'h60, line_address(page_base, 0)));
+  env.wait_idle();
+  ready = meta_reads(block) > reads_before;
+  cie_report::check(ready, "read on the page did not fetch its counter block again");
+endtask
+
 // The counter block leaves the cache while the job waits for its new key through an alarm, and
 // the commit's walk then reads it back with a memory error
 task ovf_commit_fetch_error();
   bit ready;
-  bit evicted;
   addr_t page_base;
   addr_t trigger;
   line_addr_t block;
@@ -720,21 +760,9 @@ task ovf_commit_fetch_error();
   ovf_bring_up(2, ready);
   if (!ready) return;
   page_base = ctr_region_base(0) + 36 * PAGE_BYTES;
-  trigger = line_address(page_base, PATH_TRIGGER);
-  block = meta_line(0, (page_base - PROT_WINDOW) >> PAGE_OFFSET_W);
-  path_page(page_base, 2);
-  path_pool_region();
-
-  // Write the block back once first, so that its tag key is derived and cached and the walk
-  // that brings it back during the alarm needs no derivation.
-  cie_report::info($sformatf("counter block %09h written back before the overflow", block));
-  path_evict(block, "before the trigger", evicted);
-  if (!evicted) return;
-  reads_before = meta_reads(block);
-  void'(ctr_read(8'h60, line_address(page_base, 0)));
-  env.wait_idle();
-  cie_report::check(meta_reads(block) > reads_before,
-                    "read on the page did not fetch its counter block again");
+  trigger   = line_address(page_base, PATH_TRIGGER);
+  path_commit_prepare(page_base, block, ready);
+  if (!ready) return;
 
   cie_report::info("health alarm, then the write at minor 127 and requests on its page");
   env.reg_write(REG_KEY_WAIT_LIMIT, 32'd50_000_000);
@@ -744,8 +772,10 @@ task ovf_commit_fetch_error();
   write = ctr_write_line(8'h5F, trigger, ctr_pattern(line_of(trigger), 90));
   path_hold(page_base, write, 91, 1'b0, held);
 
-  cie_report::info("sweep the metadata cache while the job waits for its key");
-  path_evict(block, "during the alarm", evicted);
+  // An increment at minor 127 changes nothing, so the block is clean and leaves without a
+  // write-back. The commit's own fetch below shows that it left.
+  cie_report::info("pool writes push the block out while the job waits for its key");
+  for (int sweep = 0; sweep < int'(PATH_SWEEPS); sweep++) path_sweep();
   foreach (held[index]) if (held[index].done_cycle != 0) early++;
   cie_report::check(write.done_cycle == 0 && early == 0, $sformatf(
                     "trigger done at cycle %0d and %0d held requests answered before the commit",
@@ -756,8 +786,8 @@ task ovf_commit_fetch_error();
   cie_report::info("block read answers SLVERR once, alarm cleared");
   reads_before = meta_reads(block);
   dram.read_error_once[block] = AXI_RESP_SLVERR;
-  path_alarm_off();
   clear_cycle = now_cycle();
+  path_alarm_off();
   env.wait_idle();
   ctr_line_fails.delete(line_of(trigger));
 
@@ -788,5 +818,94 @@ task ovf_commit_fetch_error();
   ovf_expect_page(0, page_base);
   ctr_read_back(page_base, 64);
   ctr_expect_log_empty("after the overflow");
+  ctr_finish();
+endtask
+
+// A pool block's write-back answers SLVERR while the job waits for its new key through an
+// alarm, so the tree fails before the commit
+task ovf_commit_tree_failed();
+  bit ready;
+  bit evicted;
+  bit [31:0] status;
+  bit [31:0] data0;
+  bit [31:0] data1;
+  bit [31:0] expected1;
+  addr_t page_base;
+  addr_t trigger;
+  addr_t failing_address;
+  line_addr_t block;
+  line_addr_t failing;
+  cie_axi_txn write;
+  cie_axi_txn held[$];
+  line_t old_lines[64];
+  longint unsigned alarm_cycle;
+  env.cycle_budget = 3_000_000;
+  env.stall_limit  = 20_000;
+  ovf_bring_up(2, ready);
+  if (!ready) return;
+  page_base = ctr_region_base(0) + 38 * PAGE_BYTES;
+  trigger   = line_address(page_base, PATH_TRIGGER);
+  path_commit_prepare(page_base, block, ready);
+  if (!ready) return;
+  failing = meta_line(0, path_pool_first);
+  failing_address = {failing, 6'd0};
+
+  cie_report::info("health alarm, then the write at minor 127 and requests on its page");
+  env.reg_write(REG_KEY_WAIT_LIMIT, 32'd50_000_000);
+  path_alarm_on(alarm_cycle);
+  for (int index = 0; index < 64; index++)
+    old_lines[index] = dram.peek(line_of(line_address(page_base, index)));
+  ctr_line_fails[line_of(trigger)] = 1'b1;
+  write = ctr_write_line(8'h5E, trigger, ctr_pattern(line_of(trigger), 100));
+  path_hold(page_base, write, 101, 1'b1, held);
+
+  // pool reads in flight when the tree fails may go either way
+  cie_report::info($sformatf(
+                   "pool block %09h answers SLVERR on its write-back during the alarm", failing));
+  dram.write_error[failing] = AXI_RESP_SLVERR;
+  ctr_key_open[1] = 1'b1;
+  path_evict(failing, "during the alarm", evicted);
+  if (!evicted) return;
+  env.poll(REG_STATUS, STATUS_TREE_FAILED, STATUS_TREE_FAILED, "STATUS.tree_failed", 20_000,
+           status);
+  dram.write_error.delete(failing);
+
+  cie_report::info("alarm cleared, the trigger and every held request refused");
+  path_alarm_off();
+  env.wait_idle();
+  ctr_key_open.delete(1);
+  void'(path_served_after(held, 0));
+  for (int index = 0; index < 64; index++) begin
+    line_addr_t line = line_of(line_address(page_base, index));
+    cie_report::check(dram.peek(line) == old_lines[index], $sformatf(
+                      "line %0d of the page changed in DRAM with the tree failed", index));
+  end
+
+  // the key slot field of a type 5 entry is not fixed, so it is shown and not checked
+  fault_settle();
+  env.reg_read(REG_FAULT_DATA0, data0);
+  env.reg_read(REG_FAULT_DATA1, data1);
+  cie_report::info(
+      $sformatf(
+      "write-back fault: FAULT_DATA0 %08h FAULT_DATA1 %08h (slot %0d)", data0, data1, data1[22:16]
+      ));
+  expected1 = {1'b1, 1'b1, 2'b00, 4'd5, 1'b0, 7'd0, 8'd0, failing_address[39:32]};
+  cie_report::check(
+      data0 == {failing_address[31:6], 6'd0} && (data1 & 32'hFF80_FFFF) == expected1, $sformatf(
+      "fault entry %08h %08h, expected internal type 5 for block %09h", data0, data1, failing));
+  env.reg_write(REG_FAULT_POP, 32'h1);
+  ctr_expect_log_empty("after the write-back fault");
+  ovf_expect_jobs("with the tree failed", 0, 1'b1);
+
+  cie_report::info("a new tree, then the page written and read back");
+  meta_keys = 2;
+  meta_reinit(ready);
+  if (!ready) return;
+  env.reg_expect(REG_STATUS, 32'd0, STATUS_TREE_FAILED);
+  ovf_major.delete();
+  ovf_minor.delete();
+  ctr_fill(page_base, 64, 102);
+  ctr_read_back(page_base, 64);
+  ctr_expect_log_empty("after the new tree");
   ctr_finish();
 endtask
