@@ -1161,12 +1161,11 @@ and are written as encrypted zeros as usual.
 If the commit in step 3 fails because the walk of the counter block fails,
 that walk's fault (type 2, 3 or 4) is logged, the triggering write gets
 SLVERR and the job is abandoned with nothing changed. This can happen when
-the counter block has left the metadata cache while the job waited in step
-2. The walk's entry is the only one logged, and the triggering write
-adds none of its own. The requests held on the page then proceed under the
-old major, as after a failed derivation, and each looks up its counter
-again, so a fetch that now succeeds serves them normally. IRQ_STATUS bit 6
-is set and CNT_OVERFLOWS does not change.
+the counter block has left the metadata cache during step 2. The walk's
+entry is the only one logged, and the triggering write adds none of its
+own. The requests held on the page then proceed under the old major, as
+after a failed derivation, and each looks up its counter again, so a fetch
+that now succeeds serves them normally.
 
 If the tree enters the failed state before the job has committed (for
 example through a write-back error while the job waits in step 2), the job
