@@ -123,7 +123,15 @@ module cie_tracker_checker
     /* verilator lint_off UNUSEDSIGNAL */
     input mem_req_t reenc_mem_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic     trk_regs_reenc_done_o
+    input logic     trk_regs_reenc_done_o,
+
+    // re-encryption job's keystream pairs
+    input logic      reenc_land_valid,
+    input reenc_op_e reenc_land_kind,
+    input logic      reenc_pad_valid,
+    input logic      reenc_merge_push,
+    input logic      reenc_merge_ready,
+    input logic      reenc_merge_read
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -1415,6 +1423,31 @@ module cie_tracker_checker
   a_reenc_idle_no_hold :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reenc_idle |-> (reenc_hold == '0));
 
+  // no keystream pair is dropped for want of queue room
+  a_reenc_merge_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reenc_merge_push |-> reenc_merge_ready);
+
+  // the two halves of a pair land next to each other
+  a_reenc_pair_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (reenc_land_valid && (reenc_land_kind == REENC_KS_OLD)) |-> !reenc_pad_valid);
+
+  a_reenc_pair_joined :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reenc_merge_push |-> (reenc_pad_valid == reenc_merge_read));
+
+  a_reenc_pair_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (reenc_pad_valid && reenc_land_valid) |-> (reenc_land_kind == REENC_KS_NEW));
+
 endmodule
 
-bind cie_tracker cie_tracker_checker u_tracker_checker (.*);
+bind cie_tracker cie_tracker_checker u_tracker_checker (
+    .*,
+    .reenc_land_valid (u_reenc.land_valid),
+    .reenc_land_kind  (u_reenc.land_kind),
+    .reenc_pad_valid  (u_reenc.pad_valid_q),
+    .reenc_merge_push (u_reenc.merge_push),
+    .reenc_merge_ready(u_reenc.u_merge_queue.in_ready_o),
+    .reenc_merge_read (u_reenc.merge_in.read)
+);

@@ -111,6 +111,14 @@ module cie_tracker_reenc
   localparam int unsigned LINE_COUNT_W = LINE_INDEX_W + 1;
   localparam int unsigned OP_COUNT = 2 * (BEATS + 1);
   localparam int unsigned OP_W = $clog2(OP_COUNT + 1);
+  localparam int unsigned SLOT_BUF_DEPTH = REENC_SLOTS * BEATS;
+  localparam int unsigned SLOT_BUF_ADDR_W = $clog2(SLOT_BUF_DEPTH);
+
+  // Keystream pairs the job may have between their first lane grant and their
+  // merge into the slot buffer. Four cover the lane round trip when a line
+  // takes four pairs, and two do when it takes one.
+  localparam int unsigned MERGE_PAIRS = (BEATS > 1) ? 4 : 2;
+  localparam int unsigned PAIR_COUNT_W = $clog2(MERGE_PAIRS + 1);
 
   // cycles the job waits for a shared port before the entries leave it one
   localparam int unsigned REENC_TURN_WAIT = 16;
@@ -163,12 +171,28 @@ module cie_tracker_reenc
     logic [OP_W-1:0] landed;
     logic [LINE_COUNT_W-1:0] hashes;
     logic [LINE_COUNT_W-1:0] hashed;
+    logic [LINE_COUNT_W-1:0] merged;
     logic mem_sent;
     logic tag_sent;
     logic bresp_seen;
   } slot_ctl_t;
 
   typedef logic [REENC_SLOTS-1:0] slot_vec_t;
+  typedef logic [SLOT_BUF_ADDR_W-1:0] buf_word_t;
+  typedef logic [SLOT_BUF_ADDR_W-2:0] bank_word_t;
+
+  typedef struct packed {
+    reenc_slot_t slot;
+    beat_idx_t beat;
+    logic read;
+    data_t data;
+  } merge_t;
+
+  typedef struct packed {
+    reenc_slot_t slot;
+    beat_idx_t beat;
+    logic is_new;
+  } hash_word_t;
 
   job_state_e state_q;
   job_state_e state_d;
@@ -212,8 +236,6 @@ module cie_tracker_reenc
 
   slot_ctl_t [REENC_SLOTS-1:0] slot_q;
   slot_ctl_t [REENC_SLOTS-1:0] slot_d;
-  data_t [REENC_SLOTS-1:0][BEATS-1:0] buf_q;
-  data_tag_t [REENC_SLOTS-1:0] stored_tag_q;
   data_tag_t [REENC_SLOTS-1:0] old_sum_q;
   data_tag_t [REENC_SLOTS-1:0] new_sum_q;
 
@@ -223,6 +245,10 @@ module cie_tracker_reenc
   slot_vec_t ghash_vec;
   slot_vec_t tag_vec;
   slot_vec_t fault_vec;
+  slot_vec_t check_done;
+  slot_vec_t check_pass;
+  slot_vec_t soon_vec;
+  reenc_slot_t soon_slot;
   reenc_slot_t mem_slot;
   reenc_slot_t aes_slot;
   reenc_slot_t ghash_slot;
@@ -230,9 +256,14 @@ module cie_tracker_reenc
   reenc_slot_t fault_slot;
   logic lines_done;
 
-  logic [OP_W-1:0] aes_op;
+  slot_vec_t pair_start_vec;
   reenc_op_e aes_kind;
   beat_idx_t aes_beat;
+  logic aes_pair_start;
+  logic lock_q;
+  reenc_slot_t lock_slot_q;
+  logic [PAIR_COUNT_W-1:0] pairs_q;
+  logic pair_room;
   logic iss_valid_q;
   logic iss_new_q;
   line_idx_t iss_line_q;
@@ -261,6 +292,42 @@ module cie_tracker_reenc
   reenc_slot_t rbeat_slot;
   reenc_slot_t bresp_slot;
 
+  buf_word_t rbeat_word;
+  buf_word_t wdata_word;
+  buf_word_t merge_word;
+  buf_word_t fetch_word;
+  logic rbeat_bank;
+  logic wdata_bank;
+  logic merge_bank;
+  logic fetch_bank;
+  logic wdata_bank_q;
+  data_t [1:0] bank_rd_data;
+
+  data_t pad_q;
+  logic pad_valid_q;
+  logic merge_push;
+  merge_t merge_in;
+  merge_t merge_head;
+  logic merge_head_valid;
+  logic merge_read;
+  logic merge_read_q;
+  logic merge_write;
+  data_t merge_value;
+
+  hash_word_t hash_want_word;
+  hash_word_t hash_target;
+  hash_word_t word_tag_q;
+  hash_word_t fetch_tag_q;
+  logic word_valid_q;
+  logic fetch_valid_q;
+  data_t word_q;
+  logic word_match;
+  logic fetch_match;
+  logic hash_ready;
+  logic hash_fetch;
+  logic fetch_bank_q;
+  data_t hash_data;
+
   logic [TURN_COUNT_W-1:0] lanes_wait_q;
   logic [TURN_COUNT_W-1:0] ghash_wait_q;
   logic [TURN_COUNT_W-1:0] data_rd_wait_q;
@@ -276,6 +343,34 @@ module cie_tracker_reenc
       end
     end
     return slot;
+  endfunction
+
+  function automatic buf_word_t buf_word(reenc_slot_t slot, beat_idx_t beat);
+    return buf_word_t'(int'(slot) * BEATS + int'(beat));
+  endfunction
+
+  // Lane ops of a slot in grant order. Each keystream beat goes out as an old
+  // and new pair, then both J0 blocks. A line at (0, 0) starts at op BEATS + 1
+  // and takes only the new keystream and J0.
+  function automatic reenc_op_e op_kind(logic zero, logic [OP_W-1:0] op);
+    if (zero) begin
+      return (op < OP_W'(2 * BEATS + 1)) ? REENC_KS_NEW : REENC_J0_NEW;
+    end else if (op < OP_W'(2 * BEATS)) begin
+      return op[0] ? REENC_KS_NEW : REENC_KS_OLD;
+    end
+    return (op == OP_W'(2 * BEATS)) ? REENC_J0_OLD : REENC_J0_NEW;
+  endfunction
+
+  function automatic beat_idx_t op_beat(logic zero, logic [OP_W-1:0] op);
+    if (zero) begin
+      return (op < OP_W'(2 * BEATS + 1)) ? beat_idx_t'(op - OP_W'(BEATS + 1)) : '0;
+    end
+    return (op < OP_W'(2 * BEATS)) ? beat_idx_t'(op >> 1) : '0;
+  endfunction
+
+  // the op opens a keystream pair and needs room to merge it
+  function automatic logic op_pair_start(logic zero, logic [OP_W-1:0] op);
+    return zero ? (op_kind(zero, op) == REENC_KS_NEW) : (op_kind(zero, op) == REENC_KS_OLD);
   endfunction
 
   function automatic line_addr_t page_line(page_addr_t page, line_idx_t line);
@@ -556,18 +651,27 @@ module cie_tracker_reenc
       free_vec[s] = (slot_q[s].state == SLOT_FREE);
       mem_vec[s]   = (slot_q[s].state == SLOT_READ) ||
                      ((slot_q[s].state == SLOT_WRITE) && !slot_q[s].mem_sent);
-      aes_vec[s] = (slot_q[s].state == SLOT_CRYPT);
+      pair_start_vec[s] = op_pair_start(slot_q[s].zero, slot_q[s].ops);
+      aes_vec[s] = (slot_q[s].state == SLOT_CRYPT) && (pair_room || !pair_start_vec[s]);
       ghash_vec[s] = (slot_q[s].state == SLOT_HASH_OLD) || (slot_q[s].state == SLOT_HASH_NEW);
       tag_vec[s] = (slot_q[s].state == SLOT_WRITE) && !slot_q[s].tag_sent;
       fault_vec[s] = (slot_q[s].state == SLOT_FAULT);
+      check_done[s] = (slot_q[s].landed == OP_W'(OP_COUNT)) &&
+                      (slot_q[s].merged == LINE_COUNT_W'(BEATS)) &&
+                      (slot_q[s].zero || (slot_q[s].hashed == LINE_COUNT_W'(BEATS)));
+      check_pass[s] = slot_q[s].zero || (old_sum_q[s] == '0);
+      soon_vec[s] = ((slot_q[s].state == SLOT_FETCH) && (slot_q[s].beats == LINE_COUNT_W'(BEATS)) &&
+                     !slot_q[s].error) ||
+                    ((slot_q[s].state == SLOT_CHECK) && check_done[s] && check_pass[s]);
     end
   end
 
   assign mem_slot = pick(mem_vec);
-  assign aes_slot = pick(aes_vec);
+  assign aes_slot = lock_q ? lock_slot_q : pick(aes_vec);
   assign ghash_slot = pick(ghash_vec);
   assign tag_slot = pick(tag_vec);
   assign fault_slot = pick(fault_vec);
+  assign soon_slot = pick(soon_vec);
 
   // memory requests
   assign mem_valid_o = (mem_vec != '0);
@@ -576,13 +680,6 @@ module cie_tracker_reenc
           line_addr: page_line(page_q, slot_q[mem_slot].line),
           write: (slot_q[mem_slot].state == SLOT_WRITE)
       };
-
-  // write data, read a cycle ahead of its beat
-  always_ff @(posedge clk_i) begin
-    if (wdata_rd_en_i) begin
-      wdata_o <= buf_q[wdata_slot_i][wdata_beat_i];
-    end
-  end
 
   // tags of re-encrypted lines
   assign tag_write_valid_o = (tag_vec != '0);
@@ -603,25 +700,33 @@ module cie_tracker_reenc
           internal: 1'b1
       };
 
-  // Lane ops of a slot: the old keystream and J0, then the new ones. A line
-  // at (0, 0) starts at the new keystream.
-  assign aes_op = slot_q[aes_slot].ops;
-  always_comb begin
-    aes_beat = '0;
-    if (aes_op < OP_W'(BEATS)) begin
-      aes_kind = REENC_KS_OLD;
-      aes_beat = beat_idx_t'(aes_op);
-    end else if (aes_op == OP_W'(BEATS)) begin
-      aes_kind = REENC_J0_OLD;
-    end else if (aes_op < OP_W'(2 * BEATS + 1)) begin
-      aes_kind = REENC_KS_NEW;
-      aes_beat = beat_idx_t'(aes_op - OP_W'(BEATS + 1));
-    end else begin
-      aes_kind = REENC_J0_NEW;
+  // lane op of the granted slot
+  assign aes_kind = op_kind(slot_q[aes_slot].zero, slot_q[aes_slot].ops);
+  assign aes_beat = op_beat(slot_q[aes_slot].zero, slot_q[aes_slot].ops);
+  assign aes_pair_start = pair_start_vec[aes_slot];
+  assign pair_room = (pairs_q != PAIR_COUNT_W'(MERGE_PAIRS));
+  assign lanes_valid_o = lock_q || (aes_vec != '0);
+
+  // The new half of a pair is granted right after its old half, so the two
+  // land next to each other and one pad register joins them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_q <= 1'b0;
+      lock_slot_q <= '0;
+    end else if (lanes_grant_i) begin
+      lock_q <= (aes_kind == REENC_KS_OLD);
+      lock_slot_q <= aes_slot;
     end
   end
 
-  assign lanes_valid_o = (aes_vec != '0);
+  // count pairs from their first grant to their merge
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pairs_q <= '0;
+    end else if ((lanes_grant_i && aes_pair_start) != merge_write) begin
+      pairs_q <= merge_write ? pairs_q - 1'b1 : pairs_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -675,9 +780,67 @@ module cie_tracker_reenc
   end
 
   // GHASH ops over the line in its slot, old ciphertext first
-  assign ghash_want_o = (ghash_vec != '0);
   assign ghash_new = (slot_q[ghash_slot].state == SLOT_HASH_NEW);
   assign ghash_beat = beat_idx_t'(slot_q[ghash_slot].hashes);
+  assign hash_want_word = '{slot: ghash_slot, beat: ghash_beat, is_new: ghash_new};
+
+  // Ask for the port only once the beat is fetched. The fetch of a beat
+  // arriving now is on the buffer output for this cycle only.
+  assign word_match = word_valid_q && (word_tag_q == hash_want_word);
+  assign fetch_match = fetch_valid_q && (fetch_tag_q == hash_want_word);
+  assign hash_ready = word_match || fetch_match;
+  assign hash_data = fetch_match ? bank_rd_data[fetch_bank_q] : word_q;
+  assign ghash_want_o = (ghash_vec != '0) && hash_ready;
+
+  // Fetch the next beat of the line during a grant, else the wanted one. With
+  // no line to hash, fetch the first beat of a slot that starts hashing in the
+  // next cycle.
+  always_comb begin
+    hash_target = hash_want_word;
+    if (ghash_vec == '0) begin
+      hash_target = '{
+          slot: soon_slot,
+          beat: '0,
+          is_new: (slot_q[soon_slot].state == SLOT_CHECK)
+      };
+    end else if (ghash_grant_i && (ghash_beat != beat_idx_t'(BEATS - 1))) begin
+      hash_target.beat = ghash_beat + 1'b1;
+    end
+  end
+
+  assign hash_fetch = ((ghash_vec != '0) || (soon_vec != '0)) &&
+                      !(wdata_rd_en_i && (wdata_bank == fetch_bank)) &&
+                      !(merge_read && (merge_bank == fetch_bank)) &&
+                      !(word_valid_q && (word_tag_q == hash_target)) &&
+                      !(fetch_valid_q && (fetch_tag_q == hash_target));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_valid_q  <= 1'b0;
+      fetch_valid_q <= 1'b0;
+    end else if (state_q != JOB_LINES) begin
+      word_valid_q  <= 1'b0;
+      fetch_valid_q <= 1'b0;
+    end else begin
+      fetch_valid_q <= hash_fetch;
+      if (fetch_valid_q && !(ghash_grant_i && fetch_match)) begin
+        word_valid_q <= 1'b1;
+      end else if (ghash_grant_i && !fetch_match) begin
+        word_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hash_fetch) begin
+      fetch_tag_q  <= hash_target;
+      fetch_bank_q <= fetch_bank;
+    end
+    if (fetch_valid_q && !(ghash_grant_i && fetch_match)) begin
+      word_q <= bank_rd_data[fetch_bank_q];
+      word_tag_q <= fetch_tag_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -691,7 +854,7 @@ module cie_tracker_reenc
     if (ghash_grant_i) begin
       ghash_req_q <= '0;
       for (int unsigned lane = 0; lane < GHASH_MULTS; lane++) begin
-        ghash_req_q.pair[lane].block <= swap_bytes(buf_q[ghash_slot][ghash_beat][128*lane+:128]);
+        ghash_req_q.pair[lane].block <= swap_bytes(hash_data[128*lane+:128]);
         ghash_req_q.pair[lane].power <= ghash_new ?
             new_powers_q.power[int'(ghash_beat)*AES_LANES+lane] :
             old_powers_q.power[int'(ghash_beat)*AES_LANES+lane];
@@ -764,9 +927,8 @@ module cie_tracker_reenc
         end
         // The old tag must cancel against E(J0) and the GHASH sum.
         SLOT_CHECK: begin
-          if ((slot_q[s].landed == OP_W'(OP_COUNT)) &&
-              (slot_q[s].zero || (slot_q[s].hashed == LINE_COUNT_W'(BEATS)))) begin
-            if (slot_q[s].zero || ((swap_tag(stored_tag_q[s]) ^ old_sum_q[s]) == '0)) begin
+          if (check_done[s]) begin
+            if (check_pass[s]) begin
               slot_d[s].state  = SLOT_HASH_NEW;
               slot_d[s].hashes = '0;
               slot_d[s].hashed = '0;
@@ -816,6 +978,9 @@ module cie_tracker_reenc
       if (hash_valid && (hash_slot == reenc_slot_t'(s))) begin
         slot_d[s].hashed = slot_q[s].hashed + 1'b1;
       end
+      if (merge_write && (merge_head.slot == reenc_slot_t'(s))) begin
+        slot_d[s].merged = slot_q[s].merged + 1'b1;
+      end
     end
   end
 
@@ -834,31 +999,145 @@ module cie_tracker_reenc
     end
   end
 
-  // Slot data: the fetched ciphertext, then both keystreams XORed in, which
-  // leaves the new ciphertext. A line at (0, 0) starts from zeros.
-  always_ff @(posedge clk_i) begin
-    for (int unsigned s = 0; s < REENC_SLOTS; s++) begin
-      for (int unsigned b = 0; b < BEATS; b++) begin
-        if (assign_en && (assign_slot == reenc_slot_t'(s))) begin
-          buf_q[s][b] <= '0;
-        end else if (rbeat_valid_i && (rbeat_slot == reenc_slot_t'(s)) &&
-                     (rbeat_i.beat == beat_idx_t'(b))) begin
-          buf_q[s][b] <= rbeat_i.data;
-        end else if (land_valid && (land_slot == reenc_slot_t'(s)) &&
-                     ((land_kind == REENC_KS_OLD) || (land_kind == REENC_KS_NEW)) &&
-                     (land_tag.beat == beat_idx_t'(b))) begin
-          buf_q[s][b] <= buf_q[s][b] ^ land_data;
-        end
-      end
+  // Keystream pairs. The old half waits in the pad until the new half lands,
+  // and the pair is queued for its merge into the slot buffer.
+  assign merge_push = land_valid && (land_kind == REENC_KS_NEW);
+  assign merge_in = '{
+          slot: land_slot,
+          beat: land_tag.beat,
+          read: !slot_q[land_slot].zero,
+          data: land_data ^ (pad_valid_q ? pad_q : '0)
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pad_valid_q <= 1'b0;
+    end else if (land_valid && (land_kind == REENC_KS_OLD)) begin
+      pad_valid_q <= 1'b1;
+    end else if (merge_push) begin
+      pad_valid_q <= 1'b0;
     end
   end
 
-  // tag sums: stored tag, E(J0) and GHASH under each key
+  always_ff @(posedge clk_i) begin
+    if (land_valid && (land_kind == REENC_KS_OLD)) begin
+      pad_q <= land_data;
+    end
+  end
+
+  // Pairs are counted from their first grant, so the queue always has room.
+  /* verilator lint_off PINCONNECTEMPTY */
+  cie_fifo #(
+      .WIDTH($bits(merge_t)),
+      .DEPTH(MERGE_PAIRS)
+  ) u_merge_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (merge_push),
+      .in_ready_o (),
+      .in_data_i  (merge_in),
+      .out_valid_o(merge_head_valid),
+      .out_ready_i(merge_write),
+      .out_data_o (merge_head),
+      .count_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Merge the queue head: read the fetched ciphertext, then write it back
+  // with the pair XORed in. A line at (0, 0) has no ciphertext, so its pair is
+  // written as it is. A merge whose write is pushed back by a read beat reads
+  // its word again.
+  assign merge_value = merge_head.data ^ (merge_head.read ? bank_rd_data[merge_bank] : '0);
+  assign merge_write = merge_head_valid && (!merge_head.read || merge_read_q) &&
+                       !(rbeat_valid_i && (rbeat_bank == merge_bank));
+  assign merge_read = merge_head_valid && merge_head.read &&
+                      !(wdata_rd_en_i && (wdata_bank == merge_bank)) &&
+                      !(merge_read_q && !(rbeat_valid_i && (rbeat_bank == merge_bank)));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_read_q <= 1'b0;
+    end else begin
+      merge_read_q <= merge_read;
+    end
+  end
+
+  // Two banks, even and odd words, each with one read and one write port.
+  // Write data read a cycle ahead goes first on a read port, then a merge,
+  // then a GHASH fetch, and memory read beats go first on a write port.
+  assign rbeat_word = buf_word(rbeat_slot, rbeat_i.beat);
+  assign wdata_word = buf_word(wdata_slot_i, wdata_beat_i);
+  assign merge_word = buf_word(merge_head.slot, merge_head.beat);
+  assign fetch_word = buf_word(hash_target.slot, hash_target.beat);
+  assign rbeat_bank = rbeat_word[0];
+  assign wdata_bank = wdata_word[0];
+  assign merge_bank = merge_word[0];
+  assign fetch_bank = fetch_word[0];
+
+  always_ff @(posedge clk_i) begin
+    if (wdata_rd_en_i) begin
+      wdata_bank_q <= wdata_bank;
+    end
+  end
+
+  assign wdata_o = bank_rd_data[wdata_bank_q];
+
+  for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+    logic wr_en;
+    bank_word_t wr_addr;
+    data_t wr_data;
+    logic rd_en;
+    bank_word_t rd_addr;
+
+    // write port
+    assign wr_en = (rbeat_valid_i && (rbeat_bank == 1'(bank))) ||
+                   (merge_write && (merge_bank == 1'(bank)));
+
+    always_comb begin
+      if (rbeat_valid_i && (rbeat_bank == 1'(bank))) begin
+        wr_addr = bank_word_t'(rbeat_word >> 1);
+        wr_data = rbeat_i.data;
+      end else begin
+        wr_addr = bank_word_t'(merge_word >> 1);
+        wr_data = merge_value;
+      end
+    end
+
+    // read port
+    assign rd_en = (wdata_rd_en_i && (wdata_bank == 1'(bank))) ||
+                   (merge_read && (merge_bank == 1'(bank))) ||
+                   (hash_fetch && (fetch_bank == 1'(bank)));
+
+    always_comb begin
+      if (wdata_rd_en_i && (wdata_bank == 1'(bank))) begin
+        rd_addr = bank_word_t'(wdata_word >> 1);
+      end else if (merge_read && (merge_bank == 1'(bank))) begin
+        rd_addr = bank_word_t'(merge_word >> 1);
+      end else begin
+        rd_addr = bank_word_t'(fetch_word >> 1);
+      end
+    end
+
+    cie_ram_1r1w #(
+        .WIDTH(DATA_W),
+        .DEPTH(SLOT_BUF_DEPTH / 2)
+    ) u_slot_buf (
+        .clk_i    (clk_i),
+        .wr_en_i  (wr_en),
+        .wr_addr_i(wr_addr),
+        .wr_data_i(wr_data),
+        .rd_en_i  (rd_en),
+        .rd_addr_i(rd_addr),
+        .rd_data_o(bank_rd_data[bank])
+    );
+  end
+
+  // Tag sums: E(J0) and GHASH under each key. The old sum starts from the
+  // stored tag, so it must end at zero.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < REENC_SLOTS; s++) begin
       if (slot_q[s].state == SLOT_TAG) begin
-        stored_tag_q[s] <= tag_rd_data[tag_rd_pos_q];
-        old_sum_q[s] <= '0;
+        old_sum_q[s] <= swap_tag(tag_rd_data[tag_rd_pos_q]);
         new_sum_q[s] <= '0;
       end else begin
         if ((land_valid && (land_slot == reenc_slot_t'(s)) && (land_kind == REENC_J0_OLD)) ||
