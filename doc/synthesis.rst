@@ -722,6 +722,62 @@ The data bank is 640 bits wide instead of 896, because a counter-mode entry keep
 
 On the large build the victim search now ends in its own register, and its worst path (−339.5 ps, ``shared_victim_q`` back into itself) is shorter than the −480.9 ps from the clock hand into the queue push before. No entry tag fails. The tree initialization no longer reaches the tracker's answer port. The limiting path of the unit now runs from the previous allocation's entry (``prev_entry_q``) through the hit check of the lookup in its second stage into the derivation queue's push (−549.1 ps) and the used bits (−339.7 ps). The waiters' round-robin pick into the answer still fails by −458.6 ps. The port paths that fail come from the GHASH unit's result valid through the end of an install into the waiters (114 endpoints, −249.4 ps at worst) and from the key store's zeroize broadcast into the answer's status (−346.9 ps, port to port).
 
+Re-encryption job storage
+-------------------------
+
+The re-encryption job keeps the line of each slot in a slot buffer of ``REENC_SLOTS`` x ``BEATS`` data words, split into two banks of even and odd words, each behind ``cie_ram_1r1w``. A bank holds 8 x 128 bits on the small build and 4 x 512 bits on the large build, so both stay in flops under the 4,096-bit rule. Each bank has one write port and one read port. On the write port, memory read beats go first and keystream merges take the cycles they leave. On the read port, write data read a cycle ahead goes first, then a merge, then a GHASH fetch.
+
+Keystream is no longer XORed into a word as it lands, because that would need a read port per word. The old and new keystream blocks of a beat are granted to the AES lanes back to back, so they land next to each other and a pad register joins them. The pair is queued and merged into its word with one read and one write. The queue holds 4 pairs on the small build and 2 on the large build, and a pair is counted from its first grant, so the queue can never overflow. A line is checked only after all its merges are written. GHASH beats are fetched ahead into a one-word register, and the job asks for the GHASH port once the beat is there. The stored tag now seeds the old GHASH sum, so the per-slot stored-tag register is gone and the check tests the sum for zero.
+
+The other arrays of the job stay in flops:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Bits (small, large)
+     - Reason it stays in flops
+   * - old and new GHASH sums (``old_sum_q``, ``new_sum_q``)
+     - 512, 1,024
+     - E(J0) and GHASH results of different slots land in the same cycle, and every slot's sum is checked in parallel
+   * - minors of the page (``minors_q``)
+     - 448, 448
+     - the commit answer writes all 64 minors in one cycle, and the minor of the next line is read in the cycle it is handed to a slot
+   * - old and new page keys and H powers (``old_key_q``, ``new_key_q``, ``old_powers_q``, ``new_powers_q``)
+     - 1,792, 1,792
+     - two entries, far below the 32 words of the shallowest register-file macro, and the lane issue reads a key while the GHASH op reads the powers in the same cycle
+
+The tracker of the small build was synthesized with ``make synth-unit UNIT=tracker BUILD=small`` before the change (``9892ca7``) and after it (``360de21``). The second run was made under a load of about 18 on 8 cores, so its Yosys time cannot be compared with the first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tree
+     - Area (µm²)
+     - Cells
+     - Macros
+     - Worst slack, failing endpoints
+     - Register to register
+     - Yosys (s)
+   * - ``9892ca7``
+     - 28,729.6
+     - 219,748
+     - 13
+     - −1,642.9 ps, 2,242
+     - −326.5 ps, 36
+     - 226
+   * - ``360de21``
+     - 28,150.7
+     - 211,681
+     - 13
+     - −1,487.7 ps, 2,342
+     - −351.0 ps, 37
+     - 1,434
+
+The standard cells shrink by 578.9 µm² (2.0%). The worst register-to-register paths of both runs start in the tracker entries (``u_entries.ctl_q`` before, ``u_entries.info_q`` after) and none of them passes through the job. The large build was not synthesized after the change.
+
+``make test-trk`` reports the job's length. The plain job (``ctr_overflow_page``) takes 862 cycles on the large build against 853 before, and 1,933 on the small build against 1,882. With whole-line writes to other pages at full rate (``ctr_overflow_fairness``) it takes 2,005 cycles against 2,025 on the large build, and 5,716 against 5,712 on the small build. The small build's plain job is 2.7% longer, because its GHASH fetches, merges and write-data reads share two read ports where the flops had one per word.
+
 Metadata cache area
 -------------------
 
