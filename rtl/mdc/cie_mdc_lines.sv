@@ -214,8 +214,9 @@ module cie_mdc_lines
 
   // A clean-only fill is decided in its check cycle and never waits for a way.
   // A keep_dirty fill is refused when its victim would be dirty. Either one is
-  // refused when its check fails, because the engine accepts such fills only
-  // outside the lines it relies on and cannot rely on a later choice.
+  // refused when its check fails rather than choosing again, because the
+  // engine takes such fills beside a running write-back chain, and a later
+  // choice could take the ancestor that the chain has read since.
   assign fill_refuse = (fill_state_q == FILL_CHOOSE && !fill_clean_only_q && fill_q.keep_dirty
       && victim_found && victim_dirty)
       || (fill_state_q == FILL_CHECK && (fill_clean_only_q || fill_q.keep_dirty) && !victim_taken);
