@@ -260,7 +260,7 @@ Testbench
 Limits
 ======
 
-- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It misses 2222 ps by 370.2 ps on 12 endpoints, 8 of them between registers, from the tree's open flag through the acceptance of an increment into the cache's victim choice. These figures were taken before the victim was chosen from registered state. The large build has not been synthesized.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. On ``1ee53db`` it misses 2222 ps by 975.5 ps on 774 endpoints, 44 of them at output ports, from the walks' ``chain_high_q`` into the memory request. Between registers it misses by 222.8 ps on 729 endpoints, all from ``chain_high_q`` through a walk's lookup into the cache's lookup answer and its held and kept flags (about 1,120 ps of that path lie in the cache) and into the memory side. The victim registers, which took the engine's increment and hold requests before (−370.2 ps), now start at the fill register and meet 2222 ps with 1,154.9 ps to spare. The update merge meets it into the RAM write data with 526.9 ps to spare, and the paths through the slice-read ready with 112.8 ps. The last three figures were read with OpenSTA from the run's netlist before repair. The large build has not been synthesized.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
 - One write-back chain runs at a time, so evictions of dirty lines are served one after another, and fills that must evict a dirty line wait for it. A walk that meets the running chain's lines ends, and its lookups walk again.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
