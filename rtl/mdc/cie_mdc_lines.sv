@@ -125,6 +125,10 @@ module cie_mdc_lines
   mdc_line_t                          lookup_line;
   logic                               lookup_bypass;
   logic                               lookup_busy;
+  way_vec_t                           lookup_claimed;
+  way_vec_t                           lookup_held;
+  way_vec_t                           lookup_dirty;
+  way_vec_t                           lookup_pick;
   mdc_lookup_answer_t                 lookup_answer;
   logic                               lookup_hold;
   logic                               lookup_keep;
@@ -205,6 +209,7 @@ module cie_mdc_lines
   assign install = fill_state_q == FILL_WRITE && !eng_mdc_invalidate_i;
   assign internal_slot = fill_state_q inside {FILL_EVICT_READ, FILL_WRITE};
   assign fill_accept = eng_mdc_fill_valid_i && mdc_eng_fill_ready_o;
+
   // The victim is chosen from registered state and checked in the next cycle
   // against a hold or slice write taken on it in the choice cycle. From the
   // check on, lookups of it answer busy, updates find it gone and reads miss.
@@ -237,9 +242,22 @@ module cie_mdc_lines
   // A lookup in the cycle of the install hits the fill, and one before it
   // waits, so it never joins a fetch that the fill has already ended.
   assign lookup_bypass = fill_state_q == FILL_WRITE && eng_mdc_lookup_i.key == fill_q.key;
-  assign lookup_line = lookup_bypass ? victim_line : {lookup_set, way_encode(lookup_match)};
+  assign lookup_line   = lookup_bypass ? victim_line : {lookup_set, way_encode(lookup_match)};
+
+  // Read the flags of every way of the set and pick by the match, so the
+  // flag muxes do not wait for the tag compare.
+  always_comb begin
+    for (int unsigned w = 0; w < MDC_WAYS; w++) begin
+      lookup_claimed[w] = claimed && fill_set == lookup_set && victim_way_q == mdc_way_t'(w);
+      lookup_held[w] = line_held_q[{lookup_set, mdc_way_t'(w)}];
+      lookup_dirty[w] = line_dirty_q[{lookup_set, mdc_way_t'(w)}]
+          || (update_write && write_line_q == {lookup_set, mdc_way_t'(w)});
+      lookup_pick[w] = lookup_bypass ? victim_way_q == mdc_way_t'(w) : lookup_match[w];
+    end
+  end
+
   assign lookup_busy = (fill_waiting && eng_mdc_lookup_i.key == fill_q.key)
-      || (|lookup_match && claimed && lookup_line == victim_line);
+      || |(lookup_match & lookup_claimed);
 
   always_comb begin
     lookup_answer.line = lookup_line;
@@ -254,10 +272,9 @@ module cie_mdc_lines
     end else begin
       lookup_answer.status = LOOKUP_MISS;
     end
-    lookup_answer.dirty = lookup_bypass ? fill_q.dirty : line_dirty_q[lookup_line]
-        || (update_write && write_line_q == lookup_line);
+    lookup_answer.dirty = lookup_bypass ? fill_q.dirty : |(lookup_match & lookup_dirty);
     lookup_answer.held = lookup_answer.status == LOOKUP_HIT
-        && (eng_mdc_lookup_i.hold || (line_held_q[lookup_line] && !lookup_bypass));
+        && (eng_mdc_lookup_i.hold || (|(lookup_match & lookup_held) && !lookup_bypass));
   end
 
   assign lookup_hold = eng_mdc_lookup_valid_i && eng_mdc_lookup_i.hold
@@ -635,11 +652,13 @@ module cie_mdc_lines
       if (eng_mdc_release_valid_i) begin
         line_held_q[eng_mdc_release_line_i] <= 1'b0;
       end
-      if (lookup_hold) begin
-        line_held_q[lookup_line] <= 1'b1;
-      end
-      if (lookup_keep) begin
-        line_keep_q[lookup_line] <= 1'b1;
+      for (int unsigned w = 0; w < MDC_WAYS; w++) begin
+        if (lookup_hold && lookup_pick[w]) begin
+          line_held_q[{lookup_set, mdc_way_t'(w)}] <= 1'b1;
+        end
+        if (lookup_keep && lookup_pick[w]) begin
+          line_keep_q[{lookup_set, mdc_way_t'(w)}] <= 1'b1;
+        end
       end
       if (update_write) begin
         line_dirty_q[write_line_q] <= 1'b1;
