@@ -260,7 +260,28 @@ Testbench
 Limits
 ======
 
-- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. On ``1ee53db`` it misses 2222 ps by 975.5 ps on 774 endpoints, 44 of them at output ports, from the walks' ``chain_high_q`` into the memory request. Between registers it misses by 222.8 ps on 729 endpoints, all from ``chain_high_q`` through a walk's lookup into the cache's lookup answer and its held and kept flags (about 1,120 ps of that path lie in the cache) and into the memory side. The victim registers, which took the engine's increment and hold requests before (−370.2 ps), now start at the fill register and meet 2222 ps with 1,154.9 ps to spare. The update merge meets it into the RAM write data with 526.9 ps to spare, and the paths through the slice-read ready with 112.8 ps. The last three figures were read with OpenSTA from the run's netlist before repair. The large build has not been synthesized.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. On ``0172a4c`` it misses 2222 ps by 897.1 ps on 639 endpoints after repair, 44 of them at output ports, from the walks' ``chain_high_q`` into the memory request. Between registers it misses by 77.6 ps on 594 endpoints, all in the engine's memory side and the eviction buffer, and no failing endpoint lies in the cache. The one failing path through the cache runs from the tag array's op state to the tag write ready output (−193.2 ps against its port budget). The figures below were read with OpenSTA from the same run's netlist before repair.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Path
+       - Slack
+     * - into the victim registers (``victim_way_q``), which took the engine's increment and hold requests before (−370.2 ps)
+       - +1,203.1 ps
+     * - update merge into the RAM write data
+       - +762.6 ps
+     * - through the update request
+       - +681.0 ps
+     * - through the slice-read ready
+       - +328.9 ps
+     * - into the lookup answer
+       - +174.8 ps
+     * - into the held and kept flags
+       - +0.2 ps
+
+  On ``1ee53db``, before the lookup took the flags per way, the paths from ``chain_high_q`` through a walk's lookup into the lookup answer and the held and kept flags failed by up to 222.8 ps. The large build has not been synthesized.
+- The victim choice takes clean lines before dirty ones whatever their kind and level, so a clean node can leave before the dirty counter blocks below it, and their write-back chains must then fetch it again. An order by kind and level (counter blocks first, lower levels before higher ones, clean before dirty within a level) passes ``make test-mdc`` but fails walk_dirty_victim, memory_flips and evb_held_block in ``make test-mde``, whose set-ups rely on the clean-first order to push given lines out of the cache, so it is not in this release.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
 - One write-back chain runs at a time, so evictions of dirty lines are served one after another, and fills that must evict a dirty line wait for it. A walk that meets the running chain's lines ends, and its lookups walk again.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
