@@ -58,10 +58,10 @@ Ports
      - returns the requested slices and whether the line still held the key
    * - Fill
      - visible to lookups 3 cycles after acceptance when a free or clean way exists, later behind a dirty victim
-     - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped. It is also refused in its check cycle, the cycle after the victim choice, when the check of its victim fails
+     - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped. It never takes a line that a lookup found after its acceptance, and it is refused when only such lines are left to it (RULE_FOUND_KEPT)
    * - Clean-only fill
-     - visible to lookups 3 cycles after acceptance, or refused exactly 2 cycles after acceptance
-     - a fill taken with ``eng_mdc_fill_clean_only_i`` high. It takes a free way or a clean line that is neither held nor being written, and otherwise ``fill_refused`` pulses and the fill is dropped. It is also refused when the check of its victim fails. It never evicts a dirty line and never waits for a way
+     - visible to lookups 3 cycles after acceptance, or refused 2 cycles after acceptance. Each failed check of its victim adds 2 cycles
+     - a fill taken with ``eng_mdc_fill_clean_only_i`` high. It takes a free way or a clean line that is neither held, nor being written, nor found by a lookup since its acceptance, and otherwise ``fill_refused`` pulses in its check cycle and the fill is dropped. It never evicts a dirty line and never waits for a way to become free
    * - Eviction
      - valid 4 cycles after the victim choice, held until taken
      - key and 64 bytes of a dirty victim; the fill installs in the cycle after the handoff
@@ -75,7 +75,7 @@ Ports
 Ordering rules
 --------------
 
-An update reads its slices in its first cycle and writes them in the second. An increment toggles the bits of its field in place in the field's two-slice window, under a mask shifted from the write stage registers while the RAM is read, so the RAM data passes no shifter on its way back to the RAM. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim is chosen in one cycle from registered state only, and checked in the next (RULE_EVICT_STALL). The choice skips held lines and lines with an update in its write stage. Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The check sends a default fill back to choose again when the chosen line took a hold or an update write in the choice cycle, and refuses a clean-only or ``keep_dirty`` fill in that case. From the check cycle until the line has left, a lookup of it answers ``BUSY``, an update answers ``GONE`` (RULE_SEALED_CHECK) and a read misses (RULE_VICTIM_READ). The read rule matters to the write-back chain, which probes its cached ancestor and reads it two cycles later. Without it, a lookup in the choice cycle would hit, and a read in the install cycle would still find the line that the fill is replacing. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
+An update reads its slices in its first cycle and writes them in the second. An increment toggles the bits of its field in place in the field's two-slice window, under a mask shifted from the write stage registers while the RAM is read, so the RAM data passes no shifter on its way back to the RAM. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim is chosen in one cycle from registered state only, and checked in the next (RULE_EVICT_STALL). The choice skips held lines and lines with an update in its write stage. Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The check sends the fill back to choose again when the chosen line took a hold or an update write in the choice cycle. A clean-only or ``keep_dirty`` fill also skips, and goes back from, a line that a lookup has found since the fill was accepted (RULE_FOUND_KEPT). The engine takes such fills beside a running write-back chain, and this keeps the chain's cached ancestor, which the chain has just looked up, in the cache. From the check cycle until the line has left, a lookup of it answers ``BUSY``, an update answers ``GONE`` (RULE_SEALED_CHECK) and a read misses (RULE_VICTIM_READ). The read rule matters to the write-back chain, which probes its cached ancestor and reads it two cycles later. Without it, a lookup in the choice cycle would hit, and a read in the install cycle would still find the line that the fill is replacing. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
 
 Tag-line array
 ==============

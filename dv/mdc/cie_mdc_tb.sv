@@ -1571,6 +1571,59 @@ module cie_mdc_tb;
     end_test();
   endtask
 
+  // RULE_FOUND_KEPT: a keep_dirty fill never replaces a line that a lookup
+  // found after the fill was accepted
+  task automatic test_found_kept();
+    meta_key_t keys[4];
+    meta_key_t newcomer;
+    bit found[2];
+    int unsigned refusals = count_refused;
+    begin_test("found_kept");
+    evict_ready_percent = 100;
+    for (int w = 0; w < 4; w++) begin
+      keys[w] = make_key(MDC_COUNTER, 15, w);
+      fill_line(keys[w], 1'b0);
+      lookup_line(keys[w], w >= 2);
+    end
+
+    // keys[0] and keys[1] are the ways the fill can take
+    for (int delay = 1; delay <= 4; delay++) begin
+      found = '{1'b0, 1'b0};
+      newcomer = make_key(MDC_COUNTER, 15, 20 + delay);
+      next_fill = 1'b1;
+      next_fill_req = '{key: newcomer, dirty: 1'b0, keep_dirty: 1'b1, data: random_line()};
+      for (int c = 0; c < 6; c++) begin
+        if (c == delay || c == delay + 1) begin
+          next_lookup = 1'b1;
+          next_lookup_req = '{key: keys[c-delay], hold: 1'b0, keep: 1'b0};
+        end
+        tick();
+        if (c >= delay + 1 && c <= delay + 2 && last_lookup_status == LOOKUP_HIT
+            && lookup_answer_valid) begin
+          found[c-delay-1] = 1'b1;
+        end
+      end
+      settle();
+      for (int k = 0; k < 2; k++) begin
+        lookup_line(keys[k], 1'b0);
+        check(!found[k] || last_lookup_status == LOOKUP_HIT, $sformatf(
+              "delay %0d: fill replaced line %0d, which a lookup found after the fill was accepted",
+              delay,
+              k
+              ));
+        if (last_lookup_status != LOOKUP_HIT) begin
+          fill_line(keys[k], 1'b0);
+          lookup_line(keys[k], 1'b0);
+        end
+      end
+      lookup_line(newcomer, 1'b0);
+    end
+    $display("[mdc] found_kept: %0d of 4 fills refused", count_refused - refusals);
+    for (int w = 2; w < 4; w++) release_key(keys[w]);
+    settle();
+    end_test();
+  endtask
+
   // RULE_SEALED_CHECK: an update with a handle whose line has left does nothing
   task automatic test_sealed_check();
     meta_key_t keys[4];
@@ -2009,6 +2062,7 @@ module cie_mdc_tb;
     test_keep_victim();
     test_clean_only_fill();
     test_victim_read();
+    test_found_kept();
     test_sealed_check();
     test_fill_bypass();
     test_invalidate();

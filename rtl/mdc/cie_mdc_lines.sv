@@ -89,6 +89,8 @@ module cie_mdc_lines
   fill_state_e                        fill_state_d;
   mdc_fill_t                          fill_q;
   logic                               fill_clean_only_q;
+  logic                               fill_clean;
+  way_vec_t                           touched_q;
   mdc_way_t                           victim_way_q;
   logic                               victim_found_q;
   logic                               victim_dirty_q;
@@ -215,16 +217,32 @@ module cie_mdc_lines
   // check on, lookups of it answer busy, updates find it gone and reads miss.
   assign claimed = leaving || (fill_state_q == FILL_CHECK && victim_found_q);
   assign victim_taken = victim_found_q && !line_held_q[victim_line]
-      && !(write_ok_q && write_line_q == victim_line);
+      && !(write_ok_q && write_line_q == victim_line)
+      && !(fill_clean && touched_q[victim_way_q]);
 
-  // A clean-only fill is decided in its check cycle and never waits for a way.
-  // A keep_dirty fill is refused when its victim would be dirty. Either one is
-  // refused when its check fails rather than choosing again, because the
-  // engine takes such fills beside a running write-back chain, and a later
-  // choice could take the ancestor that the chain has read since.
+  // The engine takes keep_dirty and clean-only fills beside a running
+  // write-back chain, which relies on the cached ancestor that it looked up.
+  // Such a fill therefore never takes a way that a lookup found while it was
+  // choosing or checking, and refuses when that leaves it no way.
+  assign fill_clean = fill_q.keep_dirty || fill_clean_only_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      touched_q <= '0;
+    end else if (fill_accept) begin
+      touched_q <= '0;
+    end else if (fill_state_q inside {FILL_CHOOSE, FILL_CHECK} && eng_mdc_lookup_valid_i
+                 && lookup_set == fill_set) begin
+      touched_q <= touched_q | lookup_match;
+    end
+  end
+
+  // A clean-only fill is decided in a check cycle and never waits for a way.
+  // A keep_dirty fill is refused when its victim would be dirty, or when only
+  // found ways are left to it.
   assign fill_refuse = (fill_state_q == FILL_CHOOSE && !fill_clean_only_q && fill_q.keep_dirty
-      && victim_found && victim_dirty)
-      || (fill_state_q == FILL_CHECK && (fill_clean_only_q || fill_q.keep_dirty) && !victim_taken);
+      && (victim_found ? victim_dirty : touched_q != '0))
+      || (fill_state_q == FILL_CHECK && fill_clean_only_q && !victim_found_q);
   assign mdc_eng_fill_refused_o = fill_refuse;
   assign mdc_eng_fill_ready_o = ready_q && fill_state_q == FILL_IDLE;
   assign evict_take = evict_valid_q && eng_mdc_evict_ready_i;
@@ -523,7 +541,8 @@ module cie_mdc_lines
       fill_key_match[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && line_tag_q[{fill_set, mdc_way_t'(w)}] == key_tag(fill_q.key);
       way_busy[w] = line_held_q[{fill_set, mdc_way_t'(w)}]
-          || (write_ok_q && write_line_q == {fill_set, mdc_way_t'(w)});
+          || (write_ok_q && write_line_q == {fill_set, mdc_way_t'(w)})
+          || (fill_clean && touched_q[w]);
       way_free[w] = !line_valid_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
       way_clean[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && !line_dirty_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
