@@ -280,7 +280,7 @@ Limits
      * - into the held and kept flags
        - +0.2 ps
 
-  On ``1ee53db``, before the lookup took the flags per way, the paths from ``chain_high_q`` through a walk's lookup into the lookup answer and the held and kept flags failed by up to 222.8 ps. The large build has not been synthesized.
+  On ``1ee53db``, before the lookup took the flags per way, the paths from ``chain_high_q`` through a walk's lookup into the lookup answer and the held and kept flags failed by up to 222.8 ps. The register of found lines that RULE_FOUND_KEPT added after ``0172a4c`` has not been timed. The large build has not been synthesized.
 - The victim choice takes clean lines before dirty ones whatever their kind and level, so a clean node can leave before the dirty counter blocks below it, and their write-back chains must then fetch it again. An order by kind and level (counter blocks first, lower levels before higher ones, clean before dirty within a level) passes ``make test-mdc`` but fails walk_dirty_victim, memory_flips and evb_held_block in ``make test-mde``, whose set-ups rely on the clean-first order to push given lines out of the cache, so it is not in this release.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
 - One write-back chain runs at a time, so evictions of dirty lines are served one after another, and fills that must evict a dirty line wait for it. A walk that meets the running chain's lines ends, and its lookups walk again.
