@@ -281,8 +281,8 @@ Limits
        - +0.2 ps
 
   On ``1ee53db``, before the lookup took the flags per way, the paths from ``chain_high_q`` through a walk's lookup into the lookup answer and the held and kept flags failed by up to 222.8 ps. The register of found lines that RULE_FOUND_KEPT added after ``0172a4c`` has not been timed. The large build has not been synthesized.
-- The victim choice takes clean lines before dirty ones whatever their kind and level, so a clean node can leave before the dirty counter blocks below it, and their write-back chains must then fetch it again. An order by kind and level (counter blocks first, lower levels before higher ones, clean before dirty within a level) passes ``make test-mdc`` but fails walk_dirty_victim, memory_flips and evb_held_block in ``make test-mde``, whose set-ups rely on the clean-first order to push given lines out of the cache, so it is not in this release.
+- The victim choice takes clean lines before dirty ones whatever their kind and level, so a clean node can leave before the dirty counter blocks below it, and their write-back chains must then fetch it again. An order by kind and level (counter blocks first, lower levels before higher ones, clean before dirty within a level) was tried with a new set-up of walk_dirty_victim. In ``make test-mde`` it failed walk_waits_for_chain, init_under_chains and, with seed delta, memory_flips on the large build, and chain_discard with seed delta on the small build. On the large build the nodes from level 2 up of the low pages all fall into set 0, six nodes for four ways, and this order evicts the lower of them first, which would make a chain fetch several levels before it reaches an L1 node. That reading was not confirmed by a trace, and the small build's failure was not analysed, so the order is not in this release.
 - A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
-- One write-back chain runs at a time, so evictions of dirty lines are served one after another, and fills that must evict a dirty line wait for it. A walk that meets the running chain's lines ends, and its lookups walk again.
+- Up to four write-back chains run at once, and a fill that must evict a dirty line waits for a chain slot. A walk that meets a chain's lines keeps its slot and waits for those chains to end, then probes again.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
 - A counter block in the eviction buffer is not answered from there. Its lookups wait until the entry retires and the block is fetched again.
