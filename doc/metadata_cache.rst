@@ -260,29 +260,29 @@ Testbench
 Limits
 ======
 
-- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. On ``0172a4c`` it misses 2222 ps by 897.1 ps on 639 endpoints after repair, 44 of them at output ports, from the walks' ``chain_high_q`` into the memory request. Between registers it misses by 77.6 ps on 594 endpoints, all in the engine's memory side and the eviction buffer, and no failing endpoint lies in the cache. The one failing path through the cache runs from the tag array's op state to the tag write ready output (−193.2 ps against its port budget). The figures below were read with OpenSTA from the same run's netlist before repair.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. On ``6b4fba4`` it misses 2222 ps by 919.0 ps on 766 endpoints after repair, 61 of them at output ports, from the walks' ``reach_q`` into the memory request. Between registers it misses by 108.8 ps on 705 endpoints, from the walks' ``reach_q`` through a walk's lookup into the cache's held and kept flags (128 endpoints) and into the engine's memory side. The figures below were read with OpenSTA from the same run's netlist before repair.
 
   .. list-table::
      :header-rows: 1
 
      * - Path
        - Slack
-     * - into the victim registers (``victim_way_q``), which took the engine's increment and hold requests before (−370.2 ps)
-       - +1,203.1 ps
-     * - update merge into the RAM write data
-       - +762.6 ps
-     * - through the update request
-       - +681.0 ps
-     * - through the slice-read ready
-       - +328.9 ps
+     * - into the victim registers (``victim_way_q``), from the fill register
+       - +1,227.2 ps
+     * - update merge, from the RAM read data into the RAM write data
+       - +745.4 ps
+     * - through the update ready, into the increment ready output
+       - +690.0 ps
+     * - through the slice-read ready, into the engine's wait entries
+       - +213.4 ps
+     * - into the found-line register (``touched_q``)
+       - +178.2 ps
      * - into the lookup answer
-       - +174.8 ps
+       - +62.1 ps
      * - into the held and kept flags
-       - +0.2 ps
+       - −108.8 ps
 
-  On ``1ee53db``, before the lookup took the flags per way, the paths from ``chain_high_q`` through a walk's lookup into the lookup answer and the held and kept flags failed by up to 222.8 ps. The register of found lines that RULE_FOUND_KEPT added after ``0172a4c`` has not been timed. The large build has not been synthesized.
-- The victim choice takes clean lines before dirty ones whatever their kind and level, so a clean node can leave before the dirty counter blocks below it, and their write-back chains must then fetch it again. An order by kind and level (counter blocks first, lower levels before higher ones, clean before dirty within a level) was tried with a new set-up of walk_dirty_victim. In ``make test-mde`` it failed walk_waits_for_chain, init_under_chains and, with seed delta, memory_flips on the large build, and chain_discard with seed delta on the small build. On the large build the nodes from level 2 up of the low pages all fall into set 0, six nodes for four ways, and this order evicts the lower of them first, which would make a chain fetch several levels before it reaches an L1 node. That reading was not confirmed by a trace, and the small build's failure was not analysed, so the order is not in this release.
-- A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
+  The slice-read ready still depends on the update request of the same cycle, and the path through it meets 2222 ps only within this unit. The path from the tracker's increment request through the engine and the cache into the engine's wait entries has not been timed at the top level. The large build has not been synthesized.
 - Up to four write-back chains run at once, and a fill that must evict a dirty line waits for a chain slot. A walk that meets a chain's lines keeps its slot and waits for those chains to end, then probes again.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
 - A counter block in the eviction buffer is not answered from there. Its lookups wait until the entry retires and the block is fetched again.
