@@ -1975,7 +1975,7 @@ module cie_mde_tb;
 
     // Keep the other ways of block 41's set with writes held before their
     // increments. Their L1 nodes and the fifth write's lie in other sets.
-    incr_hold = 1'b1;
+    incr_hold  = 1'b1;
     foreach (kept_steps[i]) begin
       launch(page_idx_t'(41 + MDC_SETS * kept_steps[i]), line_idx_t'(i), 1'b1);
     end
