@@ -475,11 +475,18 @@ module cie_mde_chain
               state_q <= CHAIN_ANSWER;
             end
           end
+          // Probe again at once when the entry or chain met retires in the
+          // answer cycle. Waiting on it would wait on whatever takes it next,
+          // which may itself wait on this chain.
           CHAIN_ANSWER: begin
-            if (evb_hit_i) begin
+            if (evb_hit_i && entry_free_i[evb_entry_i]) begin
+              state_q <= CHAIN_PROBE;
+            end else if (evb_hit_i) begin
               state_q <= CHAIN_HELD;
               held_entry_q <= evb_entry_i;
               held_on_chain_q <= 1'b0;
+            end else if (conflict_i && chain_idle_i[conflict_chain_i]) begin
+              state_q <= CHAIN_PROBE;
             end else if (conflict_i) begin
               state_q <= CHAIN_HELD;
               held_chain_q <= conflict_chain_i;
