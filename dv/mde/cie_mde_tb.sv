@@ -884,9 +884,10 @@ module cie_mde_tb;
   int unsigned evb_lookup_hits;
   int unsigned evb_installs;
   int unsigned evb_install_refusals;
+  bit install_refused_seen;
   int unsigned walk_node_holds;
   int unsigned walk_starts_of_page;
-  page_idx_t   watched_page;
+  page_idx_t watched_page;
 
   always @(negedge clk) begin
     if (rst_n) begin
@@ -898,8 +899,12 @@ module cie_mde_tb;
       end
       if (u_dut.evb_hit && u_dut.walk_lookup_q) evb_walk_hits++;
       if (u_dut.p1_buffer) evb_lookup_hits++;
-      if (u_dut.evb_install_wait && !u_dut.mdc_fill_refused) evb_installs++;
-      if (u_dut.evb_install_wait && u_dut.mdc_fill_refused) evb_install_refusals++;
+      if (u_dut.evb_install_valid) install_refused_seen = 1'b0;
+      if (u_dut.install_pending_q && u_dut.mdc_fill_refused) begin
+        evb_install_refusals++;
+        install_refused_seen = 1'b1;
+      end
+      if (u_dut.install_pending_q && u_dut.mdc_fill_ready && !install_refused_seen) evb_installs++;
       if (u_dut.evb_install_valid && u_dut.mdc_fill_ready
           && u_dut.u_evb.entry_gen_q[u_dut.u_evb.install_entry] != u_dut.generation) begin
         fail("eviction buffer entry of an older tree installed");

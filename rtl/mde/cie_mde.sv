@@ -277,11 +277,10 @@ module cie_mde
   major_t                                    evb_major;
   logic                                      evb_install_valid;
   mdc_fill_t                                 evb_install;
-  logic                                      evb_install_wait;
   logic                                      walk_fill_valid;
   logic                                      walk_fill_offered_q;
   logic                                      install_busy;
-  logic                                      install_write_q;
+  logic                                      install_pending_q;
   mdc_fill_t                                 walk_fill;
   minor_t                                    evb_minor;
   logic                                      root_write;
@@ -912,7 +911,7 @@ module cie_mde
       .fill_valid_o      (walk_fill_valid),
       .fill_o            (walk_fill),
       .fill_ready_i      (mdc_fill_ready && !evb_install_valid && !install_busy),
-      .fill_refused_i    (mdc_fill_refused && !evb_install_wait),
+      .fill_refused_i    (mdc_fill_refused && !install_pending_q),
       .evb_probe_slot_o  (evb_probe_slot),
       .evb_hit_i         (evb_hit),
       .evb_entry_i       (evb_entry),
@@ -1001,7 +1000,6 @@ module cie_mde
       .install_valid_o   (evb_install_valid),
       .install_o         (evb_install),
       .install_ready_i   (mdc_fill_ready && !walk_fill_valid && !walk_fill_offered_q),
-      .install_wait_o    (evb_install_wait),
       .pipe_probe_i      (p0_valid),
       .pipe_probe_key_i  (level_key('0, p0_req.page)),
       .pipe_probe_line_i (p0_req.line),
@@ -1051,20 +1049,26 @@ module cie_mde
   );
 
   // A retiring entry is installed only in a cycle with no walk fill offered,
-  // and walk fills are held back until the cache has chosen a way for it.
+  // and walk fills are held back until the cache has installed or refused it.
   // Otherwise a walk would offer its fill to a busy cache, and its request
-  // could change as other walks come and go before the cache takes it.
+  // could change as other walks come and go before the cache takes it. The
+  // refusal of a clean-only fill comes in the cache's check cycle, so it
+  // belongs to the install until the cache is ready again.
   assign mdc_fill_valid = evb_install_valid || (walk_fill_valid && !install_busy);
   assign mdc_fill = evb_install_valid ? evb_install : walk_fill;
-  assign install_busy = evb_install_wait || install_write_q;
+  assign install_busy = install_pending_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_fill_offered_q <= 1'b0;
-      install_write_q <= 1'b0;
+      install_pending_q   <= 1'b0;
     end else begin
       walk_fill_offered_q <= walk_fill_valid && !mdc_fill_ready && !mdc_invalidate;
-      install_write_q <= evb_install_wait;
+      if (evb_install_valid) begin
+        install_pending_q <= 1'b1;
+      end else if (mdc_fill_ready || mdc_invalidate) begin
+        install_pending_q <= 1'b0;
+      end
     end
   end
 

@@ -56,7 +56,6 @@ module cie_mde_evb
     output logic      install_valid_o,
     output mdc_fill_t install_o,
     input  logic      install_ready_i,
-    output logic      install_wait_o,
 
     // metadata cache: lookup, slot read and slot update of the first cached ancestor
     output logic               lookup_o,
@@ -556,7 +555,6 @@ module cie_mde_evb
   assign install_valid_o = |install_vec && !install_wait_q && !abort_i && !drop_i && !failed_i
       && install_ready_i;
   assign install_take = install_valid_o;
-  assign install_wait_o = install_wait_q;
   assign install_o = '{
           key: key_q[install_entry],
           dirty: 1'b0,
