@@ -1480,9 +1480,9 @@ The known failures were not run with the tracker-level checker bound.
 Two parts hold only under the stand-ins
 and are switched off in simulation: the tag compare of the release
 property and the beat data check of the order property. In simulation the progress bounds
-of both checkers are the specification's longest wait for a key
-(``KEY_WAIT_BOUND`` of the page-key cache package), because a line may
-wait that long for its key with no tracker step in between, and the LLC
+of both checkers are the specification's longest wait of a counter-mode
+request (``CTR_REQUEST_BOUND`` of the page-key cache package), because a
+line may wait that long with no tracker step in between, and the LLC
 checker follows up to ``TRACKERS`` + 24 open bursts.
 
 .. list-table::

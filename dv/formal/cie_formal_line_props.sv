@@ -364,13 +364,14 @@ module cie_formal_line_props
 
 endmodule
 
-// In simulation a line may wait for its key as long as the specification's
-// longest key wait, with no tracker step in between. The slots beyond the
-// entry count hold lines whose entries were freed before their answers left.
+// In simulation a counter-mode line may wait as long as the specification's
+// longest counter-mode request wait, with no tracker step in between. The
+// slots beyond the entry count hold lines whose entries were freed before
+// their answers left.
 `ifndef FORMAL
 bind cie_tracker cie_formal_line_props #(
-    .PROGRESS_BOUND(cie_pkc_pkg::KEY_WAIT_BOUND),
-    .QUIET_BOUND   (cie_pkc_pkg::KEY_WAIT_BOUND),
+    .PROGRESS_BOUND(cie_pkc_pkg::CTR_REQUEST_BOUND),
+    .QUIET_BOUND   (cie_pkc_pkg::CTR_REQUEST_BOUND),
     .LINE_SLOTS    (cie_pkg::TRACKERS + 16)
 ) u_formal_line_props (
     .clk_i                 (clk_i),
