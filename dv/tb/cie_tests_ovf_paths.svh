@@ -671,13 +671,14 @@ task path_sweep();
                      ));
   end
   path_sweeps++;
-  deadline = now_cycle() + OVF_JOB_CYCLES;
+  deadline = now_cycle() + cie_pkc_pkg::CTR_REQUEST_BOUND;
   do begin
     env.wait_cycles(1);
     done = 1'b1;
     foreach (writes[index]) if (writes[index].done_cycle == 0) done = 1'b0;
   end while (!done && now_cycle() < deadline);
-  cie_report::check(done, $sformatf("pool writes still open after %0d cycles", OVF_JOB_CYCLES));
+  cie_report::check(done, $sformatf(
+                    "pool writes still open after %0d cycles", cie_pkc_pkg::CTR_REQUEST_BOUND));
 endtask
 
 function bit path_pool_written();
