@@ -352,6 +352,82 @@ The area per unit of that run is below. The metadata engine row is given without
      - 0.0%
      - 0
 
+The small build of ``9892ca7``, the tree before the last round of register stages, took 1,289 s in Yosys, 89 s in OpenSTA and 329 s in the repair step (``make synth-small``, beside eight other jobs on the 8-core machine). Its 67 macros take 10,784.0 µm² (24 ``fakeram_32x46`` in the key store, 7 ``fakeregfile_128x64`` and 6 ``fakeregfile_32x46`` in the tracker, 30 ``fakeregfile_64x64`` in the page-key cache and the metadata cache). The masked derivation unit with the DRBG takes 2,858.6 µm², 1.9% of the standard-cell area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Standard-cell area (µm²)
+     - Share
+     - Macros
+   * - metadata engine (own)
+     - 44,934.8
+     - 29.7%
+     - 0
+   * - AES pipeline
+     - 40,322.5
+     - 26.6%
+     - 0
+   * - transaction tracker
+     - 28,766.9
+     - 19.0%
+     - 13
+   * - page-key cache
+     - 13,758.2
+     - 9.1%
+     - 14
+   * - metadata cache
+     - 8,186.6
+     - 5.4%
+     - 16
+   * - GHASH unit
+     - 5,097.0
+     - 3.4%
+     - 0
+   * - masked derivation unit
+     - 2,467.0
+     - 1.6%
+     - 0
+   * - register file
+     - 2,062.4
+     - 1.4%
+     - 0
+   * - AXI front end
+     - 1,890.5
+     - 1.2%
+     - 0
+   * - key store
+     - 1,741.6
+     - 1.2%
+     - 24
+   * - memory port
+     - 889.3
+     - 0.6%
+     - 0
+   * - randomness unit (of which the DRBG 391.6)
+     - 724.2
+     - 0.5%
+     - 0
+   * - region lookup
+     - 407.4
+     - 0.3%
+     - 0
+   * - AES side-lane arbiter
+     - 117.0
+     - 0.1%
+     - 0
+   * - top level and reset synchronizer
+     - 2.5
+     - 0.0%
+     - 0
+   * - total
+     - 151,367.9
+     - 100.0%
+     - 67
+
+It misses 2222 ps by 1,015.5 ps after repair on 1,580 failing endpoints. The worst group runs from the chain slots' state (``u_evb.gen_chain[3].u_chain.high_q``) into the walks' parent tags (838 endpoints), and the same start reaches the metadata cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port's read queue (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps, 36 endpoints), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree was stopped by the machine's memory limit after about 90 minutes in Yosys, beside eight other jobs. The tree handed in with this release, with the registered tracker picks, the page-key cache's search trees and the registered victim choice, was not synthesized as a whole build.
+
 On the earlier small tree (165,883 µm²) the worst paths start at the metadata engine's tree-initialization state and end at the page-key cache's issue-bank read address (−519.1 ps), the tracker's side-lane minor (−349.1 ps) and the metadata cache's victim pointer (−313.2 ps), and run from the re-encryption job's state into the tracker entries' control (−313.0 ps). They are not fixed yet. The large build fails on the same groups by more, because its 512-bit lanes and 64 tracker entries deepen every mux, and adds paths from the last AES stage's side-lane tag into the tracker entries' control (−1,945.6 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps) and from the memory port's B ID into the tracker entries (−829.5 ps). The page-key cache's derivation pick fails at 3,554 endpoints (−624.4 ps).
 
 The figures below were taken before the GHASH unit, the metadata cache and the metadata engine joined ``cie_top`` and before the register stages, with ``make synth-large`` and ``make synth-small`` (Yosys 0.69, OpenSTA 3.1.0, OpenROAD 26Q2). The large build's repair was timed from a copy of its netlist.

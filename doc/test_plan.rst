@@ -1315,12 +1315,12 @@ from the tree at that time as follows.
      - ``rtl/mdc/cie_mdc.sv``, ``cie_mdc_lines.sv``, ``cie_mdc_tags.sv``
      - M70, M71
      - ``mdc``
-     - 1 killed, M70 open
+     - 2 killed (M70 by the write-back cycle check)
    * - wollastonite
      - ``rtl/tracker/cie_tracker_reenc.sv``
      - M72 to M75
      - ``trk``
-     - 3 killed, M74 open
+     - 3 killed, M74 proved by eqy
    * - sillimanite
      - ``rtl/regs/cie_lockdown.sv``, ``cie_fault_log.sv``,
        ``cie_counters.sv``
@@ -1372,8 +1372,10 @@ still there, and M20 had been waived and M26 proved before they were
 dropped. Their lines are now found by line number, and ``make mutants``
 reports a row whose text is on several lines as MOVED instead of dropping
 it. M30 is killed by the register file testbench's partial-strobe test, M50
-by the metadata cache testbench, M20 is proved by eqy on both builds, and
-M26 and M52 on the small build. The rows M01, M02, M10, M13 and M39 left because later work removed or
+by the metadata cache testbench, and M26 and M52 are proved by eqy on the
+small build. M20 was proved by eqy on both builds and then left the table
+again, because the registered write response pick replaced its loop with a
+read through the held entry index. The rows M01, M02, M10, M13 and M39 left because later work removed or
 rewrote their lines, and M22 because it did not build. No recorded run shows
 any of these six surviving, so they were not put back.
 
@@ -1431,8 +1433,10 @@ job slots and the new ones from runs of these rows alone beside it.
      - 76
      - killed
 
-``ctr_smoke`` does not catch M65. The tracker testbench keeps M74, which
-survives it and runs it in full. M43 left the table when the page-key
+``ctr_smoke`` does not catch M65. M74 survives the tracker testbench and
+is proved equivalent by eqy (``dv/mutants/eqy/M74.eqy`` and
+``M74.reenc.eqy``), under the assumption, asserted by ``cie_aes_checker``,
+that the AES pipeline returns every lane tag unchanged. M43 left the table when the page-key
 cache's derivation pick was rewritten to load from registered state.
 
 Formal proofs

@@ -37,12 +37,12 @@ The interface (ports, registers, bursts, ordering, every error case and the cryp
 
 ## Status
 
-This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root in up to 8 or 4 walks at once beside the write-back chain, joins a second fetch of a metadata line to the first, writes dirty counter blocks and tree nodes back through an eviction buffer with up to four write-back chains at once, each in a chain slot that claims the buffer entries of its path, carries a tree generation through its chains so that a chain from before a tree initialization changes nothing, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues. The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail. Walks and four write-back chains now run in parallel, but a chain still fetches and verifies the levels of its path one at a time, each level waits for its own tag-key derivation, and the fills that must evict a dirty line wait for a chain slot.
+This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root in up to 8 or 4 walks at once beside the write-back chain, joins a second fetch of a metadata line to the first, writes dirty counter blocks and tree nodes back through an eviction buffer with up to four write-back chains at once, each in a chain slot that claims the buffer entries of its path, carries a tree generation through its chains so that a chain from before a tree initialization changes nothing, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues. The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail. Walks and four write-back chains run in parallel, reads are answered from the eviction buffer and entries that walks wait on are installed in the cache as they retire, but a chain still fetches and verifies the levels of its path one at a time, and most of a chain's time goes into waiting for its tag answers.
 
 Built and tested:
 
 - AXI front end: INCR and WRAP bursts of every length, narrow sizes, partial strobes, FIXED and other error bursts answered SLVERR on every beat, exclusive accesses answered OKAY, write data gathered per line, R and B in per-ID order. AWREADY and ARREADY come from registered state only: both are open while the address queue is empty, and an AR and AW taken in one cycle are ordered AW first.
-- Transaction tracker: 64 or 24 entries, per-ID order links with no head-of-line blocking across IDs, the same-line hazard rules, line and tweak buffers behind RAM wrappers, the bypass path, the XTS path (tweak on the side lane, decryption on arrival, partial writes by read-modify-write, zeroize outcomes) and the counter-mode path (counter lookup, keystream and E(J0) during the fetch, GHASH over the ciphertext on arrival, tag compare before release, the zero-counter fast path, writes that take their minor only once the key is pinned, whole-line writes to a page of known major that increment without a counter lookup, and partial writes that read, verify, merge and re-encrypt). The tracker raises fault events and counts answered runs. Plain read beats land in the output buffer in the cycle they arrive, beside the AES results through a short skid, and XTS responses stream as their blocks land. An XTS write starts its tweak on the key answer, requests memory as its encryption is picked and sends each W beat as its ciphertext lands. An XTS write starts its encryption only once every older write on its line has started its own, or an older read on the line has started its fetch, so a zeroize never keeps a younger write and drops an older one.
+- Transaction tracker: 64 or 24 entries, per-ID order links with no head-of-line blocking across IDs, the same-line hazard rules, line and tweak buffers behind RAM wrappers, the bypass path, the XTS path (tweak on the side lane, decryption on arrival, partial writes by read-modify-write, zeroize outcomes) and the counter-mode path (counter lookup, keystream and E(J0) during the fetch, GHASH over the ciphertext on arrival, tag compare before release, the zero-counter fast path, writes that take their minor only once the key is pinned, whole-line writes to a page of known major that increment without a counter lookup, and partial writes that read, verify, merge and re-encrypt). The tracker raises fault events and counts answered runs. Plain read beats land in the output buffer in the cycle they arrive, beside the AES results through a short skid, and XTS responses stream as their blocks land. An XTS write starts its tweak on the key answer, requests memory as its encryption is picked and sends each W beat as its ciphertext lands. The memory request, pin release, fault and write response picks take their requests from entry flops and hold their grant in a register, and the granted entry's fields are read through the held index in the next cycle. An XTS write starts its encryption only once every older write on its line has started its own, or an older read on the line has started its fetch, so a zeroize never keeps a younger write and drops an older one.
 - Region lookup (64 or 16 regions, default policy, metadata areas, protected window, counter-mode lines admitted only while the tree is open) and the APB register file with the region refusal rule, the capability, key, health and interrupt registers, the 16-entry fault log with its lost count, the traffic and miss counters, per-key-ID lockdown and the tree command.
 - Memory port: full-line AXI4 accesses with tracker-indexed IDs and a second client for tag-line and metadata traffic in its own ID classes, W beats in AW order across both, RREADY and BREADY held high, read data interleaved across IDs, memory errors returned as SLVERR.
 - AES pipeline: AES-256 encryption and decryption on 4 or 1 data lanes plus a side lane, on-the-fly key expansion in both directions, 8 cycles from issue to result, with its own testbench.
@@ -51,9 +51,9 @@ Built and tested:
 - Key store: two-share loading, activation of the XTS working key and of the counter-mode working key with the tree epoch, a LOAD into the tree key slot refused with PSLVERR while the slot holds a key, key ID locks, working keys kept as d + 1 shares in one RAM per share, background share refresh, zeroize with generations under traffic, during an activation and during an XTS pair derivation.
 - Page-key cache: 128 or 56 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, counter-mode page keys with H = E_K(0) on the side lane and H^2 to H^5 and L*H on the GHASH unit, a tagger for counter-block and tree-node tags under tree-derived keys, and the key-wait limit, with its own testbench against the reference model. Keys that are not cached wait in two queues in arrival order: the keys that write-back chains ask for go first, and after three chain keys in a row the oldest other key takes a turn. The metadata engine can ask for a tree-derived key ahead of its tag op, without a pin, and keys of tree levels 2 and up keep a reserved share of 16 or 8 entries. `doc/interface.rst` gives the longest wait for a key (322,628 cycles on the large build, 135,770 on the small one), which the tracker checker uses as its progress bound. XTS pairs stay through a tree initialization.
 - GHASH unit: four 128 x 128 multipliers (large build) or one (small build), partial products summed before one reduction, two pipeline stages, a data port that is never refused and a side port for metadata tags and the H-power precompute, with its own testbench against OpenSSL GCM and a bitwise reference.
-- Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles through the block handle of the page's last answer, with the block's major when it holds another, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root, in up to 8 or 4 walk slots at once with a miss waiting only for the walk of its own counter block and the shared ports given out round-robin after the chain's, a pending-fetch table of four entries per walk slot whose index is the fetch's memory ID, where a second fetch of a line joins the first and a chain's write-back of a line waits while a walk fetches it, an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot, in four chain slots beside the walks, where a chain probes from its victim's parent to the first cached ancestor or the root, holds that ancestor, claims one buffer entry per level of its path before it takes the victim, and waits for another chain's entry or claimed level that its path meets, walks that go stale on a chain's path keep their slot and lookups and wait for those chains to end, a 2-bit tree generation carried by chains, eviction-buffer entries and their tag ops, with which a chain's stale tag answer, slot update, root write or write-back error is dropped, a chain that waits and asks again after a no_key answer, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
-- Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
-- Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
+- Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles through the block handle of the page's last answer, with the block's major when it holds another, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root, in up to 8 or 4 walk slots at once with a miss waiting only for the walk of its own counter block and the shared ports given out round-robin after the chain's, a pending-fetch table of four entries per walk slot whose index is the fetch's memory ID, where a second fetch of a line joins the first and a chain's write-back of a line waits while a walk fetches it, an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot, in four chain slots beside the walks, where a chain probes from its victim's parent to the first cached ancestor or the root, holds that ancestor, claims one buffer entry per level of its path before it takes the victim, and waits for another chain's entry or claimed level that its path meets, walks that go stale when a line they will install is one a chain holds or brings in keep their slot and lookups and wait for those chains to end, counter lookups of reads whose block waits in the eviction buffer answered from the entry, entries that a walk has met installed in the cache as clean lines through the cache's clean-only fill as they retire (or freed without install when the cache refuses), a 2-bit tree generation carried by chains, eviction-buffer entries and their tag ops, with which a chain's stale tag answer, slot update, root write or write-back error is dropped, a chain that waits and asks again after a no_key answer, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
+- Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. The slots' line buffers are kept in two banks behind the RAM wrapper, and the old and new keystream of a beat are merged into the buffer in one write. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
+- Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with the victim chosen from registered state and checked one cycle later, slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
 - Release checks: `make formal` proves release ordering, per-ID order, one response per request and a tracker step bound over the front end and tracker with SymbiYosys at reduced sizes, to a stated depth, and both its LLC-level and its tracker-level properties also run as concurrent SVA in every top-level test. `make formal-prove` tries the same release, order and once properties without a bound by k-induction, outside CI. `make coverage` reports line and branch coverage per unit and the cover points of `doc/test_plan.rst` from the top-level runs of `make test`. `make leakage` runs fixed-vs-random TVLA on a Verilator toggle-count model of the masked derivation unit, with a zero-mask control. `make synth-unit` synthesizes and times one unit of `cie_top` on its own.
 - Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples, and the eight cases of the chain-slot model (`dv/murphi/cie_chain_slots.m`), are kept as directed test cases for counter mode.
@@ -65,38 +65,40 @@ Built and tested:
 | Bypass streaming reads, 20,000 lines | 25.53 GB/s, 99.7% of the channel | 6.40 GB/s, 99.9% | `make perf` |
 | Bypass streaming writes, 20,000 lines | 25.54 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
 | Bypass even mix, 20,000 lines | 25.52 GB/s, 99.7% | 6.40 GB/s, 99.9% | `make perf` |
-| XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.8% | 98.9% | `make perf` (`perf_xts_bandwidth`) |
-| XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 91.1% | 100.0% | `make perf` (`perf_xts_bandwidth`) |
-| XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 96.0% | 100.0% | `make perf` (`perf_xts_bandwidth`) |
+| XTS streaming reads, 20,000 distinct lines, % of bypass (target 90%) | 95.8% | 98.9% | `make test-one BUILD=large TEST=perf_xts_bandwidth TB_COVERAGE=0`, and the same with `BUILD=small` |
+| XTS streaming writes, 20,000 distinct lines, % of bypass (target 90%) | 91.1% | 100.0% | `make test-one BUILD=large TEST=perf_xts_bandwidth TB_COVERAGE=0`, and the same with `BUILD=small` |
+| XTS even mix, 20,000 distinct lines, % of bypass (target 90%) | 95.2% | 100.0% | `make test-one BUILD=large TEST=perf_xts_bandwidth TB_COVERAGE=0`, and the same with `BUILD=small` |
 | Bypass read latency, last memory beat to last response beat | 6 cycles | 9 cycles | `make perf` |
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make test-one BUILD=large TEST=perf_ctr_latency TB_COVERAGE=0`, and the same with `BUILD=small` |
-| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 99.9%, 97.2% and 94.5% | 98.5%, 100.0% and 100.0% | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0 TB_TIMEOUT=3600`, and the same with `BUILD=small` |
-| Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.9% for reads, writes not measured (the run did not finish, see known issues) | 15.7% and 8.5% | `make perf` |
-| Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 96.2% and 11.3% | 112.6% and 28.7% | `make perf` |
-| Standard-cell area after synthesis, ASAP7 slow corner, tree at `9e8868c` | 291,755 µm², 185 macros (27,879 µm²); AES pipeline 30.1%, metadata engine 19.8%, tracker 18.3%, page-key cache 11.6%, metadata cache 7.0%, GHASH unit 6.9% | 133,915 µm², 71 macros (11,701 µm²); AES pipeline 30.0%, metadata engine 21.9%, tracker 21.2%, page-key cache 9.3%, metadata cache 6.1%, GHASH unit 3.8% | `make synth` |
-| Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree (target 0) | −6,522.1 ps and −2,329.7 ps, more than 5,000 failing endpoints, target missed | −2,459.9 ps and −721.1 ps, 945 failing endpoints, target missed | `make synth` |
-| Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | 1.5% (4,484 µm²) | 2.1% (2,859 µm²) | `make synth` |
-| Run time of synthesis, timing and repair, same tree, both builds at once on an 8-core machine | 85.6 min | 22.6 min | `make synth` |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 98.6%, 97.2% and 93.8% | 98.3%, 100.0% and 100.0% | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0 TB_TIMEOUT=3600`, and the same with `BUILD=small` |
+| Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.0% and 2.5% | 11.2% and 10.6% | `make test-one BUILD=large TEST=perf_ctr_distinct TB_COVERAGE=0 TB_TIMEOUT=4000 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small` |
+| Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 95.7% and 11.5% | 112.5% and 30.4% | `make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 TB_TIMEOUT=3600`, and the same with `BUILD=small` |
+| Derivation unit busy (`mdu_busy_o`) in the new-page write stream, and session keys per new page (target at least 90% large, 80% small) | 80.1%, 1.00 keys a page, target missed | 63.5%, 1.19 keys a page, target missed | the same `perf_ctr_new_page` runs |
+| Derivation unit busy and session keys per page in the distinct-line reads and writes | 85.5% and 3.99, 88.8% and 5.08 | 76.3% and 3.91, 82.7% and 4.44 | the same `perf_ctr_distinct` runs |
+| Standard-cell area after synthesis, ASAP7 slow corner (large build on `9e8868c`, small build on `9892ca7`) | 291,755 µm², 185 macros (27,879 µm²); AES pipeline 30.1%, metadata engine 19.8%, tracker 18.3%, page-key cache 11.6%, metadata cache 7.0%, GHASH unit 6.9% | 151,368 µm², 67 macros (10,784 µm²); metadata engine 29.7%, AES pipeline 26.6%, tracker 19.0%, page-key cache 9.1%, metadata cache 5.4%, GHASH unit 3.4% | `make synth` |
+| Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same trees (target 0) | −6,522.1 ps and −2,329.7 ps, more than 5,000 failing endpoints, target missed | −1,015.5 ps and −1,015.5 ps, 1,580 failing endpoints after repair, target missed | `make synth` |
+| Masked derivation unit and its DRBG, share of the standard-cell area, same trees (target below 15% of the small build) | 1.5% (4,484 µm²) | 1.9% (2,859 µm²) | `make synth` |
+| Run time of synthesis, timing and repair, same trees | 85.6 min, both builds at once on an 8-core machine | 28.5 min beside eight other jobs | `make synth` |
 | GHASH unit alone after synthesis, 2222 ps | +1,279 ps, 19,388 µm² | +1,475 ps, 4,900 µm² | `make synth-ghash` |
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
 | Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Counter-mode write, mean cycle after reservation at which memory's B arrives and the entry is freed, write stream and even mix | 71.0 and 73.0, 73.7 and 75.7 | channel-bound | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0` (the tracker checker's write profile) |
 | Counter-mode read of the even mix, mean cycle after reservation of its counter answer and of its entry's free | 10.8 and 73.6 | 9.2 and 80.1 | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0`, and the same with `BUILD=small` (the tracker checker's read profile) |
-| Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −2,529.0 and −1,877.1 ps, page-key cache −618.5 and −618.5 ps (`b73f2c8`, was −677.2 ps at `3a93de0`), metadata engine −1,188.1 and −1,188.1 ps, key store −170.6 and −36.4 ps (`d13cd2f`), register file −109.1 ps and no failing path between registers (`d13cd2f`), AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,474.7 and −98.8 ps, page-key cache −1,030.0 and +498.0 ps, metadata engine −483.8 and −483.8 ps, key store −293.6 and +1,218.9 ps, AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (the commits named, others on the tree before this release's tracker, page-key cache and metadata engine changes) |
+| Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −1,559.3 and −392.3 ps (`330e53c`), page-key cache −131.5 and +325.0 ps (`cb6f9fc`), key store −156.3 and +648.2 ps (`ba5a796`), register file −109.1 ps and no failing path between registers (`d13cd2f`), AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,214.4 and +28.0 ps (`330e53c`), page-key cache +66.6 and +638.2 ps, key store −147.9 and +1,217.1 ps (`ba5a796`), metadata engine −919.0 and −108.8 ps (`6b4fba4`), AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (the commits named are on this release's branches, the others on earlier trees) |
 | Metadata cache of the small build, standard cells and register-file macros | | 8,111 µm² and 16 `fakeregfile_64x64` macros (3,669 µm²), from about 56,900 µm² of standard cells | `make synth-unit UNIT=mde BUILD=small` |
 | Leakage of the masked derivation unit, 50,000 fixed-vs-random-key traces, max \|t\| first order in the test window, cycles 0 to 508 of the job (threshold 4.5) | 3.18 | 3.57 | `make leakage` |
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| in the test window | 3.45 | not run (d = 1) | `make leakage` |
 | Leakage at the result cycle 509, which presents the recombined session key and lies outside the window, \|t\| first order and second order (a stated limit, not a verdict) | 14.22 and 9.85 | 15.55, second order not run | `make leakage` |
 | Leakage, zero-mask control, max \|t\| in the test window (must exceed 4.5) | 596.86 | 596.86 | `make leakage` |
-| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 97.7% and 92.4%; 197 of 201, four missed | 97.8% and 94.8%; 194 of 198, four missed | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit, on the tree before this release (`9892ca7`) (target 90% and every point) | 97.7% and 92.4%; 197 of 201, four missed | 97.8% and 94.8%; 194 of 198, four missed | `make coverage` (in `.ci/run`) |
 | Formal proofs at reduced sizes (8 trackers, 2 AXI IDs, 128-bit data path) | release ordering, per-ID order and one response per request bounded to depth 16, one-burst order to 20, tracker step bound to 36, no unbounded proof | same proofs | `make formal` |
 | Unbounded proofs of release, order and once by k-induction at depth 8, 600 s each | none proved: release and order timed out, once has a counterexample to induction from a free state | same proofs | `make formal-prove` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
 
-The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth, latency and profile rows were measured by running `perf_ctr_bandwidth` and `perf_ctr_latency` one at a time with their cases in `dv/tests/cases/perf.txt` on a plain testbench, after whole-line writes stopped looking up their counters. Before that change the bandwidth test gave 99.9%, 93.5% and 85.5% on the large build and 98.3%, 100.0% and 100.0% on the small one, and before the tracker's page-key buffer, keystream sequencer and write hash queue were added it gave 56.4%, 56.2% and 56.3% on the large build and 95.7%, 56.2% and 59.2% on the small build. The distinct-line and new-page rows were measured the same way on the tree before this release's changes to the tracker, the page-key cache and the metadata engine. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The XTS bandwidth rows were measured the same way with `perf_xts_bandwidth` on this tree. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
+The bandwidth and latency figures are taken against the testbench's DRAM model with 100 ns latency and the channel bandwidth of the build. The counter-mode bandwidth and latency rows and the XTS bandwidth rows were measured by running `perf_ctr_bandwidth`, `perf_ctr_latency` and `perf_xts_bandwidth` one at a time with their cases in `dv/tests/cases/perf.txt` on a plain testbench, on the tracker's branch of this release with its registered picks (`330e53c`), before the other branches were merged. On the tree before this release (`9892ca7`) the counter-mode bandwidth test gave 99.9%, 97.2% and 94.5% on the large build and 98.5%, 100.0% and 100.0% on the small one, and the XTS even mix 96.0% on the large build. The distinct-line, new-page and derivation-busy rows were measured the same way on the tree before this release's RTL changes, with the testbench's new busy-share probe. The profile rows are older. The other latency rows were measured the same way on the tree just before the re-encryption job and the metadata write-back were merged, and not again since. The other bypass and XTS rows come from an earlier `make perf` run. Read latency is absolute, measured on single reads that meet no other traffic. The write lifetime is broken down step by step in `doc/test_plan.rst`. The area per unit and the failing paths are in `doc/synthesis.rst`. The synthesis figures are taken before placement and without wiring. The rows marked integrated come from this tree's RTL, the others from the tree before the GHASH unit, the metadata cache and the metadata engine were instantiated in `cie_top`. The repair step resizes cells for slew and capacitance and inserts no buffers.
 
 ## Build and test
 
@@ -150,29 +152,36 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI misses the requirements' aim of half an hour. In the `.ci/run` of this tree on a clean clone, with an empty HOME on this 8-core machine, lint took 31 s, elaboration 147 s beside lint and test, `make test` 1,613 s (876 passed, 0 failed, 68 known-failure runs) and `make coverage` 6 s. The mutant phase had run 22 of its 77 rows in its first 20 minutes, because the copies of the rows caught by a top-level test found none of their objects in the compiler cache and each built its testbench again (about 280 CPU seconds a row), so the whole run was not timed. The previous landing's run took 2,385 s. The test phase grew with 18 new top-level tests, the larger metadata engine and the counter-mode request bound, which lets a stuck counter-mode test run to its own cycle budget.
+- CI misses the requirements' aim of half an hour. The `.ci/run` of the previous release took 2,394 s on a clean clone with an empty HOME on this 8-core machine, and in it lint took 31 s, elaboration 147 s beside lint and test, `make test` 1,613 s and `make coverage` 6 s. This release adds the waits for a quiet memory port at the end of the concurrency tests and two overflow tests. The copies of the mutant rows that a top-level test catches find few of their objects in the compiler cache, so each builds its testbench again (about 280 CPU seconds a row).
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
-- Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a level's tag key only when it reaches that level. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A counter block or node held in the eviction buffer is not served from there: its lookup waits for the entry to retire and walks again. A walk that meets a chain's line keeps its slot and its lookups and waits for the chains on its path to end, then probes again, instead of verifying against the eviction-buffer entry, and it can go stale again if new chains keep entering its path. An entry is not installed in the cache when it retires. The cache's clean-only fill, which such an install needs, is built and tested in `make test-mdc` but the engine does not use it yet. Walks check the tree generation on their tag answers and through their stale flag, and no test drives a stale install. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops, eight 512-bit levels per slot (32 Kbit on the large build), not in a RAM. `cie_mde.sv` (about 1,200 lines), `cie_mde_evb.sv` (about 830), `cie_mde_chain.sv` (about 670) and `cie_pkc.sv` are longer than the house limit of about 600 lines of logic. The chain arbitration, claim counting and path compares have not been synthesized. No mutant rows have been drawn for the walk slots, the chain slots, the pending-fetch table or the tree generation. The victim choice by kind and level (counter blocks before nodes, lower levels first) is not in this release: it passed `make test-mdc`, but three cases of `make test-mde` (walk_dirty_victim, memory_flips, evb_held_block) set up their evictions through the clean-first order and failed under it.
-- The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds, at the LLC-level progress assertion, at the testbench's response limit or at the 150,000-cycle known-failure cap. With four chain slots, on the engine's own tree before the merge, walk_vs_sibling_eviction on the small build (seed scolecite, `make test-one BUILD=small TEST=walk_vs_sibling_eviction KNOWN_FAILURE_CYCLE_CAP=0`, counted from `+mde_trace`) still stops at the progress assertion, near cycle 147,500 (near 133,500 with one chain). Its 31 chains took 14,488 cycles on average and 35,556 at most, four at once, and its 71 walks 5,181 on average. With one chain the walks had ended and restarted on the chain's lines thousands of times. writeback_stress_scattered and murphi_chain_reservation stop at the same assertion near cycles 127,000 and 164,500. Where a chain spends its time was not measured. The affected tests are listed in `dv/tests/cases/known_failures.txt`: meta_footprint_random, the four meta_attack tests, walk_vs_sibling_eviction, writeback_stress_scattered, tree_flip_under_writeback, ctr_write_during_writeback, tree_chain_discard_replay, eight of the older Murphi counterexample tests, the directed tests of the metadata concurrency rules, and the new tests of four chains with a tree initialization, a tree-slot zeroize, a failing parent fetch and a set of dirty lines, with the chain-slot model's cases that fail. On the tree before the chain slots were merged, meta_walk_chain_pristine_node, meta_write_in_tag_window, meta_four_chains_tree_init, meta_four_chains_tree_zeroize, meta_four_chains_dirty_set and murphi_install_dirty_set passed on the small build when run to their end, past the cap, and the large build's four-chain tests did not finish within the runner's 600 s limit. They were not run to their end on this tree. meta_chain_fetch_error_waiters, meta_four_chains_fetch_error and murphi_discard_waiters reach the discard of a chain with waiters and pass their own checks, but the scoreboard then reports 44 to 59 errors after the tree is initialized again: it expects STATUS 0 and SLVERR where the design shows STATUS 0x2 during the initialization and answers OKAY with the written data after it. Which side is wrong has not been settled against the specification. murphi_chain_tag_window (small build) and meta_walk_chain_pristine_node (large build) end with a metadata write still waiting for its B, and murphi_chain_sibling_wait and murphi_walk_chain_entry (large build) with a metadata read still without its data, which the scoreboard counts as an access without a response. On the large build murphi_chain_entry_reuse, murphi_chain_path_reserve and murphi_install_dirty_set did not finish within the runner's 600 s limit.
+- Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A chain that meets an entry or a chain that retires in the cycle of its answer now probes again at once. Before, it waited on whatever took that entry or slot next, which could wait on it in turn, and random_evicting_footprint deadlocked on the small build with seeds 2 and 8, which `make test-mde` now runs (lagoon, fjord). A counter lookup of a read whose block waits in the eviction buffer is answered from the entry, but a write's lookup still walks and waits for the entry to retire, and an increment or slot update that finds an entry sealed is not held until it retires. A walk goes stale only when a line it will install is one that a chain holds or brings in. It then keeps its slot and its lookups and waits for those chains to end before it probes again, instead of verifying against the entry. Entries that a walk has met are installed as clean lines through the cache's clean-only fill when they retire, walk fills are held back until the cache has installed or refused the entry, and nothing is installed during an initialization or while the tree has failed. A tree initialization or a discarded chain does not yet end every affected walk and chain at once. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops (32 Kbit on the large build). `cie_mde.sv` (about 1,290 lines), `cie_mde_evb.sv` (about 970), `cie_mde_chain.sv` (about 680), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. No mutant rows have been drawn for the walk slots, the chain slots, the pending-fetch table or the tree generation. The victim choice by kind and level is not in this release. On its branch, `make test-mde` failed walk_waits_for_chain and init_under_chains on the large build with every seed, memory_flips with one large-build seed and chain_discard with one small-build seed, probably because the large build's nodes of level 2 and up crowd one set, which was not confirmed.
+- The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds. On the metadata engine's branch of this release, walk_vs_sibling_eviction, writeback_stress_scattered, murphi_chain_reservation and meta_footprint_random on the small build (`make test-one BUILD=small TEST=<name> KNOWN_FAILURE_CYCLE_CAP=0`, one seed each) stopped at the tracker-level line checker's progress bound near cycles 210,700, 213,900, 196,600 and 168,500 (the first three near 147,500, 127,000 and 164,500 before this release). In walk_vs_sibling_eviction (seed scolecite, counted from `+mde_trace` up to cycle 206,942), 47 chains took 14,368 cycles on average and 53,518 at most, and 83 walks 7,354 on average and 61,614 at most. The chain slots spent 78% of their busy cycles waiting for the tag answer of their seal, 8.5% claiming entries, 7.5% held by another chain or entry, 5.6% verifying and 0.15% fetching, so fetching a chain's path at once would not shorten chains much. The tagger answers its tag ops in request order from two (small) or four (large) slots, so an op whose tag key waits for a derivation holds up the ops behind it. A run with eight tagger slots stopped near the same cycle (about 201,000), so the slot count alone is not the limit. That line checker's bound was the specification's longest key wait. It is now the longest counter-mode request wait (`CTR_REQUEST_BOUND`), as for the tracker checker and the LLC-side checker, and the listed tests end at the 150,000-cycle known-failure cap in `make test`. A plain-testbench run of walk_vs_sibling_eviction on the small build with the new bound had not ended after 35 minutes of wall-clock time and was stopped, so whether it ends is not known. The affected tests are listed in `dv/tests/cases/known_failures.txt` with what was last seen of each. With the reference model's fix for the tree-failed bit during an initialization, meta_chain_fetch_error_waiters passes on both builds when run to its end (163,252 and 646,290 cycles) and murphi_discard_waiters on the small build, and meta_walk_chain_pristine_node passes on both builds and left the list. meta_four_chains_fetch_error now stops on the small build because its node N is never written back after eight rounds of pressure (cycle 1,997,246), which was not traced. The large build's murphi_chain_sibling_wait, murphi_walk_chain_entry and perf_ctr_distinct pass when run to their end but take longer than the runner's 600 s limit, so they stay listed.
+- In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 80.1% of the cycles on the large build and 63.5% on the small build, against targets of 90% and 80%, so such a stream is still held up by the metadata engine's own steps and not only by derivation (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0`, measured on the tree before this release's RTL changes). perf_ctr_new_page now fails on that check and is listed in `dv/tests/cases/known_failures.txt`. It was not run on this tree.
+- The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
 - `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds. A lookup that waits for a walk still counts no key-wait cycles of its own.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
 - `ctr_page_key_churn` (a test that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) stopped on the large build at the testbench's 5,000-cycle stall limit, which the specification does not state. `doc/interface.rst` now states the longest wait of a counter-mode request (18,740,278 cycles on the large build and 5,858,146 on the small one, `CTR_REQUEST_BOUND`), and the tracker checker, the LLC-side progress property and the testbench's stall and response limits for counter-mode traffic use it. The test then passed on the large build in 84,785 cycles and left the known failures. Almost all of that bound is the wait for a walk slot with every tracker entry ahead, so the checkers now catch only true hangs, and a test's own cycle budget usually ends a stuck run first. The bound's derivation relies on chain slots being granted in the order that fills ask for them, which is stated in `doc/interface.rst` and not checked.
 - `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release. In this release it also shows the chain-slot Murphi model repeating runs of the older message model's rules, the chain module repeating about 20 lines each of the eviction buffer's and the walk's tag and verify logic, the tracker checker's new read profile repeating its write profile, and repeated setup blocks in the metadata engine and cache testbenches. They were left as they are.
-- The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails logs a type 4 entry and leaves the lines it would have verified as they are (ovf_tag_line_error). The job's abandonment through the key-wait limit during a health alarm and through a zeroize of the page's key ID, and a health alarm after the commit with requests held behind the job, are tested at the top level on both builds (ovf_abandon_key_wait_held, ovf_abandon_zeroize_held, ovf_alarm_after_commit_held). A failed commit has no test, because the counter block can leave the metadata cache between the job's start and its commit only through a write-back, which the health alarm that would hold the job there also stalls. The slots' line buffers and the job's old and new page keys with their H powers are kept in flops.
+- The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails logs a type 4 entry and leaves the lines it would have verified as they are (ovf_tag_line_error). The job's abandonment through the key-wait limit during a health alarm and through a zeroize of the page's key ID, and a health alarm after the commit with requests held behind the job, are tested at the top level on both builds (ovf_abandon_key_wait_held, ovf_abandon_zeroize_held, ovf_alarm_after_commit_held). A failed commit is tested on both builds: ovf_commit_fetch_error pushes the counter block out of the cache under a health alarm and fails its next fetch, and ovf_commit_tree_failed fails the tree before the commit. Both read the fault entry over APB. The slots' line buffers are kept in two banks behind the RAM wrapper, each 8 x 128 or 4 x 512 bits, which the wrapper maps to flops at that size, and the job's GHASH sums, the page's minors and its old and new page keys with their H powers stay in flops, for the reasons given in `doc/synthesis.rst`. With the banks, the job of `ctr_overflow_page` in `make test-trk` takes 1,933 cycles on the small build (1,882 before) and 862 on the large one (853 before), and the small build's tracker lost 578.9 µm² of standard cells (`make synth-unit UNIT=tracker BUILD=small`). The large build's tracker was not synthesized with the banks.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent. A whole-line write to a page whose major the tracker has seen sends no lookup, and its increment finds the counter block through a table of 32 recent pages in the metadata engine. An increment whose block has left the cache, or whose page has left that table, answers RETRY and the write then looks up its counter, which waits on the walk. The increment itself never waits on a walk. The engine selects the increment's line from that table ahead of the cache's update check, a path that has not been timed. Such an increment also clears the keep mark that another write's lookup set on the block, so that write's block can then be chosen as a victim and its increment answered RETRY.
-- The large build's `perf_ctr_distinct` does not finish within the runner's wall-clock limit on the shared machine. One run with a 2,400 s limit stopped while filling its 128 written pages spaced 512 pages apart. A second run, taken by hand with progress output, filled them in 296,000 cycles (about 2,300 cycles a page against 72 for bypass) and measured the distinct-line reads at 3.9% of bypass (8,192 lines in 235,347 cycles), and it was stopped during the write stream, so the large build's distinct-line write figure is not measured. On the small build the same test passes, and its fill takes about 2,100 cycles a page against 290 for bypass. Both builds were slow here because the dirty counter blocks and nodes left the metadata cache one write-back chain at a time. The test was not run again with the four chain slots. The test is listed in `dv/tests/cases/known_failures.txt`.
+- The large build's `perf_ctr_distinct` takes longer than the runner's wall-clock limit on the shared machine. Run in full with `TB_TIMEOUT=4000 KNOWN_FAILURE_CYCLE_CAP=0` on the tree before this release's RTL changes, it passed in 959,919 cycles (1,281 s) with distinct-line reads at 3.0% and writes at 2.5% of bypass. It is listed in `dv/tests/cases/known_failures.txt`. It was not run on this tree.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps on both builds. On `9e8868c`, this release's tree, the small build misses by 721.1 ps after repair on 945 failing endpoints and the large build by 2,329.7 ps with more than 5,000. On the large build the worst group runs inside the tracker, from an entry's request fields into entry control, and the next start in the metadata engine's tree state (into the page-key cache's issue-bank read address, −1,635.8 ps, and the tracker's side-lane counter, −1,477.1 ps) and in its wait state (into the walks' parent tags, −1,627.4 ps, and the metadata cache's victim pointer, −1,300.1 ps). On the small build the worst group is the wait state into the walks' parent tags (−721.1 ps), then the walks' chain state into the tracker's write queue (−432.9 ps) and the cache's victim pointer (−417.5 ps). Before repair the worst path of both builds is the tracker's write queue count into its slots (−6,522.1 ps large, −2,459.9 ps small), which repair_design brings within the figures above. `make synth` of this tree took 85.6 min (large) and 22.6 min (small) with both builds at once. The second attempts were timed per unit with `make synth-unit`. On the large build the page-key cache went from −677.2 ps to −618.5 ps between registers with its own registered pin state for the victim search, and is now limited by the path from the shared entries' clock hand through the search for the next cold entry into the derivation queue's push and every entry tag. Its waiters' pick is at −480.4 ps. The key store's wipe went from −643.2 ps to −36.4 ps on 66 endpoints, and the register file's counters take their events from a register, so no counter path fails. With its side-lane, memory B and job-hold inputs registered, the tracker is at −1,464.0 ps on the small build (was −1,572.2 ps) and at −341.5 ps between registers (was −205.1 ps), from an entry's request fields into entry control. It was not timed on the large build, so the side lane's tag path (−1,945.6 ps on an earlier large build) has not been timed again. The metadata engine alone is at −370.2 ps on the small build, from its tree state into the cache's victim way. A registered victim choice brought it to +18.3 ps between registers but is not in this release (see below). After two attempts these groups stay listed here with their best figures. Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. Dropping it halves ABC's time but costs 3.2% area and 37 ps, and keeping the tracker's sub-blocks apart costs 241 ps between registers, so the script is unchanged. In this release's per-unit runs (`make synth-unit`, slack after repair, all paths and between registers), the tracker on the large build was at −2,445.4 and −2,173.6 ps on the release's starting tree. Most of it came from every pick finding its first set entry as `vec & (~vec + 1)`, which Yosys maps to a carry chain across the 64 entries, costing about 37 ps per entry index. The picks now find it through a prefix OR in log2 levels with the same grants. Together with registered picks for the memory request, unpin, fault and write response, the read stream's side fields read through its held entry index, and tweak candidates from the entries' key flags, the tracker reached −1,565.0 and −461.4 ps on the large build and −1,320.5 and −2.1 ps on the small one, with the worst paths going straight from an input (memory read beat, increment answer) to an output. Those registered picks added a cycle to an XTS write's tweak, memory request and write response, and the large build's XTS streaming writes fell from 91.1% to 88.9% of bypass (`make test-one BUILD=large TEST=perf_xts_bandwidth`), below the target, so only the prefix OR is in this release, and the tracker with it alone has not been synthesized. The page-key cache now finds the next victim of each share a cycle ahead, two searches side by side, and takes the tree initialization through a register at its input. It is at −549.1 ps on the large build (from −530.3 ps on the starting tree, measured the same day), now from the previous entry register through the second-stage hit check into the derivation queue's push, with the victim search at −339.5 ps, and at −51.3 ps on the small build with +452.5 ps between registers. The key store's wipe pick through a prefix OR is at +410.4 ps between registers on the large build, and −204.4 ps on two port-to-port paths. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
-- The metadata cache's victim choice from registered state, checked one cycle later, is not in this release. Its earlier failure in random_evicting_footprint was traced: a lookup in the victim-choice cycle still hit the victim, and a read two cycles later, in the install cycle, still found it, which is exactly how far apart the write-back chain looks up its cached ancestor and reads it, so the chain carried on with a line being replaced, its slot update answered GONE and the chain was discarded (fault type 7). With a read of the chosen line missing from the check cycle until the line has left, and fills beside a chain kept off lines that a lookup found since they were accepted, `make test-mde` and `make test-mdc` passed with one chain and new cache cases (victim_read, found_kept) that fail on the old rules, and the engine's unit timing on the small build was −897.1 ps on all paths and −77.6 ps between registers with no failing register endpoint in the cache (`make synth-unit UNIT=mde BUILD=small`). Merged with the four chain slots, `make test-mde` hung in random_evicting_footprint on the small build (requests still in flight after 20,000 cycles) and walk_waits_for_chain no longer reached its case on either build. The cause was not found in time, so the registered choice was left out. The cache's clean-only fill, its in-place increment and the stated tag write-back cycle are in this release.
+- `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. On `9892ca7`, the tree before this release's RTL changes, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build's run on the same tree was stopped by the machine's memory limit after about 90 minutes in Yosys, beside eight other jobs, and was started again. On `9e8868c` the large build missed by 2,329.7 ps with more than 5,000 failing endpoints. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
+  - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
+  - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build is at +66.6 ps.
+  - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
+  - Metadata engine with the registered victim choice: −919.0 ps and −108.8 ps on the small build (see the metadata cache item). Its wait and tree states still reach the walks' parent tags without a register.
+  Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
+- The metadata cache now chooses its victim from registered state and checks it one cycle later. A read of the chosen line misses from the check cycle until the line has left, and clean-only and `keep_dirty` fills skip lines that a lookup found since they were accepted (cases victim_read and found_kept in `make test-mdc`). Merged with the four chain slots in the previous release, `make test-mde` had hung in random_evicting_footprint on the small build. The hang was in the chain slots (see the metadata concurrency item above), and it also happened on the previous release's tree with other seeds. walk_waits_for_chain had relied on the old victim rotation picking its dirty block, and now holds the other ways of that set with held increments. The clean-only refusal comes in the cache's check cycle, so the engine holds its walk fills back until the cache has installed or refused a retiring entry. With both, `make test-mde` passes on both builds with five seeds. The engine's unit timing on the small build with the registered choice is −919.0 ps on all paths, from the walks' reached level into the memory request, and −108.8 ps between registers, into the cache's held and kept flags through a walk's lookup (`make synth-unit UNIT=mde BUILD=small` on the cache's branch).
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
-- The mutant table misses its requirement, because more rows stay open than the two that may be waived. It has 77 rows. M03 and M33 are waived with their reasons in the table, and four rows are open survivors, listed with their reasons in `dv/mutants/known_survivors.txt`: M26 (an eqy script over the tracker entries proved it on the small build once in 1,175 s, but in this tree's CI run one partition had not finished after 28 minutes, and the large build's run was stopped on one register partition, so no script is kept and the row survives its tracker testbench), M42 (the page-key cache's pin and flag loop run one index past its last entry; eqy reached 28 of about 370 partitions in 16 minutes on either build, stuck on the entry tag register), M57 (a zeroize that withdraws counter-mode lookups only when the generation also moved, now on the line that computes the generation kill, where it still survives `make test-pkc`; the sequential proof with the key store's generation as an assumption is not written) and M74 (the keystream bit of a re-encryption op's lane tag; a proof over the tracker and the AES pipeline is not written). In this release M81 and M85 are killed by new page-key cache cases (a chain key asked for again while the one ahead of it is checked, and prefetches offered one at a time behind a held key store), M70 by the metadata cache testbench's check of the cycle at which the tag array offers a write-back, which `doc/metadata_cache.rst` now states, and M20 is proved equivalent by eqy on both builds over `cie_tracker.sv` with its submodules as black boxes (614 s with one eqy job, through the experimental `--keep-hierarchy` option of yosys-slang). The M81 and M84 cases rely on free entries being taken lowest first, which the interface does not specify. M83 and M84 left the table because the page-key cache's victim search was rewritten and their lines are gone. M57 was set on the line that now computes the same generation kill, with the same fault, and M68 and M69 on the chain module's lines that now hold the slot-update answer check and the parent-tag compare, where both are killed. M20, M26, M40, M42, M52, M53 and M75 were set by hand on the line that now does the same job, because their text is on several lines of their files, and 15 rows were followed by `python3 dv/mutants/run.py --follow`. These verdicts come from `make mutants MUTANTS=...` runs of single rows on the release's branches and on this tree, and the whole table runs in `.ci/run`.
-- Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
-- The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, a tag fill that finds every way of its set blocked is dropped and its waiters must look up again, and its update merge (about 55 gate levels in a generic mapping) has not been timed at the top.
+- The mutant table misses its requirement, because one row stays open beside the two that may be waived. It has 76 rows. M03 and M33 are waived with their reasons in the table, and M57 is an open survivor, listed with its reason in `dv/mutants/known_survivors.txt`: a zeroize that withdraws counter-mode lookups only when the generation also moved. An eqy script over the page-key cache with a model of the key store's generation failed the base case of one combinational partition, whose counterexample was not explained, so no script is kept. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47 and M67 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`.
+- Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
+- The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: `make pnr` and the gate-level run from X.
-- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. No test holds a request behind a job through an alarm yet.
+- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
-- `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest key wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
-- `make coverage` misses its cover points on both builds. In the `.ci/run` of this tree, lines reach 97.7% (large) and 97.8% (small) and branches 92.4% and 94.8%, so both thresholds are met, but four of the new metadata cover points are missed on each build (cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback, cp_meta_write_in_tag_window). Their tests are known failures, whose runs are not counted, and these points are set by flags of the tests rather than by design signals. The metadata engine alone is under 90% of its branches (86.6% large, 89.3% small), because the write-back traffic that reaches its chain branches is mostly in the known failures. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
+- `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest counter-mode request wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
+- `make coverage` missed its cover points on both builds in the `.ci/run` of the previous release, where lines reached 97.7% (large) and 97.8% (small) and branches 92.4% and 94.8%, so both thresholds were met, but four metadata cover points were missed on each build (cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback, cp_meta_write_in_tag_window). Their tests are mostly known failures, whose runs are not counted, because they are cut at 150,000 cycles. The cases are reached when those tests run to their end (the first on the small build near cycle 158,212, the second on the large build near 664,611, the last on the small build near 148,832), and murphi_init_old_writeback, which is not a known failure, now reaches cp_meta_init_held_writeback on the small build. `make coverage` was not run on this tree before it was handed in, and these points are set by flags of the tests rather than by design signals. The metadata engine alone is under 90% of its branches (86.6% large, 89.3% small), because the write-back traffic that reaches its chain branches is mostly in the known failures. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
