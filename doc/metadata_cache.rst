@@ -57,13 +57,13 @@ Ports
      - data 1 cycle after the read; ``ready`` is low when an update or eviction read needs a requested slice at another line
      - returns the requested slices and whether the line still held the key
    * - Fill
-     - visible to lookups 3 cycles after acceptance when a free or clean way exists, later behind a dirty victim
-     - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped. It never takes a line that a lookup found after its acceptance, and it is refused when only such lines are left to it (RULE_FOUND_KEPT)
+     - visible to lookups 2 cycles after acceptance when a free or clean way exists, later behind a dirty victim
+     - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped
    * - Clean-only fill
-     - visible to lookups 3 cycles after acceptance, or refused 2 cycles after acceptance. Each failed check of its victim adds 2 cycles
-     - a fill taken with ``eng_mdc_fill_clean_only_i`` high. It takes a free way or a clean line that is neither held, nor being written, nor found by a lookup since its acceptance, and otherwise ``fill_refused`` pulses in its check cycle and the fill is dropped. It never evicts a dirty line and never waits for a way to become free
+     - installed as a fill without a dirty victim, or refused in the cycle after acceptance
+     - a fill taken with ``eng_mdc_fill_clean_only_i`` high. It takes a free way or a clean line that is neither held nor being written, and otherwise ``fill_refused`` pulses and the fill is dropped. It never evicts a dirty line and never waits for a way
    * - Eviction
-     - valid 4 cycles after the victim choice, held until taken
+     - valid 3 cycles after the victim choice, held until taken
      - key and 64 bytes of a dirty victim; the fill installs in the cycle after the handoff
    * - Invalidate
      - one cycle
@@ -75,7 +75,7 @@ Ports
 Ordering rules
 --------------
 
-An update reads its slices in its first cycle and writes them in the second. An increment toggles the bits of its field in place in the field's two-slice window, under a mask shifted from the write stage registers while the RAM is read, so the RAM data passes no shifter on its way back to the RAM. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim is chosen in one cycle from registered state only, and checked in the next (RULE_EVICT_STALL). The choice skips held lines and lines with an update in its write stage. Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The check sends the fill back to choose again when the chosen line took a hold or an update write in the choice cycle. A clean-only or ``keep_dirty`` fill also skips, and goes back from, a line that a lookup has found since the fill was accepted (RULE_FOUND_KEPT). The engine takes such fills beside a running write-back chain, and this keeps the chain's cached ancestor, which the chain has just looked up, in the cache. From the check cycle until the line has left, a lookup of it answers ``BUSY``, an update answers ``GONE`` (RULE_SEALED_CHECK) and a read misses (RULE_VICTIM_READ). The read rule matters to the write-back chain, which probes its cached ancestor and reads it two cycles later. Without it, a lookup in the choice cycle would hit, and a read in the install cycle would still find the line that the fill is replacing. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
+An update reads its slices in its first cycle and writes them in the second. An increment toggles the bits of its field in place in the field's two-slice window, under a mask shifted from the write stage registers while the RAM is read, so the RAM data passes no shifter on its way back to the RAM. A write in one cycle is forwarded into every read of the same slice and line issued in that cycle, and a read one cycle later finds it in the RAM, so increments in consecutive cycles never overwrite each other (RULE_SLICE_FORWARD). The victim choice skips held lines and lines with an update in either stage (RULE_EVICT_STALL), and a line being evicted answers updates with ``GONE`` (RULE_SEALED_CHECK). Among the others it takes a free way, then a clean line, then a dirty line, and a kept line only when the set holds nothing else. The engine sets ``keep`` on the lookup of a write, because a write's block is clean until its increment, and a clean victim chosen while the write waits for its page key would make the increment answer ``GONE`` and the write look up again, possibly without end. A lookup in the install cycle of its key hits, and one between fill acceptance and install answers ``BUSY``, never ``MISS`` (RULE_FILL_BYPASS).
 
 Tag-line array
 ==============
@@ -101,7 +101,7 @@ Ports
      - merged or installed 1 cycle after acceptance, 2 more cycles when a dirty line must move to the hold
      - tags valid on chip are kept; a fill that finds no way is dropped and its waiters look up again
    * - Write-back
-     - offered in the cycle given by RULE_TAG_WRITEBACK_CYCLE below, then held until taken
+     - offered exactly 3 cycles after the eviction read of its line when no other write-back is offered or waiting (see below), then held until taken
      - key, 64 bytes and a strobe per dirty tag from a hold entry
    * - Acknowledge
      - frees the hold entry at the next edge
@@ -260,29 +260,8 @@ Testbench
 Limits
 ======
 
-- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. On ``6b4fba4`` it misses 2222 ps by 919.0 ps on 766 endpoints after repair, 61 of them at output ports, from the walks' ``reach_q`` into the memory request. Between registers it misses by 108.8 ps on 705 endpoints, from the walks' ``reach_q`` through a walk's lookup into the cache's held and kept flags (128 endpoints) and into the engine's memory side. The figures below were read with OpenSTA from the same run's netlist before repair.
-
-  .. list-table::
-     :header-rows: 1
-
-     * - Path
-       - Slack
-     * - into the victim registers (``victim_way_q``), from the fill register
-       - +1,227.2 ps
-     * - update merge, from the RAM read data into the RAM write data
-       - +745.4 ps
-     * - through the update ready, into the increment ready output
-       - +690.0 ps
-     * - through the slice-read ready, into the engine's wait entries
-       - +213.4 ps
-     * - into the found-line register (``touched_q``)
-       - +178.2 ps
-     * - into the lookup answer
-       - +62.1 ps
-     * - into the held and kept flags
-       - −108.8 ps
-
-  The slice-read ready still depends on the update request of the same cycle, and the path through it meets 2222 ps only within this unit. The path from the tracker's increment request through the engine and the cache into the engine's wait entries has not been timed at the top level. The large build has not been synthesized.
-- Up to four write-back chains run at once, and a fill that must evict a dirty line waits for a chain slot. A walk that meets a chain's lines keeps its slot and waits for those chains to end, then probes again.
+- The engine with its cache was synthesized for the small build by ``make synth-unit UNIT=mde BUILD=small``, with port budgets taken from the top level's connections. It misses 2222 ps by 370.2 ps on 12 endpoints, 8 of them between registers, from the tree's open flag through the acceptance of an increment into the cache's victim choice. A victim choice from registered state, checked one cycle later, met 2222 ps between registers (+18.3 ps) but failed ``make test-mde`` once the walk slots were merged, so it is not in this release. The large build has not been synthesized.
+- A tag fill that finds every way of its set pinned by fetches or held copies is dropped, and its waiters must look up again.
+- One write-back chain runs at a time, so evictions of dirty lines are served one after another, and fills that must evict a dirty line wait for it. A walk that meets the running chain's lines ends, and its lookups walk again.
 - A tag read returns the tag that DRAM or the tag array holds for every line. A line that was never written does not read as zero, so the job must ignore the tags of lines whose counter was (0, 0).
 - A counter block in the eviction buffer is not answered from there. Its lookups wait until the entry retires and the block is fetched again.

@@ -595,16 +595,16 @@ Small build
      - ``grant_running_q$_DFF_PN0_/QN`` to ``product_q[105]$_DFFE_PP_/D``
      - 110
    * - ``mde``
-     - ``6b4fba4``
-     - 53,073
+     - ``9f01a21``
+     - 25,744
      - 16
-     - −919.0 ps, 766
-     - −108.8 ps, 705
-     - ``u_walks.gen_slot[0].u_walk.reach_q[1]$_DFFE_PN0P_/QN`` to ``mde_mem_req_o[14]``
-     - ``u_walks.gen_slot[0].u_walk.reach_q[1]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.line_held_q[33]$_DFF_PN0_/D``
-     - 1,305
+     - −483.8 ps, 16
+     - −483.8 ps, 12
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - ``init_state_q[0]$_DFFE_PN0P_/QN`` to ``u_mdc/u_lines.victim_way_q[1]$_DFFE_PN0P_/D``
+     - 465
 
-Outside the tracker and the metadata engine, every failing endpoint of the small build starts or ends at a port, where the budgets give half the cycle to each side of a unit-to-unit path. A path from an input straight to an output (``port to port`` in the report) has no time left, so its negative slack is the delay through the unit itself. The tracker's worst such path runs from the page-key cache's answer to the tracker's issue-bank read entry (1,474.7 ps through the tracker alone), which the page-key cache uses as its issue-bank read address, the endpoint of the whole small build's worst path. Paths between registers fail only in the tracker (−98.8 ps at 4 endpoints, inside the entries' control) and in the metadata engine. On ``9f01a21`` the engine failed at −483.8 ps on 12 endpoints, from the tree-initialization state into the metadata cache's victim pointer, which fails at −313.2 ps in the whole small build. On ``6b4fba4``, where the victim pointer loads from registered state only, the victim registers meet 2222 ps with 1,227.2 ps to spare, and the engine fails at −108.8 ps on 705 endpoints from the walks' ``reach_q`` through a walk's lookup into the cache's held and kept flags and into the memory side. The run took 1,305 s in Yosys on a loaded machine. The AES pipeline and the masked derivation unit meet 2222 ps alone.
+Outside the tracker and the metadata engine, every failing endpoint of the small build starts or ends at a port, where the budgets give half the cycle to each side of a unit-to-unit path. A path from an input straight to an output (``port to port`` in the report) has no time left, so its negative slack is the delay through the unit itself. The tracker's worst such path runs from the page-key cache's answer to the tracker's issue-bank read entry (1,474.7 ps through the tracker alone), which the page-key cache uses as its issue-bank read address, the endpoint of the whole small build's worst path. Paths between registers fail only in the tracker (−98.8 ps at 4 endpoints, inside the entries' control) and in the metadata engine (−483.8 ps at 12 endpoints, from the tree-initialization state into the metadata cache's victim pointer, which fails at −313.2 ps in the whole small build). The AES pipeline and the masked derivation unit meet 2222 ps alone.
 
 Large build
 -----------

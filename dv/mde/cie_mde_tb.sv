@@ -226,7 +226,6 @@ module cie_mde_tb;
 
   entry_t entry[ENTRIES];
   bit line_busy[page_idx_t][line_idx_t];
-  bit incr_hold;
   int unsigned done_ops;
   int unsigned unavailable;
   int unsigned faults_seen;
@@ -643,7 +642,7 @@ module cie_mde_tb;
             write: entry[e].write
         };
       end
-      if (!incr_valid && entry[e].state == ENTRY_INCR && !incr_hold) begin
+      if (!incr_valid && entry[e].state == ENTRY_INCR) begin
         incr_valid = 1'b1;
         incr_req = '{
             idx: trk_idx_t'(e),
@@ -1980,14 +1979,10 @@ module cie_mde_tb;
 
   // A walk whose path meets a running chain keeps its slot, waits for the
   // chain to end and probes again, so the lookup behind it starts one walk.
-  // Block 41 must be the only line of its set that a fill can take, whatever
-  // the victim order, so the other three ways hold blocks of writes whose
-  // increments are held back, and a fifth write's fill then evicts it.
   task automatic test_walk_waits_for_chain();
     int unsigned checks_before = checks;
     page_idx_t image_pages[$] = '{40, 41};
     line_addr_t node = node_addr(1, 40);
-    int unsigned kept_steps[3] = '{1, 3, 4};
     int unsigned not_ok;
     int unsigned node_reads;
     int unsigned holds;
@@ -2005,21 +2000,13 @@ module cie_mde_tb;
       end
     end
     check(!line_cached(1, 40), "the shared L1 node is still cached");
-    node_reads = reads_of(node);
-
-    // Keep the other ways of block 41's set with writes held before their
-    // increments. Their L1 nodes and the fifth write's lie in other sets.
-    incr_hold  = 1'b1;
-    foreach (kept_steps[i]) begin
-      launch(page_idx_t'(41 + MDC_SETS * kept_steps[i]), line_idx_t'(i), 1'b1);
-    end
-    for (int c = 0; c < 3000 && !writes_waiting_increment(3); c++) tick();
-    check(writes_waiting_increment(3), "the kept writes did not reach their increments");
-    check(line_cached(0, 41), "block 41 left its set before the fifth write");
+    node_reads  = reads_of(node);
 
     // hold the tag answers, so the chain of block 41 stops at its node
     tagger_hold = 1'b1;
-    launch(page_idx_t'(41 + 5 * MDC_SETS), 5, 1'b1);
+    for (int j = 1; j <= MDC_WAYS + 2; j++) begin
+      launch(page_idx_t'(41 + MDC_SETS * j), line_idx_t'(j), 1'b1);
+    end
     for (int c = 0; c < 3000 && reads_of(node) == node_reads; c++) tick();
     check(reads_of(node) > node_reads, "no chain fetched the L1 node");
 
@@ -2030,7 +2017,6 @@ module cie_mde_tb;
     launch(40, 3, 1'b0);
     tick(400);
     tagger_hold = 1'b0;
-    incr_hold   = 1'b0;
     wait_entries("walk_waits_for_chain", not_ok);
     tick(400);
     check(not_ok == 0, $sformatf("%0d lookups beside the chain failed", not_ok));
@@ -2045,14 +2031,6 @@ module cie_mde_tb;
     check(status == CTR_OK, "read-back of page 41 failed");
     test_end("walk_waits_for_chain", checks_before);
   endtask
-
-  function automatic bit writes_waiting_increment(int unsigned count);
-    int unsigned waiting = 0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      waiting += 32'(entry[e].write && entry[e].state == ENTRY_INCR);
-    end
-    return waiting >= count;
-  endfunction
 
   // Two dirty blocks under one L1 node that is not cached leave the cache
   // together. Their chains run at once, the later one waits for the node the
@@ -2460,7 +2438,6 @@ module cie_mde_tb;
     meta_tag_answer = '0;
     tagger_no_key = 1'b0;
     tagger_hold = 1'b0;
-    incr_hold = 1'b0;
     major_offset = '0;
     read_delay = 0;
     bresp_delay = 0;

@@ -41,7 +41,6 @@ module cie_mdc_checker
     input logic        [ MDC_WAYS-1:0] lookup_match,
     input fill_state_e                 fill_state_q,
     input logic                        fill_clean_only_q,
-    input logic                        victim_found_q,
     input logic                        victim_found,
     input mdc_way_t                    victim_way,
     input mdc_set_t                    fill_set,
@@ -157,19 +156,9 @@ module cie_mdc_checker
   // no eviction of a held line or of a line with a slice write in flight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_state_q == FILL_CHOOSE && victim_found |-> !line_held_q[chosen_line]
-      && !(update_write && write_line_q == chosen_line))
+      && !(update_write && write_line_q == chosen_line)
+      && !(update_accept && update_match && eng_mdc_update_i.line == chosen_line))
   else $error("victim is held or has a slice write in flight");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_state_q == FILL_CHECK && victim_found_q && !eng_mdc_invalidate_i
-      && (line_held_q[victim_line] || (update_write && write_line_q == victim_line))
-      |=> fill_state_q inside {FILL_CHOOSE, FILL_IDLE})
-  else $error("victim taken while held or with a slice write in flight");
-
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fill_state_q == FILL_CHECK && victim_found_q && update_accept
-      && eng_mdc_update_i.line == victim_line |-> !update_match)
-  else $error("update matched the chosen victim in its check cycle");
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fill_state_q == FILL_EVICT_READ |-> line_valid_q[victim_line] && line_dirty_q[victim_line])
@@ -309,7 +298,6 @@ bind cie_mdc cie_mdc_checker u_mdc_checker (
     .lookup_match                 (u_lines.lookup_match),
     .fill_state_q                 (u_lines.fill_state_q),
     .fill_clean_only_q            (u_lines.fill_clean_only_q),
-    .victim_found_q               (u_lines.victim_found_q),
     .victim_found                 (u_lines.victim_found),
     .victim_way                   (u_lines.victim_way),
     .fill_set                     (u_lines.fill_set),

@@ -89,13 +89,7 @@ module cie_mdc_lines
   fill_state_e                        fill_state_d;
   mdc_fill_t                          fill_q;
   logic                               fill_clean_only_q;
-  logic                               fill_clean;
-  way_vec_t                           touched_q;
   mdc_way_t                           victim_way_q;
-  logic                               victim_found_q;
-  logic                               victim_dirty_q;
-  logic                               victim_taken;
-  logic                               claimed;
   mdc_way_t                           victim_rr_q;
   mdc_set_t                           fill_set;
   mdc_line_t                          victim_line;
@@ -127,10 +121,6 @@ module cie_mdc_lines
   mdc_line_t                          lookup_line;
   logic                               lookup_bypass;
   logic                               lookup_busy;
-  way_vec_t                           lookup_claimed;
-  way_vec_t                           lookup_held;
-  way_vec_t                           lookup_dirty;
-  way_vec_t                           lookup_pick;
   mdc_lookup_answer_t                 lookup_answer;
   logic                               lookup_hold;
   logic                               lookup_keep;
@@ -204,45 +194,17 @@ module cie_mdc_lines
   // fill state
   assign fill_set = fill_q.key.index[MDC_SET_W-1:0];
   assign victim_line = {fill_set, victim_way_q};
-  assign fill_waiting = fill_state_q inside {FILL_CHOOSE, FILL_CHECK, FILL_EVICT_READ,
-                                             FILL_EVICT_CAPTURE, FILL_HANDOFF};
+  assign fill_waiting = fill_state_q inside {FILL_CHOOSE, FILL_EVICT_READ, FILL_EVICT_CAPTURE,
+                                             FILL_HANDOFF};
   assign leaving = fill_state_q inside {FILL_EVICT_READ, FILL_EVICT_CAPTURE, FILL_HANDOFF,
                                         FILL_WRITE};
   assign install = fill_state_q == FILL_WRITE && !eng_mdc_invalidate_i;
   assign internal_slot = fill_state_q inside {FILL_EVICT_READ, FILL_WRITE};
   assign fill_accept = eng_mdc_fill_valid_i && mdc_eng_fill_ready_o;
-
-  // The victim is chosen from registered state and checked in the next cycle
-  // against a hold or slice write taken on it in the choice cycle. From the
-  // check on, lookups of it answer busy, updates find it gone and reads miss.
-  assign claimed = leaving || (fill_state_q == FILL_CHECK && victim_found_q);
-  assign victim_taken = victim_found_q && !line_held_q[victim_line]
-      && !(write_ok_q && write_line_q == victim_line)
-      && !(fill_clean && touched_q[victim_way_q]);
-
-  // The engine takes keep_dirty and clean-only fills beside a running
-  // write-back chain, which relies on the cached ancestor that it looked up.
-  // Such a fill therefore never takes a way that a lookup found while it was
-  // choosing or checking, and refuses when that leaves it no way.
-  assign fill_clean = fill_q.keep_dirty || fill_clean_only_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      touched_q <= '0;
-    end else if (fill_accept) begin
-      touched_q <= '0;
-    end else if (fill_state_q inside {FILL_CHOOSE, FILL_CHECK} && eng_mdc_lookup_valid_i
-                 && lookup_set == fill_set) begin
-      touched_q <= touched_q | lookup_match;
-    end
-  end
-
-  // A clean-only fill is decided in a check cycle and never waits for a way.
-  // A keep_dirty fill is refused when its victim would be dirty, or when only
-  // found ways are left to it.
-  assign fill_refuse = (fill_state_q == FILL_CHOOSE && !fill_clean_only_q && fill_q.keep_dirty
-      && (victim_found ? victim_dirty : touched_q != '0))
-      || (fill_state_q == FILL_CHECK && fill_clean_only_q && !victim_found_q);
+  // A clean-only fill is refused at once when no free or clean way can be
+  // taken, and never waits for one.
+  assign fill_refuse = fill_state_q == FILL_CHOOSE
+      && (fill_clean_only_q ? !victim_found : victim_found && victim_dirty && fill_q.keep_dirty);
   assign mdc_eng_fill_refused_o = fill_refuse;
   assign mdc_eng_fill_ready_o = ready_q && fill_state_q == FILL_IDLE;
   assign evict_take = evict_valid_q && eng_mdc_evict_ready_i;
@@ -260,22 +222,9 @@ module cie_mdc_lines
   // A lookup in the cycle of the install hits the fill, and one before it
   // waits, so it never joins a fetch that the fill has already ended.
   assign lookup_bypass = fill_state_q == FILL_WRITE && eng_mdc_lookup_i.key == fill_q.key;
-  assign lookup_line   = lookup_bypass ? victim_line : {lookup_set, way_encode(lookup_match)};
-
-  // Read the flags of every way of the set and pick by the match, so the
-  // flag muxes do not wait for the tag compare.
-  always_comb begin
-    for (int unsigned w = 0; w < MDC_WAYS; w++) begin
-      lookup_claimed[w] = claimed && fill_set == lookup_set && victim_way_q == mdc_way_t'(w);
-      lookup_held[w] = line_held_q[{lookup_set, mdc_way_t'(w)}];
-      lookup_dirty[w] = line_dirty_q[{lookup_set, mdc_way_t'(w)}]
-          || (update_write && write_line_q == {lookup_set, mdc_way_t'(w)});
-      lookup_pick[w] = lookup_bypass ? victim_way_q == mdc_way_t'(w) : lookup_match[w];
-    end
-  end
-
+  assign lookup_line = lookup_bypass ? victim_line : {lookup_set, way_encode(lookup_match)};
   assign lookup_busy = (fill_waiting && eng_mdc_lookup_i.key == fill_q.key)
-      || |(lookup_match & lookup_claimed);
+      || (|lookup_match && leaving && lookup_line == victim_line);
 
   always_comb begin
     lookup_answer.line = lookup_line;
@@ -290,9 +239,10 @@ module cie_mdc_lines
     end else begin
       lookup_answer.status = LOOKUP_MISS;
     end
-    lookup_answer.dirty = lookup_bypass ? fill_q.dirty : |(lookup_match & lookup_dirty);
+    lookup_answer.dirty = lookup_bypass ? fill_q.dirty : line_dirty_q[lookup_line]
+        || (update_write && write_line_q == lookup_line);
     lookup_answer.held = lookup_answer.status == LOOKUP_HIT
-        && (eng_mdc_lookup_i.hold || (|(lookup_match & lookup_held) && !lookup_bypass));
+        && (eng_mdc_lookup_i.hold || (line_held_q[lookup_line] && !lookup_bypass));
   end
 
   assign lookup_hold = eng_mdc_lookup_valid_i && eng_mdc_lookup_i.hold
@@ -329,7 +279,7 @@ module cie_mdc_lines
       && line_tag_q[eng_mdc_update_i.line] == key_tag(
       eng_mdc_update_i.key
   ) && eng_mdc_update_i.line[MDC_LINE_W-1:MDC_WAY_W] == eng_mdc_update_i.key.index[MDC_SET_W-1:0] &&
-      !(claimed && eng_mdc_update_i.line == victim_line) && !eng_mdc_invalidate_i;
+      !(leaving && eng_mdc_update_i.line == victim_line) && !eng_mdc_invalidate_i;
 
   // A checked increment also reads the major in slice 0.
   always_comb begin
@@ -362,7 +312,7 @@ module cie_mdc_lines
   assign read_hit = line_valid_q[eng_mdc_read_i.line] && line_tag_q[eng_mdc_read_i.line] == key_tag(
       eng_mdc_read_i.key
   ) && eng_mdc_read_i.line[MDC_LINE_W-1:MDC_WAY_W] == eng_mdc_read_i.key.index[MDC_SET_W-1:0] &&
-      !(claimed && eng_mdc_read_i.line == victim_line) && !eng_mdc_invalidate_i;
+      !eng_mdc_invalidate_i;
 
   always_comb begin
     for (int unsigned s = 0; s < SLICES; s++) begin
@@ -532,17 +482,17 @@ module cie_mdc_lines
   end
 
   // Victim choice: a free way, then a clean one, then a dirty one. A way is
-  // skipped while held or while a slice write to it is in its second stage.
-  // Only registered state is read, to keep the engine's requests off the
-  // victim registers. The check cycle catches a hold or an update taken on
-  // the chosen way in the choice cycle.
+  // skipped while held, while a slice write to it is in either stage, and
+  // while a lookup holds it. An update in its first stage blocks its way even
+  // if it will find the line gone, to keep the key check off this path.
   always_comb begin
     for (int unsigned w = 0; w < MDC_WAYS; w++) begin
       fill_key_match[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && line_tag_q[{fill_set, mdc_way_t'(w)}] == key_tag(fill_q.key);
       way_busy[w] = line_held_q[{fill_set, mdc_way_t'(w)}]
+          || (update_accept && eng_mdc_update_i.line == {fill_set, mdc_way_t'(w)})
           || (write_ok_q && write_line_q == {fill_set, mdc_way_t'(w)})
-          || (fill_clean && touched_q[w]);
+          || (lookup_hold && lookup_line == {fill_set, mdc_way_t'(w)});
       way_free[w] = !line_valid_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
       way_clean[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && !line_dirty_q[{fill_set, mdc_way_t'(w)}] && !way_busy[w];
@@ -581,17 +531,8 @@ module cie_mdc_lines
       FILL_CHOOSE: begin
         if (fill_refuse) begin
           fill_state_d = FILL_IDLE;
-        end else if (victim_found || fill_clean_only_q) begin
-          fill_state_d = FILL_CHECK;
-        end
-      end
-      FILL_CHECK: begin
-        if (fill_refuse) begin
-          fill_state_d = FILL_IDLE;
-        end else if (!victim_taken) begin
-          fill_state_d = FILL_CHOOSE;
-        end else begin
-          fill_state_d = victim_dirty_q ? FILL_EVICT_READ : FILL_WRITE;
+        end else if (victim_found) begin
+          fill_state_d = victim_dirty ? FILL_EVICT_READ : FILL_WRITE;
         end
       end
       FILL_EVICT_READ: fill_state_d = FILL_EVICT_CAPTURE;
@@ -606,33 +547,21 @@ module cie_mdc_lines
     endcase
   end
 
-  // The victim registers load from registered state alone, with no input of
-  // the engine on their enable.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      victim_way_q   <= '0;
-      victim_found_q <= 1'b0;
-      victim_dirty_q <= 1'b0;
-      victim_rr_q    <= '0;
-    end else if (fill_state_q == FILL_CHOOSE) begin
-      victim_way_q   <= victim_way;
-      victim_found_q <= victim_found;
-      victim_dirty_q <= victim_dirty;
-      if (victim_found) begin
-        victim_rr_q <= victim_rr_q + 1'b1;
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_state_q  <= FILL_IDLE;
+      victim_way_q  <= '0;
+      victim_rr_q   <= '0;
       evict_valid_q <= 1'b0;
     end else if (eng_mdc_invalidate_i) begin
       fill_state_q  <= FILL_IDLE;
       evict_valid_q <= 1'b0;
     end else begin
       fill_state_q <= fill_state_d;
+      if (fill_state_q == FILL_CHOOSE && victim_found && !fill_refuse) begin
+        victim_way_q <= victim_way;
+        victim_rr_q  <= victim_rr_q + 1'b1;
+      end
       if (fill_state_q == FILL_EVICT_CAPTURE) begin
         evict_valid_q <= 1'b1;
       end else if (evict_take) begin
@@ -671,13 +600,11 @@ module cie_mdc_lines
       if (eng_mdc_release_valid_i) begin
         line_held_q[eng_mdc_release_line_i] <= 1'b0;
       end
-      for (int unsigned w = 0; w < MDC_WAYS; w++) begin
-        if (lookup_hold && lookup_pick[w]) begin
-          line_held_q[{lookup_set, mdc_way_t'(w)}] <= 1'b1;
-        end
-        if (lookup_keep && lookup_pick[w]) begin
-          line_keep_q[{lookup_set, mdc_way_t'(w)}] <= 1'b1;
-        end
+      if (lookup_hold) begin
+        line_held_q[lookup_line] <= 1'b1;
+      end
+      if (lookup_keep) begin
+        line_keep_q[lookup_line] <= 1'b1;
       end
       if (update_write) begin
         line_dirty_q[write_line_q] <= 1'b1;

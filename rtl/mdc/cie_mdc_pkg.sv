@@ -139,8 +139,7 @@ package cie_mdc_pkg;
     FILL_EVICT_READ = 3'd2,
     FILL_EVICT_CAPTURE = 3'd3,
     FILL_HANDOFF = 3'd4,
-    FILL_WRITE = 3'd5,
-    FILL_CHECK = 3'd6
+    FILL_WRITE = 3'd5
   } fill_state_e;
 
   // tag-line array
