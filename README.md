@@ -53,7 +53,7 @@ Built and tested:
 - GHASH unit: four 128 x 128 multipliers (large build) or one (small build), partial products summed before one reduction, two pipeline stages, a data port that is never refused and a side port for metadata tags and the H-power precompute, with its own testbench against OpenSSL GCM and a bitwise reference.
 - Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles through the block handle of the page's last answer, with the block's major when it holds another, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root, in up to 8 or 4 walk slots at once with a miss waiting only for the walk of its own counter block and the shared ports given out round-robin after the chain's, a pending-fetch table of four entries per walk slot whose index is the fetch's memory ID, where a second fetch of a line joins the first and a chain's write-back of a line waits while a walk fetches it, an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot, in four chain slots beside the walks, where a chain probes from its victim's parent to the first cached ancestor or the root, holds that ancestor, claims one buffer entry per level of its path before it takes the victim, and waits for another chain's entry or claimed level that its path meets, walks that go stale when a line they will install is one a chain holds or brings in keep their slot and lookups and wait for those chains to end, counter lookups of reads whose block waits in the eviction buffer answered from the entry, entries that a walk has met installed in the cache as clean lines through the cache's clean-only fill as they retire (or freed without install when the cache refuses), a 2-bit tree generation carried by chains, eviction-buffer entries and their tag ops, with which a chain's stale tag answer, slot update, root write or write-back error is dropped, a chain that waits and asks again after a no_key answer, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
 - Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. The slots' line buffers are kept in two banks behind the RAM wrapper, and the old and new keystream of a beat are merged into the buffer in one write. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
-- Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with the victim chosen from registered state and checked one cycle later, slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
+- Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
 - Release checks: `make formal` proves release ordering, per-ID order, one response per request and a tracker step bound over the front end and tracker with SymbiYosys at reduced sizes, to a stated depth, and both its LLC-level and its tracker-level properties also run as concurrent SVA in every top-level test. `make formal-prove` tries the same release, order and once properties without a bound by k-induction, outside CI. `make coverage` reports line and branch coverage per unit and the cover points of `doc/test_plan.rst` from the top-level runs of `make test`. `make leakage` runs fixed-vs-random TVLA on a Verilator toggle-count model of the masked derivation unit, with a zero-mask control. `make synth-unit` synthesizes and times one unit of `cie_top` on its own.
 - Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples, and the eight cases of the chain-slot model (`dv/murphi/cie_chain_slots.m`), are kept as directed test cases for counter mode.
@@ -87,7 +87,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Counter-mode write, mean cycle after reservation at which memory's B arrives and the entry is freed, write stream and even mix | 71.0 and 73.0, 73.7 and 75.7 | channel-bound | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0` (the tracker checker's write profile) |
 | Counter-mode read of the even mix, mean cycle after reservation of its counter answer and of its entry's free | 10.8 and 73.6 | 9.2 and 80.1 | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0`, and the same with `BUILD=small` (the tracker checker's read profile) |
-| Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −1,559.3 and −392.3 ps (`330e53c`), page-key cache −131.5 and +325.0 ps (`cb6f9fc`), key store −156.3 and +648.2 ps (`ba5a796`), register file −109.1 ps and no failing path between registers (`d13cd2f`), AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,214.4 and +28.0 ps (`330e53c`), page-key cache +66.6 and +638.2 ps, key store −147.9 and +1,217.1 ps (`ba5a796`), metadata engine −919.0 and −108.8 ps (`6b4fba4`), AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (the commits named are on this release's branches, the others on earlier trees) |
+| Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −1,559.3 and −392.3 ps (`330e53c`), page-key cache −131.5 and +325.0 ps (`cb6f9fc`), key store −156.3 and +648.2 ps (`ba5a796`), register file −109.1 ps and no failing path between registers (`d13cd2f`), AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,214.4 and +28.0 ps (`330e53c`), page-key cache +66.6 and +638.2 ps, key store −147.9 and +1,217.1 ps (`ba5a796`), metadata engine −919.0 and −108.8 ps with the registered victim choice that is not in this release (`6b4fba4`), AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (the commits named are on this release's branches, the others on earlier trees) |
 | Metadata cache of the small build, standard cells and register-file macros | | 8,111 µm² and 16 `fakeregfile_64x64` macros (3,669 µm²), from about 56,900 µm² of standard cells | `make synth-unit UNIT=mde BUILD=small` |
 | Leakage of the masked derivation unit, 50,000 fixed-vs-random-key traces, max \|t\| first order in the test window, cycles 0 to 508 of the job (threshold 4.5) | 3.18 | 3.57 | `make leakage` |
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| in the test window | 3.45 | not run (d = 1) | `make leakage` |
@@ -172,9 +172,9 @@ When the RTL changes, a row's line is found again by its text if that text is in
   - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
   - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build is at +66.6 ps.
   - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
-  - Metadata engine with the registered victim choice: −919.0 ps and −108.8 ps on the small build (see the metadata cache item). Its wait and tree states still reach the walks' parent tags without a register.
+  - Metadata engine: with the registered victim choice, which is not in this release, −919.0 ps and −108.8 ps on the small build (see the metadata cache item). Its wait and tree states still reach the walks' parent tags and the cache's victim pointer without a register.
   Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
-- The metadata cache now chooses its victim from registered state and checks it one cycle later. A read of the chosen line misses from the check cycle until the line has left, and clean-only and `keep_dirty` fills skip lines that a lookup found since they were accepted (cases victim_read and found_kept in `make test-mdc`). Merged with the four chain slots in the previous release, `make test-mde` had hung in random_evicting_footprint on the small build. The hang was in the chain slots (see the metadata concurrency item above), and it also happened on the previous release's tree with other seeds. walk_waits_for_chain had relied on the old victim rotation picking its dirty block, and now holds the other ways of that set with held increments. The clean-only refusal comes in the cache's check cycle, so the engine holds its walk fills back until the cache has installed or refused a retiring entry. With both, `make test-mde` passes on both builds with five seeds. The engine's unit timing on the small build with the registered choice is −919.0 ps on all paths, from the walks' reached level into the memory request, and −108.8 ps between registers, into the cache's held and kept flags through a walk's lookup (`make synth-unit UNIT=mde BUILD=small` on the cache's branch).
+- The metadata cache's victim choice from registered state, checked one cycle later, is not in this release, after a second attempt. On its branch, a read of the chosen line misses from the check cycle until the line has left, and clean-only and `keep_dirty` fills skip lines that a lookup found since they were accepted (cases victim_read and found_kept in `make test-mdc`). The hang of random_evicting_footprint that had kept it out of the previous release was in the chain slots, not in the cache, and is fixed in this release (see the metadata concurrency item). walk_waits_for_chain had relied on the old victim rotation picking its dirty block, and on the branch it holds the other ways of that set with held increments. With the registered choice and this release's other changes, `make test-mde` passed on both builds with five seeds, and the engine's unit timing on the small build was −919.0 ps on all paths, from the walks' reached level into the memory request, and −108.8 ps between registers, into the cache's held and kept flags through a walk's lookup (`make synth-unit UNIT=mde BUILD=small`). But the new ovf_commit_fetch_error and ovf_commit_tree_failed then ran past the runner's 600 s limit on both builds (the small build's pool writes were still open after 20,000 cycles, where they take about 10,000 without it), and without the registered choice the small build's ovf_commit_fetch_error passes in 46,055 cycles. The cause was not traced, so the registered choice was left out again. The victim pointer is therefore still fed by the engine's wait state.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
 - The mutant table misses its requirement, because one row stays open beside the two that may be waived. It has 76 rows. M03 and M33 are waived with their reasons in the table, and M57 is an open survivor, listed with its reason in `dv/mutants/known_survivors.txt`: a zeroize that withdraws counter-mode lookups only when the generation also moved. An eqy script over the page-key cache with a model of the key store's generation failed the base case of one combinational partition, whose counterexample was not explained, so no script is kept. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47 and M67 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
