@@ -1292,9 +1292,11 @@ neither as killed nor as waived.
 Each draw names its seed, its files and the unit testbench that must catch
 its rows. The rows of the metadata engine, the metadata cache, the
 re-encryption job and the register file's lockdown, fault log and counters
-(M66 to M79), and those of the page-key cache's derivation queues, chain
-turn, reserved tree-key share and prefetch port (M80 to M86), were drawn
-from the tree at that time as follows.
+(M66 to M79), those of the page-key cache's derivation queues, chain
+turn, reserved tree-key share and prefetch port (M80 to M86), and those of
+the metadata engine's walk slots, chain slots, pending fetches and tree
+generation checks (M87 to M98) were drawn from the tree at that time as
+follows.
 
 .. list-table::
    :header-rows: 1
@@ -1347,6 +1349,29 @@ from the tree at that time as follows.
      - M85, M86
      - ``pkc``
      - 2 killed
+   * - epidote
+     - ``rtl/mde/cie_mde_walk.sv``, ``cie_mde_walks.sv``, lines of the
+       walk slots
+     - M87 to M89
+     - ``mde``
+     - 2 killed, M88 did not build
+   * - axinite
+     - ``rtl/mde/cie_mde_chain.sv``, lines of the chain slots
+     - M90 to M92
+     - ``mde``
+     - 3 killed
+   * - lawsonite
+     - ``rtl/mde/cie_mde_walks.sv``, lines of the pending-fetch table
+     - M93 to M95
+     - ``mde``
+     - 3 killed
+   * - margarite
+     - ``rtl/mde/cie_mde_chain.sv``, ``cie_mde_evb.sv``, ``cie_mde_tree.sv``,
+       ``cie_mde_walk.sv``, ``cie_mde_walks.sv``, lines of the tree
+       generation
+     - M96 to M98
+     - ``mde``
+     - 3 killed
 
 For example, the first draw is
 ``python3 dv/mutants/draw.py --seed tourmaline --count 4 --test mde`` with
@@ -1364,6 +1389,21 @@ and ``cie_pkc_derive.sv``. That split moved M41, M55, M56 and M57, which
 flag loop that it held before. M66 survived the metadata engine testbench until it was
 made to compare the engine's fetch and write counts with the requests its
 memory model takes.
+
+The metadata engine draws took three rows each with ``--count 3 --test mde``.
+Their ``--match`` patterns were
+``^(?!.*(generation|entry_|join|fetch|offer_|rbeat)).*$`` for the walk slots,
+``^(?!.*(generation|gen_q)).*$`` for the chain slots,
+``entry_|join|fetch_|offer_|rbeat`` for the pending-fetch table, which is
+kept in ``cie_mde_walks.sv``, and ``generation|gen_q|entry_fresh`` for the
+generation checks. Every row ran with ``make mutants`` two at a time, each
+in 178 s to 268 s of wall-clock time. The engine's checker stopped M87, M93,
+M94, M95, M97 and M98, and the bench's own checks failed the others
+(M89 in fetch_verified). M88, the walk slot loop run one slot past the last,
+did not build, because Verilator rejects its out-of-range selections, and it
+left the table, as M22 had. These rows keep the text of the engine as it was
+drawn. When its rewrite lands, each row must be followed by hand to the line
+that does the same job.
 
 Five rows that had left the table were put back at its end with their first
 id and fault: M20, M26, M30, M50 and M52. Each had been dropped as gone once
@@ -1438,6 +1478,61 @@ is proved equivalent by eqy (``dv/mutants/eqy/M74.eqy`` and
 ``M74.reenc.eqy``), under the assumption, asserted by ``cie_aes_checker``,
 that the AES pipeline returns every lane tag unchanged. M43 left the table when the page-key
 cache's derivation pick was rewritten to load from registered state.
+
+Proof under the key store protocol
+----------------------------------
+
+M57 lets a zeroize withdraw the counter-mode entries and waiters of its
+slot only when the slot's generation also moves (``kill_gen`` in
+``cie_pkc.sv`` becomes ``kill_xts && gen_moved``). No legal stimulus can
+tell the two apart, because the key store moves a slot's generation in the
+cycle of its zeroize. The generation also moves in the cycle after a tree
+initialization, when ``kill_gen`` differs, but the cache's own copy of the
+initialization withdraws the same entries and answers in that cycle.
+
+The row is proved on the large build, the build it names, by
+``dv/mutants/seq/M57.ys``, which ``make mutants`` runs with Yosys instead of a
+test. The script reads the cache and its faulty copy flattened, with the
+four RAM wrappers as black boxes, matches the two sides by name and shares
+the logic whose inputs are the same nets. A pair of RAM wrappers is shared
+only when every input of the pair is the same net. ``equiv_induct`` then
+proves by induction that every other matched net, register and output is
+equal. The two nets that carry ``kill_gen`` (listed in ``M57.blacklist``)
+are left out of the match, because they do differ. The protocol is bound
+into both sides as assumptions by ``cie_m57_protocol.sv``, and the key
+store checker asserts each of them in every top-level test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Assumption at the cache's ports
+     - Assertion in ``cie_keystore_checker``
+   * - In reset, every generation is zero, and no zeroize and no tree
+       initialization arrive.
+     - generations held at zero in reset, no broadcast in reset
+   * - A zeroize names a slot below ``SLOTS``.
+     - a zeroize names a slot that exists
+   * - Out of reset, a slot's generation advances by one in the cycle of its
+       zeroize and in the cycle after a tree initialization, and holds in
+       every other cycle.
+     - generation advances on every zeroize and tree initialization
+
+The cache's ``ks_pkc_gen_i``, ``ks_zeroize_valid_i``, ``ks_zeroize_slot_i``
+and ``mde_tree_init_i`` are the nets that the key store drives or reads, as
+the port connections of ``cie_top.sv`` show. The checker starts its reset
+properties at the second reset edge, so the first reset cycle is not
+checked in simulation. ``equiv_induct`` shows that two sides that agree in
+one cycle agree in the next. That they agree in a reset cycle is not part
+of the proof. It follows because the protocol then holds every generation
+at zero with no zeroize, so ``kill_gen`` is zero on both sides, provided
+that both sides start from the same state. ``make mutants MUTANTS=M57``
+proved the row in 196 s (163 CPU s) on the shared machine. As a control,
+the same script on the small build with the generation assumption taken out
+left 18 points unproved (``kill_ctr`` of the 17 slots and the waiters' late
+unpin), while with it the small build proved. After the two new assertions,
+tree_slot_zeroize_starts_init and ctr_lockdown passed on the small build.
+The large build's top-level tests were not run with them.
 
 Formal proofs
 =============

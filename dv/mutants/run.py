@@ -17,6 +17,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = pathlib.Path(os.environ.get("MUTANT_TABLE", ROOT / "dv/mutants/mutants.tsv"))
 KNOWN = ROOT / "dv/mutants/known_survivors.txt"
+SEQ = ROOT / "dv/mutants/seq"
 WORK = ROOT / "build/mutants"
 
 # unit testbenches and the make variable that picks their build
@@ -184,9 +185,13 @@ def recorded_seconds():
     return seconds
 
 
+def has_proof(ident):
+    return (ROOT / "dv/mutants/eqy" / f"{ident}.eqy").exists() or (SEQ / f"{ident}.ys").exists()
+
+
 def row_kind(fields):
     name = fields[7].split(":")[0]
-    if (ROOT / "dv/mutants/eqy" / f"{fields[0]}.eqy").exists():
+    if has_proof(fields[0]):
         return "proof"
     if name not in UNIT_BENCHES:
         return "top"
@@ -295,6 +300,25 @@ def run_one(fields, usage):
     lines[index] = current[:len(current) - len(current.lstrip())] + new
     source.write_text("\n".join(lines))
 
+    # A mutant that is equivalent only under a protocol of its neighbours is
+    # proved by a Yosys script of its own in dv/mutants/seq, which must end
+    # with equiv_status -assert, so any unproved point fails the run.
+    sequential = SEQ / f"{ident}.ys"
+    if sequential.exists():
+        script = base / sequential.name
+        script.write_text(sequential.read_text().replace("{root}", str(ROOT)).replace("{copy}", str(copy))
+                          .replace("{seq}", str(SEQ)))
+        with open(log, "a") as out:
+            process = subprocess.Popen(["yosys", "-q", "-l", str(base / "yosys.log"), "-s", str(script)],
+                                       cwd=base, stdout=out, stderr=subprocess.STDOUT, start_new_session=True)
+            status, seconds = wait_with_usage(process, PROOF_TIMEOUT)
+        usage["proof"] = seconds
+        if status is None:
+            return f"UNPROVED {ident} {operator} {path}:{number} yosys {sequential.name} stopped after {PROOF_TIMEOUT} s"
+        if status != 0:
+            return f"UNPROVED {ident} {operator} {path}:{number} yosys {sequential.name}"
+        return f"PROVED   {ident} {operator} {path}:{number} yosys {sequential.name}"
+
     # An equivalent mutant is proved with its eqy script instead of a test, and
     # a row with a second script (M74.reenc.eqy) needs both.
     proof = ROOT / "dv/mutants/eqy" / f"{ident}.eqy"
@@ -363,7 +387,7 @@ def main():
     # of compiling the same files side by side.
     builds = sorted({fields[7].split(":")[1] for fields in todo
                      if fields[7].split(":")[0] not in UNIT_BENCHES
-                     and not (ROOT / "dv/mutants/eqy" / f"{fields[0]}.eqy").exists()})
+                     and not has_proof(fields[0])})
     for build in builds:
         print(f"mutants: building the {build} testbench of the tree", flush=True)
         if make(ROOT, WORK / "tree_build.log", f"tb-build-{build}", f"TB_BUILD_JOBS={jobs}") != 0:

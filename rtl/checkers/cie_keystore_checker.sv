@@ -103,6 +103,14 @@ module cie_keystore_checker
       !ks_mdu_req_valid_o && !ks_pkc_derive_ready_o && !ks_zeroize_valid_o && !ks_mdu_abort_o
       && !ks_regs_load_done_o);
 
+  // generations held at zero and no tree initialization in reset
+  assert property (@(posedge clk_i) !rst_ni && reset_held_q |->
+      ks_pkc_gen_o == '0 && !mde_ks_tree_init_i);
+
+  // a zeroize names a slot that exists
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ks_zeroize_valid_o |-> ks_zeroize_slot_o < slot_t'(SLOTS));
+
   // no request while a job runs
   assert property (@(posedge clk_i) disable iff (!rst_ni) job_open_q |-> !ks_mdu_req_valid_o);
 
