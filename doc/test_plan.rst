@@ -1527,10 +1527,11 @@ one cycle agree in the next. That they agree in a reset cycle is not part
 of the proof. It follows because the protocol then holds every generation
 at zero with no zeroize, so ``kill_gen`` is zero on both sides, provided
 that both sides start from the same state. ``make mutants MUTANTS=M57``
-proved the row in 196 s (163 CPU s) on the shared machine. As a control,
-the same script on the small build with the generation assumption taken out
+proved the row in 196 s (163 CPU s) on the shared machine. A copy of the
+script for the small build, run by hand and not kept, proved the row there
+as well. As a control, that copy with the generation assumption taken out
 left 18 points unproved (``kill_ctr`` of the 17 slots and the waiters' late
-unpin), while with it the small build proved. After the two new assertions,
+unpin). After the two new assertions,
 tree_slot_zeroize_starts_init and ctr_lockdown passed on the small build.
 The large build's top-level tests were not run with them.
 
