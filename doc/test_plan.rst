@@ -1295,7 +1295,7 @@ re-encryption job and the register file's lockdown, fault log and counters
 (M66 to M79), those of the page-key cache's derivation queues, chain
 turn, reserved tree-key share and prefetch port (M80 to M86), and those of
 the metadata engine's walk slots, chain slots, pending fetches and tree
-generation checks (M87 to M98) were drawn from the tree at that time as
+generation checks (M87 to M99) were drawn from the tree at that time as
 follows.
 
 .. list-table::
@@ -1355,6 +1355,12 @@ follows.
      - M87 to M89
      - ``mde``
      - 2 killed, M88 did not build
+   * - pyrophyllite
+     - ``rtl/mde/cie_mde_walk.sv``, ``cie_mde_walks.sv``, lines of the
+       walk slots
+     - M99
+     - ``mde``
+     - 1 killed
    * - axinite
      - ``rtl/mde/cie_mde_chain.sv``, lines of the chain slots
      - M90 to M92
@@ -1401,7 +1407,9 @@ in 178 s to 268 s of wall-clock time. The engine's checker stopped M87, M93,
 M94, M95, M97 and M98, and the bench's own checks failed the others
 (M89 in fetch_verified). M88, the walk slot loop run one slot past the last,
 did not build, because Verilator rejects its out-of-range selections, and it
-left the table, as M22 had. These rows keep the text of the engine as it was
+left the table, as M22 had. One more walk slot row, M99, was then drawn with
+its own seed and the same pattern (``--count 1``), and the bench's checks
+killed it in 214 s. These rows keep the text of the engine as it was
 drawn. When its rewrite lands, each row must be followed by hand to the line
 that does the same job.
 
@@ -1531,9 +1539,10 @@ proved the row in 196 s (163 CPU s) on the shared machine. A copy of the
 script for the small build, run by hand and not kept, proved the row there
 as well. As a control, that copy with the generation assumption taken out
 left 18 points unproved (``kill_ctr`` of the 17 slots and the waiters' late
-unpin). After the two new assertions,
-tree_slot_zeroize_starts_init and ctr_lockdown passed on the small build.
-The large build's top-level tests were not run with them.
+unpin). With the two new assertions,
+tree_slot_zeroize_starts_init, ctr_lockdown, tree_init_under_traffic and
+zeroize_under_write_load passed on both builds (plain testbenches,
+``TB_COVERAGE=0``). No other top-level test was run with them.
 
 Formal proofs
 =============

@@ -154,7 +154,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 - CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests on a clean clone, with an empty HOME on this 8-core machine, took 2,987 s: lint 30 s, elaboration 157 s beside lint and test, `make test` 1,350 s (1,056 passed, 0 failed, with 35 known-failure runs on each build), `make coverage` 6 s, `make mutants` 1,598 s (66 killed, 7 proved, the two waivers and M57 surviving) and `make formal` 435 s beside the mutants. The copies of the mutant rows that a unit testbench catches find few of their objects in the compiler cache and build the testbench again.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
-- Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A chain that meets an entry or a chain that retires in the cycle of its answer now probes again at once. Before, it waited on whatever took that entry or slot next, which could wait on it in turn, and random_evicting_footprint deadlocked on the small build with seeds 2 and 8, which `make test-mde` now runs (lagoon, fjord). A counter lookup of a read whose block waits in the eviction buffer is answered from the entry, but a write's lookup still walks and waits for the entry to retire, and an increment or slot update that finds an entry sealed is not held until it retires. A walk goes stale only when a line it will install is one that a chain holds or brings in. It then keeps its slot and its lookups and waits for those chains to end before it probes again, instead of verifying against the entry. Entries that a walk has met are installed as clean lines through the cache's clean-only fill when they retire, walk fills are held back until the cache has installed or refused the entry, and nothing is installed during an initialization or while the tree has failed. A tree initialization or a discarded chain does not yet end every affected walk and chain at once. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops (32 Kbit on the large build). `cie_mde.sv` (about 1,290 lines), `cie_mde_evb.sv` (about 970), `cie_mde_chain.sv` (about 680), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The mutant rows of the walk slots, the chain slots, the pending-fetch table and the tree generation (M87 to M98, 11 killed, M88 left the table because it did not build) keep the engine's text from before its rewrite and must be followed by hand to their new lines. The victim choice by kind and level is not in this release. On its branch, `make test-mde` failed walk_waits_for_chain and init_under_chains on the large build with every seed, memory_flips with one large-build seed and chain_discard with one small-build seed, probably because the large build's nodes of level 2 and up crowd one set, which was not confirmed.
+- Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A chain that meets an entry or a chain that retires in the cycle of its answer now probes again at once. Before, it waited on whatever took that entry or slot next, which could wait on it in turn, and random_evicting_footprint deadlocked on the small build with seeds 2 and 8, which `make test-mde` now runs (lagoon, fjord). A counter lookup of a read whose block waits in the eviction buffer is answered from the entry, but a write's lookup still walks and waits for the entry to retire, and an increment or slot update that finds an entry sealed is not held until it retires. A walk goes stale only when a line it will install is one that a chain holds or brings in. It then keeps its slot and its lookups and waits for those chains to end before it probes again, instead of verifying against the entry. Entries that a walk has met are installed as clean lines through the cache's clean-only fill when they retire, walk fills are held back until the cache has installed or refused the entry, and nothing is installed during an initialization or while the tree has failed. A tree initialization or a discarded chain does not yet end every affected walk and chain at once. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops (32 Kbit on the large build). `cie_mde.sv` (about 1,290 lines), `cie_mde_evb.sv` (about 970), `cie_mde_chain.sv` (about 680), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The mutant rows of the walk slots, the chain slots, the pending-fetch table and the tree generation (M87 to M99, 12 killed, M88 left the table because it did not build) keep the engine's text from before its rewrite and must be followed by hand to their new lines. The victim choice by kind and level is not in this release. On its branch, `make test-mde` failed walk_waits_for_chain and init_under_chains on the large build with every seed, memory_flips with one large-build seed and chain_discard with one small-build seed, probably because the large build's nodes of level 2 and up crowd one set, which was not confirmed.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds. On the metadata engine's branch of this release, walk_vs_sibling_eviction, writeback_stress_scattered, murphi_chain_reservation and meta_footprint_random on the small build (`make test-one BUILD=small TEST=<name> KNOWN_FAILURE_CYCLE_CAP=0`, one seed each) stopped at the tracker-level line checker's progress bound near cycles 210,700, 213,900, 196,600 and 168,500 (the first three near 147,500, 127,000 and 164,500 before this release). In walk_vs_sibling_eviction (seed scolecite, counted from `+mde_trace` up to cycle 206,942), 47 chains took 14,368 cycles on average and 53,518 at most, and 83 walks 7,354 on average and 61,614 at most. The chain slots spent 78% of their busy cycles waiting for the tag answer of their seal, 8.5% claiming entries, 7.5% held by another chain or entry, 5.6% verifying and 0.15% fetching, so fetching a chain's path at once would not shorten chains much. The tagger answers its tag ops in request order from two (small) or four (large) slots, so an op whose tag key waits for a derivation holds up the ops behind it. A run with eight tagger slots stopped near the same cycle (about 201,000), so the slot count alone is not the limit. That line checker's bound was the specification's longest key wait. It is now the longest counter-mode request wait (`CTR_REQUEST_BOUND`), as for the tracker checker and the LLC-side checker, and the listed tests end at the 150,000-cycle known-failure cap in `make test`. A plain-testbench run of walk_vs_sibling_eviction on the small build with the new bound had not ended after 35 minutes of wall-clock time and was stopped, so whether it ends is not known. The affected tests are listed in `dv/tests/cases/known_failures.txt` with what was last seen of each. With the reference model's fix for the tree-failed bit during an initialization, meta_chain_fetch_error_waiters passes on both builds when run to its end (163,252 and 646,290 cycles) and murphi_discard_waiters on the small build, and meta_walk_chain_pristine_node passes on both builds and left the list. meta_four_chains_fetch_error now stops on the small build because its node N is never written back after eight rounds of pressure (cycle 1,997,246), which was not traced. The large build's murphi_chain_sibling_wait, murphi_walk_chain_entry and perf_ctr_distinct pass when run to their end but take longer than the runner's 600 s limit, so they stay listed. murphi_init_old_writeback, which now holds the B of a write-back across the initialization, passes on the small build, but on the large build its scoreboard found one counter-mode memory write that the model did not check and gave no tree epoch (cycle 771,406). It passed on the large build on a tree with the metadata cache's registered victim choice, so its outcome depends on timing, and it was listed without being traced.
 - In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 80.1% of the cycles on the large build and 63.5% on the small build, against targets of 90% and 80%, so such a stream is still held up by the metadata engine's own steps and not only by derivation (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0`, measured on the tree before this release's RTL changes). perf_ctr_new_page now fails on that check and is listed in `dv/tests/cases/known_failures.txt`. It was not run on this tree.
 - The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
@@ -176,7 +176,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
   Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
 - The metadata cache's victim choice from registered state, checked one cycle later, is not in this release, after a second attempt. On its branch, a read of the chosen line misses from the check cycle until the line has left, and clean-only and `keep_dirty` fills skip lines that a lookup found since they were accepted (cases victim_read and found_kept in `make test-mdc`). The hang of random_evicting_footprint that had kept it out of the previous release was in the chain slots, not in the cache, and is fixed in this release (see the metadata concurrency item). walk_waits_for_chain had relied on the old victim rotation picking its dirty block, and on the branch it holds the other ways of that set with held increments. With the registered choice and this release's other changes, `make test-mde` passed on both builds with five seeds, and the engine's unit timing on the small build was −919.0 ps on all paths, from the walks' reached level into the memory request, and −108.8 ps between registers, into the cache's held and kept flags through a walk's lookup (`make synth-unit UNIT=mde BUILD=small`). But the new ovf_commit_fetch_error and ovf_commit_tree_failed then ran past the runner's 600 s limit on both builds (the small build's pool writes were still open after 20,000 cycles, where they take about 10,000 without it), and without the registered choice the small build's ovf_commit_fetch_error passes in 46,055 cycles. The cause was not traced, so the registered choice was left out again. The victim pointer is therefore still fed by the engine's wait state.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
-- The mutant table has 87 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. `make mutants MUTANTS=M57` proved the row in 196 s, and the new metadata engine rows M87 to M98 were run, but the whole table was not run on this tree. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`.
+- The mutant table has 88 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. `make mutants MUTANTS=M57` proved the row in 196 s, and the new metadata engine rows M87 to M99 were run, but the whole table was not run on this tree. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
