@@ -481,7 +481,10 @@ Chain slots
 A dirty line that leaves the metadata cache is written back by a chain. The
 engine runs up to ``CHAIN_SLOTS`` chains at once (4 on both builds), in
 ``rtl/mde/cie_mde_chain.sv``, beside the walk slots. The slots and the
-eviction buffer entries they share are in ``rtl/mde/cie_mde_evb.sv``.
+ports they share are in ``rtl/mde/cie_mde_evb.sv``, and the eviction buffer
+entries (allocation, sealing, write-back, retire and install) are in
+``rtl/mde/cie_mde_evb_entries.sv``. The counter lookup pipeline, its wait
+table and the increments are in ``rtl/mde/cie_mde_lookup.sv``.
 
 A chain goes through these steps:
 

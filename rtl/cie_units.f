@@ -60,8 +60,10 @@ rtl/mde/cie_mde_mem.sv
 rtl/mde/cie_mde_walk.sv
 rtl/mde/cie_mde_walks.sv
 rtl/mde/cie_mde_chain.sv
+rtl/mde/cie_mde_evb_entries.sv
 rtl/mde/cie_mde_evb.sv
 rtl/mde/cie_mde_job.sv
 rtl/mde/cie_mde_tree.sv
+rtl/mde/cie_mde_lookup.sv
 rtl/mde/cie_mde.sv
 rtl/top/cie_top.sv

@@ -897,7 +897,7 @@ module cie_mde_tb;
         chains_busy_max = CHAIN_SLOTS - $countones(u_dut.u_evb.chain_idle);
       end
       if (u_dut.evb_hit && u_dut.walk_lookup_q) evb_walk_hits++;
-      if (u_dut.p1_buffer) evb_lookup_hits++;
+      if (u_dut.u_lookup.p1_buffer) evb_lookup_hits++;
       if (u_dut.evb_install_valid) install_refused_seen = 1'b0;
       if (u_dut.install_pending_q && u_dut.mdc_fill_refused) begin
         evb_install_refusals++;
@@ -905,13 +905,14 @@ module cie_mde_tb;
       end
       if (u_dut.install_pending_q && u_dut.mdc_fill_ready && !install_refused_seen) evb_installs++;
       if (u_dut.evb_install_valid && u_dut.mdc_fill_ready
-          && u_dut.u_evb.entry_gen_q[u_dut.u_evb.install_entry] != u_dut.generation) begin
+          && u_dut.u_evb.u_entries.entry_gen_q[u_dut.u_evb.u_entries.install_entry] != u_dut.generation) begin
         fail("eviction buffer entry of an older tree installed");
       end
-      if ((|u_dut.u_evb.alloc_grant || |u_dut.u_evb.take) && u_dut.u_evb.free_vec == '0) begin
+      if ((|u_dut.u_evb.alloc_grant || |u_dut.u_evb.take) && u_dut.u_evb.u_entries.free_vec == '0) begin
         fail("eviction buffer entry taken with no entry free");
       end
-      if (u_dut.p1_walk_start && u_dut.p1_req_q.page == watched_page) walk_starts_of_page++;
+      if (u_dut.p1_walk_start && u_dut.u_lookup.p1_req_q.page == watched_page)
+        walk_starts_of_page++;
     end
   end
 
@@ -983,11 +984,11 @@ module cie_mde_tb;
       if (cycle - start > 20000) begin
         fail($sformatf("%s: requests still in flight after 20000 cycles", what));
         $display("[mde] walk %0d, chains idle %b, %0d entries free, commit %0d, tag read %0d",
-                 u_dut.u_walks.idle, u_dut.u_evb.chain_idle, u_dut.u_evb.free_count,
+                 u_dut.u_walks.idle, u_dut.u_evb.chain_idle, u_dut.u_evb.u_entries.free_count,
                  u_dut.u_job.commit_state_q, u_dut.u_job.read_state_q);
         for (int e = 0; e < ENTRIES; e++) begin
           $display("[mde] entry %0d state %0d page %0d wait %0d", e, entry[e].state, entry[e].page,
-                   u_dut.wait_state_q[e]);
+                   u_dut.u_lookup.wait_state_q[e]);
         end
         return;
       end
@@ -2209,8 +2210,8 @@ module cie_mde_tb;
   // page of the first counter block waiting in the eviction buffer
   function automatic page_idx_t held_block();
     for (int e = EVB_ENTRIES - 1; e >= 0; e--) begin
-      if (u_dut.evb_valid[e] && u_dut.u_evb.key_q[e].kind == MDC_COUNTER) begin
-        return page_idx_t'(u_dut.u_evb.key_q[e].index);
+      if (u_dut.evb_valid[e] && u_dut.u_evb.u_entries.key_q[e].kind == MDC_COUNTER) begin
+        return page_idx_t'(u_dut.u_evb.u_entries.key_q[e].index);
       end
     end
     return '0;
@@ -2277,8 +2278,8 @@ module cie_mde_tb;
     check(u_dut.evb_valid != '0, "no dirty block entered the eviction buffer");
     held = held_block();
     launch(held, 4, 1'b1);
-    for (int c = 0; c < 200 && u_dut.u_evb.wanted_q == '0; c++) tick();
-    check(u_dut.u_evb.wanted_q != '0, "no walk waits on the held block");
+    for (int c = 0; c < 200 && u_dut.u_evb.u_entries.wanted_q == '0; c++) tick();
+    check(u_dut.u_evb.u_entries.wanted_q != '0, "no walk waits on the held block");
     allow_unavailable = 1'b1;
     tree_initialize(1'b0);
     wait_entries("stale_install", not_ok);

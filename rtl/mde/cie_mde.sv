@@ -83,381 +83,275 @@ module cie_mde
     output mde_count_t   mde_count_o
 );
 
-  typedef logic [TRACKERS-1:0] trk_vec_t;
-
-  localparam int unsigned RECENT_PAGES = 32;
-  typedef logic [$clog2(RECENT_PAGES)-1:0] recent_slot_t;
-
-  function automatic trk_idx_t trk_first(trk_vec_t vector);
-    trk_idx_t index = '0;
-    for (int t = TRACKERS - 1; t >= 0; t--) begin
-      if (vector[t]) begin
-        index = trk_idx_t'(t);
-      end
-    end
-    return index;
-  endfunction
-
-  // first set bit at or after start, wrapping
-  function automatic trk_idx_t trk_next(trk_vec_t vector, trk_idx_t start);
-    trk_vec_t upper;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      upper[t] = vector[t] && trk_idx_t'(t) >= start;
-    end
-    return |upper ? trk_first(upper) : trk_first(vector);
-  endfunction
-
-  function automatic logic [LINE_BIT_W-1:0] minor_offset(line_idx_t line);
-    return LINE_BIT_W'(MINOR_BASE) + LINE_BIT_W'(line) * LINE_BIT_W'(MINOR_W);
-  endfunction
-
-  function automatic logic [LINE_BIT_W-1:0] slot_offset(slot_idx_t slot);
-    return LINE_BIT_W'(SLOT_BASE) + LINE_BIT_W'(slot) * LINE_BIT_W'(NODE_TAG_W);
-  endfunction
-
-  // slices that hold a field of the given width at a bit offset
-  function automatic slice_vec_t field_slices(logic [LINE_BIT_W-1:0] offset, int unsigned width);
-    slice_vec_t slices = '0;
-    slices[offset[LINE_BIT_W-1:6]] = 1'b1;
-    if (32'(offset[5:0]) + width > SLICE_W) begin
-      slices[offset[LINE_BIT_W-1:6]+1'b1] = 1'b1;
-    end
-    return slices;
-  endfunction
-
-  function automatic field_t field_extract(line_data_t data, logic [LINE_BIT_W-1:0] offset);
-    logic [2*SLICE_W-1:0] window;
-    window = {data[offset[LINE_BIT_W-1:6]+1'b1], data[offset[LINE_BIT_W-1:6]]};
-    return field_t'(window >> offset[5:0]);
-  endfunction
 
   // tree state
-  logic                                      open;
-  logic                                      busy;
-  logic                                      drop;
-  tree_gen_t                                 generation;
-  tree_gen_t                                 root_generation;
-  logic                                      init_quiet;
-  logic                                      waits_empty;
-  node_tag_t                                 root                    [      TREE_ARITY];
+  logic                                     open;
+  logic                                     busy;
+  logic                                     drop;
+  tree_gen_t                                generation;
+  tree_gen_t                                root_generation;
+  logic                                     init_quiet;
+  logic                                     waits_empty;
+  node_tag_t                                root                    [ TREE_ARITY];
 
   // Answer valids follow fixed latencies.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      mdc_lookup_answer_valid;
-  logic                                      mdc_update_answer_valid;
-  logic                                      mdc_read_answer_valid;
-  logic                                      tag_answer_valid;
+  logic                                     mdc_lookup_answer_valid;
+  logic                                     mdc_update_answer_valid;
+  logic                                     mdc_read_answer_valid;
+  logic                                     tag_answer_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      mdc_evict_valid;
-  logic                                      mdc_evict_ready;
-  mdc_evict_t                                mdc_evict;
+  logic                                     mdc_evict_valid;
+  logic                                     mdc_evict_ready;
+  mdc_evict_t                               mdc_evict;
 
   // metadata cache ports
-  logic                                      mdc_lookup_valid;
-  mdc_lookup_t                               mdc_lookup;
+  logic                                     mdc_lookup_valid;
+  mdc_lookup_t                              mdc_lookup;
   // The held flag of a lookup answer is not used, because no line is held.
   /* verilator lint_off UNUSEDSIGNAL */
-  mdc_lookup_answer_t                        mdc_lookup_answer;
+  mdc_lookup_answer_t                       mdc_lookup_answer;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      mdc_update_valid;
-  logic                                      mdc_update_ready;
-  mdc_update_t                               mdc_update;
-  mdc_update_answer_t                        mdc_update_answer;
-  logic                                      mdc_read_valid;
-  logic                                      mdc_read_ready;
-  mdc_read_t                                 mdc_read;
-  mdc_read_answer_t                          mdc_read_answer;
-  logic                                      mdc_fill_valid;
-  logic                                      mdc_fill_ready;
-  logic                                      mdc_fill_refused;
-  mdc_fill_t                                 mdc_fill;
-  logic                                      mdc_invalidate;
-  logic                                      tag_fill_valid;
-  logic                                      tag_fill_ready;
-  tag_fill_t                                 tag_fill;
-  logic                                      tag_fill_take;
-  logic                                      tag_lookup_valid;
-  logic                                      tag_lookup_ready;
-  tag_lookup_t                               tag_lookup;
-  tag_answer_t                               tag_answer;
-  logic                                      tag_writeback_valid;
-  logic                                      tag_writeback_ready;
-  tag_writeback_t                            tag_writeback;
-  logic                                      tag_ack_valid;
-  tag_hold_idx_t                             tag_ack_entry;
+  logic                                     mdc_update_valid;
+  logic                                     mdc_update_ready;
+  mdc_update_t                              mdc_update;
+  mdc_update_answer_t                       mdc_update_answer;
+  logic                                     mdc_read_valid;
+  logic                                     mdc_read_ready;
+  mdc_read_t                                mdc_read;
+  mdc_read_answer_t                         mdc_read_answer;
+  logic                                     mdc_fill_valid;
+  logic                                     mdc_fill_ready;
+  logic                                     mdc_fill_refused;
+  mdc_fill_t                                mdc_fill;
+  logic                                     mdc_invalidate;
+  logic                                     tag_fill_valid;
+  logic                                     tag_fill_ready;
+  tag_fill_t                                tag_fill;
+  logic                                     tag_fill_take;
+  logic                                     tag_lookup_valid;
+  logic                                     tag_lookup_ready;
+  tag_lookup_t                              tag_lookup;
+  tag_answer_t                              tag_answer;
+  logic                                     tag_writeback_valid;
+  logic                                     tag_writeback_ready;
+  tag_writeback_t                           tag_writeback;
+  logic                                     tag_ack_valid;
+  tag_hold_idx_t                            tag_ack_entry;
 
-  // lookups waiting off the pipeline
-  wait_state_e                               wait_state_q            [        TRACKERS];
-  wait_entry_t                               wait_entry_q            [        TRACKERS];
-  trk_vec_t                                  replay_ready;
-  trk_idx_t                                  replay_idx;
-  logic                                      replay_take;
-  logic                                      new_turn_q;
-  trk_vec_t                                  first_q;
-  trk_idx_t                                  replay_turn_q;
-  trk_vec_t                                  walk_waiting;
-
-  // lookup pipeline
-  logic                                      walk_lookup;
-  logic                                      walk_read;
-  logic                                      lookup_take;
-  logic                                      p0_valid;
-  pipe_req_t                                 p0_req;
-  logic                                      p1_valid_q;
-  pipe_req_t                                 p1_req_q;
-  logic                                      p1_skip;
-  logic                                      p1_read;
-  logic                                      p1_miss;
-  logic                                      p1_buffer;
-  major_t                                    p2_buffer_major_q;
-  minor_t                                    p2_buffer_minor_q;
-  logic                                      p1_walk_start;
-  logic                                      p1_wait;
-  wait_state_e                               p1_wait_state;
-  logic                                      p2_valid_q;
-  pipe_req_t                                 p2_req_q;
-  logic                                      p2_skip_q;
-  mdc_line_t                                 p2_line_q;
-  logic                                      p2_retry;
-  major_t                                    p2_major;
-  minor_t                                    p2_minor;
-  logic                                      p3_valid_q;
-  pipe_req_t                                 p3_req_q;
-  logic                                      p3_skip_q;
-  mdc_line_t                                 p3_line_q;
-  major_t                                    p3_major_q;
-  minor_t                                    p3_minor_q;
-  logic                                      p3_need_tag;
-  logic                                      p3_retry;
-  logic                                      p4_valid_q;
-  pipe_req_t                                 p4_req_q;
-  logic                                      p4_skip_q;
-  logic                                      p4_tag_q;
-  mdc_line_t                                 p4_line_q;
-  major_t                                    p4_major_q;
-  minor_t                                    p4_minor_q;
-  logic                                      p4_answer;
-  logic                                      p4_wait;
-  wait_state_e                               p4_wait_state;
-  logic                                      p4_fetch;
-  ctr_answer_t                               answer;
-  logic                                      answer_valid_q;
-  ctr_answer_t                               answer_q;
-  mdc_line_t                                 handle_q                [        TRACKERS];
+  // lookup path
+  logic                                     pipe_lookup_valid;
+  mdc_lookup_t                              pipe_lookup;
+  logic                                     pipe_read_valid;
+  mdc_read_t                                pipe_read;
+  page_idx_t                                miss_page;
+  logic                                     pipe_probe;
+  meta_key_t                                pipe_probe_key;
+  line_idx_t                                pipe_probe_line;
+  logic                                     pipe_tag_lookup_valid;
+  tag_lookup_t                              pipe_tag_lookup;
+  logic                                     pipe_tag_fetch;
+  tag_key_t                                 pipe_tag_fetch_key;
+  logic                                     replay_waiting;
+  logic                                     lookup_quiet;
+  logic                                     count_miss;
+  logic                                     walk_lookup;
+  logic                                     walk_read;
+  logic                                     p1_walk_start;
 
   // eviction buffer and write-back chains
-  logic                                      chain_idle;
-  logic                                      chain_done;
-  logic               [     CHAIN_SLOTS-1:0] chain_take;
-  logic               [     CHAIN_SLOTS-1:0] chain_end;
-  logic               [     CHAIN_SLOTS-1:0] chain_active;
-  page_idx_t                                 chain_page              [     CHAIN_SLOTS];
-  level_t                                    chain_low               [     CHAIN_SLOTS];
-  level_t                                    chain_high              [     CHAIN_SLOTS];
-  logic                                      chain_lookup;
-  meta_key_t                                 chain_lookup_key;
-  logic                                      chain_read;
-  mdc_read_t                                 chain_read_req;
-  logic                                      chain_update;
-  mdc_update_t                               chain_update_req;
-  logic                                      engine_lookup;
-  logic                                      engine_read;
-  logic                                      evb_room;
-  logic                                      evb_reserve;
-  logic                                      fill_done;
-  logic                                      evb_probe;
-  meta_key_t                                 evb_probe_key;
-  slot_idx_t                                 evb_probe_slot;
-  logic                                      evb_hit;
-  evb_idx_t                                  evb_entry;
-  node_tag_t                                 evb_slot_tag;
-  logic                                      evb_entry_ready;
-  logic               [     EVB_ENTRIES-1:0] evb_valid;
-  logic               [     EVB_ENTRIES-1:0] evb_ready;
-  major_t                                    evb_major;
-  logic                                      evb_install_valid;
-  mdc_fill_t                                 evb_install;
-  logic                                      walk_fill_valid;
-  logic                                      walk_fill_offered_q;
-  logic                                      install_busy;
-  logic                                      install_pending_q;
-  mdc_fill_t                                 walk_fill;
-  minor_t                                    evb_minor;
-  logic                                      root_write;
-  slot_idx_t                                 root_slot;
-  node_tag_t                                 root_tag;
-  logic                                      chain_fetch_valid;
-  mem_req_t                                  chain_fetch;
-  logic                                      walk_fetch_valid;
-  mem_req_t                                  walk_fetch;
-  logic                                      meta_write_valid;
-  meta_write_t                               meta_write;
-  logic                                      meta_write_ready;
-  logic                                      meta_write_hold;
-  logic                                      walk_fetch_first;
-  logic                                      meta_fetch_port_ready;
-  logic                                      tag_fetch_offered_q;
-  logic                                      mem_read_waiting;
-  logic                                      walk_fetch_offered_q;
-  logic                                      walk_tag_valid;
-  meta_tag_req_t                             walk_tag_req;
-  logic                                      chain_tag_valid;
-  meta_tag_req_t                             chain_tag_req;
-  logic                                      tree_fail;
-  logic                                      walk_key_valid;
-  meta_key_req_t                             walk_key_req;
-  logic                                      chain_key_valid;
-  meta_key_req_t                             chain_key_req;
-  logic                                      evb_fault_valid;
-  fault_event_t                              evb_fault;
-  logic                                      evb_quiet;
+  logic                                     chain_idle;
+  logic                                     chain_done;
+  logic               [    CHAIN_SLOTS-1:0] chain_take;
+  logic               [    CHAIN_SLOTS-1:0] chain_end;
+  logic               [    CHAIN_SLOTS-1:0] chain_active;
+  page_idx_t                                chain_page              [CHAIN_SLOTS];
+  level_t                                   chain_low               [CHAIN_SLOTS];
+  level_t                                   chain_high              [CHAIN_SLOTS];
+  logic                                     chain_lookup;
+  meta_key_t                                chain_lookup_key;
+  logic                                     chain_read;
+  mdc_read_t                                chain_read_req;
+  logic                                     chain_update;
+  mdc_update_t                              chain_update_req;
+  logic                                     engine_lookup;
+  logic                                     engine_read;
+  logic                                     evb_room;
+  logic                                     evb_reserve;
+  logic                                     fill_done;
+  logic                                     evb_probe;
+  meta_key_t                                evb_probe_key;
+  slot_idx_t                                evb_probe_slot;
+  logic                                     evb_hit;
+  evb_idx_t                                 evb_entry;
+  node_tag_t                                evb_slot_tag;
+  logic                                     evb_entry_ready;
+  logic               [    EVB_ENTRIES-1:0] evb_valid;
+  logic               [    EVB_ENTRIES-1:0] evb_ready;
+  major_t                                   evb_major;
+  logic                                     evb_install_valid;
+  mdc_fill_t                                evb_install;
+  logic                                     walk_fill_valid;
+  logic                                     walk_fill_offered_q;
+  logic                                     install_busy;
+  logic                                     install_pending_q;
+  mdc_fill_t                                walk_fill;
+  minor_t                                   evb_minor;
+  logic                                     root_write;
+  slot_idx_t                                root_slot;
+  node_tag_t                                root_tag;
+  logic                                     chain_fetch_valid;
+  mem_req_t                                 chain_fetch;
+  logic                                     walk_fetch_valid;
+  mem_req_t                                 walk_fetch;
+  logic                                     meta_write_valid;
+  meta_write_t                              meta_write;
+  logic                                     meta_write_ready;
+  logic                                     meta_write_hold;
+  logic                                     walk_fetch_first;
+  logic                                     meta_fetch_port_ready;
+  logic                                     tag_fetch_offered_q;
+  logic                                     mem_read_waiting;
+  logic                                     walk_fetch_offered_q;
+  logic                                     walk_tag_valid;
+  meta_tag_req_t                            walk_tag_req;
+  logic                                     chain_tag_valid;
+  meta_tag_req_t                            chain_tag_req;
+  logic                                     tree_fail;
+  logic                                     walk_key_valid;
+  meta_key_req_t                            walk_key_req;
+  logic                                     chain_key_valid;
+  meta_key_req_t                            chain_key_req;
+  logic                                     evb_fault_valid;
+  fault_event_t                             evb_fault;
+  logic                                     evb_quiet;
 
   // re-encryption job support
-  logic                                      job_idle;
-  logic                                      commit_lookup;
-  mdc_lookup_t                               commit_lookup_req;
-  logic                                      commit_walk_start;
-  page_idx_t                                 commit_page;
-  logic                                      commit_read;
-  mdc_read_t                                 commit_read_req;
-  logic                                      commit_update;
-  mdc_update_t                               commit_update_req;
-  logic                                      commit_release;
-  mdc_line_t                                 commit_line;
-  logic                                      job_release;
-  mdc_line_t                                 job_line;
-  logic                                      chain_release;
-  mdc_line_t                                 chain_release_line;
-  logic                                      commit_owns_slices;
-  logic                                      port_lookup;
-  mdc_update_t                               incr_update_req;
-  logic                                      read_lookup;
-  tag_lookup_t                               read_lookup_req;
-  logic                                      read_fetch;
-  tag_key_t                                  read_fetch_key;
+  logic                                     job_idle;
+  logic                                     commit_lookup;
+  mdc_lookup_t                              commit_lookup_req;
+  logic                                     commit_walk_start;
+  page_idx_t                                commit_page;
+  logic                                     commit_read;
+  mdc_read_t                                commit_read_req;
+  logic                                     commit_update;
+  mdc_update_t                              commit_update_req;
+  logic                                     commit_release;
+  mdc_line_t                                commit_line;
+  logic                                     job_release;
+  mdc_line_t                                job_line;
+  logic                                     chain_release;
+  mdc_line_t                                chain_release_line;
+  logic                                     commit_owns_slices;
+  logic                                     port_lookup;
+  mdc_update_t                              incr_update_req;
+  logic                                     read_lookup;
+  tag_lookup_t                              read_lookup_req;
+  logic                                     read_fetch;
+  tag_key_t                                 read_fetch_key;
 
   // walk slots
-  logic                                      walk_idle;
-  logic                                      walk_free;
-  walk_idx_t                                 walk_free_slot;
-  logic                                      walk_match;
-  walk_idx_t                                 walk_match_slot;
-  logic                                      walk_match_end;
-  logic                                      commit_match;
-  logic               [ (1<<WALK_IDX_W)-1:0] walk_end;
-  logic               [ (1<<WALK_IDX_W)-1:0] walk_fail;
-  logic                                      walk_any_end;
-  logic                                      walk_lookup_q;
-  logic                                      walk_lookup_block;
-  logic                                      wait_joined_q           [        TRACKERS];
-  walk_idx_t                                 wait_slot_q             [        TRACKERS];
-  logic                                      commit_walking_q;
-  walk_idx_t                                 commit_slot_q;
-  logic                                      job_walk_idle;
-  logic                                      job_walk_end;
-  logic                                      job_walk_fail;
-  meta_key_t                                 walk_lookup_key;
-  mdc_read_t                                 walk_read_req;
-  logic                                      meta_fetch_valid;
-  mem_req_t                                  meta_fetch;
-  logic                                      meta_fetch_ready;
-  logic                                      walk_fault_valid;
-  fault_event_t                              walk_fault;
-  logic                                      mem_fault_valid;
-  fault_event_t                              mem_fault;
-
-  // increments
-  logic                                      incr_take;
-  logic                                      incr_update;
-  logic               [CTR_INCR_LATENCY-1:0] incr_valid_q;
-  logic               [CTR_INCR_LATENCY-1:0] incr_issued_q;
-  trk_idx_t                                  incr_idx_q              [CTR_INCR_LATENCY];
-  logic               [    RECENT_PAGES-1:0] recent_valid_q;
-  page_idx_t                                 recent_page_q           [    RECENT_PAGES];
-  mdc_line_t                                 recent_line_q           [    RECENT_PAGES];
-  recent_slot_t                              incr_slot;
-  recent_slot_t                              answer_slot;
-  mdc_line_t                                 incr_line;
+  logic                                     walk_idle;
+  logic                                     walk_free;
+  walk_idx_t                                walk_free_slot;
+  logic                                     walk_match;
+  walk_idx_t                                walk_match_slot;
+  logic                                     commit_match;
+  logic               [(1<<WALK_IDX_W)-1:0] walk_end;
+  logic               [(1<<WALK_IDX_W)-1:0] walk_fail;
+  logic                                     walk_lookup_q;
+  logic                                     walk_lookup_block;
+  logic                                     commit_walking_q;
+  walk_idx_t                                commit_slot_q;
+  logic                                     job_walk_idle;
+  logic                                     job_walk_end;
+  logic                                     job_walk_fail;
+  meta_key_t                                walk_lookup_key;
+  mdc_read_t                                walk_read_req;
+  logic                                     meta_fetch_valid;
+  mem_req_t                                 meta_fetch;
+  logic                                     meta_fetch_ready;
+  logic                                     walk_fault_valid;
+  fault_event_t                             walk_fault;
+  logic                                     mem_fault_valid;
+  fault_event_t                             mem_fault;
+  logic                                     incr_update;
 
   // memory side
-  logic                                      mem_quiet;
-  logic                                      count_tag_fetch;
-  logic                                      count_meta_fetch;
-  logic                                      count_meta_write;
-  logic                                      count_hit;
+  logic                                     mem_quiet;
+  logic                                     count_tag_fetch;
+  logic                                     count_meta_fetch;
+  logic                                     count_meta_write;
+  logic                                     count_hit;
 
-
-  // replay waiting lookups ahead of new ones
-  always_comb begin
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      replay_ready[t] = wait_state_q[t] inside {WAIT_RETRY, WAIT_FAULT}
-          || (!open && wait_state_q[t] != WAIT_NONE);
-      walk_waiting[t] = wait_entry_q[t].missed && (wait_state_q[t] == WAIT_RETRY
-          || (wait_state_q[t] == WAIT_WALK && !wait_joined_q[t]));
-    end
-  end
-
-  // The waiters of the page a walk has just installed replay first, and no
-  // walk starts before they have, so that a walk of another page in the same
-  // set cannot evict the block before it is used. The others replay from the
-  // entry after the last one that started a walk, so walks go round the
-  // waiting entries in turn.
-  assign replay_idx = |(replay_ready & first_q) ? trk_first(
-      replay_ready & first_q
-  ) : trk_next(
-      replay_ready, replay_turn_q
+  // counter lookups and increments
+  cie_mde_lookup u_lookup (
+      .clk_i                      (clk_i),
+      .rst_ni                     (rst_ni),
+      .open_i                     (open),
+      .busy_i                     (busy),
+      .trk_mde_lookup_valid_i     (trk_mde_lookup_valid_i),
+      .mde_trk_lookup_ready_o     (mde_trk_lookup_ready_o),
+      .trk_mde_lookup_i           (trk_mde_lookup_i),
+      .mde_trk_answer_valid_o     (mde_trk_answer_valid_o),
+      .mde_trk_answer_o           (mde_trk_answer_o),
+      .trk_mde_incr_valid_i       (trk_mde_incr_valid_i),
+      .mde_trk_incr_ready_o       (mde_trk_incr_ready_o),
+      .trk_mde_incr_i             (trk_mde_incr_i),
+      .mde_trk_incr_answer_valid_o(mde_trk_incr_answer_valid_o),
+      .mde_trk_incr_answer_o      (mde_trk_incr_answer_o),
+      .port_lookup_i              (port_lookup),
+      .lookup_valid_o             (pipe_lookup_valid),
+      .lookup_o                   (pipe_lookup),
+      .lookup_answer_i            (mdc_lookup_answer),
+      .port_read_i                (engine_read || commit_read),
+      .read_valid_o               (pipe_read_valid),
+      .read_o                     (pipe_read),
+      .read_ready_i               (mdc_read_ready),
+      .read_answer_i              (mdc_read_answer),
+      .update_free_i              (mdc_update_ready && !chain_update && !commit_owns_slices),
+      .update_valid_o             (incr_update),
+      .update_o                   (incr_update_req),
+      .update_answer_i            (mdc_update_answer),
+      .walk_start_o               (p1_walk_start),
+      .miss_page_o                (miss_page),
+      .walk_free_i                (walk_free),
+      .walk_free_slot_i           (walk_free_slot),
+      .walk_match_i               (walk_match),
+      .walk_match_slot_i          (walk_match_slot),
+      .walk_end_i                 (walk_end),
+      .walk_fail_i                (walk_fail),
+      .chain_done_i               (chain_done),
+      .replay_waiting_o           (replay_waiting),
+      .probe_o                    (pipe_probe),
+      .probe_key_o                (pipe_probe_key),
+      .probe_line_o               (pipe_probe_line),
+      .evb_hit_i                  (evb_hit),
+      .evb_major_i                (evb_major),
+      .evb_minor_i                (evb_minor),
+      .tag_lookup_valid_o         (pipe_tag_lookup_valid),
+      .tag_lookup_o               (pipe_tag_lookup),
+      .tag_lookup_ready_i         (tag_lookup_ready),
+      .tag_answer_i               (tag_answer),
+      .tag_fill_take_i            (tag_fill_take),
+      .tag_fill_slot_i            (tag_fill.slot),
+      .tag_fill_error_i           (tag_fill.error),
+      .tag_fetch_o                (pipe_tag_fetch),
+      .tag_fetch_key_o            (pipe_tag_fetch_key),
+      .waits_empty_o              (waits_empty),
+      .quiet_o                    (lookup_quiet),
+      .count_hit_o                (count_hit),
+      .count_miss_o               (count_miss)
   );
 
-  // After a replay the next cycle goes to a new lookup if one is offered, so
-  // that lookups spinning on a busy tag line do not hold new ones off.
+  // Cache ports go to the chains, the walks and the commit ahead of the
+  // lookup pipeline, which takes a cycle only when they leave it free.
   assign engine_lookup = walk_lookup || chain_lookup;
   assign port_lookup = engine_lookup || commit_lookup;
-  assign replay_take = |replay_ready && !port_lookup && !(new_turn_q && trk_mde_lookup_valid_i);
-  assign mde_trk_lookup_ready_o = rst_ni && !port_lookup && (!(|replay_ready) || new_turn_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      new_turn_q <= 1'b0;
-      replay_turn_q <= '0;
-    end else begin
-      new_turn_q <= replay_take;
-      if (p1_walk_start) begin
-        replay_turn_q <= p1_req_q.idx + 1'b1;
-      end
-    end
-  end
-  assign lookup_take = trk_mde_lookup_valid_i && mde_trk_lookup_ready_o;
-  assign p0_valid = replay_take || lookup_take;
+  assign mdc_lookup_valid = port_lookup || pipe_lookup_valid;
 
   always_comb begin
-    if (replay_take) begin
-      p0_req = '{
-          idx: replay_idx,
-          page: wait_entry_q[replay_idx].page,
-          line: wait_entry_q[replay_idx].line,
-          write: wait_entry_q[replay_idx].write,
-          missed: wait_entry_q[replay_idx].missed,
-          fault: wait_state_q[replay_idx] == WAIT_FAULT,
-          from_buffer: 1'b0
-      };
-    end else begin
-      p0_req = '{
-          idx: trk_mde_lookup_i.idx,
-          page: trk_mde_lookup_i.page,
-          line: trk_mde_lookup_i.line,
-          write: trk_mde_lookup_i.write,
-          missed: 1'b0,
-          fault: 1'b0,
-          from_buffer: 1'b0
-      };
-    end
-  end
-
-  // P0: look up the counter block, a walk or chain level, or a commit's block
-  assign mdc_lookup_valid = port_lookup || p0_valid;
-
-  always_comb begin
-    mdc_lookup = '{key: level_key('0, p0_req.page), hold: 1'b0, keep: p0_req.write};
+    mdc_lookup = pipe_lookup;
     if (chain_lookup) begin
       mdc_lookup = '{key: chain_lookup_key, hold: 1'b1, keep: 1'b0};
     end else if (walk_lookup) begin
@@ -467,58 +361,8 @@ module cie_mde
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      p1_valid_q <= 1'b0;
-      p2_valid_q <= 1'b0;
-      p3_valid_q <= 1'b0;
-      p4_valid_q <= 1'b0;
-    end else begin
-      p1_valid_q <= p0_valid;
-      p2_valid_q <= p1_valid_q && !p1_wait;
-      p3_valid_q <= p2_valid_q && !p2_retry;
-      p4_valid_q <= p3_valid_q && !p3_retry;
-    end
-  end
-
-  // P1: read the major and the minor of a hit, or start or join a walk
-  assign p1_skip = p1_req_q.fault || !open;
   assign engine_read = walk_read || chain_read;
-  assign p1_read = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_HIT && !engine_read
-      && !commit_read;
-  assign p1_miss = p1_valid_q && !p1_skip && mdc_lookup_answer.status == LOOKUP_MISS;
-
-  // A read whose block waits in the eviction buffer is answered from the
-  // entry. A write still walks, and its walk waits for the entry to retire.
-  assign p1_buffer = p1_miss && evb_hit && !p1_req_q.write;
-  // A miss joins the walk of its page, or starts one in a free slot. A new
-  // miss starts no walk while earlier misses wait for a slot, and none starts
-  // during a tree initialization.
-  assign walk_any_end = |walk_end;
-  assign walk_match_end = walk_end[walk_match_slot];
-  assign p1_walk_start = p1_miss && !p1_buffer && !walk_match && walk_free && !busy
-      && !(|first_q) && (p1_req_q.missed || !(|walk_waiting));
-
-  always_comb begin
-    p1_wait = 1'b0;
-    p1_wait_state = WAIT_RETRY;
-    if (p1_valid_q && !p1_skip) begin
-      if (mdc_lookup_answer.status == LOOKUP_HIT) begin
-        p1_wait = !(p1_read && mdc_read_ready);
-      end else if (mdc_lookup_answer.status == LOOKUP_MISS) begin
-        p1_wait = !p1_buffer;
-        if (p1_walk_start || (walk_match && !walk_match_end)) begin
-          p1_wait_state = WAIT_WALK;
-        end else if (!walk_match && !walk_free && !walk_any_end && !chain_done) begin
-          p1_wait_state = WAIT_WALK;
-        end
-      end else begin
-        p1_wait = 1'b1;
-      end
-    end
-  end
-
-  assign mdc_read_valid = engine_read || commit_read || p1_read;
+  assign mdc_read_valid = engine_read || commit_read || pipe_read_valid;
 
   always_comb begin
     if (chain_read) begin
@@ -528,324 +372,24 @@ module cie_mde
     end else if (walk_read) begin
       mdc_read = walk_read_req;
     end else begin
-      mdc_read = '{
-          line: mdc_lookup_answer.line,
-          key: level_key('0, p1_req_q.page),
-          slices: field_slices(minor_offset(p1_req_q.line), MINOR_W) | slice_vec_t'(1)
-      };
+      mdc_read = pipe_read;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (p0_valid) begin
-      p1_req_q <= p0_req;
-    end
-    if (p1_valid_q) begin
-      p2_req_q <= p1_req_q;
-      p2_req_q.from_buffer <= p1_buffer;
-      p2_skip_q <= p1_skip;
-      p2_line_q <= mdc_lookup_answer.line;
-      p2_buffer_major_q <= evb_major;
-      p2_buffer_minor_q <= evb_minor;
-    end
-  end
-
-  // P2: take the major and the minor from the read
-  assign p2_retry = p2_valid_q && !p2_skip_q && !p2_req_q.from_buffer && !mdc_read_answer.hit;
-  assign p2_major = p2_req_q.from_buffer ? p2_buffer_major_q : mdc_read_answer.data[0];
-  assign p2_minor = p2_req_q.from_buffer ? p2_buffer_minor_q : minor_t'(field_extract(
-      mdc_read_answer.data, minor_offset(p2_req_q.line)
-  ));
-
-  always_ff @(posedge clk_i) begin
-    if (p2_valid_q) begin
-      p3_req_q   <= p2_req_q;
-      p3_skip_q  <= p2_skip_q;
-      p3_line_q  <= p2_line_q;
-      p3_major_q <= p2_major;
-      p3_minor_q <= p2_minor;
-    end
-  end
-
-  // P3: a read of a written line looks up its tag
-  assign p3_need_tag = p3_valid_q && !p3_skip_q && open && !p3_req_q.write
-      && (p3_major_q != '0 || p3_minor_q != '0);
-  assign tag_lookup_valid = p3_need_tag || read_lookup;
-  assign tag_lookup = p3_need_tag ? '{page: p3_req_q.page, line: p3_req_q.line} : read_lookup_req;
-  assign p3_retry = p3_need_tag && !tag_lookup_ready;
-
-  always_ff @(posedge clk_i) begin
-    if (p3_valid_q) begin
-      p4_req_q   <= p3_req_q;
-      p4_skip_q  <= p3_skip_q;
-      p4_tag_q   <= p3_need_tag;
-      p4_line_q  <= p3_line_q;
-      p4_major_q <= p3_major_q;
-      p4_minor_q <= p3_minor_q;
-    end
-  end
-
-  // P4: answer, or wait for the tag line
-  always_comb begin
-    p4_answer = p4_valid_q;
-    p4_wait = 1'b0;
-    p4_wait_state = WAIT_RETRY;
-    p4_fetch = p4_valid_q && p4_tag_q && tag_answer.status == TAG_MISS;
-    if (p4_valid_q && p4_tag_q && open && tag_answer.status != TAG_HIT) begin
-      p4_answer = 1'b0;
-      p4_wait   = 1'b1;
-      // A fill of the slot taken now has already woken its waiters.
-      if (tag_answer.status inside {TAG_MISS, TAG_PENDING}
-          && !(tag_fill_take && tag_fill.slot == tag_answer.slot)) begin
-        p4_wait_state = WAIT_TAG;
-      end
-    end
-  end
-
-  always_comb begin
-    answer = '{
-        idx: p4_req_q.idx,
-        status: CTR_OK,
-        major: p4_major_q,
-        minor: p4_minor_q,
-        tag: tag_answer.tag
-    };
-    if (!open || (p4_skip_q && !p4_req_q.fault)) begin
-      answer.status = CTR_UNAVAILABLE;
-    end else if (p4_req_q.fault) begin
-      answer.status = CTR_FAULT;
-    end
-    if (!p4_tag_q || answer.status != CTR_OK) begin
-      answer.tag = '0;
-    end
-    if (answer.status != CTR_OK) begin
-      answer.major = '0;
-      answer.minor = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      answer_valid_q <= 1'b0;
-    end else begin
-      answer_valid_q <= p4_answer;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p4_answer) begin
-      answer_q <= answer;
-    end
-    if (p4_answer && answer.status == CTR_OK && !p4_req_q.from_buffer) begin
-      handle_q[p4_req_q.idx] <= p4_line_q;
-      recent_page_q[answer_slot] <= p4_req_q.page;
-      recent_line_q[answer_slot] <= p4_line_q;
-    end
-  end
-
-  // keep the block handle of the last answered page per slot
-  assign answer_slot = recent_slot_t'(p4_req_q.page);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      recent_valid_q <= '0;
-    end else if (p4_answer && answer.status == CTR_OK && !p4_req_q.from_buffer) begin
-      recent_valid_q[answer_slot] <= 1'b1;
-    end
-  end
-
-  assign mde_trk_answer_valid_o = answer_valid_q;
-  assign mde_trk_answer_o = answer_q;
-
-  // waiting lookups: wake, replay and park
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_q <= '0;
-    end else begin
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_end[wait_slot_q[t]]) begin
-          first_q[t] <= 1'b1;
-        end
-      end
-      if (replay_take) begin
-        first_q[replay_idx] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        wait_state_q[t] <= WAIT_NONE;
-      end
-    end else begin
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        // wake the waiters of an ended walk, and those waiting for a slot
-        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_end[wait_slot_q[t]]) begin
-          wait_state_q[t] <= walk_fail[wait_slot_q[t]] ? WAIT_FAULT : WAIT_RETRY;
-        end
-        if (wait_state_q[t] == WAIT_WALK && !wait_joined_q[t] && (walk_any_end || chain_done)) begin
-          wait_state_q[t] <= WAIT_RETRY;
-        end
-        if (tag_fill_take && wait_state_q[t] == WAIT_TAG
-            && wait_entry_q[t].slot == tag_fill.slot) begin
-          wait_state_q[t] <= tag_fill.error ? WAIT_FAULT : WAIT_RETRY;
-        end
-      end
-      if (replay_take) begin
-        wait_state_q[replay_idx] <= WAIT_NONE;
-      end
-      if (p1_valid_q && p1_wait) begin
-        wait_state_q[p1_req_q.idx] <= p1_wait_state;
-      end
-      if (p2_retry) begin
-        wait_state_q[p2_req_q.idx] <= WAIT_RETRY;
-      end
-      if (p3_retry) begin
-        wait_state_q[p3_req_q.idx] <= WAIT_RETRY;
-      end
-      if (p4_wait) begin
-        wait_state_q[p4_req_q.idx] <= p4_wait_state;
-      end
-    end
-  end
-
-  // slot joined by a waiting miss
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int unsigned t = 0; t < TRACKERS; t++) begin
-        wait_joined_q[t] <= 1'b0;
-        wait_slot_q[t]   <= '0;
-      end
-    end else if (p1_valid_q && p1_wait) begin
-      wait_joined_q[p1_req_q.idx] <= p1_walk_start || walk_match;
-      wait_slot_q[p1_req_q.idx]   <= p1_walk_start ? walk_free_slot : walk_match_slot;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (p1_valid_q && p1_wait) begin
-      wait_entry_q[p1_req_q.idx] <= '{
-          page: p1_req_q.page,
-          line: p1_req_q.line,
-          write: p1_req_q.write,
-          missed: p1_req_q.missed || p1_miss,
-          slot: '0
-      };
-    end
-    if (p2_retry) begin
-      wait_entry_q[p2_req_q.idx] <= '{
-          page: p2_req_q.page,
-          line: p2_req_q.line,
-          write: p2_req_q.write,
-          missed: p2_req_q.missed,
-          slot: '0
-      };
-    end
-    if (p3_retry) begin
-      wait_entry_q[p3_req_q.idx] <= '{
-          page: p3_req_q.page,
-          line: p3_req_q.line,
-          write: p3_req_q.write,
-          missed: p3_req_q.missed,
-          slot: '0
-      };
-    end
-    if (p4_wait) begin
-      wait_entry_q[p4_req_q.idx] <= '{
-          page: p4_req_q.page,
-          line: p4_req_q.line,
-          write: p4_req_q.write,
-          missed: p4_req_q.missed,
-          slot: tag_answer.slot
-      };
-    end
-  end
-
-  // Increment: the handle of the page's last answer names the line, or the
-  // handle of the entry's own last answer when another page has taken that
-  // slot since. A whole-line write increments without a lookup of its own,
-  // and the cache checks the key and the major before it writes.
-  assign incr_slot = recent_slot_t'(trk_mde_incr_i.page);
-  assign incr_line = (recent_valid_q[incr_slot] && (recent_page_q[incr_slot] == trk_mde_incr_i.page))
-      ? recent_line_q[incr_slot] : handle_q[trk_mde_incr_i.idx];
-  assign mde_trk_incr_ready_o = rst_ni
-      && (!open || (mdc_update_ready && !chain_update && !commit_owns_slices));
-  assign incr_take = trk_mde_incr_valid_i && mde_trk_incr_ready_o;
-  assign incr_update = incr_take && open;
   assign mdc_update_valid = incr_update || ((chain_update || commit_update) && mdc_update_ready);
   assign mdc_update = chain_update ? chain_update_req
       : commit_update ? commit_update_req : incr_update_req;
-  assign incr_update_req = '{
-          line: incr_line,
-          key: level_key('0, trk_mde_incr_i.page),
-          op: FIELD_INCREMENT,
-          offset: minor_offset(trk_mde_incr_i.line),
-          width_m1: FIELD_WIDTH_W'(MINOR_W - 1),
-          value: trk_mde_incr_i.major,
-          check_major: 1'b1
-      };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      incr_valid_q  <= '0;
-      incr_issued_q <= '0;
-    end else begin
-      incr_valid_q  <= {incr_valid_q[CTR_INCR_LATENCY-2:0], incr_take};
-      incr_issued_q <= {incr_issued_q[CTR_INCR_LATENCY-2:0], incr_update};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (incr_take) begin
-      incr_idx_q[0] <= trk_mde_incr_i.idx;
-    end
-    for (int unsigned s = 1; s < CTR_INCR_LATENCY; s++) begin
-      if (incr_valid_q[s-1]) begin
-        incr_idx_q[s] <= incr_idx_q[s-1];
-      end
-    end
-  end
-
-  always_comb begin
-    mde_trk_incr_answer_valid_o = incr_valid_q[CTR_INCR_LATENCY-1];
-    mde_trk_incr_answer_o = '{
-        idx: incr_idx_q[CTR_INCR_LATENCY-1],
-        status: CTR_INCR_RETRY,
-        major: '0,
-        minor: minor_t'(mdc_update_answer.old_value)
-    };
-    if (incr_issued_q[CTR_INCR_LATENCY-1]) begin
-      unique case (mdc_update_answer.status)
-        UPDATE_DONE: begin
-          mde_trk_incr_answer_o.status = CTR_INCR_OK;
-          mde_trk_incr_answer_o.minor  = minor_t'(mdc_update_answer.old_value) + 1'b1;
-        end
-        UPDATE_OVERFLOW: mde_trk_incr_answer_o.status = CTR_INCR_OVERFLOW;
-        UPDATE_MAJOR: begin
-          mde_trk_incr_answer_o.status = CTR_INCR_MAJOR;
-          mde_trk_incr_answer_o.major  = major_t'(mdc_update_answer.old_value);
-        end
-        default: mde_trk_incr_answer_o.status = CTR_INCR_RETRY;
-      endcase
-    end
-  end
+  assign tag_lookup_valid = pipe_tag_lookup_valid || read_lookup;
+  assign tag_lookup = pipe_tag_lookup_valid ? pipe_tag_lookup : read_lookup_req;
 
   // tree initialization
   // Lookups that entered the pipeline after the start answer CTR_UNAVAILABLE
   // without waiting or touching a tag line. The older ones must leave the
   // pipeline and the wait table first, because a wait for a tag line fill
   // would never end once the fetch slots are cleared.
-  always_comb begin
-    waits_empty = 1'b1;
-    for (int unsigned t = 0; t < TRACKERS; t++) begin
-      waits_empty &= wait_state_q[t] == WAIT_NONE;
-    end
-  end
-
   assign init_quiet = !trk_mde_ctr_held_i && !trk_mde_tag_valid_i && walk_idle && evb_quiet
-      && job_idle && incr_valid_q == '0 && mem_quiet && waits_empty && !(p2_valid_q && !p2_skip_q)
-      && !(p3_valid_q && !p3_skip_q) && !(p4_valid_q && !p4_skip_q);
+      && job_idle && mem_quiet && lookup_quiet;
   assign mdc_invalidate = drop;
 
   cie_mde_tree u_tree (
@@ -888,10 +432,10 @@ module cie_mde
       .abort_i           (busy),
       .generation_i      (generation),
       .start_i           (p1_walk_start || commit_walk_start),
-      .start_page_i      (p1_walk_start ? p1_req_q.page : commit_page),
+      .start_page_i      (p1_walk_start ? miss_page : commit_page),
       .free_o            (walk_free),
       .free_slot_o       (walk_free_slot),
-      .miss_page_i       (p1_req_q.page),
+      .miss_page_i       (miss_page),
       .miss_match_o      (walk_match),
       .miss_slot_o       (walk_match_slot),
       .commit_page_i     (commit_page),
@@ -952,7 +496,7 @@ module cie_mde
   // Walk probes leave every other cycle to the tracker's lookups and the
   // replays while these wait, so that many walks cannot hold them off.
   assign walk_lookup_block = chain_lookup
-      || (walk_lookup_q && (trk_mde_lookup_valid_i || |replay_ready));
+      || (walk_lookup_q && (trk_mde_lookup_valid_i || replay_waiting));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -1000,9 +544,9 @@ module cie_mde
       .install_valid_o   (evb_install_valid),
       .install_o         (evb_install),
       .install_ready_i   (mdc_fill_ready && !walk_fill_valid && !walk_fill_offered_q),
-      .pipe_probe_i      (p0_valid),
-      .pipe_probe_key_i  (level_key('0, p0_req.page)),
-      .pipe_probe_line_i (p0_req.line),
+      .pipe_probe_i      (pipe_probe),
+      .pipe_probe_key_i  (pipe_probe_key),
+      .pipe_probe_line_i (pipe_probe_line),
       .probe_major_o     (evb_major),
       .probe_minor_o     (evb_minor),
       .lookup_o          (chain_lookup),
@@ -1156,10 +700,9 @@ module cie_mde
       .rst_ni(rst_ni),
       .tag_base_i(regs_mde_cfg_i.tag_base),
       .drop_i(mdc_invalidate),
-      .fetch_valid_i(p4_fetch || read_fetch),
+      .fetch_valid_i(pipe_tag_fetch || read_fetch),
       .fetch_slot_i(tag_answer.slot),
-      .fetch_key_i(p4_fetch ? {p4_req_q.page, p4_req_q.line[LINE_INDEX_W-1:SLICE_IDX_W]} :
-                                read_fetch_key),
+      .fetch_key_i(pipe_tag_fetch ? pipe_tag_fetch_key : read_fetch_key),
       .mde_mdc_tag_fill_valid_o(tag_fill_valid),
       .mdc_mde_tag_fill_ready_i(tag_fill_ready),
       .mde_mdc_tag_fill_o(tag_fill),
@@ -1206,12 +749,10 @@ module cie_mde
     end
   end
 
-  // miss counters, with answers from the eviction buffer counted as misses
-  assign count_hit = p4_answer && answer.status == CTR_OK && !p4_req_q.missed
-      && !p4_req_q.from_buffer;
+  // miss counters
   assign mde_count_o = '{
           ctr_hit: count_hit,
-          ctr_miss: p1_miss && !p1_req_q.missed,
+          ctr_miss: count_miss,
           meta_fetch: count_meta_fetch,
           tag_fetch: count_tag_fetch,
           meta_write: count_meta_write
@@ -1220,7 +761,7 @@ module cie_mde
   // The commit's walk takes a free slot when no walk has its page, and its
   // end is the end of that slot. Any other end wakes a waiting commit.
   assign job_walk_idle = walk_free && !commit_match && !busy;
-  assign job_walk_end = commit_walking_q ? walk_end[commit_slot_q] : walk_any_end;
+  assign job_walk_end = commit_walking_q ? walk_end[commit_slot_q] : |walk_end;
   assign job_walk_fail = walk_fail[commit_slot_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -1274,7 +815,7 @@ module cie_mde
       .chain_done_i                   (chain_done),
       .commit_walk_start_o            (commit_walk_start),
       .commit_page_o                  (commit_page),
-      .tag_port_busy_i                (p3_need_tag),
+      .tag_port_busy_i                (pipe_tag_lookup_valid),
       .read_lookup_o                  (read_lookup),
       .read_lookup_req_o              (read_lookup_req),
       .tag_lookup_ready_i             (tag_lookup_ready),

@@ -121,7 +121,6 @@ module cie_mde_evb
 
   localparam int unsigned COUNT_W = $clog2(EVB_ENTRIES + 1);
   localparam logic [1:0] ID_FETCH = 2'b10;
-  localparam logic [1:0] ID_WRITE = 2'b11;
 
   // Every waiting chain holds its victim's entry, so the entries must cover
   // one full chain beside the victims of the others.
@@ -131,16 +130,6 @@ module cie_mde_evb
 
   typedef logic [EVB_ENTRIES-1:0] entry_vec_t;
   typedef logic [CHAIN_SLOTS-1:0] chain_vec_t;
-
-  function automatic evb_idx_t entry_first(entry_vec_t vector);
-    evb_idx_t index = '0;
-    for (int e = EVB_ENTRIES - 1; e >= 0; e--) begin
-      if (vector[e]) begin
-        index = evb_idx_t'(e);
-      end
-    end
-    return index;
-  endfunction
 
   function automatic chain_idx_t chain_first(chain_vec_t vector);
     chain_idx_t index = '0;
@@ -159,18 +148,6 @@ module cie_mde_evb
       upper[c] = vector[c] && chain_idx_t'(c) > last;
     end
     return |upper ? chain_first(upper) : chain_first(vector);
-  endfunction
-
-  function automatic node_tag_t slot_tag(line_data_t data, slot_idx_t slot);
-    logic [LINE_W-1:0] line;
-    line = data;
-    return line[SLOT_BASE+32'(slot)*NODE_TAG_W+:NODE_TAG_W];
-  endfunction
-
-  function automatic minor_t block_minor(line_data_t data, line_idx_t line_index);
-    logic [LINE_W-1:0] line;
-    line = data;
-    return line[MINOR_BASE+32'(line_index)*MINOR_W+:MINOR_W];
   endfunction
 
   // level of a victim key, and the first page below it
@@ -202,146 +179,120 @@ module cie_mde_evb
   endfunction
 
   // entries
-  evb_state_e                      state_q             [EVB_ENTRIES];
-  meta_key_t                       key_q               [EVB_ENTRIES];
-  tree_gen_t                       entry_gen_q         [EVB_ENTRIES];
-  chain_idx_t                      owner_q             [EVB_ENTRIES];
-  entry_vec_t                      entry_fresh;
-  line_data_t    [EVB_ENTRIES-1:0] data_q;
-  entry_vec_t                      issued_q;
-  entry_vec_t                      acked_q;
-  entry_vec_t                      linked_q;
-  entry_vec_t                      write_fault_q;
-  entry_vec_t                      ready_q;
-  entry_vec_t                      wanted_q;
-  entry_vec_t                      install_vec;
-  evb_idx_t                        install_entry;
-  logic                            install_take;
-  logic                            install_wait_q;
-  evb_idx_t                        install_entry_q;
-  logic                            walk_probe_q;
-  entry_vec_t                      free_vec;
-  entry_vec_t                      retire_vec;
-  entry_vec_t                      write_candidates;
-  logic          [    COUNT_W-1:0] free_count;
-  logic          [    COUNT_W-1:0] claimed_count;
-  logic          [    COUNT_W-1:0] spare_count;
-  evb_idx_t                        free_entry;
-  evb_idx_t                        write_entry;
-  logic                            write_take;
-  evb_idx_t                        bresp_entry;
-  logic                            bresp_meta;
-  logic                            evict_take;
+  entry_vec_t                  free_vec;
+  logic          [COUNT_W-1:0] free_count;
+  logic          [COUNT_W-1:0] claimed_count;
+  logic          [COUNT_W-1:0] spare_count;
+  evb_idx_t                    free_entry;
+  logic                        evict_take;
+  logic                        write_fail;
+  logic                        write_fault;
+  line_addr_t                  write_fault_line;
+  logic                        writes_out;
 
   // probe
-  meta_key_t                       probe_key;
-  slot_idx_t                       probe_slot;
-  entry_vec_t                      probe_match;
-  logic                            probe_hit_q;
-  evb_idx_t                        probe_entry_q;
-  logic                            probe_ready_q;
-  major_t                          probe_major_q;
-  minor_t                          probe_minor_q;
-  evb_idx_t                        probe_first;
-  node_tag_t                       probe_slot_tag_q;
-  chain_vec_t                      conflict;
-  logic                            conflict_q;
-  chain_idx_t                      conflict_chain_q;
-  logic                            owner_valid_q;
-  chain_idx_t                      owner_q_chain;
-  logic                            owner_keep;
+  meta_key_t                   probe_key;
+  logic                        probe_any;
+  logic                        probe_hit;
+  evb_idx_t                    probe_entry;
+  chain_vec_t                  conflict;
+  logic                        conflict_q;
+  chain_idx_t                  conflict_chain_q;
+  logic                        owner_valid_q;
+  chain_idx_t                  owner_q_chain;
+  logic                        owner_keep;
 
   // per-chain signals
-  chain_state_e                    chain_state         [CHAIN_SLOTS];
-  chain_vec_t                      chain_idle;
-  chain_vec_t                      chain_reserved;
-  chain_vec_t                      active;
-  chain_vec_t                      done;
-  page_idx_t                       page                [CHAIN_SLOTS];
-  level_t                          low                 [CHAIN_SLOTS];
-  level_t                          high                [CHAIN_SLOTS];
-  level_t                          reach               [CHAIN_SLOTS];
-  evb_idx_t                        level_entry         [CHAIN_SLOTS];
-  level_t                          chain_level         [CHAIN_SLOTS];
-  chain_vec_t                      key_want_q;
-  meta_key_req_t                   chain_key_q         [CHAIN_SLOTS];
-  chain_idx_t                      key_pick;
-  chain_vec_t                      fetch_wait;
-  chain_vec_t                      tag_out;
-  chain_vec_t                      reserve;
-  chain_vec_t                      take;
-  chain_vec_t                      probe_want;
-  chain_vec_t                      probe_grant;
-  meta_key_t                       chain_probe_key     [CHAIN_SLOTS];
-  chain_vec_t                      chain_lookup;
-  chain_vec_t                      claim_want;
-  evb_count_t                      claim_count         [CHAIN_SLOTS];
-  chain_vec_t                      claim_grant;
-  evb_count_t                      claim_left_q        [CHAIN_SLOTS];
-  chain_vec_t                      alloc_want;
-  chain_vec_t                      alloc_grant;
-  chain_vec_t                      alloc_pristine;
-  chain_vec_t                      holding;
-  meta_key_t                       hold_key            [CHAIN_SLOTS];
-  chain_vec_t                      release_want;
-  mdc_line_t                       release_line        [CHAIN_SLOTS];
-  meta_key_t                       release_key         [CHAIN_SLOTS];
-  chain_vec_t                      release_take;
-  logic                            release_held;
-  chain_vec_t                      read_want;
-  chain_vec_t                      read_grant;
-  mdc_read_t                       read_req            [CHAIN_SLOTS];
-  chain_vec_t                      update_want;
-  chain_vec_t                      update_grant;
-  mdc_update_t                     update_req          [CHAIN_SLOTS];
-  chain_vec_t                      root_want;
-  chain_vec_t                      root_grant;
-  tree_gen_t                       root_generation     [CHAIN_SLOTS];
-  slot_idx_t                       root_slot           [CHAIN_SLOTS];
-  node_tag_t                       root_tag            [CHAIN_SLOTS];
-  chain_vec_t                      fetch_want;
-  chain_vec_t                      fetch_grant;
-  line_addr_t                      fetch_addr          [CHAIN_SLOTS];
-  chain_vec_t                      rbeat_mine;
-  chain_vec_t                      tag_want;
-  chain_vec_t                      tag_grant;
-  meta_tag_req_t                   tag_req             [CHAIN_SLOTS];
-  line_data_t                      load_data           [CHAIN_SLOTS];
-  line_data_t                      parent_data         [CHAIN_SLOTS];
-  chain_vec_t                      verify_write;
-  chain_vec_t                      seal;
-  chain_vec_t                      link;
-  chain_vec_t                      link_write;
-  evb_idx_t                        parent_entry        [CHAIN_SLOTS];
-  line_data_t                      parent_write        [CHAIN_SLOTS];
-  line_data_t                      work                [CHAIN_SLOTS];
-  chain_vec_t                      discard;
-  chain_vec_t                      chain_fail;
-  chain_vec_t                      fault_want;
-  chain_vec_t                      fault_grant;
-  fault_event_t                    chain_fault         [CHAIN_SLOTS];
+  chain_state_e                chain_state         [CHAIN_SLOTS];
+  chain_vec_t                  chain_idle;
+  chain_vec_t                  chain_reserved;
+  chain_vec_t                  active;
+  chain_vec_t                  done;
+  page_idx_t                   page                [CHAIN_SLOTS];
+  level_t                      low                 [CHAIN_SLOTS];
+  level_t                      high                [CHAIN_SLOTS];
+  level_t                      reach               [CHAIN_SLOTS];
+  evb_idx_t                    level_entry         [CHAIN_SLOTS];
+  level_t                      chain_level         [CHAIN_SLOTS];
+  chain_vec_t                  key_want_q;
+  meta_key_req_t               chain_key_q         [CHAIN_SLOTS];
+  chain_idx_t                  key_pick;
+  chain_vec_t                  fetch_wait;
+  chain_vec_t                  tag_out;
+  chain_vec_t                  reserve;
+  chain_vec_t                  take;
+  chain_vec_t                  probe_want;
+  chain_vec_t                  probe_grant;
+  meta_key_t                   chain_probe_key     [CHAIN_SLOTS];
+  chain_vec_t                  chain_lookup;
+  chain_vec_t                  claim_want;
+  evb_count_t                  claim_count         [CHAIN_SLOTS];
+  chain_vec_t                  claim_grant;
+  evb_count_t                  claim_left_q        [CHAIN_SLOTS];
+  chain_vec_t                  alloc_want;
+  chain_vec_t                  alloc_grant;
+  chain_vec_t                  alloc_pristine;
+  chain_vec_t                  holding;
+  meta_key_t                   hold_key            [CHAIN_SLOTS];
+  chain_vec_t                  release_want;
+  mdc_line_t                   release_line        [CHAIN_SLOTS];
+  meta_key_t                   release_key         [CHAIN_SLOTS];
+  chain_vec_t                  release_take;
+  logic                        release_held;
+  chain_vec_t                  read_want;
+  chain_vec_t                  read_grant;
+  mdc_read_t                   read_req            [CHAIN_SLOTS];
+  chain_vec_t                  update_want;
+  chain_vec_t                  update_grant;
+  mdc_update_t                 update_req          [CHAIN_SLOTS];
+  chain_vec_t                  root_want;
+  chain_vec_t                  root_grant;
+  tree_gen_t                   root_generation     [CHAIN_SLOTS];
+  slot_idx_t                   root_slot           [CHAIN_SLOTS];
+  node_tag_t                   root_tag            [CHAIN_SLOTS];
+  chain_vec_t                  fetch_want;
+  chain_vec_t                  fetch_grant;
+  line_addr_t                  fetch_addr          [CHAIN_SLOTS];
+  chain_vec_t                  rbeat_mine;
+  chain_vec_t                  tag_want;
+  chain_vec_t                  tag_grant;
+  meta_tag_req_t               tag_req             [CHAIN_SLOTS];
+  line_data_t                  load_data           [CHAIN_SLOTS];
+  line_data_t                  parent_data         [CHAIN_SLOTS];
+  chain_vec_t                  verify_write;
+  chain_vec_t                  seal;
+  chain_vec_t                  link;
+  chain_vec_t                  link_write;
+  evb_idx_t                    parent_entry        [CHAIN_SLOTS];
+  line_data_t                  parent_write        [CHAIN_SLOTS];
+  line_data_t                  work                [CHAIN_SLOTS];
+  chain_vec_t                  discard;
+  chain_vec_t                  chain_fail;
+  chain_vec_t                  fault_want;
+  chain_vec_t                  fault_grant;
+  fault_event_t                chain_fault         [CHAIN_SLOTS];
 
   // round-robin pointers and the offered fetch
-  chain_idx_t                      probe_pick;
-  chain_idx_t                      claim_pick;
-  chain_idx_t                      alloc_pick;
-  chain_idx_t                      read_pick;
-  chain_idx_t                      update_pick;
-  chain_idx_t                      root_pick;
-  chain_idx_t                      fetch_pick;
-  chain_idx_t                      tag_pick;
-  chain_idx_t                      fault_pick;
-  chain_idx_t                      release_pick;
-  chain_idx_t                      tag_last_q;
-  chain_idx_t                      fetch_last_q;
-  chain_idx_t                      claim_last_q;
-  logic                            fetch_offer_q;
-  chain_idx_t                      fetch_offer_chain_q;
+  chain_idx_t                  probe_pick;
+  chain_idx_t                  claim_pick;
+  chain_idx_t                  alloc_pick;
+  chain_idx_t                  read_pick;
+  chain_idx_t                  update_pick;
+  chain_idx_t                  root_pick;
+  chain_idx_t                  fetch_pick;
+  chain_idx_t                  tag_pick;
+  chain_idx_t                  fault_pick;
+  chain_idx_t                  release_pick;
+  chain_idx_t                  tag_last_q;
+  chain_idx_t                  fetch_last_q;
+  chain_idx_t                  claim_last_q;
+  logic                        fetch_offer_q;
+  chain_idx_t                  fetch_offer_chain_q;
 
-  logic                            key_req_valid_q;
-  meta_key_req_t                   key_req_q;
-  level_t                          evict_level;
-  logic          [           63:7] evict_version;
+  logic                        key_req_valid_q;
+  meta_key_req_t               key_req_q;
+  level_t                      evict_level;
+  logic          [       63:7] evict_version;
 
   // chain slots
   for (genvar c = 0; c < CHAIN_SLOTS; c++) begin : gen_chain
@@ -377,8 +328,8 @@ module cie_mde_evb
         .probe_key_o       (chain_probe_key[c]),
         .lookup_o          (chain_lookup[c]),
         .lookup_answer_i   (lookup_answer_i),
-        .evb_hit_i         (probe_hit_q),
-        .evb_entry_i       (probe_entry_q),
+        .evb_hit_i         (probe_hit),
+        .evb_entry_i       (probe_entry),
         .conflict_i        (conflict_q),
         .conflict_chain_i  (conflict_chain_q),
         .entry_free_i      (free_vec),
@@ -437,35 +388,77 @@ module cie_mde_evb
 
     assign chain_idle[c] = chain_state[c] == CHAIN_IDLE;
     assign chain_reserved[c] = chain_state[c] == CHAIN_RESERVED;
-    assign load_data[c] = data_q[level_entry[c]];
-    assign parent_data[c] = data_q[parent_entry[c]];
     assign rbeat_mine[c] = rbeat_valid_i && fetch_wait[c]
         && rbeat_i.id[MEM_ID_W-1-:4] == {MEM_CLASS_META, ID_FETCH}
         && rbeat_i.id[EVB_IDX_W-1:0] == level_entry[c];
   end
+  // buffer entries
+  cie_mde_evb_entries u_entries (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ctr_base_i        (ctr_base_i),
+      .tree_base_i       (tree_base_i),
+      .generation_i      (generation_i),
+      .abort_i           (abort_i),
+      .drop_i            (drop_i),
+      .failed_i          (failed_i),
+      .free_o            (free_vec),
+      .free_entry_o      (free_entry),
+      .free_count_o      (free_count),
+      .entry_valid_o     (entry_valid_o),
+      .entry_ready_o     (entry_ready_o),
+      .evict_take_i      (evict_take),
+      .evict_i           (evict_i),
+      .evict_owner_i     (chain_first(chain_reserved)),
+      .alloc_i           (|alloc_grant),
+      .alloc_owner_i     (alloc_pick),
+      .alloc_key_i       (chain_probe_key[alloc_pick]),
+      .alloc_ready_i     (alloc_pristine[alloc_pick]),
+      .discard_i         (discard),
+      .verify_write_i    (verify_write),
+      .seal_i            (seal),
+      .link_i            (link),
+      .link_write_i      (link_write),
+      .level_entry_i     (level_entry),
+      .parent_entry_i    (parent_entry),
+      .work_i            (work),
+      .parent_write_i    (parent_write),
+      .load_data_o       (load_data),
+      .parent_data_o     (parent_data),
+      .probe_i           (probe_any),
+      .walk_probe_i      (walk_probe_i && !(|chain_lookup) && !pipe_probe_i),
+      .probe_key_i       (probe_key),
+      .probe_slot_i      (walk_probe_slot_i),
+      .probe_line_i      (pipe_probe_line_i),
+      .probe_hit_o       (probe_hit),
+      .probe_entry_o     (probe_entry),
+      .probe_ready_o     (probe_ready_o),
+      .probe_slot_tag_o  (probe_slot_tag_o),
+      .probe_major_o     (probe_major_o),
+      .probe_minor_o     (probe_minor_o),
+      .install_valid_o   (install_valid_o),
+      .install_o         (install_o),
+      .install_ready_i   (install_ready_i),
+      .write_valid_o     (write_valid_o),
+      .write_o           (write_o),
+      .write_ready_i     (write_ready_i),
+      .bresp_valid_i     (bresp_valid_i),
+      .bresp_i           (bresp_i),
+      .write_fail_o      (write_fail),
+      .write_fault_o     (write_fault),
+      .write_fault_line_o(write_fault_line),
+      .write_fault_take_i(fault_take_i && !(|fault_want)),
+      .writes_out_o      (writes_out)
+  );
 
-  // entry vectors
+  // spare entries beside those claimed by chains and reserved for victims
   always_comb begin
-    free_count = '0;
     claimed_count = '0;
-    for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-      entry_fresh[e] = entry_gen_q[e] == generation_i;
-      free_vec[e] = state_q[e] == EVB_FREE;
-      install_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e] && wanted_q[e]
-          && entry_fresh[e];
-      retire_vec[e] = state_q[e] == EVB_SEALED && acked_q[e] && linked_q[e] && !install_vec[e];
-      write_candidates[e] = state_q[e] == EVB_SEALED && !issued_q[e] && entry_fresh[e];
-      entry_valid_o[e] = !free_vec[e];
-      entry_ready_o[e] = !free_vec[e] && ready_q[e];
-      free_count = free_count + COUNT_W'(free_vec[e]);
-    end
     for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
       claimed_count = claimed_count + COUNT_W'(claim_left_q[c]) + COUNT_W'(chain_reserved[c]);
     end
     spare_count = free_count > claimed_count ? free_count - claimed_count : '0;
   end
-
-  assign free_entry = entry_first(free_vec);
 
   // Reservation: a walk fill takes an idle chain slot and one spare entry for
   // its victim, which counts as claimed until the victim arrives. No slot is reserved while a chain waits to claim entries, so
@@ -512,15 +505,9 @@ module cie_mde_evb
   // probe: a chain's key, the lookup pipeline's, or the walk's
   assign probe_key = |chain_lookup ? chain_probe_key[owner_q_chain]
       : pipe_probe_i ? pipe_probe_key_i : walk_probe_key_i;
-  assign probe_slot = walk_probe_slot_i;
+  assign probe_any = walk_probe_i || pipe_probe_i || |chain_lookup;
   assign lookup_o = |chain_lookup;
   assign lookup_key_o = chain_probe_key[owner_q_chain];
-
-  always_comb begin
-    for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-      probe_match[e] = !free_vec[e] && entry_fresh[e] && key_q[e] == probe_key;
-    end
-  end
 
   // A level another chain has probed and missed is on its way into the
   // buffer, so a chain meeting it waits for that chain.
@@ -535,68 +522,20 @@ module cie_mde_evb
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      probe_hit_q <= 1'b0;
-      conflict_q  <= 1'b0;
+      conflict_q <= 1'b0;
     end else begin
-      probe_hit_q <= (walk_probe_i || pipe_probe_i || |chain_lookup) && |probe_match && !drop_i;
-      conflict_q  <= |chain_lookup && |conflict;
-    end
-  end
-
-  assign probe_first = entry_first(probe_match);
-
-  // Install at retire: an entry that a walk has found is offered to the cache
-  // as a clean line once written and linked. The cache takes a free or clean
-  // way or refuses in the next cycle, and the entry is freed after that
-  // cycle either way, so a probe finds the line in exactly one place. The
-  // offer is made only when the fill port is ready, so it never has to be
-  // held unchanged.
-  assign install_entry = entry_first(install_vec);
-  assign install_valid_o = |install_vec && !install_wait_q && !abort_i && !drop_i && !failed_i
-      && install_ready_i;
-  assign install_take = install_valid_o;
-  assign install_o = '{
-          key: key_q[install_entry],
-          dirty: 1'b0,
-          keep_dirty: 1'b0,
-          data: data_q[install_entry]
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      install_wait_q <= 1'b0;
-      walk_probe_q   <= 1'b0;
-    end else begin
-      install_wait_q <= install_take;
-      walk_probe_q   <= walk_probe_i && !(|chain_lookup) && !pipe_probe_i;
+      conflict_q <= |chain_lookup && |conflict;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (install_take) begin
-      install_entry_q <= install_entry;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (walk_probe_i || pipe_probe_i || |chain_lookup) begin
-      probe_entry_q <= probe_first;
-      probe_ready_q <= ready_q[probe_first];
-      probe_slot_tag_q <= slot_tag(data_q[probe_first], probe_slot);
-      probe_major_q <= data_q[probe_first][0];
-      probe_minor_q <= block_minor(data_q[probe_first], pipe_probe_line_i);
-    end
     if (|chain_lookup) begin
       conflict_chain_q <= chain_first(conflict);
     end
   end
 
-  assign probe_hit_o = probe_hit_q;
-  assign probe_entry_o = probe_entry_q;
-  assign probe_ready_o = probe_ready_q;
-  assign probe_major_o = probe_major_q;
-  assign probe_minor_o = probe_minor_q;
-  assign probe_slot_tag_o = probe_slot_tag_q;
+  assign probe_hit_o = probe_hit;
+  assign probe_entry_o = probe_entry;
 
   // Claims and allocations: one chain a cycle, and none in the cycle a
   // victim takes the first free entry.
@@ -809,146 +748,10 @@ module cie_mde_evb
   end
 
   // a discarded chain or a failed write-back of this generation
-  assign tree_fail_o = |chain_fail || (bresp_meta && bresp_i.error && entry_fresh[bresp_entry]);
-
-  // entry state
-  assign write_entry = entry_first(write_candidates);
-  assign write_valid_o = |write_candidates && !abort_i && !drop_i;
-  assign write_o = '{
-          id: {MEM_CLASS_META, ID_WRITE, (MEM_ID_INDEX_W - 2)'(write_entry)},
-          line_addr: meta_line_addr(ctr_base_i, tree_base_i, key_q[write_entry]),
-          data: data_q[write_entry]
-      };
-  assign write_take = write_valid_o && write_ready_i;
-  assign bresp_meta = bresp_valid_i && bresp_i.id[MEM_ID_W-1-:4] == {MEM_CLASS_META, ID_WRITE};
-  assign bresp_entry = evb_idx_t'(bresp_i.id[EVB_IDX_W-1:0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q <= '0;
-      acked_q <= '0;
-      linked_q <= '0;
-      write_fault_q <= '0;
-      ready_q <= '0;
-      wanted_q <= '0;
-      for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-        state_q[e] <= EVB_FREE;
-        entry_gen_q[e] <= '0;
-        owner_q[e] <= '0;
-      end
-    end else if (drop_i) begin
-      issued_q <= '0;
-      acked_q <= '0;
-      linked_q <= '0;
-      write_fault_q <= '0;
-      ready_q <= '0;
-      wanted_q <= '0;
-      for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-        state_q[e] <= EVB_FREE;
-      end
-    end else begin
-      // retire written and linked entries
-      for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-        if (retire_vec[e]) begin
-          state_q[e]  <= EVB_FREE;
-          issued_q[e] <= 1'b0;
-          acked_q[e]  <= 1'b0;
-          linked_q[e] <= 1'b0;
-        end
-      end
-
-      // free an installed or refused entry, and mark entries walks have met
-      if (install_wait_q) begin
-        state_q[install_entry_q]  <= EVB_FREE;
-        issued_q[install_entry_q] <= 1'b0;
-        acked_q[install_entry_q]  <= 1'b0;
-        linked_q[install_entry_q] <= 1'b0;
-      end
-      if (walk_probe_q && probe_hit_q) begin
-        wanted_q[probe_entry_q] <= 1'b1;
-      end
-
-      // Free the open entries of a discarded or stopped chain. Its sealed
-      // entries are marked linked so that they retire once written.
-      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
-        if (discard[c]) begin
-          for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
-            if (owner_q[e] == chain_idx_t'(c) && state_q[e] == EVB_OPEN) begin
-              state_q[e] <= EVB_FREE;
-            end
-            if (owner_q[e] == chain_idx_t'(c) && state_q[e] == EVB_SEALED) begin
-              linked_q[e] <= 1'b1;
-            end
-          end
-        end
-      end
-
-      // take the victim, or a parent, under its chain's slot and generation
-      if (evict_take) begin
-        state_q[free_entry] <= EVB_OPEN;
-        entry_gen_q[free_entry] <= generation_i;
-        owner_q[free_entry] <= chain_first(chain_reserved);
-        ready_q[free_entry] <= 1'b1;
-        wanted_q[free_entry] <= 1'b0;
-      end
-      if (|alloc_grant) begin
-        state_q[free_entry] <= EVB_OPEN;
-        entry_gen_q[free_entry] <= generation_i;
-        owner_q[free_entry] <= alloc_pick;
-        ready_q[free_entry] <= alloc_pristine[alloc_pick];
-        wanted_q[free_entry] <= 1'b0;
-      end
-
-      // seal as the tag op takes the content, linked once the parent holds it
-      for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
-        if (seal[c]) begin
-          state_q[level_entry[c]] <= EVB_SEALED;
-        end
-        if (verify_write[c] || seal[c]) begin
-          ready_q[level_entry[c]] <= 1'b1;
-        end
-        if (link[c]) begin
-          linked_q[level_entry[c]] <= 1'b1;
-        end
-      end
-
-      // write-back and its response
-      if (write_take) begin
-        issued_q[write_entry] <= 1'b1;
-      end
-      if (bresp_meta) begin
-        acked_q[bresp_entry] <= 1'b1;
-        if (bresp_i.error && entry_fresh[bresp_entry]) begin
-          write_fault_q[bresp_entry] <= 1'b1;
-        end
-      end
-      if (fault_take_i && !(|fault_want) && |write_fault_q) begin
-        write_fault_q[entry_first(write_fault_q)] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (evict_take) begin
-      key_q[free_entry]  <= evict_i.key;
-      data_q[free_entry] <= evict_i.data;
-    end
-    if (|alloc_grant) begin
-      key_q[free_entry]  <= chain_probe_key[alloc_pick];
-      data_q[free_entry] <= '0;
-    end
-    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
-      if (verify_write[c] || seal[c]) begin
-        data_q[level_entry[c]] <= work[c];
-      end
-      if (link_write[c]) begin
-        data_q[parent_entry[c]] <= parent_write[c];
-      end
-    end
-  end
+  assign tree_fail_o   = |chain_fail || write_fail;
 
   // faults: discarded chains, then failed write-backs
-  assign fault_valid_o = |fault_want || |write_fault_q;
+  assign fault_valid_o = |fault_want || write_fault;
 
   always_comb begin
     if (|fault_want) begin
@@ -958,11 +761,10 @@ module cie_mde_evb
       fault_o.slot = slot_t'(KEY_IDS);
       fault_o.internal = 1'b1;
       fault_o.kind = FAULT_META_WRITE;
-      fault_o.line_addr =
-          meta_line_addr(ctr_base_i, tree_base_i, key_q[entry_first(write_fault_q)]);
+      fault_o.line_addr = write_fault_line;
     end
   end
 
-  assign quiet_o = &chain_idle && (issued_q & ~acked_q) == '0 && !(|tag_out);
+  assign quiet_o = &chain_idle && !writes_out && !(|tag_out);
 
 endmodule
