@@ -547,8 +547,21 @@ entry retires. A node entry that its chain has not yet fetched and verified
 makes the walk wait until the entry holds verified content, after which the
 walk takes its slot from the entry as from a cached node. A read lookup
 whose counter block is in the buffer is answered from the entry without a
-walk, and the answer sets no line handle for later increments. A write
-lookup still walks, so its increment goes into a cached line.
+walk, and the answer sets no line handle for later increments.
+
+A write lookup is answered from the entry in the same way while the entry is
+still open, and every increment of that block then goes into the entry,
+whether or not a lookup came first. The entry is compared by key for each
+increment, with the same major check and overflow answer as the cache. An
+entry stops taking increments in the cycle its chain loads it for the seal,
+because the seal writes the loaded copy back into the entry and would drop a
+later increment. From then on the block counts as sealed. An increment of a
+sealed block is answered ``CTR_INCR_RETRY`` from the entry, and the write's
+next lookup walks and waits for the entry to retire, as for any write that
+finds a sealed block. An entry that is being installed at retire takes no
+increment, because the cache may already hold the line. An increment taken
+by an open entry is lost only when its chain is discarded or stopped by a
+tree initialization, and the tree has then failed or been replaced.
 
 An entry that a walk has found is installed in the cache when it retires.
 The buffer offers it as a clean-only fill once it is written and linked,
@@ -593,9 +606,16 @@ longest walk and chain times at the end of each run that reaches its end.
        it and answers ``CTR_OK``. The node is fetched once.
    * - ``evb_held_block``
      - Reads of a block held in the buffer are answered from the entry, and
-       a write to it walks and waits on the entry.
+       the writes beside them end ``CTR_OK``.
+   * - ``evb_open_write``
+     - A chain is held at its uncached L1 node, so its victim block stays
+       open. A write lookup and an increment without a lookup are answered
+       from the entry, the entry takes exactly two increments and no walk
+       starts for the block. Once the block is sealed, an increment is
+       answered ``CTR_INCR_RETRY`` once and the write starts one walk. All
+       four lines read back through the tree.
    * - ``install_at_retire``
-     - A write to a held block in a set with a clean way is served by the
+     - A write to a sealed block in a set with a clean way is served by the
        install at retire, so the block is not fetched again.
    * - ``retire_without_install``
      - With every way of the set dirty the install is refused, and the

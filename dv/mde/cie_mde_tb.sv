@@ -886,6 +886,7 @@ module cie_mde_tb;
   bit install_refused_seen;
   int unsigned walk_node_holds;
   int unsigned walk_starts_of_page;
+  int unsigned evb_increments;
   page_idx_t watched_page;
 
   always @(negedge clk) begin
@@ -898,6 +899,7 @@ module cie_mde_tb;
       end
       if (u_dut.evb_hit && u_dut.walk_lookup_q) evb_walk_hits++;
       if (u_dut.u_lookup.p1_buffer) evb_lookup_hits++;
+      if (u_dut.u_evb.u_entries.incr_write) evb_increments++;
       if (u_dut.evb_install_valid) install_refused_seen = 1'b0;
       if (u_dut.install_pending_q && u_dut.mdc_fill_refused) begin
         evb_install_refusals++;
@@ -1404,6 +1406,37 @@ module cie_mde_tb;
     status = entry[0].status;
   endtask
 
+  // one write on the last idle entry, beside launched lookups, started at its
+  // lookup or directly at its increment under the given major
+  task automatic side_write(page_idx_t page, line_idx_t line, bit direct, major_t major,
+                            output ctr_status_e status);
+    longint unsigned start = cycle;
+    int e = -1;
+    for (int i = ENTRIES - 1; i >= 0 && e < 0; i--) begin
+      if (entry[i].state == ENTRY_IDLE) e = i;
+    end
+    status = CTR_FAULT;
+    if (e < 0) begin
+      fail("no idle entry for a write beside the launched lookups");
+      return;
+    end
+    entry[e].state = direct ? ENTRY_INCR : ENTRY_LOOKUP;
+    entry[e].write = 1'b1;
+    entry[e].page = page;
+    entry[e].line = line;
+    entry[e].major = major;
+    entry[e].status = CTR_OK;
+    line_busy[page][line] = 1'b1;
+    while (entry[e].state != ENTRY_IDLE) begin
+      tick();
+      if (cycle - start > 5000) begin
+        fail($sformatf("write on page %0d line %0d did not end", page, line));
+        break;
+      end
+    end
+    status = entry[e].status;
+  endtask
+
   // commit a page's block to the next major and check the minors it held
   task automatic commit_page(page_idx_t page, major_t major, output ctr_commit_answer_t result);
     longint unsigned start = cycle;
@@ -1641,6 +1674,10 @@ module cie_mde_tb;
     ctr_status_e status;
     test_begin("chain_no_key");
     tree_initialize(1'b0);
+
+    // Drop the key requests of chains from the previous test that the
+    // initialization stopped before their tag ops.
+    keys_waiting.delete();
     dirty_set(5);
     faults = faults_seen;
     fork
@@ -2033,6 +2070,86 @@ module cie_mde_tb;
     test_end("walk_waits_for_chain", checks_before);
   endtask
 
+  // A dirty block whose chain waits at its uncached L1 node stays open in the
+  // eviction buffer. A write lookup and an increment without a lookup are
+  // answered from the entry without a walk, and the block carries both
+  // minors through its write-back. Once the block is sealed, an increment is
+  // answered RETRY and the write then waits for the entry to retire.
+  task automatic test_evb_open_write();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{40, 41};
+    line_addr_t node = node_addr(1, 40);
+    int unsigned not_ok;
+    int unsigned node_reads;
+    int unsigned lookup_hits;
+    int unsigned increments;
+    int unsigned retries;
+    ctr_status_e status;
+    test_begin("evb_open_write");
+    image_tree(image_pages);
+    one_op(41, 6, 1'b1, status);
+    check(status == CTR_OK, "write to page 41 failed");
+    for (int k = 1; k <= 4 * MDC_WAYS && line_cached(1, 40); k++) begin
+      one_op(page_idx_t'(42 + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
+      if (line_cached(1, 40)) begin
+        one_op(page_idx_t'(43 + 8 * MDC_SETS * k), 0, 1'b0, status);
+        check(status == CTR_OK, $sformatf("second read %0d beside the L1 node failed", k));
+      end
+    end
+    check(!line_cached(1, 40), "the shared L1 node is still cached");
+    node_reads  = reads_of(node);
+
+    // hold the tag answers, so the chain of block 41 stops at its node
+    tagger_hold = 1'b1;
+    for (int j = 1; j <= MDC_WAYS + 2; j++) begin
+      launch(page_idx_t'(41 + MDC_SETS * j), line_idx_t'(j), 1'b1);
+    end
+    for (int c = 0; c < 3000 && reads_of(node) == node_reads; c++) tick();
+    check(reads_of(node) > node_reads, "no chain fetched the L1 node");
+    check(block_in_state(41, cie_mde_pkg::EVB_OPEN), "block 41 is not open in the buffer");
+
+    // a write lookup and a direct increment go into the open entry
+    lookup_hits = evb_lookup_hits;
+    increments = evb_increments;
+    walk_starts_of_page = 0;
+    watched_page = 41;
+    side_write(41, 7, 1'b0, '0, status);
+    check(status == CTR_OK, "write to the open block not answered CTR_OK");
+    retries = incr_retries;
+    side_write(41, 8, 1'b1, counter_of(41, 8).major, status);
+    check(status == CTR_OK && incr_retries == retries,
+          "increment of the open block without a lookup not answered OK at once");
+    check(evb_lookup_hits > lookup_hits, "the write lookup was not answered from the entry");
+    check(evb_increments == increments + 2, $sformatf(
+          "%0d increments taken by the entry, expected 2", evb_increments - increments));
+    check(walk_starts_of_page == 0, $sformatf(
+          "%0d walks started for the open block", walk_starts_of_page));
+
+    // once sealed, an increment is answered RETRY and the write walks
+    bresp_delay = 300;
+    tagger_hold = 1'b0;
+    wait_block_sealed(41);
+    retries = incr_retries;
+    side_write(41, 9, 1'b1, counter_of(41, 9).major, status);
+    check(status == CTR_OK && incr_retries == retries + 1,
+          "increment of the sealed block not answered RETRY once");
+    check(walk_starts_of_page == 1, $sformatf(
+          "%0d walks for the sealed block, expected one", walk_starts_of_page));
+    wait_entries("evb_open_write", not_ok);
+    bresp_delay = 0;
+    tick(400);
+    check(not_ok == 0, $sformatf("%0d writes beside the open block failed", not_ok));
+    check(!tree_failed && ctr_open, "tree failed with writes into an open entry");
+
+    // the minors taken in the entry come back through the tree
+    for (int l = 6; l <= 9; l++) begin
+      one_op(41, line_idx_t'(l), 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of page 41 line %0d failed", l));
+    end
+    test_end("evb_open_write", checks_before);
+  endtask
+
   // Two dirty blocks under one L1 node that is not cached leave the cache
   // together. Their chains run at once, the later one waits for the node the
   // earlier one brought in, and both blocks then read back through the tree.
@@ -2169,7 +2286,8 @@ module cie_mde_tb;
   endtask
 
   // A block held in the eviction buffer while its write-back waits for its
-  // response answers reads from the entry. A write to it walks again only
+  // response answers reads from the entry. A write to it is answered from the
+  // entry while the entry is open, and once it is sealed walks again only
   // after the entry retires.
   task automatic test_evb_held_block();
     int unsigned checks_before = checks;
@@ -2207,6 +2325,28 @@ module cie_mde_tb;
     test_end("evb_held_block", checks_before);
   endtask
 
+  // whether a page's block waits in the eviction buffer in the given state
+  function automatic bit block_in_state(page_idx_t page, cie_mde_pkg::evb_state_e state);
+    for (int e = 0; e < EVB_ENTRIES; e++) begin
+      if (u_dut.evb_valid[e] && u_dut.u_evb.u_entries.key_q[e].kind == MDC_COUNTER
+          && page_idx_t'(u_dut.u_evb.u_entries.key_q[e].index) == page
+          && u_dut.u_evb.u_entries.state_q[e] == state) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit block_sealed(page_idx_t page);
+    return block_in_state(page, cie_mde_pkg::EVB_SEALED);
+  endfunction
+
+  // wait until a page's block is sealed in the buffer, so a write to it walks
+  task automatic wait_block_sealed(page_idx_t page);
+    for (int c = 0; c < 2000 && !block_sealed(page); c++) tick();
+    check(block_sealed(page), $sformatf("block %0d not sealed in the eviction buffer", page));
+  endtask
+
   // page of the first counter block waiting in the eviction buffer
   function automatic page_idx_t held_block();
     for (int e = EVB_ENTRIES - 1; e >= 0; e--) begin
@@ -2217,7 +2357,7 @@ module cie_mde_tb;
     return '0;
   endfunction
 
-  // A write to a block held in the eviction buffer walks and waits on the
+  // A write to a block sealed in the eviction buffer walks and waits on the
   // entry. When the entry retires it is installed clean if its set has a
   // clean way, so the block is not fetched again. With every way dirty the
   // install is refused and the walk fetches the block.
@@ -2237,6 +2377,7 @@ module cie_mde_tb;
     for (int c = 0; c < 2000 && u_dut.evb_valid == '0; c++) tick();
     check(u_dut.evb_valid != '0, "no dirty block entered the eviction buffer");
     held = held_block();
+    wait_block_sealed(held);
     fetches = reads_of(block_addr(held));
     launch(held, 4, 1'b1);
     wait_entries(name, not_ok);
@@ -2277,6 +2418,7 @@ module cie_mde_tb;
     for (int c = 0; c < 2000 && u_dut.evb_valid == '0; c++) tick();
     check(u_dut.evb_valid != '0, "no dirty block entered the eviction buffer");
     held = held_block();
+    wait_block_sealed(held);
     launch(held, 4, 1'b1);
     for (int c = 0; c < 200 && u_dut.u_evb.u_entries.wanted_q == '0; c++) tick();
     check(u_dut.u_evb.u_entries.wanted_q != '0, "no walk waits on the held block");
@@ -2502,6 +2644,7 @@ module cie_mde_tb;
     test_init_under_chains();
     test_shared_node_join();
     test_evb_held_block();
+    test_evb_open_write();
     test_install_at_retire("install_at_retire", 1'b1);
     test_install_at_retire("retire_without_install", 1'b0);
     test_stale_install();

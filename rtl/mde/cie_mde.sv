@@ -197,6 +197,9 @@ module cie_mde
   logic                                     install_pending_q;
   mdc_fill_t                                walk_fill;
   minor_t                                   evb_minor;
+  logic                                     evb_open;
+  logic                                     entry_incr_hit;
+  mdc_update_answer_t                       entry_incr_answer;
   logic                                     root_write;
   slot_idx_t                                root_slot;
   node_tag_t                                root_tag;
@@ -329,6 +332,9 @@ module cie_mde
       .evb_hit_i                  (evb_hit),
       .evb_major_i                (evb_major),
       .evb_minor_i                (evb_minor),
+      .evb_open_i                 (evb_open),
+      .entry_incr_hit_i           (entry_incr_hit),
+      .entry_incr_answer_i        (entry_incr_answer),
       .tag_lookup_valid_o         (pipe_tag_lookup_valid),
       .tag_lookup_o               (pipe_tag_lookup),
       .tag_lookup_ready_i         (tag_lookup_ready),
@@ -549,6 +555,13 @@ module cie_mde
       .pipe_probe_line_i (pipe_probe_line),
       .probe_major_o     (evb_major),
       .probe_minor_o     (evb_minor),
+      .probe_open_o      (evb_open),
+      .incr_i            (incr_update),
+      .incr_key_i        (level_key('0, trk_mde_incr_i.page)),
+      .incr_line_i       (trk_mde_incr_i.line),
+      .incr_major_i      (trk_mde_incr_i.major),
+      .incr_hit_o        (entry_incr_hit),
+      .incr_answer_o     (entry_incr_answer),
       .lookup_o          (chain_lookup),
       .lookup_key_o      (chain_lookup_key),
       .lookup_answer_i   (mdc_lookup_answer),

@@ -51,6 +51,15 @@ module cie_mde_evb
     input  line_idx_t pipe_probe_line_i,
     output major_t    probe_major_o,
     output minor_t    probe_minor_o,
+    output logic      probe_open_o,
+
+    // increments of a block waiting in the buffer
+    input  logic               incr_i,
+    input  meta_key_t          incr_key_i,
+    input  line_idx_t          incr_line_i,
+    input  major_t             incr_major_i,
+    output logic               incr_hit_o,
+    output mdc_update_answer_t incr_answer_o,
 
     // clean install of a retiring entry that a walk has met
     output logic      install_valid_o,
@@ -189,6 +198,7 @@ module cie_mde_evb
   logic                        write_fault;
   line_addr_t                  write_fault_line;
   logic                        writes_out;
+  entry_vec_t                  load_vec;
 
   // probe
   meta_key_t                   probe_key;
@@ -436,6 +446,14 @@ module cie_mde_evb
       .probe_slot_tag_o  (probe_slot_tag_o),
       .probe_major_o     (probe_major_o),
       .probe_minor_o     (probe_minor_o),
+      .probe_open_o      (probe_open_o),
+      .load_i            (load_vec),
+      .incr_i            (incr_i),
+      .incr_key_i        (incr_key_i),
+      .incr_line_i       (incr_line_i),
+      .incr_major_i      (incr_major_i),
+      .incr_hit_o        (incr_hit_o),
+      .incr_answer_o     (incr_answer_o),
       .install_valid_o   (install_valid_o),
       .install_o         (install_o),
       .install_ready_i   (install_ready_i),
@@ -450,6 +468,16 @@ module cie_mde_evb
       .write_fault_take_i(fault_take_i && !(|fault_want)),
       .writes_out_o      (writes_out)
   );
+
+  // entries that chains load for their tag ops
+  always_comb begin
+    load_vec = '0;
+    for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
+      if (chain_state[c] == CHAIN_LOAD) begin
+        load_vec[level_entry[c]] = 1'b1;
+      end
+    end
+  end
 
   // spare entries beside those claimed by chains and reserved for victims
   always_comb begin

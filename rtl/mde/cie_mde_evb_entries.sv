@@ -56,6 +56,16 @@ module cie_mde_evb_entries
     output node_tag_t probe_slot_tag_o,
     output major_t    probe_major_o,
     output minor_t    probe_minor_o,
+    output logic      probe_open_o,
+
+    // increments of a block in an open entry that no chain has loaded yet
+    input  logic               [EVB_ENTRIES-1:0] load_i,
+    input  logic                                 incr_i,
+    input  meta_key_t                            incr_key_i,
+    input  line_idx_t                            incr_line_i,
+    input  major_t                               incr_major_i,
+    output logic                                 incr_hit_o,
+    output mdc_update_answer_t                   incr_answer_o,
 
     // clean install of a retiring entry that a walk has met
     output logic      install_valid_o,
@@ -102,41 +112,52 @@ module cie_mde_evb_entries
     return line[MINOR_BASE+32'(line_index)*MINOR_W+:MINOR_W];
   endfunction
 
-  evb_state_e                   state_q          [EVB_ENTRIES];
-  meta_key_t                    key_q            [EVB_ENTRIES];
-  tree_gen_t                    entry_gen_q      [EVB_ENTRIES];
-  chain_idx_t                   owner_q          [EVB_ENTRIES];
-  entry_vec_t                   entry_fresh;
-  line_data_t [EVB_ENTRIES-1:0] data_q;
-  entry_vec_t                   issued_q;
-  entry_vec_t                   acked_q;
-  entry_vec_t                   linked_q;
-  entry_vec_t                   write_fault_q;
-  entry_vec_t                   ready_q;
-  entry_vec_t                   wanted_q;
-  entry_vec_t                   install_vec;
-  evb_idx_t                     install_entry;
-  logic                         install_take;
-  logic                         install_wait_q;
-  evb_idx_t                     install_entry_q;
-  logic                         walk_probe_q;
-  entry_vec_t                   free_vec;
-  entry_vec_t                   retire_vec;
-  entry_vec_t                   write_candidates;
-  logic       [    COUNT_W-1:0] free_count;
-  evb_idx_t                     free_entry;
-  evb_idx_t                     write_entry;
-  logic                         write_take;
-  evb_idx_t                     bresp_entry;
-  logic                         bresp_meta;
-  entry_vec_t                   probe_match;
-  evb_idx_t                     probe_first;
-  logic                         probe_hit_q;
-  evb_idx_t                     probe_entry_q;
-  logic                         probe_ready_q;
-  major_t                       probe_major_q;
-  minor_t                       probe_minor_q;
-  node_tag_t                    probe_slot_tag_q;
+  evb_state_e                           state_q          [EVB_ENTRIES];
+  meta_key_t                            key_q            [EVB_ENTRIES];
+  tree_gen_t                            entry_gen_q      [EVB_ENTRIES];
+  chain_idx_t                           owner_q          [EVB_ENTRIES];
+  entry_vec_t                           entry_fresh;
+  line_data_t         [EVB_ENTRIES-1:0] data_q;
+  entry_vec_t                           issued_q;
+  entry_vec_t                           acked_q;
+  entry_vec_t                           linked_q;
+  entry_vec_t                           write_fault_q;
+  entry_vec_t                           ready_q;
+  entry_vec_t                           wanted_q;
+  entry_vec_t                           install_vec;
+  evb_idx_t                             install_entry;
+  logic                                 install_take;
+  logic                                 install_wait_q;
+  evb_idx_t                             install_entry_q;
+  logic                                 walk_probe_q;
+  entry_vec_t                           free_vec;
+  entry_vec_t                           retire_vec;
+  entry_vec_t                           write_candidates;
+  logic               [    COUNT_W-1:0] free_count;
+  evb_idx_t                             free_entry;
+  evb_idx_t                             write_entry;
+  logic                                 write_take;
+  evb_idx_t                             bresp_entry;
+  logic                                 bresp_meta;
+  entry_vec_t                           probe_match;
+  evb_idx_t                             probe_first;
+  logic                                 probe_hit_q;
+  evb_idx_t                             probe_entry_q;
+  logic                                 probe_ready_q;
+  major_t                               probe_major_q;
+  minor_t                               probe_minor_q;
+  node_tag_t                            probe_slot_tag_q;
+  logic                                 probe_open_q;
+  entry_vec_t                           frozen_q;
+  entry_vec_t                           open_vec;
+  entry_vec_t                           incr_match;
+  evb_idx_t                             incr_entry;
+  minor_t                               incr_old;
+  logic                                 incr_major_ok;
+  logic                                 incr_write;
+  logic               [     LINE_W-1:0] incr_data;
+  logic                                 incr_hit_q;
+  mdc_update_answer_t                   incr_answer_q;
 
   // entry vectors
   always_comb begin
@@ -150,6 +171,7 @@ module cie_mde_evb_entries
       write_candidates[e] = state_q[e] == EVB_SEALED && !issued_q[e] && entry_fresh[e];
       entry_valid_o[e] = !free_vec[e];
       entry_ready_o[e] = !free_vec[e] && ready_q[e];
+      open_vec[e] = state_q[e] == EVB_OPEN && !frozen_q[e] && !load_i[e];
       free_count = free_count + COUNT_W'(free_vec[e]);
     end
   end
@@ -191,6 +213,7 @@ module cie_mde_evb_entries
       probe_slot_tag_q <= slot_tag(data_q[probe_first], probe_slot_i);
       probe_major_q <= data_q[probe_first][0];
       probe_minor_q <= block_minor(data_q[probe_first], probe_line_i);
+      probe_open_q <= open_vec[probe_first];
     end
   end
 
@@ -200,6 +223,57 @@ module cie_mde_evb_entries
   assign probe_major_o = probe_major_q;
   assign probe_minor_o = probe_minor_q;
   assign probe_slot_tag_o = probe_slot_tag_q;
+  assign probe_open_o = probe_open_q;
+
+  // A block entry takes increments until its chain loads it for the tag op,
+  // because the seal writes back the loaded copy. Later increments are
+  // answered as gone, and the write looks up again and waits for the retire.
+  // An entry being installed is left to the cache, which may already hold
+  // the line and take the increment itself.
+  always_comb begin
+    for (int unsigned e = 0; e < EVB_ENTRIES; e++) begin
+      incr_match[e] = !free_vec[e] && entry_fresh[e] && key_q[e] == incr_key_i
+          && !(install_wait_q && install_entry_q == evb_idx_t'(e))
+          && !(install_take && install_entry == evb_idx_t'(e));
+    end
+  end
+
+  assign incr_entry = entry_first(incr_match);
+  assign incr_old = block_minor(data_q[incr_entry], incr_line_i);
+  assign incr_major_ok = data_q[incr_entry][0] == incr_major_i;
+  assign incr_write = incr_i && |incr_match && open_vec[incr_entry] && incr_major_ok
+      && incr_old != '1 && !drop_i;
+
+  always_comb begin
+    incr_data = data_q[incr_entry];
+    incr_data[MINOR_BASE+32'(incr_line_i)*MINOR_W+:MINOR_W] = incr_old + 1'b1;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      incr_hit_q <= 1'b0;
+    end else begin
+      incr_hit_q <= incr_i && |incr_match;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (incr_i) begin
+      incr_answer_q.old_value <= incr_major_ok ? field_t'(incr_old) : field_t'(data_q[incr_entry][0]);
+      if (!open_vec[incr_entry] || drop_i) begin
+        incr_answer_q.status <= UPDATE_GONE;
+      end else if (!incr_major_ok) begin
+        incr_answer_q.status <= UPDATE_MAJOR;
+      end else if (incr_old == '1) begin
+        incr_answer_q.status <= UPDATE_OVERFLOW;
+      end else begin
+        incr_answer_q.status <= UPDATE_DONE;
+      end
+    end
+  end
+
+  assign incr_hit_o = incr_hit_q;
+  assign incr_answer_o = incr_answer_q;
 
   // Install at retire: an entry that a walk has found is offered to the cache
   // as a clean line once written and linked. The cache takes a free or clean
@@ -248,6 +322,7 @@ module cie_mde_evb_entries
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      frozen_q <= '0;
       issued_q <= '0;
       acked_q <= '0;
       linked_q <= '0;
@@ -260,6 +335,7 @@ module cie_mde_evb_entries
         owner_q[e] <= '0;
       end
     end else if (drop_i) begin
+      frozen_q <= '0;
       issued_q <= '0;
       acked_q <= '0;
       linked_q <= '0;
@@ -306,8 +382,12 @@ module cie_mde_evb_entries
         end
       end
 
+      // freeze a block as its chain loads it
+      frozen_q <= frozen_q | load_i;
+
       // take the victim, or a parent, under its chain's slot and generation
       if (evict_take_i) begin
+        frozen_q[free_entry] <= 1'b0;
         state_q[free_entry] <= EVB_OPEN;
         entry_gen_q[free_entry] <= generation_i;
         owner_q[free_entry] <= evict_owner_i;
@@ -315,6 +395,7 @@ module cie_mde_evb_entries
         wanted_q[free_entry] <= 1'b0;
       end
       if (alloc_i) begin
+        frozen_q[free_entry] <= 1'b0;
         state_q[free_entry] <= EVB_OPEN;
         entry_gen_q[free_entry] <= generation_i;
         owner_q[free_entry] <= alloc_owner_i;
@@ -359,6 +440,9 @@ module cie_mde_evb_entries
     if (alloc_i) begin
       key_q[free_entry]  <= alloc_key_i;
       data_q[free_entry] <= '0;
+    end
+    if (incr_write) begin
+      data_q[incr_entry] <= incr_data;
     end
     for (int unsigned c = 0; c < CHAIN_SLOTS; c++) begin
       if (verify_write_i[c] || seal_i[c]) begin

@@ -59,6 +59,11 @@ module cie_mde_lookup
     input  logic      evb_hit_i,
     input  major_t    evb_major_i,
     input  minor_t    evb_minor_i,
+    input  logic      evb_open_i,
+
+    // increment answered by an eviction buffer entry
+    input logic               entry_incr_hit_i,
+    input mdc_update_answer_t entry_incr_answer_i,
 
     // tag line lookup and fetch
     output logic           tag_lookup_valid_o,
@@ -122,79 +127,82 @@ module cie_mde_lookup
   endfunction
 
   // lookups waiting off the pipeline
-  wait_state_e                         wait_state_q      [        TRACKERS];
-  wait_entry_t                         wait_entry_q      [        TRACKERS];
-  logic                                wait_joined_q     [        TRACKERS];
-  walk_idx_t                           wait_slot_q       [        TRACKERS];
-  trk_vec_t                            replay_ready;
-  trk_idx_t                            replay_idx;
-  trk_vec_t                            first_q;
-  trk_idx_t                            replay_turn_q;
-  trk_vec_t                            walk_waiting;
-  logic                                replay_take;
-  logic                                new_turn_q;
-  logic                                waits_empty;
+  wait_state_e                               wait_state_q      [            TRACKERS];
+  wait_entry_t                               wait_entry_q      [            TRACKERS];
+  logic                                      wait_joined_q     [            TRACKERS];
+  walk_idx_t                                 wait_slot_q       [            TRACKERS];
+  trk_vec_t                                  replay_ready;
+  trk_idx_t                                  replay_idx;
+  trk_vec_t                                  first_q;
+  trk_idx_t                                  replay_turn_q;
+  trk_vec_t                                  walk_waiting;
+  logic                                      replay_take;
+  logic                                      new_turn_q;
+  logic                                      waits_empty;
 
   // pipeline
-  logic                                lookup_take;
-  logic                                p0_valid;
-  pipe_req_t                           p0_req;
-  logic                                p1_valid_q;
-  pipe_req_t                           p1_req_q;
-  logic                                p1_skip;
-  logic                                p1_read;
-  logic                                p1_miss;
-  logic                                p1_buffer;
-  logic                                p1_walk_start;
-  logic                                p1_wait;
-  wait_state_e                         p1_wait_state;
-  logic                                walk_any_end;
-  logic                                walk_match_end;
-  logic                                p2_valid_q;
-  pipe_req_t                           p2_req_q;
-  logic                                p2_skip_q;
-  mdc_line_t                           p2_line_q;
-  major_t                              p2_buffer_major_q;
-  minor_t                              p2_buffer_minor_q;
-  major_t                              p2_major;
-  minor_t                              p2_minor;
-  logic                                p2_retry;
-  logic                                p3_valid_q;
-  pipe_req_t                           p3_req_q;
-  logic                                p3_skip_q;
-  mdc_line_t                           p3_line_q;
-  major_t                              p3_major_q;
-  minor_t                              p3_minor_q;
-  logic                                p3_need_tag;
-  logic                                p3_retry;
-  logic                                p4_valid_q;
-  pipe_req_t                           p4_req_q;
-  logic                                p4_skip_q;
-  logic                                p4_tag_q;
-  mdc_line_t                           p4_line_q;
-  major_t                              p4_major_q;
-  minor_t                              p4_minor_q;
-  logic                                p4_answer;
-  logic                                p4_wait;
-  wait_state_e                         p4_wait_state;
-  logic                                p4_fetch;
-  ctr_answer_t                         answer;
-  ctr_answer_t                         answer_q;
-  logic                                answer_valid_q;
-  mdc_line_t                           handle_q          [        TRACKERS];
+  logic                                      lookup_take;
+  logic                                      p0_valid;
+  pipe_req_t                                 p0_req;
+  logic                                      p1_valid_q;
+  pipe_req_t                                 p1_req_q;
+  logic                                      p1_skip;
+  logic                                      p1_read;
+  logic                                      p1_miss;
+  logic                                      p1_buffer;
+  logic                                      p1_walk_start;
+  logic                                      p1_wait;
+  wait_state_e                               p1_wait_state;
+  logic                                      walk_any_end;
+  logic                                      walk_match_end;
+  logic                                      p2_valid_q;
+  pipe_req_t                                 p2_req_q;
+  logic                                      p2_skip_q;
+  mdc_line_t                                 p2_line_q;
+  major_t                                    p2_buffer_major_q;
+  minor_t                                    p2_buffer_minor_q;
+  major_t                                    p2_major;
+  minor_t                                    p2_minor;
+  logic                                      p2_retry;
+  logic                                      p3_valid_q;
+  pipe_req_t                                 p3_req_q;
+  logic                                      p3_skip_q;
+  mdc_line_t                                 p3_line_q;
+  major_t                                    p3_major_q;
+  minor_t                                    p3_minor_q;
+  logic                                      p3_need_tag;
+  logic                                      p3_retry;
+  logic                                      p4_valid_q;
+  pipe_req_t                                 p4_req_q;
+  logic                                      p4_skip_q;
+  logic                                      p4_tag_q;
+  mdc_line_t                                 p4_line_q;
+  major_t                                    p4_major_q;
+  minor_t                                    p4_minor_q;
+  logic                                      p4_answer;
+  logic                                      p4_wait;
+  wait_state_e                               p4_wait_state;
+  logic                                      p4_fetch;
+  ctr_answer_t                               answer;
+  ctr_answer_t                               answer_q;
+  logic                                      answer_valid_q;
+  mdc_line_t                                 handle_q          [            TRACKERS];
 
   // increments
-  logic                                incr_take;
-  logic                                incr_update;
-  logic         [CTR_INCR_LATENCY-1:0] incr_valid_q;
-  logic         [CTR_INCR_LATENCY-1:0] incr_issued_q;
-  trk_idx_t                            incr_idx_q        [CTR_INCR_LATENCY];
-  logic         [    RECENT_PAGES-1:0] recent_valid_q;
-  page_idx_t                           recent_page_q     [    RECENT_PAGES];
-  mdc_line_t                           recent_line_q     [    RECENT_PAGES];
-  recent_slot_t                        incr_slot;
-  recent_slot_t                        answer_slot;
-  mdc_line_t                           incr_line;
+  logic                                      incr_take;
+  logic                                      incr_update;
+  logic               [CTR_INCR_LATENCY-1:0] incr_valid_q;
+  logic               [CTR_INCR_LATENCY-1:0] incr_issued_q;
+  trk_idx_t                                  incr_idx_q        [    CTR_INCR_LATENCY];
+  logic               [    RECENT_PAGES-1:0] recent_valid_q;
+  page_idx_t                                 recent_page_q     [        RECENT_PAGES];
+  mdc_line_t                                 recent_line_q     [        RECENT_PAGES];
+  recent_slot_t                              incr_slot;
+  recent_slot_t                              answer_slot;
+  mdc_line_t                                 incr_line;
+  logic               [CTR_INCR_LATENCY-1:1] entry_hit_q;
+  mdc_update_answer_t                        entry_answer_q    [CTR_INCR_LATENCY-1:1];
+  mdc_update_answer_t                        incr_answer;
 
   // replay waiting lookups ahead of new ones
   always_comb begin
@@ -288,8 +296,9 @@ module cie_mde_lookup
   assign p1_miss = p1_valid_q && !p1_skip && lookup_answer_i.status == LOOKUP_MISS;
 
   // A read whose block waits in the eviction buffer is answered from the
-  // entry. A write still walks, and its walk waits for the entry to retire.
-  assign p1_buffer = p1_miss && evb_hit_i && !p1_req_q.write;
+  // entry, and so is a write while the entry still takes increments. A write
+  // to a loaded or sealed block walks, and its walk waits for the retire.
+  assign p1_buffer = p1_miss && evb_hit_i && (!p1_req_q.write || evb_open_i);
   // A miss joins the walk of its page, or starts one in a free slot. A new
   // miss starts no walk while earlier misses wait for a slot, and none starts
   // during a tree initialization.
@@ -594,24 +603,47 @@ module cie_mde_lookup
     end
   end
 
+  // An increment whose block is in the eviction buffer is answered by the
+  // entry, one cycle after the take, and held to the cache's latency.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_hit_q <= '0;
+    end else begin
+      entry_hit_q[1] <= entry_incr_hit_i;
+      for (int unsigned s = 2; s < CTR_INCR_LATENCY; s++) begin
+        entry_hit_q[s] <= entry_hit_q[s-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    entry_answer_q[1] <= entry_incr_answer_i;
+    for (int unsigned s = 2; s < CTR_INCR_LATENCY; s++) begin
+      entry_answer_q[s] <= entry_answer_q[s-1];
+    end
+  end
+
+  assign incr_answer = entry_hit_q[CTR_INCR_LATENCY-1] ? entry_answer_q[CTR_INCR_LATENCY-1]
+      : update_answer_i;
+
   always_comb begin
     mde_trk_incr_answer_valid_o = incr_valid_q[CTR_INCR_LATENCY-1];
     mde_trk_incr_answer_o = '{
         idx: incr_idx_q[CTR_INCR_LATENCY-1],
         status: CTR_INCR_RETRY,
         major: '0,
-        minor: minor_t'(update_answer_i.old_value)
+        minor: minor_t'(incr_answer.old_value)
     };
     if (incr_issued_q[CTR_INCR_LATENCY-1]) begin
-      unique case (update_answer_i.status)
+      unique case (incr_answer.status)
         UPDATE_DONE: begin
           mde_trk_incr_answer_o.status = CTR_INCR_OK;
-          mde_trk_incr_answer_o.minor  = minor_t'(update_answer_i.old_value) + 1'b1;
+          mde_trk_incr_answer_o.minor  = minor_t'(incr_answer.old_value) + 1'b1;
         end
         UPDATE_OVERFLOW: mde_trk_incr_answer_o.status = CTR_INCR_OVERFLOW;
         UPDATE_MAJOR: begin
           mde_trk_incr_answer_o.status = CTR_INCR_MAJOR;
-          mde_trk_incr_answer_o.major  = major_t'(update_answer_i.old_value);
+          mde_trk_incr_answer_o.major  = major_t'(incr_answer.old_value);
         end
         default: mde_trk_incr_answer_o.status = CTR_INCR_RETRY;
       endcase
