@@ -123,7 +123,7 @@ The eviction read is the one cycle in which the array reads the whole victim lin
 Metadata engine
 ===============
 
-The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, a walk (``cie_mde_walk``), the eviction buffer with its write-back chain (``cie_mde_evb``), the memory side (``cie_mde_mem``), the re-encryption job's commit and tag read (``cie_mde_job``) and the tree state (``cie_mde_tree``). The tree outputs (``mde_ctr_open_o``, ``mde_tree_init_o``, ``mde_tree_init_busy_o``) and the cache's invalidate are each driven by a flop, because they fan out to the tracker, the page-key cache and the cache arrays.
+The metadata engine (``cie_mde``) answers the tracker's counter lookups and minor increments from the metadata cache, keeps the data tags in the tag-line array, fetches and verifies counter blocks and tree nodes, and runs the tree initialization. It contains the cache, the walk slots (``cie_mde_walks``, with each walk in ``cie_mde_walk`` and ``cie_mde_walk_levels`` and the fetched lines in ``cie_mde_walk_lines``), the eviction buffer with its write-back chain (``cie_mde_evb``), the memory side (``cie_mde_mem``), the re-encryption job's commit and tag read (``cie_mde_job``) and the tree state (``cie_mde_tree``). The tree outputs (``mde_ctr_open_o``, ``mde_tree_init_o``, ``mde_tree_init_busy_o``) and the cache's invalidate are each driven by a flop, because they fan out to the tracker, the page-key cache and the cache arrays.
 
 Lookups
 -------
@@ -173,7 +173,7 @@ An increment is refused (``ready`` low) only in the cache's eviction read and in
 Walks
 -----
 
-Up to 8 or 4 walks run at once, beside the write-back chain, and the lookups of a page wait only for the walk of its counter block (see Walks in the RTL in ``doc/metadata_protocol.rst``). A walk probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. A block's tag request waits 2 cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
+Up to 8 or 4 walks run at once, beside the write-back chain, and the lookups of a page wait only for the walk of its counter block (see Walks in the RTL in ``doc/metadata_protocol.rst``). A walk probes the counter block and then each node above it, in the cache and in the eviction buffer, until it finds one on chip, or reaches the root. A node found in the eviction buffer gives its slot like a cached one. A counter block found there makes the walk wait until its entry retires and then probe again, because the block must come back from DRAM through its updated parent. A zero slot in the first cached level, or in the root, makes every level below it pristine, and the walk installs them as zero lines without a fetch. Otherwise the walk fetches every missing level at once (ID class ``MEM_CLASS_META``, index the level), requests each tag from the tagger as its line arrives, and checks the levels from the top down against the slot of the level above. Each tag request reads its line from the walks' line store one cycle ahead, and a block's request waits 2 more cycles for the sum of its minors. A zero slot met on the way down ends the fetched part, and the rest is pristine.
 
 Verified and pristine lines are installed clean. Every fill, of a node or a counter block, waits until the eviction buffer has room for a whole chain, reserves it, and may then evict a dirty line into the buffer. The engine drives ``eng_mdc_fill_clean_only_i`` low, so none of its fills is clean-only. A free way or a clean line that no write lookup has kept is taken first. The write-back chain of a victim that is a child of the node being installed finds that node in the cache, because its first lookup comes in the install cycle or later, so the node is never fetched a second time into the buffer.
 

@@ -455,6 +455,24 @@ does not serve chain fetches. A walk whose
 fill evicts a dirty victim goes on installing its lower levels unless the
 victim's chain makes it stale.
 
+The walks keep their fetched lines in a line store
+(``rtl/mde/cie_mde_walk_lines.sv``), a ``cie_ram_1r1w`` with one row for
+each walk slot and level, split into one bank per beat so that a whole line
+is read in one cycle. The rows of a level are shared by the walks. A walk
+takes a free row of its level when its fetch is issued, and a walk that
+joins a fetch takes the row of that fetch, so each beat is written once
+however many walks wait on it. A row is free again once every walk holding
+it has ended or gone back to probe its counter block. A level has as many
+rows as there are walk slots and a walk holds at most one row per level, so
+a fetch always finds a free row. The store has one read port. The walk
+picked for the fill port reads its line first, and a tag request reads its
+line in any other cycle. A node's tag request leaves in the cycle after the
+read, and the slot of the child below it is passed back to its walk in that
+cycle for the walk's next level. A block's tag request waits two more cycles
+for the sum of its minors. Each walk keeps in flops only the first 64 bits
+of each fetched line, which its key request needs, and the child slot of
+each node.
+
 A walk that has chosen its levels and then sees another walk install one of
 them skips that fill, because both copies come from the same DRAM line and
 were verified against the same slot. A walk still probing ends instead.
@@ -600,6 +618,15 @@ longest walk and chain times at the end of each run that reaches its end.
    * - ``stale_install``
      - A tree initialization while a walk waits on a held block installs
        nothing, and the block reads back under the new tree.
+   * - ``walk_init_before_install``
+     - A walk has fetched its whole path and sent every tag op when a tree
+       initialization starts, and its answers come back as it starts. The
+       walk installs nothing, and the page then reads as pristine without a
+       fetch. Every walk fill in every case is also checked to carry the
+       current tree generation.
+   * - ``walk_init_held_install``
+     - The same with the answers held for 200 cycles into the
+       initialization.
 
 Design review coverage
 ======================

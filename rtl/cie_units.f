@@ -57,6 +57,8 @@ rtl/mdc/cie_mdc_tags.sv
 rtl/mdc/cie_mdc.sv
 rtl/mde/cie_mde_pkg.sv
 rtl/mde/cie_mde_mem.sv
+rtl/mde/cie_mde_walk_lines.sv
+rtl/mde/cie_mde_walk_levels.sv
 rtl/mde/cie_mde_walk.sv
 rtl/mde/cie_mde_walks.sv
 rtl/mde/cie_mde_chain.sv

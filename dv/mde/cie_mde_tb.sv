@@ -925,6 +925,30 @@ module cie_mde_tb;
     end
   end
 
+  // The line store always has a free row for a new fetch of a level.
+  always @(negedge clk) begin
+    if (rst_n && (u_dut.u_walks.fetch_issue && u_dut.u_walks.fetch_taker
+                  || u_dut.u_walks.fetch_join && !u_dut.u_walks.u_lines.join_shared)
+        && &u_dut.u_walks.u_lines.used) begin
+      fail("walk fetch taken with every line store row of its level in use");
+    end
+  end
+
+  // A walk of an older tree never installs a line.
+  int unsigned walk_fills;
+
+  for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_walk_fill_watch
+    always @(negedge clk) begin
+      if (rst_n && u_dut.u_walks.gen_slot[s].u_walk.fill_valid_o
+          && u_dut.u_walks.gen_slot[s].u_walk.fill_ready_i) begin
+        walk_fills++;
+        if (u_dut.u_walks.gen_slot[s].u_walk.generation_q != u_dut.generation) begin
+          fail($sformatf("walk %0d of an older tree installed a line", s));
+        end
+      end
+    end
+  end
+
   // start a lookup on an idle entry without waiting for it
   bit launched[ENTRIES];
 
@@ -2291,6 +2315,59 @@ module cie_mde_tb;
     test_end("stale_install", checks_before);
   endtask
 
+  // A tree initialization starts after a walk has fetched and asked for the
+  // tags of its whole path, and before the answers come back. The walk must
+  // end without installing anything, and the page then reads as pristine.
+  task automatic test_walk_init_before_install(string name, int unsigned hold_cycles);
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{page_idx_t'(40), page_idx_t'(41)};
+    int unsigned faults;
+    int unsigned fetches;
+    int unsigned fills_during = 0;
+    int unsigned not_ok;
+    bit verifying = 1'b0;
+    ctr_status_e status;
+    test_begin(name);
+    image_tree(image_pages);
+    tagger_hold = 1'b1;
+    faults = faults_seen;
+    allow_unavailable = 1'b1;
+    launch(40, 3, 1'b0);
+    for (int c = 0; c < 3000 && !verifying; c++) begin
+      tick();
+      verifying = mem_read_q.size() == 0 && tag_pending.size() == TREE_LEVELS + 1;
+    end
+    check(verifying, "the walk did not fetch and tag its whole path");
+    $display("[mde] %s: %0d tag answers held at cycle %0d", name, tag_pending.size(), cycle);
+    fork
+      tree_initialize(1'b0);
+      begin
+        while (!tree_busy) tick();
+        for (int c = 0; c < hold_cycles; c++) begin
+          tick();
+          fills_during += int'(u_dut.u_walks.fill_valid_o && u_dut.u_walks.fill_ready_i);
+        end
+        tagger_hold = 1'b0;
+        while (tree_busy) begin
+          tick();
+          fills_during += int'(u_dut.u_walks.fill_valid_o && u_dut.u_walks.fill_ready_i);
+        end
+      end
+    join
+    wait_entries(name, not_ok);
+    tick(20);
+    allow_unavailable = 1'b0;
+    check(fills_during == 0, $sformatf("%0d walk fills during the initialization", fills_during));
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for a walk stopped by an initialization", faults_seen - faults));
+    fetches = meta_reads;
+    one_op(40, 3, 1'b0, status);
+    check(status == CTR_OK, "read of page 40 under the new tree failed");
+    check(meta_reads == fetches, $sformatf(
+          "%0d metadata fetches under the new, pristine tree", meta_reads - fetches));
+    test_end(name, checks_before);
+  endtask
+
   // The chain of a dirty block climbs into its pristine L1 node while walks
   // of sibling pages under that node create it too. Only one copy may
   // survive, so the block must verify once everything has been written back.
@@ -2504,6 +2581,8 @@ module cie_mde_tb;
     test_install_at_retire("install_at_retire", 1'b1);
     test_install_at_retire("retire_without_install", 1'b0);
     test_stale_install();
+    test_walk_init_before_install("walk_init_before_install", 0);
+    test_walk_init_before_install("walk_init_held_install", 200);
     test_walk_chain_pristine_node();
     test_no_space();
     test_tag_errors();

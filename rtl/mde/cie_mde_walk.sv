@@ -20,6 +20,7 @@ module cie_mde_walk
     input  logic                        start_i,
     input  page_idx_t                   start_page_i,
     output logic                        idle_o,
+    output logic                        clear_o,
     output logic                        end_o,
     output logic                        fail_o,
     output page_idx_t                   page_o,
@@ -53,6 +54,9 @@ module cie_mde_walk
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
+    output logic               line_need_o,
+    input  logic               line_ready_i,
+    input  line_data_t         line_i,
 
     // eviction buffer: its probe answer, and room for the victim of a fill
     output slot_idx_t                   evb_probe_slot_o,
@@ -72,15 +76,16 @@ module cie_mde_walk
     input  logic       fetch_ready_i,
     input  logic       rbeat_valid_i,
     input  level_t     rbeat_level_i,
-    // the ID of a beat is read where it is routed
-    /* verilator lint_off UNUSEDSIGNAL */
     input  mem_rbeat_t rbeat_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // tags of fetched lines
     output logic             mde_tag_req_valid_o,
     input  logic             tag_mde_req_ready_i,
     output meta_tag_req_t    mde_tag_req_o,
+    output level_t           tag_level_o,
+    input  logic             child_valid_i,
+    input  level_t           child_level_i,
+    input  node_tag_t        child_tag_i,
     input  logic             tag_mde_answer_valid_i,
     input  meta_tag_answer_t tag_mde_answer_i,
 
@@ -96,24 +101,8 @@ module cie_mde_walk
 );
 
   localparam int unsigned LEVELS = TOP_LEVEL + 1;
-  localparam int unsigned BEAT_COUNT_W = $clog2(BEATS + 1);
-  localparam int unsigned SLICES_PER_BEAT = DATA_W / SLICE_W;
-  localparam int unsigned SUM_GROUPS = 8;
-  localparam int unsigned GROUP_SUM_W = MINOR_W + 3;
-  localparam int unsigned MINOR_SUM_W = MINOR_W + 6;
 
   typedef logic [LEVELS-1:0] level_vec_t;
-  typedef logic [BEAT_COUNT_W-1:0] beat_count_t;
-
-  function automatic level_t level_first(level_vec_t vector);
-    level_t level = '0;
-    for (int l = 0; l < LEVELS; l++) begin
-      if (vector[l]) begin
-        level = level_t'(l);
-      end
-    end
-    return level;
-  endfunction
 
   function automatic node_tag_t slot_tag(line_data_t data, slot_idx_t slot);
     logic [LINE_W-1:0] line;
@@ -148,42 +137,16 @@ module cie_mde_walk
   level_t                         fetch_level_q;
   evb_idx_t                       held_entry_q;
 
-  // fetched lines and their tags, per level
-  level_vec_t                     out_q;
-  level_vec_t                     done_q;
-  level_vec_t                     error_q;
-  level_vec_t                     tag_sent_q;
-  level_vec_t                     tag_done_q;
-  level_vec_t                     no_key_q;
   level_vec_t                     installed_q;
-  level_vec_t                     key_want_q;
-  level_t                         key_level;
-  logic                           key_take;
-  beat_count_t                    beats_q        [    LEVELS];
-  line_data_t                     data_q         [    LEVELS];
-  node_tag_t                      tag_q          [    LEVELS];
-  level_t                         rbeat_level;
-  logic                           rbeat_meta;
-  mde_tag_op_t                    answer_op;
-  mde_tag_op_t                    tag_op;
-  level_vec_t                     tag_candidates;
-  level_t                         tag_level;
-  logic                           tag_take;
-  level_t                         answer_level;
-  logic                           walk_answer;
-
-  // sum of the minors of the fetched block, two stages
-  logic         [GROUP_SUM_W-1:0] group_sum_q    [SUM_GROUPS];
-  logic         [MINOR_SUM_W-1:0] minor_sum_q;
-  logic         [            1:0] sum_age_q;
-  logic         [     LINE_W-1:0] block_line;
 
   // verification of the current level
   logic                           verify_ready;
   logic                           verify_error;
   logic                           verify_no_key;
   logic                           verify_match;
+  node_tag_t                      level_tag;
   node_tag_t                      child_tag;
+  logic                           levels_settled;
   logic                           settled;
   level_t                         slot_below;
   node_tag_t                      slot_below_tag;
@@ -193,6 +156,7 @@ module cie_mde_walk
   fault_event_t                   fault_q;
 
   assign idle_o = state_q == WALK_IDLE;
+  assign clear_o = state_q inside {WALK_IDLE, WALK_RESTART};
   assign end_o = state_q == WALK_END;
   assign fail_o = fail_q;
   assign page_o = page_q;
@@ -208,8 +172,11 @@ module cie_mde_walk
 
   // Fill a verified line, or a pristine one as zeros. Every fill waits for
   // room in the eviction buffer, reserves it, and may then evict a dirty line.
+  // A verified line is read out of the line store first.
   assign fill_want_o = state_q == WALK_FILL && !stale && !installed;
-  assign fill_valid_o = fill_want_o && (evb_room_i || (fill_try_i && !refused_q));
+  assign line_need_o = !pristine_q;
+  assign fill_valid_o = fill_want_o && (pristine_q || line_ready_i)
+      && (evb_room_i || (fill_try_i && !refused_q));
   assign evb_reserve_o = fill_valid_o && fill_ready_i && evb_room_i;
   assign fill_wait_o = state_q == WALK_FILL_WAIT && !skip_q;
   assign refused_o = refused_q;
@@ -219,208 +186,57 @@ module cie_mde_walk
           key: level_key(level_q, page_q),
           dirty: 1'b0,
           keep_dirty: !evb_room_i,
-          data: pristine_q ? '0 : data_q[level_q]
+          data: pristine_q ? '0 : line_i
       };
 
   // fetch every missing level, the highest first
   assign fetch_valid_o = fetching_q && !fail_q && !stale;
   assign fetch_level_o = fetch_level_q;
 
-  assign rbeat_meta = rbeat_valid_i;
-  assign rbeat_level = rbeat_level_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_q   <= '0;
-      done_q  <= '0;
-      error_q <= '0;
-      for (int unsigned l = 0; l < LEVELS; l++) begin
-        beats_q[l] <= '0;
-      end
-    end else begin
-      if (state_q inside {WALK_IDLE, WALK_RESTART}) begin
-        done_q  <= '0;
-        error_q <= '0;
-      end
-      if (fetch_valid_o && fetch_ready_i) begin
-        out_q[fetch_level_q]   <= 1'b1;
-        beats_q[fetch_level_q] <= '0;
-      end
-      if (rbeat_meta) begin
-        beats_q[rbeat_level] <= beats_q[rbeat_level] + 1'b1;
-        if (rbeat_i.error) begin
-          error_q[rbeat_level] <= 1'b1;
-        end
-        if (beats_q[rbeat_level] == beat_count_t'(BEATS - 1)) begin
-          out_q[rbeat_level]  <= 1'b0;
-          done_q[rbeat_level] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (rbeat_meta) begin
-      for (int unsigned b = 0; b < BEATS; b++) begin
-        if (rbeat_i.beat == beat_idx_t'(b)) begin
-          data_q[rbeat_level][b*SLICES_PER_BEAT+:SLICES_PER_BEAT] <= rbeat_i.data;
-        end
-      end
-    end
-  end
-
-  // The block tag needs the sum of its 64 minors, added in groups of eight
-  // and then across the groups, so its request waits two cycles after the data.
-  assign block_line = data_q[0];
-
-  always_ff @(posedge clk_i) begin
-    for (int unsigned g = 0; g < SUM_GROUPS; g++) begin
-      logic [GROUP_SUM_W-1:0] group;
-      group = '0;
-      for (int unsigned m = 0; m < 8; m++) begin
-        group = group + GROUP_SUM_W'(block_line[MINOR_BASE+(8*g+m)*MINOR_W+:MINOR_W]);
-      end
-      group_sum_q[g] <= group;
-    end
-    minor_sum_q <= MINOR_SUM_W'(group_sum_q[0]) + MINOR_SUM_W'(group_sum_q[1])
-        + MINOR_SUM_W'(group_sum_q[2]) + MINOR_SUM_W'(group_sum_q[3])
-        + MINOR_SUM_W'(group_sum_q[4]) + MINOR_SUM_W'(group_sum_q[5])
-        + MINOR_SUM_W'(group_sum_q[6]) + MINOR_SUM_W'(group_sum_q[7]);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_age_q <= '0;
-    end else if (rbeat_meta && rbeat_level == '0) begin
-      sum_age_q <= '0;
-    end else if (sum_age_q != 2'd2) begin
-      sum_age_q <= sum_age_q + 1'b1;
-    end
-  end
-
-  // Ask for the key of a level once its first beat, holding the major or
-  // version, has landed, so that the derivations of every missing level queue
-  // together while the rest of the lines arrive.
-  assign key_level = level_first(key_want_q);
-  assign key_req_valid_o = |key_want_q;
-  assign key_take = key_req_valid_o && key_req_ready_i;
-
-  always_comb begin
-    logic [SLICE_W-1:0] first_slice;
-    first_slice = data_q[key_level][0];
-    key_req_o = '{
-        chain: 1'b0,
-        kind: key_level == '0 ? META_BLOCK : META_NODE,
-        object: (48'(key_level) << 40) | 48'(page_q >> (3 * 32'(key_level))),
-        epoch: 64'(first_slice[63:7])
-    };
-    if (key_level == '0) begin
-      key_req_o.object = 48'(page_q);
-      key_req_o.epoch  = first_slice;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      key_want_q <= '0;
-    end else begin
-      if (key_take) begin
-        key_want_q[key_level] <= 1'b0;
-      end
-      if (rbeat_meta && rbeat_i.beat == '0 && !rbeat_i.error && !fail_q) begin
-        key_want_q[rbeat_level] <= 1'b1;
-      end
-      if (tag_take) begin
-        key_want_q[tag_level] <= 1'b0;
-      end
-      if (fail_q || state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE, WALK_RESTART}) begin
-        key_want_q <= '0;
-      end
-    end
-  end
-
-  // Tag requests as lines arrive, the highest level first. None is sent once
-  // the walk drains, because its answer would reach the next walk.
-  always_comb begin
-    for (int unsigned l = 0; l < LEVELS; l++) begin
-      tag_candidates[l] = done_q[l] && !error_q[l] && !tag_sent_q[l] && !fail_q
-          && !(state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE, WALK_RESTART})          && (l != 0 || sum_age_q == 2'd2);
-    end
-  end
-
-  assign tag_level = level_first(tag_candidates);
-  assign mde_tag_req_valid_o = |tag_candidates;
-  assign tag_take = mde_tag_req_valid_o && tag_mde_req_ready_i;
-
-  assign tag_op = '{chain: 1'b0, generation: generation_q, slot: SLOT, level: tag_level};
-
-  always_comb begin
-    logic [LINE_W-1:0] line;
-    line = data_q[tag_level];
-    mde_tag_req_o = '{
-        chain: 1'b0,
-        op: tag_op,
-        kind: tag_level == '0 ? META_BLOCK : META_NODE,
-        object: '0,
-        epoch: '0,
-        nonce: '0,
-        content: line
-    };
-    if (tag_level == '0) begin
-      mde_tag_req_o.object = 48'(page_q);
-      mde_tag_req_o.epoch  = line[MAJOR_W-1:0];
-      mde_tag_req_o.nonce  = 16'(minor_sum_q);
-    end else begin
-      mde_tag_req_o.object = (48'(tag_level) << 40) | 48'(page_q >> (3 * 32'(tag_level)));
-      mde_tag_req_o.epoch  = 64'(line[63:7]);
-      mde_tag_req_o.nonce  = 16'(line[6:0]);
-    end
-  end
-
-  // answers of this slot and generation only
-  assign answer_op = mde_tag_op_t'(tag_mde_answer_i.op);
-  assign answer_level = answer_op.level;
-  assign walk_answer = tag_mde_answer_valid_i && !answer_op.chain && answer_op.slot == SLOT
-      && answer_op.generation == generation_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_sent_q <= '0;
-      tag_done_q <= '0;
-      no_key_q   <= '0;
-    end else begin
-      if (state_q inside {WALK_IDLE, WALK_RESTART}) begin
-        tag_sent_q <= '0;
-        tag_done_q <= '0;
-        no_key_q   <= '0;
-      end
-      if (tag_take) begin
-        tag_sent_q[tag_level] <= 1'b1;
-      end
-      if (walk_answer) begin
-        tag_done_q[answer_level] <= 1'b1;
-        no_key_q[answer_level]   <= tag_mde_answer_i.no_key;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (walk_answer) begin
-      tag_q[answer_level] <= tag_mde_answer_i.value;
-    end
-  end
+  // fetched levels, their keys and tags
+  cie_mde_walk_levels #(
+      .SLOT(SLOT)
+  ) u_levels (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .page_i            (page_q),
+      .generation_i      (generation_q),
+      .level_i           (level_q),
+      .clear_i           (clear_o),
+      .quiet_i           (state_q inside {WALK_DRAIN, WALK_END, WALK_IDLE, WALK_RESTART}),
+      .fail_i            (fail_q),
+      .fetch_take_i      (fetch_valid_o && fetch_ready_i),
+      .fetch_level_i     (fetch_level_q),
+      .rbeat_valid_i     (rbeat_valid_i),
+      .rbeat_level_i     (rbeat_level_i),
+      .rbeat_i           (rbeat_i),
+      .key_req_valid_o   (key_req_valid_o),
+      .key_req_ready_i   (key_req_ready_i),
+      .key_req_o         (key_req_o),
+      .tag_req_valid_o   (mde_tag_req_valid_o),
+      .tag_req_ready_i   (tag_mde_req_ready_i),
+      .tag_req_o         (mde_tag_req_o),
+      .tag_level_o       (tag_level_o),
+      .tag_answer_valid_i(tag_mde_answer_valid_i),
+      .tag_answer_i      (tag_mde_answer_i),
+      .child_valid_i     (child_valid_i),
+      .child_level_i     (child_level_i),
+      .child_tag_i       (child_tag_i),
+      .ready_o           (verify_ready),
+      .error_o           (verify_error),
+      .no_key_o          (verify_no_key),
+      .tag_o             (level_tag),
+      .child_tag_o       (child_tag),
+      .settled_o         (levels_settled)
+  );
 
   // verify the current level against its parent's slot
-  assign verify_ready = done_q[level_q] && (error_q[level_q] || tag_done_q[level_q]);
-  assign verify_error = error_q[level_q];
-  assign verify_no_key = no_key_q[level_q];
-  assign verify_match = tag_q[level_q] == parent_tag_q;
-  assign child_tag = slot_tag(data_q[level_q], parent_slot(level_q - 1'b1, page_q));
+  assign verify_match = level_tag == parent_tag_q;
   assign slot_below = top_root_q ? level_q : level_q - 1'b1;
   assign slot_below_tag = top_root_q ? parent_tag_q : slot_tag(
       read_answer_i.data, parent_slot(slot_below, page_q)
   );
-  assign settled = out_q == '0 && tag_sent_q == (tag_done_q & tag_sent_q) && !fetching_q;
+  assign settled = levels_settled && !fetching_q;
 
   // A line that another walk installs, or that a write-back chain takes, at
   // or below the highest level this walk has reached makes its lines stale.

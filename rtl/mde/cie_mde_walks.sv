@@ -130,6 +130,7 @@ module cie_mde_walks
 
   // per-slot signals
   slot_vec_t                       idle;
+  slot_vec_t                       clear;
   slot_vec_t                       ended;
   slot_vec_t                       failed;
   slot_vec_t                       start;
@@ -159,6 +160,10 @@ module cie_mde_walks
   pick_t                           install_pick;
   slot_vec_t                       fill_valid;
   mdc_fill_t                       fill             [   WALK_SLOTS];
+  slot_vec_t                       line_need;
+  slot_vec_t                       line_ready;
+  logic                            fill_line_ready;
+  line_data_t                      fill_line;
   slot_vec_t                       reserve;
   slot_vec_t                       fill_done;
   slot_vec_t                       fetch_want;
@@ -167,6 +172,12 @@ module cie_mde_walks
   slot_vec_t                       tag_want;
   slot_vec_t                       tag_grant;
   meta_tag_req_t                   tag_req          [   WALK_SLOTS];
+  level_t                          tag_level        [   WALK_SLOTS];
+  logic                            tag_take;
+  logic                            child_valid;
+  pick_t                           child_slot;
+  level_t                          child_level;
+  node_tag_t                       child_tag;
   slot_vec_t                       key_want;
   slot_vec_t                       key_grant;
   meta_key_req_t                   key_req          [   WALK_SLOTS];
@@ -237,6 +248,7 @@ module cie_mde_walks
         .start_i               (start[s]),
         .start_page_i          (start_page_i),
         .idle_o                (idle[s]),
+        .clear_o               (clear[s]),
         .end_o                 (ended[s]),
         .fail_o                (failed[s]),
         .page_o                (page[s]),
@@ -265,6 +277,9 @@ module cie_mde_walks
         .fill_valid_o          (fill_valid[s]),
         .fill_o                (fill[s]),
         .fill_ready_i          (fill_ready_i && (fill_grant[s] || !fill_want[s])),
+        .line_need_o           (line_need[s]),
+        .line_ready_i          (line_ready[s]),
+        .line_i                (fill_line),
         .evb_probe_slot_o      (probe_slot[s]),
         .evb_hit_i             (evb_hit_i),
         .evb_entry_i           (evb_entry_i),
@@ -282,8 +297,12 @@ module cie_mde_walks
         .rbeat_level_i         (entry_level_q[rbeat_entry]),
         .rbeat_i               (rbeat_i),
         .mde_tag_req_valid_o   (tag_want[s]),
-        .tag_mde_req_ready_i   (tag_req_ready_i && tag_grant[s]),
+        .tag_mde_req_ready_i   (tag_take && tag_grant[s]),
         .mde_tag_req_o         (tag_req[s]),
+        .tag_level_o           (tag_level[s]),
+        .child_valid_i         (child_valid && child_slot == pick_t'(s)),
+        .child_level_i         (child_level),
+        .child_tag_i           (child_tag),
         .tag_mde_answer_valid_i(tag_answer_valid_i),
         .tag_mde_answer_i      (tag_answer_i),
         .key_req_valid_o       (key_want[s]),
@@ -365,7 +384,7 @@ module cie_mde_walks
       if (fetch_accept) begin
         fetch_last_q <= fetch_pick;
       end
-      if (tag_req_valid_o && tag_req_ready_i) begin
+      if (tag_take) begin
         tag_last_q <= tag_pick;
       end
       if (key_req_valid_o && key_req_ready_i) begin
@@ -387,8 +406,6 @@ module cie_mde_walks
   assign fill_o = fill[fill_pick];
   assign evb_reserve_o = |reserve;
   assign fill_done_o = |fill_done;
-  assign tag_req_valid_o = |tag_want;
-  assign tag_req_o = tag_req[tag_pick];
   assign key_req_valid_o = |key_want;
   assign key_req_o = key_req[key_pick];
   assign fault_valid_o = |fault_want;
@@ -544,5 +561,49 @@ module cie_mde_walks
           && same_line(page[s], fill_page_q, fill_level_q);
     end
   end
+
+  // Fetched lines wait in the line store until their tag requests and fills
+  // read them.
+  always_comb begin
+    line_ready = '0;
+    line_ready[fill_pick] = fill_line_ready;
+  end
+
+  cie_mde_walk_lines #(
+      .FETCH_ENTRIES(FETCH_ENTRIES)
+  ) u_lines (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear),
+      .issue_i        (fetch_issue),
+      .issue_taker_i  (fetch_taker),
+      .join_i         (fetch_join),
+      .take_slot_i    (fetch_pick),
+      .take_level_i   (fetch_level_pick),
+      .take_entry_i   (fetch_join ? join_entry : fetch_entry),
+      .rbeat_valid_i  (rbeat_walk && |entry_waiters_q[rbeat_entry]),
+      .rbeat_entry_i  (rbeat_entry),
+      .rbeat_level_i  (entry_level_q[rbeat_entry]),
+      .rbeat_beat_i   (rbeat_i.beat),
+      .rbeat_data_i   (rbeat_i.data),
+      .tag_want_i     (|tag_want),
+      .tag_slot_i     (tag_pick),
+      .tag_level_i    (tag_level[tag_pick]),
+      .tag_page_i     (page[tag_pick]),
+      .tag_req_i      (tag_req[tag_pick]),
+      .tag_take_o     (tag_take),
+      .tag_req_valid_o(tag_req_valid_o),
+      .tag_req_o      (tag_req_o),
+      .tag_req_ready_i(tag_req_ready_i),
+      .child_valid_o  (child_valid),
+      .child_slot_o   (child_slot),
+      .child_level_o  (child_level),
+      .child_tag_o    (child_tag),
+      .fill_want_i    (|fill_request && line_need[fill_pick]),
+      .fill_slot_i    (fill_pick),
+      .fill_level_i   (level[fill_pick]),
+      .fill_ready_o   (fill_line_ready),
+      .fill_line_o    (fill_line)
+  );
 
 endmodule
