@@ -619,14 +619,16 @@ longest walk and chain times at the end of each run that reaches its end.
      - A tree initialization while a walk waits on a held block installs
        nothing, and the block reads back under the new tree.
    * - ``walk_init_before_install``
-     - A walk has fetched its whole path and sent every tag op when a tree
-       initialization starts, and its answers come back as it starts. The
-       walk installs nothing, and the page then reads as pristine without a
-       fetch. Every walk fill in every case is also checked to carry the
-       current tree generation.
+     - A walk has fetched its whole path and sent every tag op. Its answers
+       are released, and a tree initialization starts 0 to 47 cycles later,
+       one round per offset, so that some starts fall in a cycle in which
+       the walk is filling. The case fails if none does. The walk installs
+       nothing of the older tree, and the page then reads as pristine
+       without a fetch. Every walk fill in every case is also checked to
+       carry the current tree generation.
    * - ``walk_init_held_install``
-     - The same with the answers held for 200 cycles into the
-       initialization.
+     - The same walk with its answers held for 200 cycles into the
+       initialization. It drains without verifying and installs nothing.
 
 Design review coverage
 ======================

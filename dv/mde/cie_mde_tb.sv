@@ -934,10 +934,13 @@ module cie_mde_tb;
     end
   end
 
-  // A walk of an older tree never installs a line.
+  // A walk of an older tree never installs a line. Count the cycles in
+  // which a tree initialization starts while a walk is filling.
   int unsigned walk_fills;
+  int unsigned init_fill_overlaps;
 
   for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_walk_fill_watch
+    cie_mde_pkg::tree_gen_t generation_seen;
     always @(negedge clk) begin
       if (rst_n && u_dut.u_walks.gen_slot[s].u_walk.fill_valid_o
           && u_dut.u_walks.gen_slot[s].u_walk.fill_ready_i) begin
@@ -946,6 +949,11 @@ module cie_mde_tb;
           fail($sformatf("walk %0d of an older tree installed a line", s));
         end
       end
+      if (rst_n && u_dut.generation != generation_seen
+          && u_dut.u_walks.gen_slot[s].u_walk.state_q == cie_mde_pkg::WALK_FILL) begin
+        init_fill_overlaps++;
+      end
+      generation_seen = u_dut.generation;
     end
   end
 
@@ -2315,35 +2323,73 @@ module cie_mde_tb;
     test_end("stale_install", checks_before);
   endtask
 
-  // A tree initialization starts after a walk has fetched and asked for the
-  // tags of its whole path, and before the answers come back. The walk must
-  // end without installing anything, and the page then reads as pristine.
-  task automatic test_walk_init_before_install(string name, int unsigned hold_cycles);
-    int unsigned checks_before = checks;
-    page_idx_t image_pages[$] = '{page_idx_t'(40), page_idx_t'(41)};
-    int unsigned faults;
-    int unsigned fetches;
-    int unsigned fills_during = 0;
-    int unsigned not_ok;
+  // wait until a walk of page 40 has fetched its whole path and sent every tag op
+  task automatic walk_to_tags(string name);
     bit verifying = 1'b0;
-    ctr_status_e status;
-    test_begin(name);
-    image_tree(image_pages);
     tagger_hold = 1'b1;
-    faults = faults_seen;
-    allow_unavailable = 1'b1;
     launch(40, 3, 1'b0);
     for (int c = 0; c < 3000 && !verifying; c++) begin
       tick();
       verifying = mem_read_q.size() == 0 && tag_pending.size() == TREE_LEVELS + 1;
     end
-    check(verifying, "the walk did not fetch and tag its whole path");
-    $display("[mde] %s: %0d tag answers held at cycle %0d", name, tag_pending.size(), cycle);
+    check(verifying, $sformatf("%s: the walk did not fetch and tag its whole path", name));
+  endtask
+
+  // A tree initialization starts after a walk has fetched and asked for the
+  // tags of its whole path. The answers are released, and the start is moved
+  // one cycle further on each round, so that it falls on the walk's fills of
+  // every level. The walk must install nothing of the older tree.
+  task automatic test_walk_init_before_install();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{page_idx_t'(40), page_idx_t'(41)};
+    int unsigned faults = faults_seen;
+    int unsigned overlaps = init_fill_overlaps;
+    int unsigned fills = walk_fills;
+    int unsigned fetches;
+    int unsigned not_ok;
+    ctr_status_e status;
+    test_begin("walk_init_before_install");
+    for (int offset = 0; offset < 48; offset++) begin
+      image_tree(image_pages);
+      walk_to_tags("walk_init_before_install");
+      allow_unavailable = 1'b1;
+      tagger_hold = 1'b0;
+      tick(offset);
+      tree_initialize(1'b0);
+      allow_unavailable = 1'b1;
+      wait_entries("walk_init_before_install", not_ok);
+      allow_unavailable = 1'b0;
+    end
+    $display("[mde] walk_init_before_install: %0d walk fills, %0d starts during a fill",
+             walk_fills - fills, init_fill_overlaps - overlaps);
+    check(init_fill_overlaps > overlaps, "no initialization started while the walk was filling");
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for walks stopped by an initialization", faults_seen - faults));
+    fetches = meta_reads;
+    one_op(40, 3, 1'b0, status);
+    check(status == CTR_OK, "read of page 40 under the new tree failed");
+    check(meta_reads == fetches, $sformatf(
+          "%0d metadata fetches under the new, pristine tree", meta_reads - fetches));
+    test_end("walk_init_before_install", checks_before);
+  endtask
+
+  // The same walk with its tag answers held for 200 cycles into the
+  // initialization, so that it drains without verifying.
+  task automatic test_walk_init_held_install();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{page_idx_t'(40), page_idx_t'(41)};
+    int unsigned faults = faults_seen;
+    int unsigned fills_during = 0;
+    int unsigned not_ok;
+    test_begin("walk_init_held_install");
+    image_tree(image_pages);
+    walk_to_tags("walk_init_held_install");
+    allow_unavailable = 1'b1;
     fork
       tree_initialize(1'b0);
       begin
         while (!tree_busy) tick();
-        for (int c = 0; c < hold_cycles; c++) begin
+        for (int c = 0; c < 200; c++) begin
           tick();
           fills_during += int'(u_dut.u_walks.fill_valid_o && u_dut.u_walks.fill_ready_i);
         end
@@ -2354,18 +2400,13 @@ module cie_mde_tb;
         end
       end
     join
-    wait_entries(name, not_ok);
-    tick(20);
+    allow_unavailable = 1'b1;
+    wait_entries("walk_init_held_install", not_ok);
     allow_unavailable = 1'b0;
     check(fills_during == 0, $sformatf("%0d walk fills during the initialization", fills_during));
     check(faults_seen == faults, $sformatf(
           "%0d faults for a walk stopped by an initialization", faults_seen - faults));
-    fetches = meta_reads;
-    one_op(40, 3, 1'b0, status);
-    check(status == CTR_OK, "read of page 40 under the new tree failed");
-    check(meta_reads == fetches, $sformatf(
-          "%0d metadata fetches under the new, pristine tree", meta_reads - fetches));
-    test_end(name, checks_before);
+    test_end("walk_init_held_install", checks_before);
   endtask
 
   // The chain of a dirty block climbs into its pristine L1 node while walks
@@ -2581,8 +2622,8 @@ module cie_mde_tb;
     test_install_at_retire("install_at_retire", 1'b1);
     test_install_at_retire("retire_without_install", 1'b0);
     test_stale_install();
-    test_walk_init_before_install("walk_init_before_install", 0);
-    test_walk_init_before_install("walk_init_held_install", 200);
+    test_walk_init_before_install();
+    test_walk_init_held_install();
     test_walk_chain_pristine_node();
     test_no_space();
     test_tag_errors();
