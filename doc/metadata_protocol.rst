@@ -629,6 +629,12 @@ longest walk and chain times at the end of each run that reaches its end.
    * - ``walk_init_held_install``
      - The same walk with its answers held for 200 cycles into the
        initialization. It drains without verifying and installs nothing.
+   * - ``walk_restart_init``
+     - A sibling walk meets the chain of a dirty block under a pristine L1
+       node, with the chain's tag answers held, so that it waits to probe
+       again. A tree initialization then starts, and the case fails unless
+       a walk is still waiting at that point. The walk ends without a
+       fault, the tree reopens and the sibling page reads back.
 
 Design review coverage
 ======================

@@ -934,10 +934,22 @@ module cie_mde_tb;
     end
   end
 
+  // state of each walk slot, for tests that wait on one
+  cie_mde_pkg::walk_state_e walk_states[WALK_SLOTS];
+
+  for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_walk_state
+    assign walk_states[s] = u_dut.u_walks.gen_slot[s].u_walk.state_q;
+  end
+
+  function automatic cie_mde_pkg::walk_state_e walk_state(int slot);
+    return walk_states[slot];
+  endfunction
+
   // A walk of an older tree never installs a line. Count the cycles in
   // which a tree initialization starts while a walk is filling.
   int unsigned walk_fills;
   int unsigned init_fill_overlaps;
+  int unsigned init_restart_overlaps;
 
   for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_walk_fill_watch
     cie_mde_pkg::tree_gen_t generation_seen;
@@ -952,6 +964,10 @@ module cie_mde_tb;
       if (rst_n && u_dut.generation != generation_seen
           && u_dut.u_walks.gen_slot[s].u_walk.state_q == cie_mde_pkg::WALK_FILL) begin
         init_fill_overlaps++;
+      end
+      if (rst_n && u_dut.generation != generation_seen
+          && u_dut.u_walks.gen_slot[s].u_walk.state_q == cie_mde_pkg::WALK_RESTART) begin
+        init_restart_overlaps++;
       end
       generation_seen = u_dut.generation;
     end
@@ -2409,6 +2425,74 @@ module cie_mde_tb;
     test_end("walk_init_held_install", checks_before);
   endtask
 
+  // A sibling walk meets the chain of a dirty block under a pristine L1 node,
+  // as in walk_chain_pristine_node, with the chain's tag answers held so that
+  // the walk waits to probe again. A tree initialization then starts. The
+  // walk must end without a fault, and the tree must reopen.
+  task automatic test_walk_restart_init();
+    int unsigned checks_before = checks;
+    int unsigned page = 24;
+    int unsigned faults;
+    int unsigned overlaps = init_restart_overlaps;
+    int unsigned not_ok;
+    bit sibling_started = 1'b0;
+    bit restarting = 1'b0;
+    ctr_status_e status;
+    test_begin("walk_restart_init");
+    tree_initialize(1'b0);
+    one_op(page_idx_t'(page), 3, 1'b1, status);
+    check(status == CTR_OK, "write to the first page failed");
+    for (int k = 1; k <= 2 * MDC_WAYS; k++) begin
+      one_op(page_idx_t'(page + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
+    end
+    faults = faults_seen;
+    allow_unavailable = 1'b1;
+    for (int j = 1; j <= 8 * MDC_WAYS && !sibling_started; j++) begin
+      launch(page_idx_t'(page + MDC_SETS * j), 1, 1'b1);
+      for (int c = 0; c < 300 && !entries_idle() && !sibling_started; c++) begin
+        if (u_dut.mdc_evict_valid && u_dut.mdc_evict_ready
+            && u_dut.mdc_evict.key == cie_mde_pkg::level_key(
+                '0, page_idx_t'(page)
+            )) begin
+          tagger_hold = 1'b1;
+          launch(page_idx_t'(page + 1), 5, 1'b1);
+          sibling_started = 1'b1;
+        end
+        tick();
+      end
+    end
+    check(sibling_started, "the dirty block never left the cache");
+    for (int c = 0; c < 2000 && !restarting; c++) begin
+      tick();
+      for (int s = 0; s < WALK_SLOTS; s++) begin
+        restarting |= walk_state(s) == cie_mde_pkg::WALK_RESTART;
+      end
+    end
+    check(restarting, "no walk waited to probe again behind the held chain");
+    fork
+      tree_initialize(1'b0);
+      begin
+        while (!tree_busy) tick();
+        tick(300);
+        tagger_hold = 1'b0;
+      end
+    join
+    allow_unavailable = 1'b1;
+    wait_entries("walk_restart_init", not_ok);
+    tick(200);
+    allow_unavailable = 1'b0;
+    $display("[mde] walk_restart_init: %0d walks waiting to probe again at the initialization",
+             init_restart_overlaps - overlaps);
+    check(init_restart_overlaps > overlaps, "no initialization started while a walk restarted");
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for walks stopped by an initialization", faults_seen - faults));
+    check(!tree_failed && ctr_open, "tree not open after the initialization");
+    one_op(page_idx_t'(page + 1), 5, 1'b0, status);
+    check(status == CTR_OK, "read of the sibling page under the new tree failed");
+    test_end("walk_restart_init", checks_before);
+  endtask
+
   // The chain of a dirty block climbs into its pristine L1 node while walks
   // of sibling pages under that node create it too. Only one copy may
   // survive, so the block must verify once everything has been written back.
@@ -2624,6 +2708,7 @@ module cie_mde_tb;
     test_stale_install();
     test_walk_init_before_install();
     test_walk_init_held_install();
+    test_walk_restart_init();
     test_walk_chain_pristine_node();
     test_no_space();
     test_tag_errors();
