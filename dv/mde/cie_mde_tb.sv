@@ -928,6 +928,54 @@ module cie_mde_tb;
     end
   end
 
+  // The line store always has a free row for a new fetch of a level.
+  always @(negedge clk) begin
+    if (rst_n && (u_dut.u_walks.fetch_issue && u_dut.u_walks.fetch_taker
+                  || u_dut.u_walks.fetch_join && !u_dut.u_walks.u_lines.join_shared)
+        && &u_dut.u_walks.u_lines.used) begin
+      fail("walk fetch taken with every line store row of its level in use");
+    end
+  end
+
+  // state of each walk slot, for tests that wait on one
+  cie_mde_pkg::walk_state_e walk_states[WALK_SLOTS];
+
+  for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_walk_state
+    assign walk_states[s] = u_dut.u_walks.gen_slot[s].u_walk.state_q;
+  end
+
+  function automatic cie_mde_pkg::walk_state_e walk_state(int slot);
+    return walk_states[slot];
+  endfunction
+
+  // A walk of an older tree never installs a line. Count the cycles in
+  // which a tree initialization starts while a walk is filling.
+  int unsigned walk_fills;
+  int unsigned init_fill_overlaps;
+  int unsigned init_restart_overlaps;
+
+  for (genvar s = 0; s < WALK_SLOTS; s++) begin : gen_walk_fill_watch
+    cie_mde_pkg::tree_gen_t generation_seen;
+    always @(negedge clk) begin
+      if (rst_n && u_dut.u_walks.gen_slot[s].u_walk.fill_valid_o
+          && u_dut.u_walks.gen_slot[s].u_walk.fill_ready_i) begin
+        walk_fills++;
+        if (u_dut.u_walks.gen_slot[s].u_walk.generation_q != u_dut.generation) begin
+          fail($sformatf("walk %0d of an older tree installed a line", s));
+        end
+      end
+      if (rst_n && u_dut.generation != generation_seen
+          && u_dut.u_walks.gen_slot[s].u_walk.state_q == cie_mde_pkg::WALK_FILL) begin
+        init_fill_overlaps++;
+      end
+      if (rst_n && u_dut.generation != generation_seen
+          && u_dut.u_walks.gen_slot[s].u_walk.state_q == cie_mde_pkg::WALK_RESTART) begin
+        init_restart_overlaps++;
+      end
+      generation_seen = u_dut.generation;
+    end
+  end
+
   // start a lookup on an idle entry without waiting for it
   bit launched[ENTRIES];
 
@@ -2434,6 +2482,160 @@ module cie_mde_tb;
     test_end("stale_install", checks_before);
   endtask
 
+  // wait until a walk of page 40 has fetched its whole path and sent every tag op
+  task automatic walk_to_tags(string name);
+    bit verifying = 1'b0;
+    tagger_hold = 1'b1;
+    launch(40, 3, 1'b0);
+    for (int c = 0; c < 3000 && !verifying; c++) begin
+      tick();
+      verifying = mem_read_q.size() == 0 && tag_pending.size() == TREE_LEVELS + 1;
+    end
+    check(verifying, $sformatf("%s: the walk did not fetch and tag its whole path", name));
+  endtask
+
+  // A tree initialization starts after a walk has fetched and asked for the
+  // tags of its whole path. The answers are released, and the start is moved
+  // one cycle further on each round, so that it falls on the walk's fills of
+  // every level. The walk must install nothing of the older tree.
+  task automatic test_walk_init_before_install();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{page_idx_t'(40), page_idx_t'(41)};
+    int unsigned faults = faults_seen;
+    int unsigned overlaps = init_fill_overlaps;
+    int unsigned fills = walk_fills;
+    int unsigned fetches;
+    int unsigned not_ok;
+    ctr_status_e status;
+    test_begin("walk_init_before_install");
+    for (int offset = 0; offset < 48; offset++) begin
+      image_tree(image_pages);
+      walk_to_tags("walk_init_before_install");
+      allow_unavailable = 1'b1;
+      tagger_hold = 1'b0;
+      tick(offset);
+      tree_initialize(1'b0);
+      allow_unavailable = 1'b1;
+      wait_entries("walk_init_before_install", not_ok);
+      allow_unavailable = 1'b0;
+    end
+    $display("[mde] walk_init_before_install: %0d walk fills, %0d starts during a fill",
+             walk_fills - fills, init_fill_overlaps - overlaps);
+    check(init_fill_overlaps > overlaps, "no initialization started while the walk was filling");
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for walks stopped by an initialization", faults_seen - faults));
+    fetches = meta_reads;
+    one_op(40, 3, 1'b0, status);
+    check(status == CTR_OK, "read of page 40 under the new tree failed");
+    check(meta_reads == fetches, $sformatf(
+          "%0d metadata fetches under the new, pristine tree", meta_reads - fetches));
+    test_end("walk_init_before_install", checks_before);
+  endtask
+
+  // The same walk with its tag answers held for 200 cycles into the
+  // initialization, so that it drains without verifying.
+  task automatic test_walk_init_held_install();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{page_idx_t'(40), page_idx_t'(41)};
+    int unsigned faults = faults_seen;
+    int unsigned fills_during = 0;
+    int unsigned not_ok;
+    test_begin("walk_init_held_install");
+    image_tree(image_pages);
+    walk_to_tags("walk_init_held_install");
+    allow_unavailable = 1'b1;
+    fork
+      tree_initialize(1'b0);
+      begin
+        while (!tree_busy) tick();
+        for (int c = 0; c < 200; c++) begin
+          tick();
+          fills_during += int'(u_dut.u_walks.fill_valid_o && u_dut.u_walks.fill_ready_i);
+        end
+        tagger_hold = 1'b0;
+        while (tree_busy) begin
+          tick();
+          fills_during += int'(u_dut.u_walks.fill_valid_o && u_dut.u_walks.fill_ready_i);
+        end
+      end
+    join
+    allow_unavailable = 1'b1;
+    wait_entries("walk_init_held_install", not_ok);
+    allow_unavailable = 1'b0;
+    check(fills_during == 0, $sformatf("%0d walk fills during the initialization", fills_during));
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for a walk stopped by an initialization", faults_seen - faults));
+    test_end("walk_init_held_install", checks_before);
+  endtask
+
+  // A sibling walk meets the chain of a dirty block under a pristine L1 node,
+  // as in walk_chain_pristine_node, with the chain's tag answers held so that
+  // the walk waits to probe again. A tree initialization then starts. The
+  // walk must end without a fault, and the tree must reopen.
+  task automatic test_walk_restart_init();
+    int unsigned checks_before = checks;
+    int unsigned page = 24;
+    int unsigned faults;
+    int unsigned overlaps = init_restart_overlaps;
+    int unsigned not_ok;
+    bit sibling_started = 1'b0;
+    bit restarting = 1'b0;
+    ctr_status_e status;
+    test_begin("walk_restart_init");
+    tree_initialize(1'b0);
+    one_op(page_idx_t'(page), 3, 1'b1, status);
+    check(status == CTR_OK, "write to the first page failed");
+    for (int k = 1; k <= 2 * MDC_WAYS; k++) begin
+      one_op(page_idx_t'(page + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
+    end
+    faults = faults_seen;
+    allow_unavailable = 1'b1;
+    for (int j = 1; j <= 8 * MDC_WAYS && !sibling_started; j++) begin
+      launch(page_idx_t'(page + MDC_SETS * j), 1, 1'b1);
+      for (int c = 0; c < 300 && !entries_idle() && !sibling_started; c++) begin
+        if (u_dut.mdc_evict_valid && u_dut.mdc_evict_ready
+            && u_dut.mdc_evict.key == cie_mde_pkg::level_key(
+                '0, page_idx_t'(page)
+            )) begin
+          tagger_hold = 1'b1;
+          launch(page_idx_t'(page + 1), 5, 1'b1);
+          sibling_started = 1'b1;
+        end
+        tick();
+      end
+    end
+    check(sibling_started, "the dirty block never left the cache");
+    for (int c = 0; c < 2000 && !restarting; c++) begin
+      tick();
+      for (int s = 0; s < WALK_SLOTS; s++) begin
+        restarting |= walk_state(s) == cie_mde_pkg::WALK_RESTART;
+      end
+    end
+    check(restarting, "no walk waited to probe again behind the held chain");
+    fork
+      tree_initialize(1'b0);
+      begin
+        while (!tree_busy) tick();
+        tick(300);
+        tagger_hold = 1'b0;
+      end
+    join
+    allow_unavailable = 1'b1;
+    wait_entries("walk_restart_init", not_ok);
+    tick(200);
+    allow_unavailable = 1'b0;
+    $display("[mde] walk_restart_init: %0d walks waiting to probe again at the initialization",
+             init_restart_overlaps - overlaps);
+    check(init_restart_overlaps > overlaps, "no initialization started while a walk restarted");
+    check(faults_seen == faults, $sformatf(
+          "%0d faults for walks stopped by an initialization", faults_seen - faults));
+    check(!tree_failed && ctr_open, "tree not open after the initialization");
+    one_op(page_idx_t'(page + 1), 5, 1'b0, status);
+    check(status == CTR_OK, "read of the sibling page under the new tree failed");
+    test_end("walk_restart_init", checks_before);
+  endtask
+
   // The chain of a dirty block climbs into its pristine L1 node while walks
   // of sibling pages under that node create it too. Only one copy may
   // survive, so the block must verify once everything has been written back.
@@ -2648,6 +2850,9 @@ module cie_mde_tb;
     test_install_at_retire("install_at_retire", 1'b1);
     test_install_at_retire("retire_without_install", 1'b0);
     test_stale_install();
+    test_walk_init_before_install();
+    test_walk_init_held_install();
+    test_walk_restart_init();
     test_walk_chain_pristine_node();
     test_no_space();
     test_tag_errors();
