@@ -136,35 +136,58 @@ every line on chip must hold at least that value.
    * - Item
      - Size in the model
    * - Tree
-     - 3 counter blocks under one L1 node, with the root on chip
+     - 3 counter blocks under one L1 node, with the root on chip, or in the
+       ``chains_path`` configurations 2 counter blocks under one L1 node
+       under one L2 node
    * - Metadata cache
      - 1 set of 2 ways
    * - Eviction buffer
-     - 3 entries, so one chain of two lines and a second victim fit
+     - 3 entries, so one chain of two lines and a second victim fit, or 4
+       entries on the two-level tree for a chain of three lines
    * - Chain slots, walks
      - 2 chain slots, one walk per counter block
    * - Tracker entries
      - 2, at most one write per block in flight
    * - Start state
-     - Every block written back once under the node at version 1, and
+     - Every block written back once and every node at version 1, and
        blocks 0 and 1 written again and dirty in both ways, so that two
-       sibling victims sit under an uncached parent from the first step
+       sibling victims sit under an uncached path from the first step
    * - DRAM
      - Fetches and write-backs in any order, one fetch or write-back error
        and one tree initialization in the configurations that have them
 
-A walk probes its counter block's node. It holds the node if it is cached,
-waits on the eviction-buffer entry if a chain holds the node, and otherwise
-fetches the node through the pending-fetch table (or creates it when the
-root is pristine). It fetches its counter block at the same time, verifies
-the block against the node, and installs the node before the block.
+A walk probes upward from its counter block's node. It stops at the first
+level that is cached, which it holds, or that a chain holds in an entry,
+which it waits on. Every missing level below that point and the counter
+block are fetched at once through the pending-fetch table, or created when
+the root is pristine. The levels are verified top-down as their parents
+become known and installed top-down, and the walk moves its hold down to
+each level it installs. A level whose parent slot turns out to be zero is
+created as zeros, whatever its fetch returned.
 
-A chain takes a dirty line as its victim, probes its parent, and in one step
-reserves an entry for the victim and, if the parent is not cached, one for
-the parent, holds a cached parent, and takes the victim out of the cache.
-Its tag ops seal each entry bottom-up, each slot update goes into the held
-parent, the parent's entry or the root, and each entry retires once its
-write has been answered and its parent slot updated.
+A chain takes a dirty line as its victim and probes upward to its first
+cached ancestor or the root. In one step it reserves an entry for the
+victim and one for every missing level, starts the fetches of all those
+levels at once, holds the cached ancestor and takes the victim out of the
+cache. A fetched level is verified when it has arrived and its parent entry
+holds verified content, so the levels are verified top-down whatever order
+they arrive in. The tag ops seal each entry bottom-up, a node only after its
+child's slot update, each slot update goes into the next entry of the chain,
+the held ancestor or the root, and each entry retires once its write has
+been answered and its parent slot updated.
+
+A counter lookup or the increment of a write whose block is in the buffer
+is answered from the entry. An increment goes into an open entry only, and
+a write that finds the entry sealed waits for it to retire and looks up
+again. A tree initialization or a discarded chain ends every walk and chain
+at once, wakes the requests that wait on them, frees their entries and
+releases the lines they hold. Fetches still in flight then have no waiter,
+and their beats are dropped when they arrive.
+
+The two-level configurations (``chains_path``) use the smallest tree on
+which two chains and a walk meet on a path of two uncached levels: two
+sibling counter blocks under one L1 node, under the top node whose tags the
+root holds.
 
 Rules
 -----
@@ -209,12 +232,31 @@ names the constant that switches a rule off in the model.
      - Two victims that each hold the last free entry wait for each other's
        parent entry.
      - ``RULE_RESERVE_PATH``
-   * - A discarded chain wakes every walk and request that waits on one of
-       its entries, and they are answered SLVERR because the tree has
-       failed.
+   * - A discarded chain ends every walk and chain, and wakes every request
+       that waits on one of them, which is then answered SLVERR because the
+       tree has failed.
      - Found by the model. A walk that joined the failed parent fetch would
        otherwise wait forever.
      - ``RULE_DISCARD_WAKES``
+   * - A level that was fetched before its parent was verified is created as
+       zeros when the parent's slot for it is zero, and its fetched image is
+       dropped.
+     - A walk or chain fetches every missing level at once, so a level under
+       a zero slot has been read from DRAM, which holds no valid image of
+       it, and the level would fail on a clean tree.
+     - ``RULE_ZERO_SLOT_CREATES``
+   * - A discard gives up the chains' claims on their fetches still in
+       flight. Such a fetch has no waiter, and its beats are dropped.
+     - Found by the model. A chain discarded on its top level while a lower
+       level is still being fetched leaves that fetch claimed, and every
+       later chain through the level waits on it forever.
+     - ``RULE_DISCARD_FETCHES``
+   * - A chain whose path meets a fetch without a waiter waits until its
+       beats have been dropped, and then probes again.
+     - Found by the model. A chain that joins such a fetch loses it when the
+       beats are dropped, and its entry waits for a line that never
+       arrives.
+     - ``RULE_STALE_FETCH_WAIT``
    * - A tree initialization ends every walk and chain, drops their entries
        and completes only once every write-back already sent has been
        answered.
@@ -228,8 +270,8 @@ names the constant that switches a rule off in the model.
        chain that checks entry indices alone can wait for an entry that
        another chain has taken.
      - none (model fix)
-   * - Walks install their levels top-down, and a walk holds its cached
-       node until its counter block is installed.
+   * - Walks install their levels top-down, and a walk holds its lowest
+       cached level until the level below it is installed.
      - A node dropped under a walk would leave the walk verifying against a
        line that is no longer on chip.
      - none
@@ -642,6 +684,12 @@ are covered as follows.
      - ``RULE_DRAIN=1`` deadlocks with two partial writes at minor max.
    * - Evicted tag line visible until acknowledged
      - ``RULE_TAG_HOLD=false`` flags a clean read in ``msg_tags``.
+   * - 21, an initialization or a discard leaves older chains and entries
+     - ``chains_init`` and ``chains_path_init`` end every walk and chain at
+       the initialization, and ``chains_discard`` and
+       ``chains_path_discard`` at the discard.
+       ``RULE_DISCARD_FETCHES=false`` and ``RULE_STALE_FETCH_WAIT=false``
+       deadlock in ``chains_path_discard``.
 
 
 Running the models
@@ -666,12 +714,21 @@ exploration alone, and the whole target took 6 minutes 54 seconds with its
 five compiles. With other jobs loading the host (load average about 8 to
 16), the same runs found the same state counts but ``msg_tree`` took 244
 seconds, and in one run it reached the 300-second limit at 7.4 million
-states. On a busy host you can raise ``MODEL_TIMEOUT``. The four ``chains_``
-configurations were run by ``dv/murphi/check_model.sh`` with the constants
-of ``murphi.mk``, ``chains_collide`` with 2 threads and the others with one,
-on the same host with a load average of about 8 to 14. Run with one thread
-on a host with a load average near 20, ``chains_collide`` reached the
-300-second limit, so it needs at least 2 threads.
+states. On a busy host you can raise ``MODEL_TIMEOUT``.
+
+The message and pipeline models were not changed by the two-level extension
+of the chain slot model and were not run again. The eight ``chains_``
+configurations were run with the extended model by
+``dv/murphi/check_model.sh`` with the constants of ``murphi.mk`` and
+``MODEL_TIMEOUT=900``, ``chains_collide`` with 2 threads and the others
+with one, on a host with a load average of about 23 to 37. The one-level
+configurations found the same state counts as before the extension, except
+``chains_discard``, whose discard now ends every walk and chain. On that
+host ``chains_collide``, ``chains_discard`` and ``chains_path`` ran longer
+than the 300-second limit, so the model target passes there only with a
+raised ``MODEL_TIMEOUT``. On a host with a load average of about 8 to 14,
+``chains_collide`` took 215 seconds with 2 threads and ``chains_discard``
+104 seconds with one.
 
 .. list-table::
    :header-rows: 1
@@ -709,19 +766,36 @@ on a host with a load average near 20, ``chains_collide`` reached the
    * - ``chains_collide``
      - Chain slot model from the preset tree, three reads or writes
      - 7,496,771
-     - 215 s
+     - 467 s
    * - ``chains_pristine``
      - Chain slot model from a pristine tree, four reads or writes
      - 2,218,250
-     - 116 s
+     - 93 s
    * - ``chains_discard``
      - Preset tree, two reads or writes, one fetch or write-back error
-     - 2,465,330
-     - 104 s
+     - 2,420,046
+     - 457 s
    * - ``chains_init``
      - Preset tree, two reads or writes, one tree initialization
      - 953,895
-     - 53 s
+     - 286 s
+   * - ``chains_path``
+     - Two-level tree from the preset tree, two reads or writes
+     - 1,343,077
+     - 371 s
+   * - ``chains_path_pristine``
+     - Two-level tree from a pristine tree, three reads or writes
+     - 252,159
+     - 70 s
+   * - ``chains_path_discard``
+     - Two-level preset tree, one read or write, one fetch or write-back
+       error
+     - 290,141
+     - 33 s
+   * - ``chains_path_init``
+     - Two-level preset tree, one read or write, one tree initialization
+     - 102,067
+     - 24 s
 
 
 Counterexamples
@@ -734,15 +808,23 @@ stimulus at the ports and the DRAM model. The sixteen variants of the
 message and pipeline models reproduced their counterexample in a run of
 ``make -j4 -f dv/murphi/murphi.mk model-variants MODEL_THREADS=1``, which
 took 7 minutes 43 seconds. The largest variant explored 10,664,137 states.
-The seven variants of the chain slot model were run one by one with
-``dv/murphi/check_model.sh`` and ``MODEL_THREADS=1``, each with the
-constants of its make target, and each reproduced its counterexample within
-26 seconds (at most 579,295 states). Their eight cases run as top-level tests
-of the same names. The ports cannot order a chain's steps, so each one runs
-the scenario that contains its case: four chains under one node whose first
-fetch is held in the DRAM model (``meta_four_chains_*`` in
+The ten variants of the chain slot model were run one by one with their
+make targets (``make -f dv/murphi/murphi.mk variant-chains_<name>``) and
+``MODEL_THREADS=1`` on the extended model, and each reproduced its
+counterexample within 42 seconds (at most 508,847 states). Their eleven
+cases run as top-level tests of the same names. The ports cannot order a
+chain's steps, so each one runs the scenario that contains its case. The
+one-level cases run four chains under one node whose first fetch is held in
+the DRAM model (``meta_four_chains_*`` in
 ``dv/tb/cie_tests_concurrency.svh``), or, for the tag window, the test
-``meta_write_in_tag_window``.
+``meta_write_in_tag_window``. The two-level cases are in
+``dv/tb/cie_tests_path.svh``. ``murphi_path_zero_slot`` walks never written
+pages under a written node and under a never written node, with both node
+levels pushed out of the cache. ``murphi_path_discard_fetch`` and
+``murphi_path_stale_join`` run the same scenario, in which the chains of
+four dirty blocks fetch N and M at once, the read of N is held and the read
+of M fails once, more blocks under N are pushed out before N is released,
+and the tree is initialized afterwards.
 
 .. list-table::
    :header-rows: 1
@@ -823,6 +905,15 @@ fetch is held in the DRAM model (``meta_four_chains_*`` in
    * - ``murphi_chain_entry_reuse.txt``
      - First run of ``chains_collide``, before the model fix
      - Deadlock
+   * - ``murphi_path_zero_slot.txt``
+     - ``chains_path_zero_slot`` (``chains_path_pristine`` with ``RULE_ZERO_SLOT_CREATES=false``)
+     - Clean access flagged
+   * - ``murphi_path_discard_fetch.txt``
+     - ``chains_path_discard_fetch`` (``chains_path_discard`` with ``RULE_DISCARD_FETCHES=false``)
+     - Deadlock
+   * - ``murphi_path_stale_join.txt``
+     - ``chains_path_stale_join`` (``chains_path_discard`` with ``RULE_STALE_FETCH_WAIT=false``)
+     - Deadlock
 
 
 What the models leave out
@@ -832,8 +923,9 @@ What the models leave out
   minutes. ``msg_tree`` has an ideal tag store and no partial writes,
   ``msg_overflow`` and ``msg_tags`` have one page and no metadata evictions,
   and ``msg_keys`` has no replay and no memory error.
-- Only one L1 node lies under the root, so chains are at most two entries
-  long and no chain climbs through a second cached level.
+- Only one L1 node lies under the root in the message model, and the chain
+  slot model has at most two node levels, so no chain climbs through a
+  second cached level.
 - The walk slot count, the stale rule of the RTL's walks and the priority
   of chain fetches over walk fetches are not modelled, and the key-wait limit is a timeout that can fire at any
   time. Starvation is not checked, only that a state without requests in
@@ -848,10 +940,15 @@ What the models leave out
 - Counters, versions and epochs are bounded (major 2, node version 7, one
   initialization). A run that would pass a bound stops with a model-bound
   error, and none of the runs above reached one.
-- The chain slot model has one L1 node under the root, so a chain is at
-  most two entries long and chains wait on one level above them only. It
-  has 2 chain slots instead of 4 and a single cache set, and its counter
-  value stands for the sum of a block's minors. Tag lines, data lines, the
+- The chain slot model has at most two node levels with one node each, so
+  a chain is at most three entries long, and the two-level configurations
+  have two counter blocks only, so no walk or chain meets the path at the
+  top node alone. It has 2 chain slots instead of 4 and a single cache set,
+  and its counter value stands for the sum of a block's minors. A chain
+  probes its whole path in one step, so the probe turn of the RTL and the
+  stale rule of its walks are not modelled. The two-level configurations
+  run one or two requests only (three from a pristine tree) to stay within
+  the time limit. Tag lines, data lines, the
   overflow job and key derivation are left out, and a walk's levels are not
   bounded by walk slots.
 - The chain slot model starts a chain on any dirty line at any time, which

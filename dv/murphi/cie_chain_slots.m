@@ -3,7 +3,8 @@
 const
   -- sizes
   BLOCKS: 3;
-  NODE: BLOCKS;
+  L1_NODES: 1;
+  LEVELS: 1;
   WAYS: 2;
   ENTRIES: 3;
   CHAINS: 2;
@@ -28,10 +29,19 @@ const
   RULE_INSTALL_CLEAN_ONLY: true;
   RULE_DISCARD_WAKES: true;
   RULE_INIT_DRAIN: true;
+  RULE_ZERO_SLOT_CREATES: true;
+  RULE_DISCARD_FETCHES: true;
+  RULE_STALE_FETCH_WAIT: true;
+
+  -- blocks come first, then the L1 nodes, and the top node is the last address
+  TOP: BLOCKS + L1_NODES + LEVELS - 2;
 
 type
   Block: 0..BLOCKS-1;
-  Addr: 0..BLOCKS;
+  Addr: 0..TOP;
+  AddrOption: -1..TOP;
+  Level: 1..LEVELS;
+  Depth: 0..LEVELS;
   Value: 0..VALUE_MAX;
   Version: 0..VERSION_MAX;
   Epoch: 0..EPOCH_MAX;
@@ -43,16 +53,16 @@ type
   Chain: 0..CHAINS-1;
   ChainOption: -1..CHAINS-1;
   Tracker: 0..TRACKERS-1;
-  HoldCount: 0..CHAINS+BLOCKS;
+  HoldCount: 0..CHAINS+BLOCKS*LEVELS;
 
-  -- a counter block uses value, the node uses version and slot, and a slot
-  -- of zero marks a pristine child
+  -- a counter block uses value, a node uses version and slot, and a slot of zero marks a
+  -- pristine child
   MetaLine: record
     written: boolean;
     epoch: Epoch;
     value: Value;
     version: Version;
-    slot: array [Block] of Value;
+    slot: array [Addr] of Version;
   end;
 
   CacheLine: record
@@ -90,25 +100,26 @@ type
     chain: ChainOption;
   end;
 
-  NodeState: enum { NODE_CACHED, NODE_ENTRY, NODE_FETCH, NODE_LOST };
+  -- a walk's levels above the first cached line or entry of its path are not needed
+  NodeState: enum { NODE_ABOVE, NODE_CACHED, NODE_ENTRY, NODE_FETCH, NODE_LOST };
 
   Walk: record
     active: boolean;
-    node: NodeState;
-    entry: Entry;
+    node: array [Level] of NodeState;
+    entry: array [Level] of EntryOption;
     verified: boolean;
     value: Value;
   end;
 
   ChainPhase: enum { CHAIN_IDLE, CHAIN_PROBE, CHAIN_RUN };
-  ParentState: enum { PARENT_ROOT, PARENT_CACHED, PARENT_ENTRY, PARENT_LATER };
 
   ChainSlot: record
     phase: ChainPhase;
     victim: Addr;
     victim_entry: Entry;
-    parent: ParentState;
-    parent_entry: Entry;
+    later: boolean;
+    anchor: AddrOption;
+    level_entry: array [Level] of EntryOption;
   end;
 
   Phase: enum { PHASE_IDLE, PHASE_LOOKUP, PHASE_WALK, PHASE_ENTRY, PHASE_LOST };
@@ -143,8 +154,40 @@ var
   -- reference state
   last_data: array [Block] of Value;
   last_block_tag: array [Block] of Value;
-  last_version: Version;
+  last_version: array [Addr] of Version;
+  tagged: array [Addr] of MetaLine;
   clean: boolean;
+
+
+-- Tree shape
+
+function LevelOf(a: Addr): Depth;
+begin
+  if a < BLOCKS then return 0; end;
+  if a = TOP then return LEVELS; end;
+  return 1;
+end;
+
+-- The top node has no parent in DRAM, and its own address is returned for it.
+function Parent(a: Addr): Addr;
+begin
+  if a < BLOCKS then return BLOCKS + (a * L1_NODES) / BLOCKS; end;
+  return TOP;
+end;
+
+function Ancestor(a: Addr; k: Depth): Addr;
+var x: Addr;
+begin
+  x := a;
+  while LevelOf(x) < k do x := Parent(x); end;
+  return x;
+end;
+
+function TagOf(a: Addr; m: MetaLine): Version;
+begin
+  if a < BLOCKS then return m.value; end;
+  return m.version;
+end;
 
 
 -- Build lines
@@ -154,7 +197,7 @@ var n: MetaLine;
 begin
   undefine n;
   n.version := 0;
-  for b: Block do n.slot[b] := 0; end;
+  for a: Addr do n.slot[a] := 0; end;
   return n;
 end;
 
@@ -169,7 +212,7 @@ end;
 function NodeEqual(a: MetaLine; b: MetaLine): boolean;
 begin
   if a.version != b.version then return false; end;
-  for c: Block do
+  for c: Addr do
     if a.slot[c] != b.slot[c] then return false; end;
   end;
   return true;
@@ -322,12 +365,12 @@ begin
   last_block_tag[b] := v;
 end;
 
-procedure UseNodeTag(v: Version);
+procedure UseNodeTag(a: Addr; v: Version);
 begin
-  if v <= last_version then
+  if v <= last_version[a] then
     error "tree node version tagged twice";
   end;
-  last_version := v;
+  last_version[a] := v;
 end;
 
 procedure CheckFlag();
@@ -388,8 +431,10 @@ end;
 procedure ClearWalk(b: Block);
 begin
   walk[b].active := false;
-  undefine walk[b].node;
-  undefine walk[b].entry;
+  for k: Level do
+    undefine walk[b].node[k];
+    undefine walk[b].entry[k];
+  end;
   undefine walk[b].verified;
   undefine walk[b].value;
 end;
@@ -399,8 +444,9 @@ begin
   chain[c].phase := CHAIN_IDLE;
   undefine chain[c].victim;
   undefine chain[c].victim_entry;
-  undefine chain[c].parent;
-  undefine chain[c].parent_entry;
+  undefine chain[c].later;
+  undefine chain[c].anchor;
+  for k: Level do undefine chain[c].level_entry[k]; end;
 end;
 
 procedure ClearTracker(t: Tracker);
@@ -409,6 +455,13 @@ begin
   undefine tracker[t].kind;
   undefine tracker[t].block;
   undefine tracker[t].entry;
+end;
+
+procedure Hold(a: Addr);
+var w: WayOption;
+begin
+  w := CacheWay(a);
+  cache[w].holds := cache[w].holds + 1;
 end;
 
 procedure Release(a: Addr);
@@ -441,8 +494,136 @@ begin
   end;
 end;
 
+-- Judge a fetched or created node against the slot of its verified parent. A level that was
+-- fetched before its parent was known is created as zeros when that slot turns out zero.
+procedure JudgeNode(a: Addr; zero: boolean; slot: Version; var ok: boolean; var image: MetaLine);
+begin
+  ok := true;
+  undefine image;
+  if zero & (RULE_ZERO_SLOT_CREATES | fetch[a].create) then
+    image := ZeroNode();
+  elsif fetch[a].failed | fetch[a].create | zero then
+    ok := false;
+  elsif !fetch[a].image.written | fetch[a].image.epoch != epoch then
+    ok := false;
+  elsif a = TOP then
+    if NodeEqual(fetch[a].image, root) then
+      image := fetch[a].image;
+    else
+      ok := false;
+    end;
+  elsif fetch[a].image.version = slot & NodeEqual(fetch[a].image, tagged[a]) then
+    image := fetch[a].image;
+  else
+    ok := false;
+  end;
+end;
+
 
 -- Walks
+
+function LevelKnown(b: Block; k: Level): boolean;
+begin
+  if walk[b].node[k] = NODE_CACHED then return true; end;
+  if walk[b].node[k] = NODE_ENTRY then return Loaded(eviction[walk[b].entry[k]].state); end;
+  return false;
+end;
+
+function LevelLine(b: Block; k: Level): MetaLine;
+begin
+  if walk[b].node[k] = NODE_CACHED then return cache[CacheWay(Ancestor(b, k))].line; end;
+  return eviction[walk[b].entry[k]].line;
+end;
+
+-- The lowest known level above decides. A zero slot there makes every level below it pristine,
+-- and with no known level the tree is pristine only if the root is and the top node is not
+-- held on chip, because a dirty top node is ahead of the root.
+function FetchCreate(b: Block; k: Depth): boolean;
+var parent: MetaLine;
+    top: EntryOption;
+begin
+  for j: Level do
+    if j > k & LevelKnown(b, j) then
+      parent := LevelLine(b, j);
+      return parent.slot[Ancestor(b, j - 1)] = 0;
+    end;
+  end;
+  if CacheWay(TOP) >= 0 then return false; end;
+  top := EntryOf(TOP);
+  if top >= 0 then
+    if Loaded(eviction[top].state) then return false; end;
+  end;
+  return root_pristine;
+end;
+
+-- Drop the levels above k once level k is on chip for the walk.
+procedure SettleAt(b: Block; k: Depth);
+begin
+  for j: Level do
+    if j > k then
+      if walk[b].node[j] = NODE_CACHED then Release(Ancestor(b, j)); end;
+      walk[b].node[j] := NODE_ABOVE;
+      undefine walk[b].entry[j];
+    end;
+  end;
+end;
+
+-- Probe from level k up to the first level the walk holds, a cached line or an entry, and
+-- fetch every missing level at once.
+procedure ProbeWalk(b: Block; k: Level);
+var j: 0..LEVELS+1;
+    a: Addr;
+    e: EntryOption;
+    stop: boolean;
+begin
+  j := k;
+  stop := false;
+  while j <= LEVELS & !stop do
+    a := Ancestor(b, j);
+    e := EntryOf(a);
+    if walk[b].node[j] = NODE_CACHED then
+      stop := true;
+    elsif CacheWay(a) >= 0 then
+      walk[b].node[j] := NODE_CACHED;
+      undefine walk[b].entry[j];
+      Hold(a);
+      stop := true;
+    elsif e >= 0 & RULE_ENTRY_ONLY_COPY then
+      walk[b].node[j] := NODE_ENTRY;
+      walk[b].entry[j] := e;
+      stop := true;
+    else
+      walk[b].node[j] := NODE_FETCH;
+      undefine walk[b].entry[j];
+    end;
+    j := j + 1;
+  end;
+  for l: Level do
+    if l >= k & walk[b].node[l] = NODE_FETCH then
+      Fetch(Ancestor(b, l), FetchCreate(b, l));
+    end;
+  end;
+end;
+
+procedure StartWalk(b: Block);
+begin
+  walk[b].active := true;
+  walk[b].verified := false;
+  undefine walk[b].value;
+  for k: Level do
+    walk[b].node[k] := NODE_ABOVE;
+    undefine walk[b].entry[k];
+  end;
+  ProbeWalk(b, 1);
+  Fetch(b, FetchCreate(b, 0));
+end;
+
+procedure ReleaseWalk(b: Block);
+begin
+  for k: Level do
+    if walk[b].node[k] = NODE_CACHED then Release(Ancestor(b, k)); end;
+  end;
+end;
 
 procedure ResumeWaiters(b: Block);
 begin
@@ -461,79 +642,29 @@ begin
       ClearTracker(t);
     end;
   end;
-  if walk[b].node = NODE_CACHED then Release(NODE); end;
+  ReleaseWalk(b);
   if fetch[b].state = FETCH_RETURNED then ClearFetch(b); end;
   ClearWalk(b);
 end;
 
-procedure StartWalk(b: Block);
-var w: WayOption;
-    e: EntryOption;
-    known: boolean;
-    parent: MetaLine;
-begin
-  walk[b].active := true;
-  walk[b].verified := false;
-  undefine walk[b].value;
-  undefine walk[b].entry;
-  known := false;
-  w := CacheWay(NODE);
-  e := EntryOf(NODE);
-  if w >= 0 then
-    walk[b].node := NODE_CACHED;
-    cache[w].holds := cache[w].holds + 1;
-    known := true;
-    parent := cache[w].line;
-  elsif e >= 0 & RULE_ENTRY_ONLY_COPY then
-    walk[b].node := NODE_ENTRY;
-    walk[b].entry := e;
-    if Loaded(eviction[e].state) then
-      known := true;
-      parent := eviction[e].line;
-    end;
-  else
-    walk[b].node := NODE_FETCH;
-    Fetch(NODE, root_pristine);
-  end;
-  if known then
-    Fetch(b, parent.slot[b] = 0);
-  else
-    Fetch(b, root_pristine);
-  end;
-end;
-
-function WalkParent(b: Block): MetaLine;
-var w: WayOption;
-begin
-  if walk[b].node = NODE_CACHED then
-    w := CacheWay(NODE);
-    return cache[w].line;
-  end;
-  return eviction[walk[b].entry].line;
-end;
-
-function WalkParentKnown(b: Block): boolean;
-begin
-  if walk[b].node = NODE_CACHED then return true; end;
-  if walk[b].node = NODE_ENTRY then return Loaded(eviction[walk[b].entry].state); end;
-  return false;
-end;
-
 -- The entry a walk waited on has retired with or without an install.
 procedure WakeWalks(e: Entry; installed: boolean);
-var w: WayOption;
 begin
   for b: Block do
     if walk[b].active then
-      if walk[b].node = NODE_ENTRY & walk[b].entry = e then
-        undefine walk[b].entry;
-        if installed then
-          walk[b].node := NODE_CACHED;
-          w := CacheWay(NODE);
-          cache[w].holds := cache[w].holds + 1;
-        else
-          walk[b].node := NODE_FETCH;
-          Fetch(NODE, root_pristine);
+      for k: Level do
+        if walk[b].active then
+          if walk[b].node[k] = NODE_ENTRY & walk[b].entry[k] = e then
+            undefine walk[b].entry[k];
+            if installed then
+              walk[b].node[k] := NODE_CACHED;
+              Hold(Ancestor(b, k));
+              SettleAt(b, k);
+            else
+              walk[b].node[k] := NODE_FETCH;
+              ProbeWalk(b, k);
+            end;
+          end;
         end;
       end;
     end;
@@ -550,12 +681,16 @@ begin
   end;
 end;
 
+function WalkWaitsOn(b: Block; e: Entry): boolean;
+begin
+  return walk[b].active
+         & (exists k: Level do walk[b].node[k] = NODE_ENTRY & walk[b].entry[k] = e end);
+end;
+
 function HasWaiters(e: Entry): boolean;
 begin
   return (exists t: Tracker do tracker[t].phase = PHASE_ENTRY & tracker[t].entry = e end)
-         | (exists b: Block do
-              walk[b].active & walk[b].node = NODE_ENTRY & walk[b].entry = e
-            end);
+         | (exists b: Block do WalkWaitsOn(b, e) end);
 end;
 
 
@@ -566,113 +701,191 @@ begin
   return Live(eviction[e].state) & eviction[e].chain = c;
 end;
 
--- Entries are reused as soon as they retire, so ownership is checked by chain.
-procedure EndChainIfDone(c: Chain);
+-- Missing levels above a victim up to its first cached ancestor, or -1 if the path meets
+-- another chain's entry or claimed fetch, or a fetch whose waiters were ended
+function PathMissing(v: Addr): -1..LEVELS;
+var a: Addr;
+    count: 0..LEVELS;
+    done: boolean;
 begin
-  if !Owns(c, chain[c].victim_entry)
-     & (chain[c].parent != PARENT_ENTRY | !Owns(c, chain[c].parent_entry)) then
-    if chain[c].parent = PARENT_CACHED then Release(NODE); end;
+  count := 0;
+  if v = TOP then return 0; end;
+  a := Parent(v);
+  done := false;
+  while !done do
+    if CacheWay(a) >= 0 then
+      done := true;
+    elsif (RULE_CHAIN_WAITS & EntryOf(a) >= 0) | fetch[a].chain >= 0 then
+      return -1;
+    elsif RULE_STALE_FETCH_WAIT & fetch[a].state = FETCH_ISSUED & fetch[a].stale then
+      return -1;
+    else
+      count := count + 1;
+      if a = TOP then done := true; else a := Parent(a); end;
+    end;
+  end;
+  return count;
+end;
+
+-- A missing level of a chain's path is pristine if the slot above the missing run is zero.
+function PathPristine(a: Addr): boolean;
+var x: Addr;
+begin
+  x := a;
+  while x != TOP & CacheWay(Parent(x)) < 0 do x := Parent(x); end;
+  if x = TOP then return root_pristine; end;
+  return cache[CacheWay(Parent(x))].line.slot[x] = 0;
+end;
+
+-- Claim an entry for every missing level, fetch them all at once, and hold the cached ancestor.
+procedure ClaimPath(c: Chain);
+var a: Addr;
+    n: EntryOption;
+    done: boolean;
+begin
+  chain[c].later := false;
+  chain[c].anchor := -1;
+  done := chain[c].victim = TOP;
+  if !done then a := Parent(chain[c].victim); end;
+  while !done do
+    if CacheWay(a) >= 0 then
+      chain[c].anchor := a;
+      Hold(a);
+      done := true;
+    else
+      n := FreeEntry();
+      chain[c].level_entry[LevelOf(a)] := n;
+      eviction[n].state := ENTRY_FETCH;
+      eviction[n].addr := a;
+      undefine eviction[n].line;
+      undefine eviction[n].tag;
+      eviction[n].chain := c;
+      eviction[n].epoch := epoch;
+      eviction[n].write := WRITE_NONE;
+      eviction[n].parent_done := false;
+      Fetch(a, PathPristine(a));
+      fetch[a].chain := c;
+      if a = TOP then done := true; else a := Parent(a); end;
+    end;
+  end;
+end;
+
+function ChainParentKnown(c: Chain; a: Addr): boolean;
+var n: EntryOption;
+begin
+  if a = TOP then return true; end;
+  n := chain[c].level_entry[LevelOf(Parent(a))];
+  if n >= 0 then return Loaded(eviction[n].state); end;
+  return chain[c].anchor = Parent(a);
+end;
+
+function ChainParentLine(c: Chain; a: Addr): MetaLine;
+var n: EntryOption;
+begin
+  n := chain[c].level_entry[LevelOf(Parent(a))];
+  if n >= 0 then return eviction[n].line; end;
+  return cache[CacheWay(Parent(a))].line;
+end;
+
+procedure EndChainIfDone(c: Chain);
+var done: boolean;
+begin
+  -- Entries are reused as soon as they retire, so ownership is checked by chain.
+  done := !Owns(c, chain[c].victim_entry);
+  for k: Level do
+    if chain[c].level_entry[k] >= 0 then
+      if Owns(c, chain[c].level_entry[k]) then done := false; end;
+    end;
+  end;
+  if done & !chain[c].later then
+    if chain[c].anchor >= 0 then Release(chain[c].anchor); end;
     ClearChain(c);
   end;
 end;
 
--- End a chain whose parent failed, wake every waiter and fail the tree.
+function ChainOwnsEntry(c: Chain; e: EntryOption): boolean;
+begin
+  if e < 0 then return false; end;
+  return Owns(c, e);
+end;
+
+function WalkTouchesChain(b: Block; c: Chain): boolean;
+begin
+  return walk[b].active
+         & (exists k: Level do
+              walk[b].node[k] = NODE_ENTRY & ChainOwnsEntry(c, walk[b].entry[k])
+            end);
+end;
+
+-- A discarded chain fails the tree and ends every walk and chain with all they hold.
 procedure DiscardChain(c: Chain);
-var e: Entry;
-    n: Entry;
+var lost: array [Block] of boolean;
 begin
   CheckFlag();
-  e := chain[c].victim_entry;
-  n := chain[c].parent_entry;
+  for b: Block do
+    lost[b] := !RULE_DISCARD_WAKES & WalkTouchesChain(b, c);
+  end;
+
+  -- wake or end the waiting requests
   for t: Tracker do
-    if tracker[t].phase = PHASE_ENTRY & (tracker[t].entry = e | tracker[t].entry = n) then
-      if RULE_DISCARD_WAKES then
-        tracker[t].phase := PHASE_LOOKUP;
-      else
+    if tracker[t].phase = PHASE_ENTRY then
+      if !RULE_DISCARD_WAKES & Owns(c, tracker[t].entry) then
         tracker[t].phase := PHASE_LOST;
+      else
+        tracker[t].phase := PHASE_LOOKUP;
       end;
       undefine tracker[t].entry;
+    elsif tracker[t].phase = PHASE_WALK then
+      if !lost[tracker[t].block] then tracker[t].phase := PHASE_LOOKUP; end;
     end;
   end;
+
+  -- end the walks
   for b: Block do
     if walk[b].active then
-      if walk[b].node = NODE_ENTRY & (walk[b].entry = n | walk[b].entry = e) then
-        if RULE_DISCARD_WAKES then
-          FailWalk(b);
+      ReleaseWalk(b);
+      if lost[b] then
+        for k: Level do
+          if walk[b].node[k] = NODE_ENTRY | walk[b].node[k] = NODE_CACHED then
+            walk[b].node[k] := NODE_LOST;
+            undefine walk[b].entry[k];
+          end;
+        end;
+      else
+        if fetch[b].state = FETCH_RETURNED then ClearFetch(b); end;
+        ClearWalk(b);
+      end;
+    end;
+  end;
+
+  -- end the chains and drop their entries
+  for d: Chain do
+    if chain[d].phase = CHAIN_PROBE then
+      cache[CacheWay(chain[d].victim)].chosen := false;
+      ClearChain(d);
+    elsif chain[d].phase = CHAIN_RUN then
+      if chain[d].anchor >= 0 then Release(chain[d].anchor); end;
+      for e: Entry do
+        if Owns(d, e) then DropEntry(e); end;
+      end;
+      ClearChain(d);
+    end;
+  end;
+
+  -- fetches in flight are issued without a waiter
+  if RULE_DISCARD_FETCHES then
+    for a: Addr do
+      if fetch[a].chain >= 0 then
+        if fetch[a].state = FETCH_ISSUED then
+          fetch[a].stale := true;
+          fetch[a].chain := -1;
         else
-          walk[b].node := NODE_LOST;
-          undefine walk[b].entry;
+          ClearFetch(a);
         end;
       end;
     end;
   end;
-  DropEntry(e);
-  DropEntry(n);
-  ClearChain(c);
   tree_failed := true;
-end;
-
-procedure TakeParent(c: Chain);
-var n: Entry;
-    ok: boolean;
-    image: MetaLine;
-begin
-  n := chain[c].parent_entry;
-  ok := true;
-  if fetch[NODE].failed then
-    ok := false;
-  elsif fetch[NODE].create then
-    image := ZeroNode();
-  elsif !fetch[NODE].image.written | root_pristine then
-    ok := false;
-  elsif fetch[NODE].image.epoch != epoch | !NodeEqual(fetch[NODE].image, root) then
-    ok := false;
-  else
-    image := fetch[NODE].image;
-  end;
-  ClearFetch(NODE);
-  if ok then
-    eviction[n].state := ENTRY_OPEN;
-    eviction[n].line := Held(image);
-    for b: Block do
-      if walk[b].active then
-        if walk[b].node = NODE_FETCH then
-          walk[b].node := NODE_ENTRY;
-          walk[b].entry := n;
-        end;
-      end;
-    end;
-  else
-    for b: Block do
-      if walk[b].active then
-        if walk[b].node = NODE_FETCH then
-          walk[b].node := NODE_ENTRY;
-          walk[b].entry := n;
-        end;
-      end;
-    end;
-    DiscardChain(c);
-  end;
-end;
-
-procedure ClaimParent(c: Chain);
-var n: Entry;
-begin
-  n := FreeEntry();
-  chain[c].parent := PARENT_ENTRY;
-  chain[c].parent_entry := n;
-  eviction[n].state := ENTRY_FETCH;
-  eviction[n].addr := NODE;
-  undefine eviction[n].line;
-  undefine eviction[n].tag;
-  eviction[n].chain := c;
-  eviction[n].epoch := epoch;
-  eviction[n].write := WRITE_NONE;
-  eviction[n].parent_done := false;
-  if fetch[NODE].state = FETCH_IDLE then
-    Fetch(NODE, root_pristine);
-  end;
-  fetch[NODE].chain := c;
 end;
 
 
@@ -747,43 +960,44 @@ end;
 
 -- Walk the tree
 
-rule "walk installs the node"
-  fetch[NODE].state = FETCH_RETURNED & fetch[NODE].chain < 0 & !fetch[NODE].stale
-  & (exists b: Block do walk[b].active & walk[b].node = NODE_FETCH end)
-  & FreeWay() >= 0
-==>
-var ok: boolean;
-    image: MetaLine;
-    w: WayOption;
-begin
-  ok := true;
-  if fetch[NODE].failed then
-    ok := false;
-  elsif fetch[NODE].create then
-    image := ZeroNode();
-  elsif !fetch[NODE].image.written | root_pristine then
-    ok := false;
-  elsif fetch[NODE].image.epoch != epoch | !NodeEqual(fetch[NODE].image, root) then
-    ok := false;
-  else
-    image := fetch[NODE].image;
-  end;
-  ClearFetch(NODE);
-  if ok then
-    w := FreeWay();
-    Install(w, NODE, image);
-    for b: Block do
-      if walk[b].active then
-        if walk[b].node = NODE_FETCH then
-          walk[b].node := NODE_CACHED;
-          cache[w].holds := cache[w].holds + 1;
-        end;
-      end;
+ruleset a: Addr do
+  -- Levels are installed top-down, so a node waits until its parent is cached.
+  rule "walk installs a node"
+    a >= BLOCKS & fetch[a].state = FETCH_RETURNED & fetch[a].chain < 0 & !fetch[a].stale
+    & (exists b: Block do
+         walk[b].active & walk[b].node[LevelOf(a)] = NODE_FETCH & Ancestor(b, LevelOf(a)) = a
+       end)
+    & (a = TOP | CacheWay(Parent(a)) >= 0)
+    & FreeWay() >= 0
+  ==>
+  var ok: boolean;
+      image: MetaLine;
+      w: WayOption;
+      k: Level;
+  begin
+    k := LevelOf(a);
+    if a = TOP then
+      JudgeNode(a, root_pristine, 0, ok, image);
+    else
+      w := CacheWay(Parent(a));
+      JudgeNode(a, cache[w].line.slot[a] = 0, cache[w].line.slot[a], ok, image);
     end;
-  else
+    ClearFetch(a);
+    if ok then
+      w := FreeWay();
+      Install(w, a, image);
+    end;
     for b: Block do
       if walk[b].active then
-        if walk[b].node = NODE_FETCH then FailWalk(b); end;
+        if walk[b].node[k] = NODE_FETCH & Ancestor(b, k) = a then
+          if ok then
+            walk[b].node[k] := NODE_CACHED;
+            Hold(a);
+            SettleAt(b, k);
+          else
+            FailWalk(b);
+          end;
+        end;
       end;
     end;
   end;
@@ -791,17 +1005,16 @@ end;
 
 ruleset b: Block do
   rule "walk verifies its counter block"
-    walk[b].active & !walk[b].verified & fetch[b].state = FETCH_RETURNED
-    & WalkParentKnown(b)
+    walk[b].active & !walk[b].verified & fetch[b].state = FETCH_RETURNED & LevelKnown(b, 1)
   ==>
   var parent: MetaLine;
       ok: boolean;
   begin
-    parent := WalkParent(b);
+    parent := LevelLine(b, 1);
     ok := true;
-    if parent.slot[b] = 0 then
+    if parent.slot[b] = 0 & (RULE_ZERO_SLOT_CREATES | fetch[b].create) then
       walk[b].value := 0;
-    elsif fetch[b].failed | fetch[b].create then
+    elsif fetch[b].failed | fetch[b].create | parent.slot[b] = 0 then
       ok := false;
     elsif !fetch[b].image.written then
       ok := false;
@@ -818,16 +1031,16 @@ ruleset b: Block do
     end;
   end;
 
-  -- Levels are installed top-down, so the block waits until its node is cached.
+  -- The block waits until its node is cached, and the walk holds that node until then.
   rule "walk installs its counter block"
-    walk[b].active & walk[b].verified & walk[b].node = NODE_CACHED & FreeWay() >= 0
+    walk[b].active & walk[b].verified & walk[b].node[1] = NODE_CACHED & FreeWay() >= 0
   ==>
   var m: MetaLine;
   begin
     m := ZeroBlock();
     m.value := walk[b].value;
     Install(FreeWay(), b, m);
-    Release(NODE);
+    ReleaseWalk(b);
     ResumeWaiters(b);
     ClearWalk(b);
   end;
@@ -853,8 +1066,12 @@ ruleset a: Addr do
 
   rule "pending fetch without a waiter is dropped"
     fetch[a].state = FETCH_RETURNED & fetch[a].chain < 0
-    & ((a != NODE & !walk[a].active)
-       | (a = NODE & !(exists b: Block do walk[b].active & walk[b].node = NODE_FETCH end)))
+    & ((a < BLOCKS & !walk[a].active)
+       | (a >= BLOCKS
+          & !(exists b: Block do
+                walk[b].active & walk[b].node[LevelOf(a)] = NODE_FETCH
+                & Ancestor(b, LevelOf(a)) = a
+              end)))
   ==>
   begin
     ClearFetch(a);
@@ -897,8 +1114,9 @@ ruleset w: Way do
     chain[c].phase := CHAIN_PROBE;
     chain[c].victim := cache[w].addr;
     undefine chain[c].victim_entry;
-    undefine chain[c].parent;
-    undefine chain[c].parent_entry;
+    undefine chain[c].later;
+    undefine chain[c].anchor;
+    for k: Level do chain[c].level_entry[k] := -1; end;
     cache[w].chosen := true;
   end;
 end;
@@ -910,10 +1128,10 @@ ruleset c: Chain do
   -- Probe up to the first cached ancestor or the root, reserve the path, then take the victim.
   rule "chain probes, reserves and takes its victim"
     chain[c].phase = CHAIN_PROBE & cache[CacheWay(chain[c].victim)].holds = 0
-    & (chain[c].victim = NODE
-       | CacheWay(NODE) >= 0
-       | ((EntryOf(NODE) < 0 | !RULE_CHAIN_WAITS) & fetch[NODE].chain < 0))
-    & FreeEntryCount() >= ((chain[c].victim != NODE & CacheWay(NODE) < 0 & RULE_RESERVE_PATH) ? 2 : 1)
+    & (RULE_RESERVE_PATH
+       -> (PathMissing(chain[c].victim) >= 0
+           & FreeEntryCount() >= 1 + PathMissing(chain[c].victim)))
+    & (!RULE_RESERVE_PATH -> FreeEntryCount() >= 1)
   ==>
   var w: Way;
       e: Entry;
@@ -931,38 +1149,62 @@ ruleset c: Chain do
     chain[c].victim_entry := e;
     chain[c].phase := CHAIN_RUN;
     ClearWay(w);
-    if chain[c].victim = NODE then
-      chain[c].parent := PARENT_ROOT;
-    elsif CacheWay(NODE) >= 0 then
-      chain[c].parent := PARENT_CACHED;
-      cache[CacheWay(NODE)].holds := cache[CacheWay(NODE)].holds + 1;
-    elsif RULE_RESERVE_PATH then
-      ClaimParent(c);
+    if RULE_RESERVE_PATH then
+      ClaimPath(c);
     else
-      chain[c].parent := PARENT_LATER;
+      chain[c].later := true;
+      chain[c].anchor := -1;
     end;
   end;
 
-  rule "chain claims its parent entry late"
-    chain[c].phase = CHAIN_RUN & chain[c].parent = PARENT_LATER & FreeEntry() >= 0
-    & (EntryOf(NODE) < 0 | !RULE_CHAIN_WAITS) & fetch[NODE].chain < 0
+  rule "chain claims its path late"
+    chain[c].phase = CHAIN_RUN & chain[c].later
+    & PathMissing(chain[c].victim) >= 0 & FreeEntryCount() >= PathMissing(chain[c].victim)
   ==>
   begin
-    if CacheWay(NODE) >= 0 then
-      chain[c].parent := PARENT_CACHED;
-      cache[CacheWay(NODE)].holds := cache[CacheWay(NODE)].holds + 1;
-    else
-      ClaimParent(c);
-    end;
+    ClaimPath(c);
   end;
+end;
 
-  rule "chain takes its returned parent"
-    chain[c].phase = CHAIN_RUN & chain[c].parent = PARENT_ENTRY
-    & eviction[chain[c].parent_entry].state = ENTRY_FETCH
-    & fetch[NODE].state = FETCH_RETURNED & fetch[NODE].chain = c
+-- Levels are verified top-down as they arrive, each against its parent's entry or the held
+-- ancestor.
+ruleset c: Chain; k: Level do
+  rule "chain takes a returned level"
+    chain[c].phase = CHAIN_RUN & chain[c].level_entry[k] >= 0
+    & eviction[chain[c].level_entry[k]].state = ENTRY_FETCH
+    & fetch[eviction[chain[c].level_entry[k]].addr].state = FETCH_RETURNED
+    & fetch[eviction[chain[c].level_entry[k]].addr].chain = c
+    & ChainParentKnown(c, eviction[chain[c].level_entry[k]].addr)
   ==>
+  var n: Entry;
+      a: Addr;
+      ok: boolean;
+      image: MetaLine;
+      parent: MetaLine;
   begin
-    TakeParent(c);
+    n := chain[c].level_entry[k];
+    a := eviction[n].addr;
+    if a = TOP then
+      JudgeNode(a, root_pristine, 0, ok, image);
+    else
+      parent := ChainParentLine(c, a);
+      JudgeNode(a, parent.slot[a] = 0, parent.slot[a], ok, image);
+    end;
+    ClearFetch(a);
+    for b: Block do
+      if walk[b].active then
+        if walk[b].node[k] = NODE_FETCH & Ancestor(b, k) = a then
+          walk[b].node[k] := NODE_ENTRY;
+          walk[b].entry[k] := n;
+        end;
+      end;
+    end;
+    if ok then
+      eviction[n].state := ENTRY_OPEN;
+      eviction[n].line := Held(image);
+    else
+      DiscardChain(c);
+    end;
   end;
 end;
 
@@ -970,19 +1212,23 @@ ruleset e: Entry do
   -- The tag op reads the content, and the entry is sealed in that step.
   rule "entry starts its tag op"
     eviction[e].state = ENTRY_OPEN
-    & (eviction[e].addr != NODE
+    & (eviction[e].addr < BLOCKS
        | !(exists d: Entry do
-             Live(eviction[d].state) & eviction[d].addr != NODE
+             Live(eviction[d].state) & eviction[d].addr != TOP
+             & Parent(eviction[d].addr) = eviction[e].addr
              & eviction[d].chain = eviction[e].chain & !eviction[d].parent_done
            end))
   ==>
+  var a: Addr;
   begin
-    if eviction[e].addr = NODE then
+    a := eviction[e].addr;
+    if a >= BLOCKS then
       if eviction[e].line.version = VERSION_MAX then error "model bound: version"; end;
       eviction[e].line.version := eviction[e].line.version + 1;
-      UseNodeTag(eviction[e].line.version);
+      UseNodeTag(a, eviction[e].line.version);
+      if a != TOP then tagged[a] := Held(eviction[e].line); end;
     else
-      UseBlockTag(eviction[e].addr, eviction[e].line.value);
+      UseBlockTag(a, eviction[e].line.value);
     end;
     eviction[e].tag := eviction[e].line;
     if RULE_SEAL_AT_TAG then
@@ -1001,26 +1247,31 @@ ruleset e: Entry do
 
   rule "entry updates its parent slot"
     eviction[e].state = ENTRY_SEALED & !eviction[e].parent_done
-    & (eviction[e].addr = NODE
-       | chain[eviction[e].chain].parent = PARENT_CACHED
-       | (chain[eviction[e].chain].parent = PARENT_ENTRY
-          & eviction[chain[eviction[e].chain].parent_entry].state = ENTRY_OPEN))
+    & (eviction[e].addr = TOP
+       | (!chain[eviction[e].chain].later
+          & (chain[eviction[e].chain].level_entry[LevelOf(Parent(eviction[e].addr))] >= 0
+             -> eviction[chain[eviction[e].chain].level_entry[
+                  LevelOf(Parent(eviction[e].addr))]].state = ENTRY_OPEN)))
   ==>
   var c: Chain;
+      a: Addr;
       w: WayOption;
-      n: Entry;
+      n: EntryOption;
   begin
     c := eviction[e].chain;
-    if eviction[e].addr = NODE then
+    a := eviction[e].addr;
+    if a = TOP then
       root_pristine := false;
       root := Held(eviction[e].tag);
-    elsif chain[c].parent = PARENT_CACHED then
-      w := CacheWay(NODE);
-      cache[w].line.slot[eviction[e].addr] := eviction[e].tag.value;
-      cache[w].dirty := true;
     else
-      n := chain[c].parent_entry;
-      eviction[n].line.slot[eviction[e].addr] := eviction[e].tag.value;
+      n := chain[c].level_entry[LevelOf(Parent(a))];
+      if n >= 0 then
+        eviction[n].line.slot[a] := TagOf(a, eviction[e].tag);
+      else
+        w := CacheWay(Parent(a));
+        cache[w].line.slot[a] := TagOf(a, eviction[e].tag);
+        cache[w].dirty := true;
+      end;
     end;
     eviction[e].parent_done := true;
   end;
@@ -1127,7 +1378,10 @@ begin
     last_data[b] := 0;
     last_block_tag[b] := 0;
   end;
-  last_version := 0;
+  for a: Addr do
+    last_version[a] := 0;
+    undefine tagged[a];
+  end;
   clean := true;
 end;
 
@@ -1149,7 +1403,7 @@ begin
 end;
 
 
-startstate "tree with two dirty blocks under an uncached node"
+startstate "tree with dirty sibling blocks under uncached nodes"
 var node: MetaLine;
 begin
   epoch := 0;
@@ -1165,25 +1419,35 @@ begin
   errors_left := ERROR_BUDGET;
   init_left := INIT_BUDGET;
   clean := true;
+  for a: Addr do
+    undefine dram[a];
+    last_version[a] := 0;
+    undefine tagged[a];
+  end;
 
   if PRESET_TREE then
-    -- every block written once and written back, node at version 1 under the root
-    node := ZeroNode();
-    node.version := 1;
+    -- every block written once and written back, every node at version 1
     for b: Block do
-      node.slot[b] := 1;
-      undefine dram[b];
       dram[b].value := 1;
       dram[b] := Stored(dram[b]);
       last_data[b] := 1;
       last_block_tag[b] := 1;
     end;
-    dram[NODE] := Stored(node);
+    for a: Addr do
+      if a >= BLOCKS then
+        node := ZeroNode();
+        node.version := 1;
+        for x: Addr do
+          if x != TOP & Parent(x) = a & x != a then node.slot[x] := 1; end;
+        end;
+        dram[a] := Stored(node);
+        last_version[a] := 1;
+        if a = TOP then root := Held(node); else tagged[a] := Held(node); end;
+      end;
+    end;
     root_pristine := false;
-    root := Held(node);
-    last_version := 1;
 
-    -- blocks 0 and 1 written again and still in the cache
+    -- the first blocks written again and still in the cache
     for w: Way do
       cache[w].valid := true;
       cache[w].addr := w;
@@ -1195,17 +1459,13 @@ begin
       last_data[w] := 2;
     end;
   else
-    for a: Addr do
-      undefine dram[a];
-      dram[a].written := false;
-    end;
+    for a: Addr do dram[a].written := false; end;
     root_pristine := true;
     undefine root;
     for b: Block do
       last_data[b] := 0;
       last_block_tag[b] := 0;
     end;
-    last_version := 0;
   end;
 end;
 

@@ -22,6 +22,13 @@ CHAINS_PRISTINE := PRESET_TREE=false REQUEST_BUDGET=4
 CHAINS_DISCARD := ERROR_BUDGET=1 REQUEST_BUDGET=2
 CHAINS_INIT := INIT_BUDGET=1 REQUEST_BUDGET=2
 
+# Two-level chain slot configurations: two sibling blocks under one L1 node and the top node
+PATH_TREE := BLOCKS=2 LEVELS=2 ENTRIES=4
+CHAINS_PATH := $(PATH_TREE) REQUEST_BUDGET=2
+CHAINS_PATH_PRISTINE := $(PATH_TREE) PRESET_TREE=false REQUEST_BUDGET=3
+CHAINS_PATH_DISCARD := $(PATH_TREE) ERROR_BUDGET=1 REQUEST_BUDGET=1
+CHAINS_PATH_INIT := $(PATH_TREE) INIT_BUDGET=1 REQUEST_BUDGET=1
+
 .PHONY: model model-variants
 
 model:
@@ -34,6 +41,10 @@ model:
 	$(MODEL_CHECK) $(CHAIN_MODEL) chains_pristine $(MODEL_BUILD) pass $(CHAINS_PRISTINE)
 	$(MODEL_CHECK) $(CHAIN_MODEL) chains_discard $(MODEL_BUILD) pass $(CHAINS_DISCARD)
 	$(MODEL_CHECK) $(CHAIN_MODEL) chains_init $(MODEL_BUILD) pass $(CHAINS_INIT)
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path $(MODEL_BUILD) pass $(CHAINS_PATH)
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_pristine $(MODEL_BUILD) pass $(CHAINS_PATH_PRISTINE)
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_discard $(MODEL_BUILD) pass $(CHAINS_PATH_DISCARD)
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_init $(MODEL_BUILD) pass $(CHAINS_PATH_INIT)
 
 # Each rule of the architecture switched off must give its counterexample.
 # The variants are independent, so you can run them with make -j.
@@ -59,7 +70,10 @@ MODEL_VARIANTS := variant-msg_drain_all \
   variant-chains_install_dirty \
   variant-chains_no_reserve \
   variant-chains_discard_asleep \
-  variant-chains_init_early
+  variant-chains_init_early \
+  variant-chains_path_zero_slot \
+  variant-chains_path_discard_fetch \
+  variant-chains_path_stale_join
 
 .PHONY: $(MODEL_VARIANTS)
 
@@ -156,3 +170,15 @@ variant-chains_discard_asleep:
 variant-chains_init_early:
 	$(MODEL_CHECK) $(CHAIN_MODEL) chains_init_early $(MODEL_BUILD) \
 	  "clean access flagged" $(CHAINS_INIT) RULE_INIT_DRAIN=false
+
+variant-chains_path_zero_slot:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_zero_slot $(MODEL_BUILD) \
+	  "clean access flagged" $(CHAINS_PATH_PRISTINE) RULE_ZERO_SLOT_CREATES=false
+
+variant-chains_path_discard_fetch:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_discard_fetch $(MODEL_BUILD) \
+	  "deadlock" $(CHAINS_PATH_DISCARD) RULE_DISCARD_FETCHES=false
+
+variant-chains_path_stale_join:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_stale_join $(MODEL_BUILD) \
+	  "deadlock" $(CHAINS_PATH_DISCARD) RULE_STALE_FETCH_WAIT=false

@@ -153,6 +153,9 @@ class cie_tests;
       "murphi_discard_waiters": murphi_discard_waiters();
       "murphi_init_old_writeback": murphi_init_old_writeback();
       "murphi_chain_entry_reuse": murphi_chain_entry_reuse();
+      "murphi_path_discard_fetch": murphi_path_discard_fetch();
+      "murphi_path_stale_join": murphi_path_stale_join();
+      "murphi_path_zero_slot": murphi_path_zero_slot();
       "meta_tree_zeroize_during_chains": meta_tree_zeroize_during_chains();
       "tree_key_load_refused": tree_key_load_refused();
       "reg_read_every_register": reg_read_every_register();
@@ -2589,6 +2592,7 @@ class cie_tests;
   `include "cie_tests_ovf_paths.svh"
   `include "cie_tests_meta.svh"
   `include "cie_tests_concurrency.svh"
+  `include "cie_tests_path.svh"
   `include "cie_tests_coverage.svh"
 
 endclass
