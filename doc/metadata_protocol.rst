@@ -127,7 +127,9 @@ asynchronous model like the message model, but it leaves out the data path,
 the tag lines and the overflow job, so that the tree and the eviction buffer
 can be larger. A request is a read or a write of one counter block, and a
 write increments the block. A read must see the last value written, and
-every line on chip must hold at least that value.
+every line on chip must hold at least that value. A parent slot holds the
+value of a child block or the version of a child node, and a fetched node
+verifies only if it matches the content that was sealed under that version.
 
 .. list-table::
    :header-rows: 1
@@ -159,8 +161,10 @@ every line on chip must hold at least that value.
 A walk probes upward from its counter block's node. It stops at the first
 level that is cached, which it holds, or that a chain holds in an entry,
 which it waits on. Every missing level below that point and the counter
-block are fetched at once through the pending-fetch table, or created when
-the root is pristine. The levels are verified top-down as their parents
+block are fetched at once through the pending-fetch table. They are created
+instead when the lowest known level above them holds a zero slot for their
+run, or when no level is known, the root is pristine and the top node is
+not on chip. The levels are verified top-down as their parents
 become known and installed top-down, and the walk moves its hold down to
 each level it installs. A level whose parent slot turns out to be zero is
 created as zeros, whatever its fetch returned.
@@ -824,7 +828,13 @@ levels pushed out of the cache. ``murphi_path_discard_fetch`` and
 ``murphi_path_stale_join`` run the same scenario, in which the chains of
 four dirty blocks fetch N and M at once, the read of N is held and the read
 of M fails once, more blocks under N are pushed out before N is released,
-and the tree is initialized afterwards.
+and the tree is initialized afterwards. Each test fails if its case is not
+reached. On the small build (``make test-one BUILD=small TEST=<name>
+TB_COVERAGE=0``), ``murphi_path_zero_slot`` passed in 503,879 cycles and
+reached its case in both rounds. The two discard tests failed only on that
+check, because the design fetches a chain's levels one at a time, so N was
+never in flight when M failed. They are listed as known failures. None of
+the three was run on the large build.
 
 .. list-table::
    :header-rows: 1

@@ -93,8 +93,8 @@ task path_discard_in_flight();
   meta_pressure_wait();
   env.wait_idle();
   meta_expect_fault(upper, FAULT_CHAIN_DISCARD, "chain discard on M");
+  cie_report::check(both, "N was not fetched before M failed, so no fetch was in flight");
   if (both) cie_report::info("case reached: fetch of N in flight at the discard");
-  else cie_report::info("N was not fetched before M failed, so no fetch was in flight");
 
   cie_report::info("a new tree reads the pages as zero and writes them back through N and M");
   meta_reinit(ready);
@@ -124,6 +124,8 @@ task murphi_path_zero_slot();
   line_addr_t upper = meta_line(2, page);
   int unsigned node_reads;
   int unsigned upper_reads;
+  int unsigned below_reads;
+  int unsigned reached = 0;
   env.cycle_budget = 8_000_000;
   env.stall_limit  = 20_000;
   conc_bring_up(ready);
@@ -134,11 +136,14 @@ task murphi_path_zero_slot();
   path_written(page, written);
   if (!written) return;
 
+  // the level under the zero slot is the block of P2, then N'
   for (int round = 0; round < 2; round++) begin
     longint unsigned target = (round == 0) ? page + 64'd2 : sibling;
+    line_addr_t below = (round == 0) ? meta_line(0, target) : meta_line(1, target);
     path_uncache(page);
     node_reads  = meta_reads(node);
     upper_reads = meta_reads(upper);
+    below_reads = meta_reads(below);
     cie_report::info($sformatf("round %0d: read never written page %0h", round, target));
     void'(meta_read(target, 0, 8'hB8));
     env.wait_idle();
@@ -146,13 +151,20 @@ task murphi_path_zero_slot();
     node_reads  = meta_reads(node) - node_reads;
     cie_report::info($sformatf(
                      "M fetched %0d times and N %0d times by the walk", upper_reads, node_reads));
-    if (upper_reads > 0) cie_report::info("case reached: walk fetched M");
+    below_reads = meta_reads(below) - below_reads;
+    cie_report::info($sformatf("line %09h fetched %0d times", below, below_reads));
+    if (upper_reads > 0 && below_reads > 0) begin
+      reached++;
+      cie_report::info("case reached: a level under a zero slot fetched with the path");
+    end
     void'(meta_write(target, 0, 3));
     env.wait_idle();
     void'(meta_read(target, 0, 8'hB9));
     void'(meta_read(target, 1, 8'hBA));
     env.wait_idle();
   end
+
+  cie_report::check(reached > 0, "no walk fetched a level under a zero slot with M");
 
   cie_report::info("read the pages back through the written-back path");
   meta_pressure("pressure before the read-back");

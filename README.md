@@ -56,7 +56,7 @@ Built and tested:
 - Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
 - Release checks: `make formal` proves release ordering, per-ID order, one response per request and a tracker step bound over the front end and tracker with SymbiYosys at reduced sizes, to a stated depth, and both its LLC-level and its tracker-level properties also run as concurrent SVA in every top-level test. `make formal-prove` tries the same release, order and once properties without a bound by k-induction, outside CI. `make coverage` reports line and branch coverage per unit and the cover points of `doc/test_plan.rst` from the top-level runs of `make test`. `make leakage` runs fixed-vs-random TVLA on a Verilator toggle-count model of the masked derivation unit, with a zero-mask control. `make synth-unit` synthesizes and times one unit of `cie_top` on its own.
-- Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples, and the eight cases of the chain-slot model (`dv/murphi/cie_chain_slots.m`), are kept as directed test cases for counter mode.
+- Murphi models of the metadata protocol and the counter pipeline (`dv/murphi`, `make model`), described in `doc/metadata_protocol.rst`. Their sixteen counterexamples, and the eleven cases of the chain-slot model (`dv/murphi/cie_chain_slots.m`, with one or two node levels), are kept as directed test cases for counter mode.
 
 ## Measured results
 
@@ -155,6 +155,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests on a clean clone, with an empty HOME on this 8-core machine, took 2,987 s: lint 30 s, elaboration 157 s beside lint and test, `make test` 1,350 s (1,056 passed, 0 failed, with 35 known-failure runs on each build), `make coverage` 6 s, `make mutants` 1,598 s (66 killed, 7 proved, the two waivers and M57 surviving) and `make formal` 435 s beside the mutants. The copies of the mutant rows that a unit testbench catches find few of their objects in the compiler cache and build the testbench again.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A chain that meets an entry or a chain that retires in the cycle of its answer now probes again at once. Before, it waited on whatever took that entry or slot next, which could wait on it in turn, and random_evicting_footprint deadlocked on the small build with seeds 2 and 8, which `make test-mde` now runs (lagoon, fjord). A counter lookup of a read whose block waits in the eviction buffer is answered from the entry, but a write's lookup still walks and waits for the entry to retire, and an increment or slot update that finds an entry sealed is not held until it retires. A walk goes stale only when a line it will install is one that a chain holds or brings in. It then keeps its slot and its lookups and waits for those chains to end before it probes again, instead of verifying against the entry. Entries that a walk has met are installed as clean lines through the cache's clean-only fill when they retire, walk fills are held back until the cache has installed or refused the entry, and nothing is installed during an initialization or while the tree has failed. A tree initialization or a discarded chain does not yet end every affected walk and chain at once. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops (32 Kbit on the large build). `cie_mde.sv` (about 1,290 lines), `cie_mde_evb.sv` (about 970), `cie_mde_chain.sv` (about 680), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. No mutant rows have been drawn for the walk slots, the chain slots, the pending-fetch table or the tree generation. The victim choice by kind and level is not in this release. On its branch, `make test-mde` failed walk_waits_for_chain and init_under_chains on the large build with every seed, memory_flips with one large-build seed and chain_discard with one small-build seed, probably because the large build's nodes of level 2 and up crowd one set, which was not confirmed.
+- murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full). Their chains fetched M and never N before M's fetch failed, because the design fetches a chain's levels one at a time, so the discard with a lower level in flight that the chain slot model found is not reached. The rest of each test (the discard, the tree-failed state, the initialization and the read-back) passed. They are listed in `dv/tests/cases/known_failures.txt` and were not run on the large build.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds. On the metadata engine's branch of this release, walk_vs_sibling_eviction, writeback_stress_scattered, murphi_chain_reservation and meta_footprint_random on the small build (`make test-one BUILD=small TEST=<name> KNOWN_FAILURE_CYCLE_CAP=0`, one seed each) stopped at the tracker-level line checker's progress bound near cycles 210,700, 213,900, 196,600 and 168,500 (the first three near 147,500, 127,000 and 164,500 before this release). In walk_vs_sibling_eviction (seed scolecite, counted from `+mde_trace` up to cycle 206,942), 47 chains took 14,368 cycles on average and 53,518 at most, and 83 walks 7,354 on average and 61,614 at most. The chain slots spent 78% of their busy cycles waiting for the tag answer of their seal, 8.5% claiming entries, 7.5% held by another chain or entry, 5.6% verifying and 0.15% fetching, so fetching a chain's path at once would not shorten chains much. The tagger answers its tag ops in request order from two (small) or four (large) slots, so an op whose tag key waits for a derivation holds up the ops behind it. A run with eight tagger slots stopped near the same cycle (about 201,000), so the slot count alone is not the limit. That line checker's bound was the specification's longest key wait. It is now the longest counter-mode request wait (`CTR_REQUEST_BOUND`), as for the tracker checker and the LLC-side checker, and the listed tests end at the 150,000-cycle known-failure cap in `make test`. A plain-testbench run of walk_vs_sibling_eviction on the small build with the new bound had not ended after 35 minutes of wall-clock time and was stopped, so whether it ends is not known. The affected tests are listed in `dv/tests/cases/known_failures.txt` with what was last seen of each. With the reference model's fix for the tree-failed bit during an initialization, meta_chain_fetch_error_waiters passes on both builds when run to its end (163,252 and 646,290 cycles) and murphi_discard_waiters on the small build, and meta_walk_chain_pristine_node passes on both builds and left the list. meta_four_chains_fetch_error now stops on the small build because its node N is never written back after eight rounds of pressure (cycle 1,997,246), which was not traced. The large build's murphi_chain_sibling_wait, murphi_walk_chain_entry and perf_ctr_distinct pass when run to their end but take longer than the runner's 600 s limit, so they stay listed. murphi_init_old_writeback, which now holds the B of a write-back across the initialization, passes on the small build, but on the large build its scoreboard found one counter-mode memory write that the model did not check and gave no tree epoch (cycle 771,406). It passed on the large build on a tree with the metadata cache's registered victim choice, so its outcome depends on timing, and it was listed without being traced.
 - In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 80.1% of the cycles on the large build and 63.5% on the small build, against targets of 90% and 80%, so such a stream is still held up by the metadata engine's own steps and not only by derivation (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0`, measured on the tree before this release's RTL changes). perf_ctr_new_page now fails on that check and is listed in `dv/tests/cases/known_failures.txt`. It was not run on this tree.
 - The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
