@@ -725,7 +725,8 @@ of the chain slot model and were not run again. The eight ``chains_``
 configurations were run with the extended model by
 ``dv/murphi/check_model.sh`` with the constants of ``murphi.mk`` and
 ``MODEL_TIMEOUT=900``, ``chains_collide`` with 2 threads and the others
-with one, on a host with a load average of about 23 to 37. The one-level
+with one, on a host with a load average of about 23 to 37.
+``chains_path_discard`` was run with 2 threads. The one-level
 configurations found the same state counts as before the extension, except
 ``chains_discard``, whose discard now ends every walk and chain. On that
 host ``chains_collide``, ``chains_discard`` and ``chains_path`` ran longer
@@ -792,14 +793,14 @@ raised ``MODEL_TIMEOUT``. On a host with a load average of about 8 to 14,
      - 252,159
      - 70 s
    * - ``chains_path_discard``
-     - Two-level preset tree, one read or write, one fetch or write-back
+     - Two-level preset tree, two reads or writes, one fetch or write-back
        error
-     - 290,141
-     - 33 s
+     - 4,008,567
+     - 215 s
    * - ``chains_path_init``
-     - Two-level preset tree, one read or write, one tree initialization
-     - 102,067
-     - 24 s
+     - Two-level preset tree, two reads or writes, one tree initialization
+     - 1,552,931
+     - 93 s
 
 
 Counterexamples
@@ -957,8 +958,8 @@ What the models leave out
   and its counter value stands for the sum of a block's minors. A chain
   probes its whole path in one step, so the probe turn of the RTL and the
   stale rule of its walks are not modelled. The two-level configurations
-  run one or two requests only (three from a pristine tree) to stay within
-  the time limit. Tag lines, data lines, the
+  run two requests only (three from a pristine tree) to stay within the
+  time limit. Tag lines, data lines, the
   overflow job and key derivation are left out, and a walk's levels are not
   bounded by walk slots.
 - The chain slot model starts a chain on any dirty line at any time, which
