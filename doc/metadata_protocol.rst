@@ -724,16 +724,16 @@ The message and pipeline models were not changed by the two-level extension
 of the chain slot model and were not run again. The eight ``chains_``
 configurations were run with the extended model by
 ``dv/murphi/check_model.sh`` with the constants of ``murphi.mk`` and
-``MODEL_TIMEOUT=900``, ``chains_collide`` with 2 threads and the others
-with one, on a host with a load average of about 23 to 37.
-``chains_path_discard`` was run with 2 threads. The one-level
+``MODEL_TIMEOUT=900``, ``chains_collide`` and ``chains_path_discard`` with
+2 threads and the others with one, on a host with a load average of about
+23 to 37. The one-level
 configurations found the same state counts as before the extension, except
 ``chains_discard``, whose discard now ends every walk and chain. On that
 host ``chains_collide``, ``chains_discard`` and ``chains_path`` ran longer
 than the 300-second limit, so the model target passes there only with a
-raised ``MODEL_TIMEOUT``. On a host with a load average of about 8 to 14,
-``chains_collide`` took 215 seconds with 2 threads and ``chains_discard``
-104 seconds with one.
+raised ``MODEL_TIMEOUT``. Before the extension, on a host with a load
+average of about 8 to 14, ``chains_collide`` took 215 seconds with 2
+threads and ``chains_discard`` 104 seconds with one.
 
 .. list-table::
    :header-rows: 1
