@@ -261,6 +261,13 @@ names the constant that switches a rule off in the model.
        beats are dropped, and its entry waits for a line that never
        arrives.
      - ``RULE_STALE_FETCH_WAIT``
+   * - A walk creates a level without a fetch only if the lowest level it
+       knows above holds a zero slot for it, or if it knows no level, the
+       root is pristine and the top node is not on chip.
+     - Found by the model. A top node that is dirty on chip, or sealed in an
+       entry before its root update, is ahead of a pristine root, and a
+       block created on the root's word fails against its written slot.
+     - none (model fix)
    * - A tree initialization ends every walk and chain, drops their entries
        and completes only once every write-back already sent has been
        answered.
