@@ -360,10 +360,14 @@ specification.
      - Medium
      - The figure is 90% on the large build and 80% on the small build.
      - ``make perf``, perf_ctr_new_page, which fails when the new-page
-       write stream misses the figure. It measured 80.1% busy on the large
-       build and 63.5% on the small build, both below the figure, with 1.00
-       and 1.19 session keys per page of about 509 busy cycles each, so the
-       unit is busy about 510 and 600 cycles per page rather than 1,090.
+       write stream misses the figure. It measured 81.0% busy on the large
+       build and 64.8% on the small build (80.1% and 63.5% before the next
+       derivation started during the install), both below the figure, with
+       1.00 and 1.19 session keys per page of about 509 busy cycles each, so
+       the unit is busy about 510 and 600 cycles per page rather than 1,090.
+       A page asks for its key only when its first line takes a tracker
+       entry, so the large build also waits 116 cycles per page, 53 of them
+       for the memory B of a write.
    * - 30
      - Clean L1 node N, with dirty counter blocks below it, is evicted
        first because it is clean, so every later write-back of those blocks

@@ -189,7 +189,7 @@ The paths below failed in earlier runs and were cut with a register stage in the
    * - Page-key cache (``cie_pkc_queue``)
      - derivation candidate read from the queues into the request register, the entry flags and the sequence number
      - the candidate as an entry number and as a one-hot vector (``pick_entry_q``, ``pick_onehot_q``), through which the entry's tag and flags are read
-     - A derivation is loaded a cycle after its candidate is read, so each job starts one cycle later. ``make test-pkc`` measured the longest gap from one result to the next request at 32 and 35 cycles (large and small build), against the allowance of 64 in the key-wait bound.
+     - A derivation is loaded a cycle after its candidate is read, so each job starts one cycle later. ``make test-pkc`` measured the longest gap from one result to the next request at 32 and 35 cycles (large and small build), against the allowance of 64 in the key-wait bound. Since the next job is picked while the previous key is installed, the gap is 4 cycles on both builds.
    * - Page-key cache (``cie_pkc``)
      - pins taken by the previous lookup into the victim search and from there into the tags, flags and hands of every entry
      - a copy of the pin state for the victim search (``victim_pinned_q``), loaded from the next pin counts and from the hit or join of the lookup in its second stage

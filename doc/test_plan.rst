@@ -686,8 +686,8 @@ new-page read stream has no busy target.
      - Large build
      - Small build
    * - perf_ctr_new_page, new-page writes
-     - 80.1% busy (target 90%), 1.00 keys per page, 11.5% of bypass
-     - 63.5% busy (target 80%), 1.19 keys per page, 30.4% of bypass
+     - 81.0% busy (target 90%), 1.00 keys per page, 11.6% of bypass
+     - 64.8% busy (target 80%), 1.19 keys per page, 31.0% of bypass
    * - perf_ctr_new_page, new-page reads
      - 0.0% busy, no key derived, 95.7% of bypass
      - 0.0% busy, no key derived, 112.5% of bypass
@@ -704,7 +704,75 @@ TB_COVERAGE=0 TB_TIMEOUT=3600 KNOWN_FAILURE_CYCLE_CAP=0`` with the seeds of
 509 cycles. Both builds miss the busy target in the new-page write stream,
 so perf_ctr_new_page is a known failure. perf_ctr_distinct passed on the
 large build in 959,919 cycles, which took 1,281 s, longer than the runner's
-default limit of 600 s.
+default limit of 600 s. Its figures were measured before the page-key cache
+started the next derivation during the install of the previous key, and it
+was not run again after that change.
+
+In the new-page write stream, the unit waits between the key of one page
+and the start of the next page's derivation, because the next page asks for
+its key only when its first line takes a tracker entry. The table gives the
+median cycles of each step of that wait over the 63 page changes of the
+seed rhodonite. They were taken from a trace of the handshakes between the
+units, which the testbench does not carry. On the small build, 24 entries hold lines 0 to 23
+of a page, so the first line of the next page waits for the other 40 lines
+to enter at the channel rate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Step, from the key of page p
+     - Large build
+     - Small build
+   * - Install of the key, H = E_K(0) and its powers
+     - 19
+     - 19
+   * - Answer to the first waiting entry
+     - 2
+     - 2
+   * - Increment, keystream and memory request of its write
+     - 10
+     - 10
+   * - Memory B of that write
+     - 53
+     - 56
+   * - Entry free and AXI acceptance of line 0 of page p + 1
+     - 6
+     - 186
+   * - Write data and insertion
+     - 0
+     - 19
+   * - Counter lookup sent
+     - 2
+     - 5
+   * - Counter answer, with the counter block created on chip
+     - 15
+     - 16
+   * - Page-key lookup sent
+     - 2
+     - 2
+   * - Lookup resolved and entry allocated
+     - 2
+     - 2
+   * - Candidate loaded into the request register
+     - 2
+     - 2
+   * - Key store share read and request accepted by the unit
+     - 3
+     - 3
+   * - Total idle cycles per page
+     - 116
+     - 322
+
+On the large build the page's AW was accepted long before an entry freed,
+so the entry's free and the insertion are counted together. On the small
+build, walks that wait for write-back chains delay 8 of the 63 counter
+answers, by 5,349 cycles in all, and the keys of those chains delay 2
+page-key derivations, by 682 cycles in all. Before the change in the page-key cache,
+the install took 24 cycles and the load 4, so the large build waited 123
+cycles per page (80.1% busy). The traced run of the small build measured
+64.1% busy before the change (60,359 cycles) against 63.5% in the run
+recorded earlier, so the change gains the small build less than one point.
 
 The tracker checker also profiles the XTS write stream of
 ``perf_xts_bandwidth`` and prints the mean cycle, counted from the entry's

@@ -702,7 +702,8 @@ module cie_pkc_tb
 
   // keys still waiting inside the cache, which the ports do not show
   function automatic bit deriving();
-    return u_pkc.entry_need_q != '0 || u_pkc.derive_busy || u_pkc.install_busy_q
+    return u_pkc.entry_need_q != '0 || u_pkc.u_derive.derive_valid_q
+        || u_pkc.u_derive.outstanding_q || u_pkc.install_busy_q
         || u_pkc.u_queue.candidate_valid_q || u_pkc.candidate_valid
         || u_pkc.u_queue.push_valid_q;
   endfunction

@@ -86,7 +86,6 @@ module cie_pkc
   localparam int unsigned BANK_W = (CTR_BANK_W > XTS_BANK_W) ? CTR_BANK_W : XTS_BANK_W;
   localparam int unsigned POWER_STEPS = 4;
   localparam int unsigned STEP_W = 3;
-  localparam int unsigned POWER_IDX_W = 2;
   localparam logic CLIENT_INSTALL = 1'b0;
   localparam logic CLIENT_TAGGER = 1'b1;
   localparam int unsigned PREFETCH_MARGIN = 4;
@@ -281,7 +280,7 @@ module cie_pkc
 
   // derivation request and the one job in flight
   logic                         derive_load;
-  logic                         derive_busy;
+  logic                         derive_free;
   logic                         retry;
   logic                         result_take;
   pkc_idx_t                     outstanding_entry;
@@ -298,7 +297,9 @@ module cie_pkc
   logic                         install_busy_q;
   logic                         install_ctr_q;
   logic                         install_side_q;
-  logic                         install_ghash_q;
+  logic                         install_h_valid_q;
+  logic                         install_ghash_valid;
+  step_t                        install_issue_q;
   logic                         install_live_q;
   pkc_idx_t                     install_entry_q;
   key256_t                      install_k1_q;
@@ -834,7 +835,7 @@ module cie_pkc
       .push_valid_i      (alloc_s2 || promote_valid),
       .push_chain_i      (chain_s2_q),
       .push_entry_i      (attach_entry),
-      .unit_idle_i       (!derive_busy && !install_busy_q),
+      .unit_free_i       (derive_free),
       .retry_valid_i     (retry),
       .retry_entry_i     (outstanding_entry),
       .entry_need_i      (entry_need_q),
@@ -869,7 +870,8 @@ module cie_pkc
       .mdu_pkc_key_valid_i  (mdu_pkc_key_valid_i),
       .mdu_pkc_key_tag_i    (mdu_pkc_key_i.tag),
       .rng_pkc_stalled_i    (rng_pkc_stalled_i),
-      .busy_o               (derive_busy),
+      .install_free_i       (!install_busy_q),
+      .free_o               (derive_free),
       .result_take_o        (result_take),
       .retry_o              (retry),
       .outstanding_entry_o  (outstanding_entry),
@@ -877,8 +879,7 @@ module cie_pkc
   );
 
   // Install: the side lane expands K1 for an XTS pair or computes H = E_K(0)
-  // for a counter-mode key, then the GHASH side port multiplies by H up to
-  // H^5 and forms L*H.
+  // for a counter-mode key, then the GHASH side port forms H^2 to H^5 and L*H.
   assign install_side_back = aes_pkc_side_valid_i && aes_pkc_side_tag_i[0] == CLIENT_INSTALL;
   assign install_ghash_back = ghash_pkc_valid_i && ghash_pkc_result_i.tag[0] == CLIENT_INSTALL;
   assign install_finish = install_busy_q && (install_ctr_q
@@ -888,34 +889,36 @@ module cie_pkc
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      install_busy_q  <= 1'b0;
-      install_ctr_q   <= 1'b0;
-      install_side_q  <= 1'b0;
-      install_ghash_q <= 1'b0;
-      install_live_q  <= 1'b0;
-      install_entry_q <= '0;
-      install_step_q  <= '0;
+      install_busy_q    <= 1'b0;
+      install_ctr_q     <= 1'b0;
+      install_side_q    <= 1'b0;
+      install_h_valid_q <= 1'b0;
+      install_live_q    <= 1'b0;
+      install_entry_q   <= '0;
+      install_issue_q   <= '0;
+      install_step_q    <= '0;
     end else begin
       if (result_take) begin
-        install_busy_q  <= 1'b1;
-        install_ctr_q   <= entry_ctr_q[outstanding_entry];
-        install_side_q  <= 1'b1;
-        install_live_q  <= 1'b1;
-        install_entry_q <= outstanding_entry;
-        install_step_q  <= '0;
+        install_busy_q    <= 1'b1;
+        install_ctr_q     <= entry_ctr_q[outstanding_entry];
+        install_side_q    <= 1'b1;
+        install_h_valid_q <= 1'b0;
+        install_live_q    <= 1'b1;
+        install_entry_q   <= outstanding_entry;
+        install_issue_q   <= '0;
+        install_step_q    <= '0;
       end else begin
         if (pkc_aes_side_valid_o && aes_pkc_side_ready_i && install_side_q) begin
           install_side_q <= 1'b0;
         end
         if (install_busy_q && install_ctr_q && install_side_back) begin
-          install_ghash_q <= 1'b1;
+          install_h_valid_q <= 1'b1;
         end
-        if (install_ghash_q && ghash_pkc_ready_i && ghash_install_turn) begin
-          install_ghash_q <= 1'b0;
+        if (install_ghash_valid && ghash_pkc_ready_i && ghash_install_turn) begin
+          install_issue_q <= install_issue_q + 1'b1;
         end
         if (install_busy_q && install_ghash_back) begin
-          install_step_q  <= install_step_q + 1'b1;
-          install_ghash_q <= install_step_q != step_t'(POWER_STEPS);
+          install_step_q <= install_step_q + 1'b1;
         end
         if (install_finish) begin
           install_busy_q <= 1'b0;
@@ -942,17 +945,45 @@ module cie_pkc
     end
   end
 
-  // step s multiplies H^(s+1) by H into H^(s+2), the last step L by H
+  // Issue each product once its factors are back, so the five products take
+  // three GHASH round trips (H^2, then H^3 and H^2 * H^2, then H^2 * H^3 and
+  // L*H). Results return in issue order, and L*H goes last because it is
+  // written to the bank straight from the port.
+  always_comb begin
+    unique case (install_issue_q)
+      3'd0: install_ghash_valid = install_h_valid_q;
+      3'd1, 3'd2: install_ghash_valid = install_step_q >= 3'd1;
+      3'd3: install_ghash_valid = install_step_q >= 3'd2;
+      3'd4: install_ghash_valid = 1'b1;
+      default: install_ghash_valid = 1'b0;
+    endcase
+    install_ghash_valid = install_ghash_valid && install_busy_q && install_ctr_q;
+  end
+
   always_comb begin
     install_ghash_req = '0;
-    install_ghash_req.pair[0].power = install_h_q;
-    if (install_step_q == step_t'(POWER_STEPS)) begin
-      install_ghash_req.pair[0].block = GCM_LENGTH_BLOCK;
-    end else if (install_step_q == '0) begin
-      install_ghash_req.pair[0].block = install_h_q;
-    end else begin
-      install_ghash_req.pair[0].block = install_power_q[POWER_IDX_W'(install_step_q-1'b1)];
-    end
+    unique case (install_issue_q)
+      3'd0: begin
+        install_ghash_req.pair[0].power = install_h_q;
+        install_ghash_req.pair[0].block = install_h_q;
+      end
+      3'd1: begin
+        install_ghash_req.pair[0].power = install_h_q;
+        install_ghash_req.pair[0].block = install_power_q[0];
+      end
+      3'd2: begin
+        install_ghash_req.pair[0].power = install_power_q[0];
+        install_ghash_req.pair[0].block = install_power_q[0];
+      end
+      3'd3: begin
+        install_ghash_req.pair[0].power = install_power_q[0];
+        install_ghash_req.pair[0].block = install_power_q[1];
+      end
+      default: begin
+        install_ghash_req.pair[0].power = install_h_q;
+        install_ghash_req.pair[0].block = GCM_LENGTH_BLOCK;
+      end
+    endcase
     install_ghash_req.tag = {{(GHASH_TAG_W - 1) {1'b0}}, CLIENT_INSTALL};
   end
 
@@ -969,9 +1000,9 @@ module cie_pkc
 
   // GHASH side port, the install first. The unit wants a refused op held
   // unchanged, so the client that was refused keeps the port.
-  assign ghash_install_turn = ghash_wait_q ? !ghash_wait_tagger_q : install_ghash_q;
+  assign ghash_install_turn = ghash_wait_q ? !ghash_wait_tagger_q : install_ghash_valid;
   assign tag_ghash_ready = ghash_pkc_ready_i && !ghash_install_turn;
-  assign pkc_ghash_valid_o = install_ghash_q || tag_ghash_valid;
+  assign pkc_ghash_valid_o = install_ghash_valid || tag_ghash_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

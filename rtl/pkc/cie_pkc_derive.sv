@@ -31,9 +31,10 @@ module cie_pkc_derive
     input  logic                           mdu_pkc_key_valid_i,
     input  logic           [MDU_TAG_W-1:0] mdu_pkc_key_tag_i,
     input  logic                           rng_pkc_stalled_i,
+    input  logic                           install_free_i,
 
     // job state for the cache
-    output logic     busy_o,
+    output logic     free_o,
     output logic     result_take_o,
     output logic     retry_o,
     output pkc_idx_t outstanding_entry_o,
@@ -57,6 +58,7 @@ module cie_pkc_derive
   logic                           stall_seen_q;
   logic                           moved_seen_q;
   logic                           retry;
+  logic                           result_match;
   logic                           result_take;
 
   // read the candidate's entry through its one-hot vector
@@ -121,10 +123,15 @@ module cie_pkc_derive
   // dropped by a health alarm, and one whose slot changed generation was
   // dropped or aborted by the key store, so either is asked for again. The
   // tag change discards a late result of the first attempt.
-  assign result_take = mdu_pkc_key_valid_i && outstanding_q
+  assign result_match = mdu_pkc_key_valid_i && outstanding_q
       && mdu_pkc_key_tag_i == outstanding_tag_q && !entry_kill_i[outstanding_entry_q];
+  assign result_take = result_match && install_free_i;
+
+  // The next job starts while the previous key is installed. A result that
+  // still finds the install register busy is derived again rather than held,
+  // which only happens when an install outlasts a whole derivation.
   assign retry = outstanding_q && !result_take && !entry_kill_i[outstanding_entry_q]
-      && (moved_seen_q || (stall_seen_q && !rng_pkc_stalled_i));
+      && (result_match || moved_seen_q || (stall_seen_q && !rng_pkc_stalled_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -157,7 +164,8 @@ module cie_pkc_derive
     end
   end
 
-  assign busy_o = derive_valid_q || outstanding_q;
+  // free for a load once the running job has handed over its result
+  assign free_o = !derive_valid_q && !outstanding_q;
   assign result_take_o = result_take;
   assign retry_o = retry;
   assign outstanding_entry_o = outstanding_entry_q;

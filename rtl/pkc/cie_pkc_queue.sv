@@ -16,8 +16,8 @@ module cie_pkc_queue
     input logic     push_chain_i,
     input pkc_idx_t push_entry_i,
 
-    // derivation unit state and the job to ask for again
-    input logic     unit_idle_i,
+    // derivation request free for a load, and the job to ask for again
+    input logic     unit_free_i,
     input logic     retry_valid_i,
     input pkc_idx_t retry_entry_i,
 
@@ -53,6 +53,9 @@ module cie_pkc_queue
   pkc_idx_t                    push_entry_q;
   logic                        order_push;
   logic                        chain_push;
+  logic                        bypass;
+  logic                        order_write;
+  logic                        chain_write;
   entry_vec_t                  order_member_q;
   entry_vec_t                  chain_member_q;
   queue_ptr_t                  order_head_q;
@@ -105,15 +108,23 @@ module cie_pkc_queue
       && !(candidate_valid_q && candidate_source_q == SOURCE_CHAIN
       && candidate_entry == push_entry_q));
 
-  // Issue one derivation at a time and only while the install register is
-  // free, so a result always finds it empty. A retried job goes first, then
-  // the chain queue, then the order queue. After CHAIN_RUN chain keys in a
-  // row the order queue gets the next turn, so no key waits without bound.
-  assign derive_idle = unit_idle_i && !candidate_valid_q && !pick_valid_q;
+  // Issue one derivation at a time, picked once the running job has handed
+  // over its result, while that key is still being installed. A retried job
+  // goes first, then the chain queue, then the order queue. After CHAIN_RUN
+  // chain keys in a row the order queue gets the next turn, so no key waits
+  // without bound.
+  assign derive_idle = unit_free_i && !candidate_valid_q && !pick_valid_q;
   assign pop_retry = derive_idle && retry_pending_q;
   assign pop_chain = derive_idle && !retry_pending_q && chain_count_q != '0
       && (order_count_q == '0 || chain_run_q < RUN_W'(CHAIN_RUN));
   assign pop_order = derive_idle && !retry_pending_q && !pop_chain && order_count_q != '0;
+
+  // A key pushed while both queues are empty and the unit is free goes
+  // straight to the pick, two cycles ahead of a pass through the queue RAM.
+  assign bypass = (order_push || chain_push) && derive_idle && !retry_pending_q
+      && order_count_q == '0 && chain_count_q == '0;
+  assign order_write = order_push && !bypass;
+  assign chain_write = chain_push && !bypass;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -126,28 +137,28 @@ module cie_pkc_queue
       order_member_q <= '0;
       chain_member_q <= '0;
     end else begin
-      if (order_push) begin
+      if (order_write) begin
         order_tail_q <= order_tail_q == queue_ptr_t'(ENTRIES - 1) ? '0 : order_tail_q + 1'b1;
       end
       if (pop_order) begin
         order_head_q <= order_head_q == queue_ptr_t'(ENTRIES - 1) ? '0 : order_head_q + 1'b1;
       end
-      order_count_q <= order_count_q + queue_count_t'(order_push) - queue_count_t'(pop_order);
-      if (chain_push) begin
+      order_count_q <= order_count_q + queue_count_t'(order_write) - queue_count_t'(pop_order);
+      if (chain_write) begin
         chain_tail_q <= chain_tail_q == queue_ptr_t'(ENTRIES - 1) ? '0 : chain_tail_q + 1'b1;
       end
       if (pop_chain) begin
         chain_head_q <= chain_head_q == queue_ptr_t'(ENTRIES - 1) ? '0 : chain_head_q + 1'b1;
       end
-      chain_count_q <= chain_count_q + queue_count_t'(chain_push) - queue_count_t'(pop_chain);
+      chain_count_q <= chain_count_q + queue_count_t'(chain_write) - queue_count_t'(pop_chain);
       for (int unsigned e = 0; e < ENTRIES; e++) begin
-        if (order_push && push_entry_q == pkc_idx_t'(e)) begin
+        if (order_write && push_entry_q == pkc_idx_t'(e)) begin
           order_member_q[e] <= 1'b1;
         end else if (candidate_valid_q && candidate_source_q == SOURCE_ORDER
                      && candidate_onehot[e]) begin
           order_member_q[e] <= 1'b0;
         end
-        if (chain_push && push_entry_q == pkc_idx_t'(e)) begin
+        if (chain_write && push_entry_q == pkc_idx_t'(e)) begin
           chain_member_q[e] <= 1'b1;
         end else if (candidate_valid_q && candidate_source_q == SOURCE_CHAIN
                      && candidate_onehot[e]) begin
@@ -163,7 +174,7 @@ module cie_pkc_queue
       .DEPTH(ENTRIES)
   ) u_order_queue (
       .clk_i    (clk_i),
-      .wr_en_i  (order_push),
+      .wr_en_i  (order_write),
       .wr_addr_i(order_tail_q),
       .wr_data_i(push_entry_q[ENTRY_W-1:0]),
       .rd_en_i  (pop_order),
@@ -177,7 +188,7 @@ module cie_pkc_queue
       .DEPTH(ENTRIES)
   ) u_chain_queue (
       .clk_i    (clk_i),
-      .wr_en_i  (chain_push),
+      .wr_en_i  (chain_write),
       .wr_addr_i(chain_tail_q),
       .wr_data_i(push_entry_q[ENTRY_W-1:0]),
       .rd_en_i  (pop_chain),
@@ -225,9 +236,11 @@ module cie_pkc_queue
       pick_valid_q  <= 1'b0;
       pick_source_q <= SOURCE_RETRY;
     end else begin
-      pick_valid_q <= candidate_valid_q;
+      pick_valid_q <= candidate_valid_q || bypass;
       if (candidate_valid_q) begin
         pick_source_q <= candidate_source_q;
+      end else if (bypass) begin
+        pick_source_q <= push_chain_q ? SOURCE_CHAIN : SOURCE_ORDER;
       end
     end
   end
@@ -236,6 +249,11 @@ module cie_pkc_queue
     if (candidate_valid_q) begin
       pick_entry_q  <= candidate_entry;
       pick_onehot_q <= candidate_onehot;
+    end else if (bypass) begin
+      pick_entry_q <= push_entry_q;
+      for (int unsigned e = 0; e < ENTRIES; e++) begin
+        pick_onehot_q[e] <= push_entry_q == pkc_idx_t'(e);
+      end
     end
   end
 
