@@ -72,7 +72,7 @@ Built and tested:
 | XTS read latency, last memory beat to last response beat (target at most 16) | 12 cycles | 12 cycles | `make perf` |
 | XTS write entry lifetime, reservation to free, mean in the write stream | 76.5 cycles | 118.7 cycles, channel-bound | `make perf` |
 | Counter-mode read latency with a metadata hit, last memory beat to last response beat (target at most 8) | 6 cycles | 8 cycles | `make test-one BUILD=large TEST=perf_ctr_latency TB_COVERAGE=0`, and the same with `BUILD=small` |
-| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 98.6%, 97.2% and 93.8% | 98.3%, 100.0% and 100.0% | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0 TB_TIMEOUT=3600`, and the same with `BUILD=small` |
+| Counter-mode streaming reads, writes and even mix over the resident footprint, 20,000 lines each, % of bypass (target 90%) | 98.6%, 97.2% and 93.7% | 98.4%, 100.0% and 100.0% | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0 TB_TIMEOUT=3600`, and the same with `BUILD=small` |
 | Counter-mode streaming reads and writes over distinct lines whose metadata is not resident, % of bypass (known limit, no target) | 3.0% and 2.5% | 11.2% and 10.6% | `make test-one BUILD=large TEST=perf_ctr_distinct TB_COVERAGE=0 TB_TIMEOUT=4000 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small` |
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 95.7% and 11.6% | 112.5% and 31.0% | `make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 TB_TIMEOUT=3600 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small` |
 | Derivation unit busy (`mdu_busy_o`) in the new-page write stream, and session keys per new page (target at least 90% large, 80% small) | 81.0%, 1.00 keys a page, target missed | 64.8%, 1.19 keys a page, target missed | the same `perf_ctr_new_page` runs |
@@ -156,7 +156,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A chain that meets an entry or a chain that retires in the cycle of its answer now probes again at once. Before, it waited on whatever took that entry or slot next, which could wait on it in turn, and random_evicting_footprint deadlocked on the small build with seeds 2 and 8, which `make test-mde` now runs (lagoon, fjord). A counter lookup of a read whose block waits in the eviction buffer is answered from the entry, but a write's lookup still walks and waits for the entry to retire, and an increment or slot update that finds an entry sealed is not held until it retires. A walk goes stale only when a line it will install is one that a chain holds or brings in. It then keeps its slot and its lookups and waits for those chains to end before it probes again, instead of verifying against the entry. Entries that a walk has met are installed as clean lines through the cache's clean-only fill when they retire, walk fills are held back until the cache has installed or refused the entry, and nothing is installed during an initialization or while the tree has failed. A tree initialization or a discarded chain does not yet end every affected walk and chain at once. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops (32 Kbit on the large build). `cie_mde.sv` (about 1,290 lines), `cie_mde_evb.sv` (about 970), `cie_mde_chain.sv` (about 680), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. No mutant rows have been drawn for the walk slots, the chain slots, the pending-fetch table or the tree generation. The victim choice by kind and level is not in this release. On its branch, `make test-mde` failed walk_waits_for_chain and init_under_chains on the large build with every seed, memory_flips with one large-build seed and chain_discard with one small-build seed, probably because the large build's nodes of level 2 and up crowd one set, which was not confirmed.
 - The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds. On the metadata engine's branch of this release, walk_vs_sibling_eviction, writeback_stress_scattered, murphi_chain_reservation and meta_footprint_random on the small build (`make test-one BUILD=small TEST=<name> KNOWN_FAILURE_CYCLE_CAP=0`, one seed each) stopped at the tracker-level line checker's progress bound near cycles 210,700, 213,900, 196,600 and 168,500 (the first three near 147,500, 127,000 and 164,500 before this release). In walk_vs_sibling_eviction (seed scolecite, counted from `+mde_trace` up to cycle 206,942), 47 chains took 14,368 cycles on average and 53,518 at most, and 83 walks 7,354 on average and 61,614 at most. The chain slots spent 78% of their busy cycles waiting for the tag answer of their seal, 8.5% claiming entries, 7.5% held by another chain or entry, 5.6% verifying and 0.15% fetching, so fetching a chain's path at once would not shorten chains much. The tagger answers its tag ops in request order from two (small) or four (large) slots, so an op whose tag key waits for a derivation holds up the ops behind it. A run with eight tagger slots stopped near the same cycle (about 201,000), so the slot count alone is not the limit. That line checker's bound was the specification's longest key wait. It is now the longest counter-mode request wait (`CTR_REQUEST_BOUND`), as for the tracker checker and the LLC-side checker, and the listed tests end at the 150,000-cycle known-failure cap in `make test`. A plain-testbench run of walk_vs_sibling_eviction on the small build with the new bound had not ended after 35 minutes of wall-clock time and was stopped, so whether it ends is not known. The affected tests are listed in `dv/tests/cases/known_failures.txt` with what was last seen of each. With the reference model's fix for the tree-failed bit during an initialization, meta_chain_fetch_error_waiters passes on both builds when run to its end (163,252 and 646,290 cycles) and murphi_discard_waiters on the small build, and meta_walk_chain_pristine_node passes on both builds and left the list. meta_four_chains_fetch_error now stops on the small build because its node N is never written back after eight rounds of pressure (cycle 1,997,246), which was not traced. The large build's murphi_chain_sibling_wait, murphi_walk_chain_entry and perf_ctr_distinct pass when run to their end but take longer than the runner's 600 s limit, so they stay listed. murphi_init_old_writeback, which now holds the B of a write-back across the initialization, passes on the small build, but on the large build its scoreboard found one counter-mode memory write that the model did not check and gave no tree epoch (cycle 771,406). It passed on the large build on a tree with the metadata cache's registered victim choice, so its outcome depends on timing, and it was listed without being traced.
-- In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 81.0% of the cycles on the large build and 64.8% on the small build, against targets of 90% and 80% (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small`). perf_ctr_new_page fails on that check and is listed in `dv/tests/cases/known_failures.txt`. The page-key cache now picks the next derivation while the previous key is still being installed, forms H^2 to H^5 and L*H in three GHASH round trips instead of five, and sends a key that finds both derivation queues empty straight to the request register. A queued key therefore starts 4 cycles after the previous result instead of 32 and 35 (`make test-pkc`), and the new-page stream went from 80.1% and 63.5% to the figures above. The stream gains little, because a page asks for its key only when its first line takes a tracker entry, and the entries free only as the previous page is written. The idle cycles per page are traced in `doc/test_plan.rst`. Meeting the targets needs the key of a waiting request to be asked for before it takes an entry, which the front end and region lookup do not offer. perf_ctr_distinct was not run again after this change, so its figures are from the tree before it.
+- In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 81.0% of the cycles on the large build and 64.8% on the small build, against targets of 90% and 80% (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small`). perf_ctr_new_page fails on that check and is listed in `dv/tests/cases/known_failures.txt`. The page-key cache now picks the next derivation while the previous key is still being installed, forms H^2 to H^5 and L*H in three GHASH round trips instead of five, and sends a key that finds both derivation queues empty straight to the request register. A queued key therefore starts 4 cycles after the previous result instead of 32 and 35 (`make test-pkc`), and the new-page stream went from 80.1% and 63.5% to the figures above. The stream gains little, because a page asks for its key only when its first line takes a tracker entry, and the entries free only as the previous page is written. The idle cycles per page are traced in `doc/test_plan.rst`. Meeting the targets needs the key of a waiting request to be asked for before it takes an entry, which the front end and region lookup do not offer. The change moved the large build's counter-mode mix from 93.8% to 93.7% of bypass (24,064 and 24,076 cycles for 20,000 lines in `perf_ctr_bandwidth`), although that stream derives no key after its warm-up, and the cause was not traced. perf_ctr_distinct was not run again after this change, so its figures are from the tree before it.
 - The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
 - `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds. A lookup that waits for a walk still counts no key-wait cycles of its own.
