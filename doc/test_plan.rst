@@ -562,6 +562,235 @@ reproduce the Murphi counterexamples repeat their step at several offsets
 and print how often the race was reached. The overflow counterexamples are
 tested with the overflow tests.
 
+Metadata concurrency tests
+--------------------------
+
+These tests set up one race between walks, write-back chains and a tree
+event around an L1 node N, and set a flag when their run shows that the race
+was reached. The flags drive the cover points of ``cie_cover_meta``, so a
+point is hit only by a passing run that reached its case.
+
+The pool of each test holds as many pages as the metadata cache has lines.
+Half are scattered over the window, a quarter have counter blocks in the set
+of the page's own block, and a quarter have L1 nodes in the set of N. At
+most four writes are in flight. A test ends once the memory port has been
+quiet for the longest spell that a chain can still be under way (39,312
+cycles on the small build, 102,144 on the large build).
+
+Most of these tests first need N written back once. You get this with
+directed rounds of 16 writes: eight pages whose counter blocks share the set
+of P0's block, so that P0's chain makes N dirty, and eight pages outside N
+whose counter blocks share the set of N, so that no clean way is left there.
+Up to four such rounds run, then up to eight rounds of the whole pool, and
+the test fails if N is still not written. The directed rounds replaced
+rounds of the whole pool, which took most of each run (114,000 of 187,000
+cycles in meta_chain_fetch_error_waiters on the small build and 551,000 of
+758,000 on the large build).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 28 42
+
+   * - Test
+     - Cover point
+     - Case
+   * - meta_walk_chain_pristine_node
+     - ``cp_meta_pristine_node_chain``
+     - The block of page A leaves through a chain under a pristine N while
+       walks of its untouched siblings go through N.
+   * - meta_write_in_tag_window, murphi_chain_tag_window
+     - ``cp_meta_write_in_tag_window``
+     - The chain of P0's block fetches N while the fetch is held, and writes
+       to P0 arrive in that window. The lines read back clean.
+   * - meta_chain_fetch_error_waiters, murphi_discard_waiters,
+       meta_four_chains_fetch_error
+     - ``cp_meta_chain_fetch_error_waiters``
+     - The held fetch of N returns SLVERR once with requests waiting on N.
+       Every waiter gets SLVERR, one type 7 entry is logged, and the tree
+       stays failed until TREE_CMD.
+   * - meta_four_chains_dirty_set, murphi_chain_sibling_wait,
+       murphi_walk_chain_entry, murphi_install_dirty_set,
+       murphi_chain_path_reserve, murphi_chain_entry_reuse
+     - ``cp_meta_four_chains_one_node``
+     - The blocks of P0 to P3 all leave through chains while the fetch of
+       N is held, and the reads of P4 to P7 wait on N.
+   * - meta_four_chains_tree_init, meta_four_chains_tree_zeroize,
+       murphi_init_old_writeback
+     - ``cp_meta_init_held_writeback``
+     - A TREE_CMD or a tree-slot zeroize lands while the B of a block or
+       node write-back is held, and STATUS.tree_ready stays low until that
+       B is sent.
+
+meta_tree_init_during_chains, meta_tree_zeroize_during_chains and
+tree_key_load_refused use the same pool without the directed pages and set
+no flag.
+
+Results
+~~~~~~~
+
+The runs below were made with ``dv/tb/run_test.sh`` on plain testbenches
+(``TB_COVERAGE=0``), with ``KNOWN_FAILURE_CYCLE_CAP=0`` and
+``TB_TIMEOUT=2400``, which is what ``make test-one BUILD=<build>
+TEST=<test> TB_COVERAGE=0`` does with those settings. The machine was shared
+and loaded to about three times its cores, so the wall-clock times are
+longer than on a quiet machine, and the CPU time of each run is given as
+well. The cycle counts do not depend on the load.
+
+The first table was run on the tree before the directed rounds, with each
+test run to its end.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 12 10 10 26
+
+   * - Test (seed)
+     - Build
+     - Verdict, cycles
+     - Wall, s
+     - CPU, s
+     - Case reached
+   * - meta_chain_fetch_error_waiters (pectolite)
+     - small
+     - pass, 186,846
+     - 31
+     - 31
+     - at cycle 141,798
+   * - meta_chain_fetch_error_waiters (pectolite)
+     - large
+     - pass, 757,795
+     - 1,628
+     - 478
+     - at cycle 652,046
+   * - meta_four_chains_tree_init (mesolite)
+     - small
+     - pass, 221,809
+     - 36
+     - 36
+     - at cycle 138,664
+   * - meta_four_chains_tree_init (mesolite)
+     - large
+     - pass, 740,400
+     - 2,117
+     - 512
+     - at cycle 595,605
+   * - meta_four_chains_tree_zeroize (pumpellyite)
+     - small
+     - pass, 269,360
+     - 45
+     - 45
+     - at cycle 180,725
+   * - murphi_discard_waiters (phillipsite)
+     - small
+     - pass, 204,437
+     - 33
+     - 31
+     - at cycle 162,348
+   * - murphi_discard_waiters (phillipsite)
+     - large
+     - pass, 757,835
+     - 2,391
+     - 532
+     - at cycle 652,283
+   * - meta_walk_chain_pristine_node (thaumasite)
+     - small
+     - pass, 134,779
+     - 80
+     - 23
+     - in all three rounds
+   * - meta_write_in_tag_window (datolite)
+     - small
+     - pass, 932,605
+     - 607
+     - 155
+     - in all three rounds
+   * - murphi_chain_tag_window (gmelinite)
+     - small
+     - stopped at 993 s to free a slot, no verdict
+     - 993
+     - 250
+     - at cycle 143,318 in the first round
+   * - meta_attack_block_flip (zoisite)
+     - small
+     - pass, 2,150,079
+     - 883
+     - 329
+     - no flag
+   * - murphi_tree_failed (rhodochrosite)
+     - small
+     - no verdict at the 2,400 s limit
+     - 2,400
+     - not recorded
+     - not known, the log was empty
+   * - murphi_entry_retire_ack (calcite)
+     - small
+     - no verdict at the 2,400 s limit
+     - 2,400
+     - not recorded
+     - not known, the log was empty
+
+The second table was run with the directed rounds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 12 10 10 26
+
+   * - Test (seed)
+     - Build
+     - Verdict, cycles
+     - Wall, s
+     - CPU, s
+     - Case reached
+   * - meta_chain_fetch_error_waiters (pectolite)
+     - small
+     - pass, 75,536
+     - 84
+     - 16
+     - at cycle 33,565
+   * - meta_four_chains_dirty_set (ferrierite)
+     - small
+     - pass, 447,124
+     - 541
+     - 88
+     - in both rounds, at cycles 147,826 and 359,649
+   * - meta_write_in_tag_window (datolite)
+     - small
+     - pass, 267,220
+     - 335
+     - 53
+     - in the second and third rounds (cycles 96,517 and 211,213), not
+       in the first
+   * - meta_four_chains_tree_init (mesolite)
+     - small
+     - pass, 139,291
+     - 167
+     - 27
+     - at cycle 52,632
+   * - meta_four_chains_fetch_error (epistilbite)
+     - small
+     - pass, 90,517
+     - 89
+     - 17
+     - at cycle 48,428
+   * - murphi_init_old_writeback (brewsterite)
+     - small
+     - pass, 137,481
+     - 105
+     - 25
+     - at cycle 54,673
+
+On the tree before the directed rounds, meta_four_chains_fetch_error stopped
+on the small build because N was never written back after eight rounds of
+the pool. With them N left after one round in every run of the second
+table. A test that passes within the 150,000-cycle cap of
+``known_failures.txt`` is counted by ``make test`` and ``make coverage``, so
+on the small build ``cp_meta_chain_fetch_error_waiters`` and
+``cp_meta_init_held_writeback`` are now hit while their tests stay listed.
+The large build was not run with the directed rounds, so no test of this
+group has yet passed there within the runner's 600 s limit, and the four
+points stay missed on the large build. ``cp_meta_write_in_tag_window`` and
+``cp_meta_four_chains_one_node`` stay missed on the small build as well,
+because their tests run past the cap.
+
 Unit testbenches
 ================
 
@@ -792,10 +1021,9 @@ and chain as it starts and ends, with a status line every 10,000 cycles.
    * - ``perf_ctr_distinct`` (passed, 259,128 cycles)
      - 298, 433.4
      - 60, 1,747.3
-   * - ``meta_walk_chain_pristine_node`` (failed at cycle 654,119, its block
-       not written back under pressure, which is a known failure)
-     - 7,803, 301.6
-     - 152, 4,273.9
+   * - ``meta_walk_chain_pristine_node`` (passed, 134,779 cycles)
+     - 146, 805.4
+     - 74, 2,749.4
    * - ``walk_vs_sibling_eviction`` with ``+mde_trace``, counted from the
        trace up to the progress assertion near cycle 133,500
      - 1,448, 303.6 (44 that installed lines, 9,526.8)
@@ -803,9 +1031,10 @@ and chain as it starts and ends, with a status line every 10,000 cycles.
 
 These figures come from the small build's testbench run on its own with
 ``dv/tb/run_test.sh`` and ``KNOWN_FAILURE_CYCLE_CAP=0``, the way ``make
-test-one BUILD=small TEST=<test>`` runs it. The first two rows were taken
-again on this tree with the same figures, and the last one on the walk
-slots before a read offered to memory was held until taken. The large
+test-one BUILD=small TEST=<test>`` runs it. The first row was taken again
+on this tree with the same figures, the second on this tree, and the last
+one on the walk slots before a read offered to memory
+was held until taken. The large
 build was not run.
 A write-back test that stops at the progress assertion prints no figures,
 because a stopped run ends before the checker's final report, so the last

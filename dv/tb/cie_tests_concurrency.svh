@@ -6,6 +6,7 @@ localparam int unsigned CONC_ACTIVATION_CYCLES = 4_000;
 localparam bit [31:0] CONC_IRQ_KEY_DONE = 32'h08;
 localparam int unsigned CONC_POOL_PAGES = MDC_LINES;
 localparam int unsigned CONC_IN_FLIGHT = 4;
+localparam int unsigned CONC_NODE_ROUNDS = 4;
 localparam int unsigned CONC_SETS = MDC_LINES / 4;
 localparam longint unsigned CONC_L1_NODES = META_WINDOW_PAGES >> 3;
 
@@ -191,23 +192,56 @@ endtask
 
 // Counter-mode write in a block's tag window
 
-// Write a page's L1 node N back once, so that a later chain of the page's block must fetch N
+// Write a page's L1 node N back once, so that a later chain of the page's block must fetch N.
+// Writes to the set of P0's block make N dirty through that block's chain, and writes to pages
+// whose counter blocks share N's set then leave no clean way there, so N goes out next. Rounds of
+// the whole pool follow only if N is still not written.
 task conc_node_written(longint unsigned page, output bit written);
-  line_addr_t  node = meta_line(1, page);
+  line_addr_t node = meta_line(1, page);
+  longint unsigned saved[$] = meta_pool;
   int unsigned writes_before;
+  int unsigned rounds = 0;
   void'(meta_write(page, 0, 0));
   void'(meta_write(page + 1, 0, 0));
   env.wait_idle();
   writes_before = meta_writes(node);
+
+  // push out P0's block, then fill N's set with dirty blocks
+  for (
+      int round = 0; round < int'(CONC_NODE_ROUNDS) && meta_writes(node) == writes_before; round++
+  ) begin
+    meta_pool.delete();
+    for (int turn = 1; turn <= 8; turn++) begin
+      meta_pool.push_back((page + 64'(turn + 8 * round) * CONC_SETS * 64) % META_WINDOW_PAGES);
+    end
+    for (int turn = 1; meta_pool.size() < 16; turn++) begin
+      longint unsigned other = ((page >> 3) + 64'(turn + 8 * round) * CONC_SETS * 64) %
+          META_WINDOW_PAGES;
+      if (!meta_under(1, other, page)) meta_pool.push_back(other);
+    end
+    meta_pressure("write-back of N through the sets of P0 and N");
+    rounds++;
+  end
+  meta_pool = saved;
+
+  // fall back to the whole pool
   for (
       int round = 0; round < META_SETTLE_ROUNDS && meta_writes(node) == writes_before; round++
   ) begin
     meta_pressure("write-back of N");
+    rounds++;
   end
   written = meta_writes(node) > writes_before;
-  cie_report::check(
-      written, $sformatf(
-      "N (line %09h) never written back after %0d rounds of pressure", node, META_SETTLE_ROUNDS));
+  if (written) begin
+    cie_report::info($sformatf(
+                     "N (line %09h) written back after %0d rounds of pressure", node, rounds));
+  end
+  cie_report::check(written, $sformatf(
+                    "N (line %09h) never written back after %0d directed and %0d pool rounds",
+                    node,
+                    CONC_NODE_ROUNDS,
+                    META_SETTLE_ROUNDS
+                    ));
 endtask
 
 // The block of page P0 is sealed and tagged while its chain waits for its parent N, whose fetch
