@@ -728,7 +728,8 @@ test run to its end.
      - not recorded
      - not known, the log was empty
 
-The second table was run with the directed rounds.
+The second table was run with the directed rounds. The load on the machine
+had dropped by the time of the large-build runs.
 
 .. list-table::
    :header-rows: 1
@@ -746,50 +747,156 @@ The second table was run with the directed rounds.
      - 84
      - 16
      - at cycle 33,565
-   * - meta_four_chains_dirty_set (ferrierite)
-     - small
-     - pass, 447,124
-     - 541
-     - 88
-     - in both rounds, at cycles 147,826 and 359,649
+   * - meta_chain_fetch_error_waiters (pectolite)
+     - large
+     - pass, 143,755
+     - 161
+     - 93
+     - at cycle 38,980
    * - meta_write_in_tag_window (datolite)
      - small
      - pass, 267,220
      - 335
      - 53
-     - in the second and third rounds (cycles 96,517 and 211,213), not
-       in the first
-   * - meta_four_chains_tree_init (mesolite)
-     - small
-     - pass, 139,291
+     - in the second and third rounds, not in the first
+   * - meta_write_in_tag_window (datolite)
+     - large
+     - pass, 221,765
      - 167
-     - 27
-     - at cycle 52,632
+     - 132
+     - in all three rounds
+   * - murphi_chain_tag_window (gmelinite)
+     - small
+     - pass, 267,524
+     - 51
+     - 47
+     - in the second and third rounds, not in the first
+   * - murphi_chain_tag_window (gmelinite)
+     - large
+     - pass, 217,724
+     - 139
+     - 137
+     - in all three rounds
+   * - murphi_discard_waiters (phillipsite)
+     - small
+     - pass, 90,119
+     - 16
+     - 15
+     - at cycle 48,555
+   * - murphi_discard_waiters (phillipsite)
+     - large
+     - pass, 156,587
+     - 104
+     - 103
+     - at cycle 51,595
    * - meta_four_chains_fetch_error (epistilbite)
      - small
      - pass, 90,517
      - 89
      - 17
      - at cycle 48,428
+   * - meta_four_chains_fetch_error (epistilbite)
+     - large
+     - pass, 158,221
+     - 98
+     - 98
+     - at cycle 53,754
+   * - meta_four_chains_dirty_set (ferrierite)
+     - small
+     - pass, 447,124
+     - 541
+     - 88
+     - in both rounds
+   * - meta_four_chains_dirty_set (ferrierite)
+     - large
+     - pass, 256,039
+     - 163
+     - 162
+     - in both rounds
+   * - murphi_chain_sibling_wait (mordenite)
+     - small
+     - pass, 236,053
+     - 44
+     - 40
+     - at cycle 150,994
+   * - murphi_chain_sibling_wait (mordenite)
+     - large
+     - pass, 185,975
+     - 212
+     - 118
+     - at cycle 78,059
+   * - murphi_walk_chain_entry (erionite)
+     - small
+     - pass, 231,349
+     - 38
+     - 38
+     - at cycle 146,233
+   * - murphi_walk_chain_entry (erionite)
+     - large
+     - pass, 176,719
+     - 107
+     - 107
+     - at cycle 70,191
+   * - meta_four_chains_tree_init (mesolite)
+     - small
+     - pass, 139,291
+     - 167
+     - 27
+     - at cycle 52,632
+   * - meta_four_chains_tree_init (mesolite)
+     - large
+     - fail, scoreboard, cycle 190,370
+     - 226
+     - 126
+     - at cycle 49,612
+   * - meta_four_chains_tree_zeroize (pumpellyite)
+     - small
+     - fail, scoreboard, cycle 160,270
+     - 30
+     - 29
+     - at cycle 73,382
+   * - meta_four_chains_tree_zeroize (pumpellyite)
+     - large
+     - pass, 190,984
+     - 120
+     - 120
+     - at cycle 49,886
    * - murphi_init_old_writeback (brewsterite)
      - small
      - pass, 137,481
      - 105
      - 25
      - at cycle 54,673
+   * - murphi_init_old_writeback (brewsterite)
+     - large
+     - pass, 183,977
+     - 110
+     - 109
+     - at cycle 38,837
 
 On the tree before the directed rounds, meta_four_chains_fetch_error stopped
 on the small build because N was never written back after eight rounds of
 the pool. With them N left after one round in every run of the second
-table. A test that passes within the 150,000-cycle cap of
-``known_failures.txt`` is counted by ``make test`` and ``make coverage``, so
-on the small build ``cp_meta_chain_fetch_error_waiters`` and
-``cp_meta_init_held_writeback`` are now hit while their tests stay listed.
-The large build was not run with the directed rounds, so no test of this
-group has yet passed there within the runner's 600 s limit, and the four
-points stay missed on the large build. ``cp_meta_write_in_tag_window`` and
-``cp_meta_four_chains_one_node`` stay missed on the small build as well,
-because their tests run past the cap.
+table.
+
+Both failures have the same form. After the TREE_CMD or zeroize with the B
+of a metadata write-back held, the scoreboard finds a metadata write that
+goes against the model (large build: a counter block at ``0x801f569440``
+whose minor fell from 1 to 0, small build: a node at ``0xc000215d00``
+whose version was 1 where 4 was expected), and at the end one counter-mode
+memory write that the model did not check and gave no tree epoch. The
+same tests passed on the tree before the directed rounds, when the event
+landed at another point of the chains. They stay in ``known_failures.txt``
+and have not been traced.
+
+The tests that passed on both builds within the runner's 600 s limit left
+``known_failures.txt``, so ``make coverage`` now counts them. A listed test
+that passes within the 150,000-cycle cap is counted as well, which holds
+for meta_four_chains_tree_init on the small build. Every cover point of
+``cie_cover_meta`` is therefore set by a counted run on both builds, as
+long as the runs of the coverage testbench reach their cases at the same
+cycles as the plain runs above. That was not checked, because
+``make coverage`` was not run.
 
 Unit testbenches
 ================
