@@ -837,6 +837,42 @@ had dropped by the time of the large-build runs.
      - 107
      - 107
      - at cycle 70,191
+   * - murphi_install_dirty_set (stellerite)
+     - small
+     - pass, 427,423
+     - 69
+     - 69
+     - in both rounds
+   * - murphi_install_dirty_set (stellerite)
+     - large
+     - pass, 257,513
+     - 152
+     - 153
+     - in both rounds
+   * - murphi_chain_path_reserve (harmotome)
+     - small
+     - pass, 453,938
+     - 78
+     - 77
+     - in both rounds
+   * - murphi_chain_path_reserve (harmotome)
+     - large
+     - pass, 253,595
+     - 150
+     - 150
+     - in both rounds
+   * - murphi_chain_entry_reuse (wairakite)
+     - small
+     - pass, 437,639
+     - 76
+     - 76
+     - in both rounds
+   * - murphi_chain_entry_reuse (wairakite)
+     - large
+     - pass, 261,977
+     - 158
+     - 158
+     - in both rounds
    * - meta_four_chains_tree_init (mesolite)
      - small
      - pass, 139,291
