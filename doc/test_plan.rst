@@ -715,6 +715,24 @@ test run to its end.
      - 883
      - 329
      - no flag
+   * - meta_tree_init_during_chains (okenite)
+     - small
+     - pass, 689,481
+     - 111
+     - 111
+     - no flag
+   * - meta_tree_zeroize_during_chains (gyrolite)
+     - small
+     - pass, 687,303
+     - 109
+     - 109
+     - no flag
+   * - tree_key_load_refused (laumontite)
+     - small
+     - pass, 672,018
+     - 101
+     - 101
+     - no flag
    * - murphi_tree_failed (rhodochrosite)
      - small
      - no verdict at the 2,400 s limit
