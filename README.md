@@ -37,7 +37,7 @@ The interface (ports, registers, bursts, ordering, every error case and the cryp
 
 ## Status
 
-This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root in up to 8 or 4 walks at once beside the write-back chain, joins a second fetch of a metadata line to the first, writes dirty counter blocks and tree nodes back through an eviction buffer with up to four write-back chains at once, each in a chain slot that claims the buffer entries of its path, carries a tree generation through its chains so that a chain from before a tree initialization changes nothing, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues. The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail. Walks and four write-back chains run in parallel, reads are answered from the eviction buffer and entries that walks wait on are installed in the cache as they retire, but a chain still fetches and verifies the levels of its path one at a time, and most of a chain's time goes into waiting for its tag answers.
+This release carries bypass, XTS and counter-mode lines through the real top level. Software loads a key into a key ID as two shares, the key store activates its XTS and counter-mode working keys through the masked derivation unit, and the page-key cache derives the XTS key pair once per key ID and a counter-mode page key per page and major, with its H powers. Counter-mode lines are encrypted with a keystream computed during the memory fetch, tagged with GHASH and checked before release. The metadata engine answers counter lookups and increments from the metadata cache, creates pristine counter blocks and tree nodes on chip, fetches and verifies missing levels against the on-chip root in up to 8 or 4 walks at once beside the write-back chain, joins a second fetch of a metadata line to the first, writes dirty counter blocks and tree nodes back through an eviction buffer with up to four write-back chains at once, each in a chain slot that claims the buffer entries of its path, carries a tree generation through its chains so that a chain from before a tree initialization changes nothing, keeps a sticky tree-failed state, fetches and writes back tag lines, and initializes the tree. A counter-mode write that finds its minor at 127 starts the page's re-encryption job, which commits the next major and re-encrypts the page on its own slots. What the first release still lacks is listed under known issues. The top-level tests that drive write-back chains over footprints larger than the metadata cache still do not finish within the runner's limit. Walks and four write-back chains run in parallel, lookups and increments are answered from the eviction buffer, entries that walks wait on are installed in the cache as they retire, but a chain still fetches and verifies the levels of its path one at a time, and every chain and walk level waits for the derivation of its own tree key on the one masked unit.
 
 Built and tested:
 
@@ -49,9 +49,9 @@ Built and tested:
 - Randomness unit: the raw bit through a synchronizer, the SP 800-90B repetition count and adaptive proportion tests with register cutoffs, the 1,024-sample startup test, a seed pool, one or two Trivium instances (64 or 128 bits per cycle), reseeding and the sticky alarm, with its own testbench.
 - Masked derivation unit: byte-serial AES-256 with 3 shares (large build) or 2 (small build) under domain-oriented masking, a four-stage tower-field S-box with DOM-dep multipliers, a masked key schedule, activation results kept as shares and derivation results recombined in one place, with its own testbench.
 - Key store: two-share loading, activation of the XTS working key and of the counter-mode working key with the tree epoch, a LOAD into the tree key slot refused with PSLVERR while the slot holds a key, key ID locks, working keys kept as d + 1 shares in one RAM per share, background share refresh, zeroize with generations under traffic, during an activation and during an XTS pair derivation.
-- Page-key cache: 128 or 56 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, counter-mode page keys with H = E_K(0) on the side lane and H^2 to H^5 and L*H on the GHASH unit, a tagger for counter-block and tree-node tags under tree-derived keys, and the key-wait limit, with its own testbench against the reference model. Keys that are not cached wait in two queues in arrival order: the keys that write-back chains ask for go first, and after three chain keys in a row the oldest other key takes a turn. The metadata engine can ask for a tree-derived key ahead of its tag op, without a pin, and keys of tree levels 2 and up keep a reserved share of 16 or 8 entries. `doc/interface.rst` gives the longest wait for a key (322,628 cycles on the large build, 135,770 on the small one), which the tracker checker uses as its progress bound. XTS pairs stay through a tree initialization.
+- Page-key cache: 128 or 56 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, counter-mode page keys with H = E_K(0) on the side lane and H^2 to H^5 and L*H on the GHASH unit, a tagger for counter-block and tree-node tags under tree-derived keys, and the key-wait limit, with its own testbench against the reference model. Keys that are not cached wait in two queues in arrival order: the keys that write-back chains ask for go first, and after three chain keys in a row the oldest other key takes a turn. The metadata engine can ask for a tree-derived key ahead of its tag op, without a pin, and keys of tree levels 2 and up keep a reserved share of 16 or 8 entries. `doc/interface.rst` gives the longest wait for a key (322,632 cycles on the large build, 135,774 on the small one), which the tracker checker uses as its progress bound. XTS pairs stay through a tree initialization.
 - GHASH unit: four 128 x 128 multipliers (large build) or one (small build), partial products summed before one reduction, two pipeline stages, a data port that is never refused and a side port for metadata tags and the H-power precompute, with its own testbench against OpenSSL GCM and a bitwise reference.
-- Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles through the block handle of the page's last answer, with the block's major when it holds another, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root, in up to 8 or 4 walk slots at once, whose fetched lines wait in a line store behind the RAM wrapper, with a miss waiting only for the walk of its own counter block and the shared ports given out round-robin after the chain's, a pending-fetch table of four entries per walk slot whose index is the fetch's memory ID, where a second fetch of a line joins the first and a chain's write-back of a line waits while a walk fetches it, an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot, in four chain slots beside the walks, where a chain probes from its victim's parent to the first cached ancestor or the root, holds that ancestor, claims one buffer entry per level of its path before it takes the victim, and waits for another chain's entry or claimed level that its path meets, walks that go stale when a line they will install is one a chain holds or brings in keep their slot and lookups and wait for those chains to end, counter lookups of reads whose block waits in the eviction buffer answered from the entry, entries that a walk has met installed in the cache as clean lines through the cache's clean-only fill as they retire (or freed without install when the cache refuses), a 2-bit tree generation carried by chains, eviction-buffer entries and their tag ops, with which a chain's stale tag answer, slot update, root write or write-back error is dropped, a chain that waits and asks again after a no_key answer, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
+- Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles through the block handle of the page's last answer, with the block's major when it holds another, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root, in up to 8 or 4 walk slots at once, whose fetched lines wait in a line store behind the RAM wrapper, with a miss waiting only for the walk of its own counter block and the shared ports given out round-robin after the chain's, a pending-fetch table of four entries per walk slot whose index is the fetch's memory ID, where a second fetch of a line joins the first and a chain's write-back of a line waits while a walk fetches it, an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot, in four chain slots beside the walks, where a chain probes from its victim's parent to the first cached ancestor or the root, holds that ancestor, claims one buffer entry per level of its path before it takes the victim, and waits for another chain's entry or claimed level that its path meets, walks that go stale when a line they will install is one a chain holds or brings in keep their slot and lookups and wait for those chains to end, counter lookups whose block waits in the eviction buffer answered from the entry, and the increments of a block whose entry is still open taken by that entry, entries that a walk has met installed in the cache as clean lines through the cache's clean-only fill as they retire (or freed without install when the cache refuses), a 2-bit tree generation carried by chains, eviction-buffer entries and their tag ops, with which a chain's stale tag answer, slot update, root write or write-back error is dropped, a chain that waits and asks again after a no_key answer, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
 - Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. The slots' line buffers are kept in two banks behind the RAM wrapper, and the old and new keystream of a beat are merged into the buffer in one write. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
 - Metadata cache arrays: the counter-and-node array and the tag-line array, 4-way, each sliced into eight 64-bit RAMs, with slice forwarding, eviction stall, fill bypass, per-tag valid and dirty bits, and the tag write-back hold, with their own testbench (`doc/metadata_cache.rst`).
 - Reference model: counter-mode lines, tags, the tree layout and tags, overflow, tree state, the fault log, the counters and the error table at the ports, a DRAM metadata image verifier, and a nonce set, cross-checked against Python's `cryptography` package.
@@ -154,15 +154,15 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 - CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests on a clean clone, with an empty HOME on this 8-core machine, took 2,987 s: lint 30 s, elaboration 157 s beside lint and test, `make test` 1,350 s (1,056 passed, 0 failed, with 35 known-failure runs on each build), `make coverage` 6 s, `make mutants` 1,598 s (66 killed, 7 proved, the two waivers and M57 surviving) and `make formal` 435 s beside the mutants. The copies of the mutant rows that a unit testbench catches find few of their objects in the compiler cache and build the testbench again.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
-- Parts of the metadata concurrency design are not built yet. Four chain slots run beside the walks, but a chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A chain that meets an entry or a chain that retires in the cycle of its answer now probes again at once. Before, it waited on whatever took that entry or slot next, which could wait on it in turn, and random_evicting_footprint deadlocked on the small build with seeds 2 and 8, which `make test-mde` now runs (lagoon, fjord). A counter lookup of a read whose block waits in the eviction buffer is answered from the entry, but a write's lookup still walks and waits for the entry to retire, and an increment or slot update that finds an entry sealed is not held until it retires. A walk goes stale only when a line it will install is one that a chain holds or brings in. It then keeps its slot and its lookups and waits for those chains to end before it probes again, instead of verifying against the entry. Entries that a walk has met are installed as clean lines through the cache's clean-only fill when they retire, walk fills are held back until the cache has installed or refused the entry, and nothing is installed during an initialization or while the tree has failed. A tree initialization or a discarded chain does not yet end every affected walk and chain at once. The wait and tree states still reach the walks' parent tags without a register. The walks' fetched lines are held in flops (32 Kbit on the large build). `cie_mde.sv` (about 1,290 lines), `cie_mde_evb.sv` (about 970), `cie_mde_chain.sv` (about 680), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. No mutant rows have been drawn for the walk slots, the chain slots, the pending-fetch table or the tree generation. The victim choice by kind and level is not in this release. On its branch, `make test-mde` failed walk_waits_for_chain and init_under_chains on the large build with every seed, memory_flips with one large-build seed and chain_discard with one small-build seed, probably because the large build's nodes of level 2 and up crowd one set, which was not confirmed.
-- murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full). Their chains fetched M and never N before M's fetch failed, because the design fetches a chain's levels one at a time, so the discard with a lower level in flight that the chain slot model found is not reached. The rest of each test (the discard, the tree-failed state, the initialization and the read-back) passed. They are listed in `dv/tests/cases/known_failures.txt` and were not run on the large build.
-- The top-level tests that drive write-back chains over footprints larger than the metadata cache still fail on both builds. On the metadata engine's branch of this release, walk_vs_sibling_eviction, writeback_stress_scattered, murphi_chain_reservation and meta_footprint_random on the small build (`make test-one BUILD=small TEST=<name> KNOWN_FAILURE_CYCLE_CAP=0`, one seed each) stopped at the tracker-level line checker's progress bound near cycles 210,700, 213,900, 196,600 and 168,500 (the first three near 147,500, 127,000 and 164,500 before this release). In walk_vs_sibling_eviction (seed scolecite, counted from `+mde_trace` up to cycle 206,942), 47 chains took 14,368 cycles on average and 53,518 at most, and 83 walks 7,354 on average and 61,614 at most. The chain slots spent 78% of their busy cycles waiting for the tag answer of their seal, 8.5% claiming entries, 7.5% held by another chain or entry, 5.6% verifying and 0.15% fetching, so fetching a chain's path at once would not shorten chains much. The tagger answers its tag ops in request order from two (small) or four (large) slots, so an op whose tag key waits for a derivation holds up the ops behind it. A run with eight tagger slots stopped near the same cycle (about 201,000), so the slot count alone is not the limit. That line checker's bound was the specification's longest key wait. It is now the longest counter-mode request wait (`CTR_REQUEST_BOUND`), as for the tracker checker and the LLC-side checker, and the listed tests end at the 150,000-cycle known-failure cap in `make test`. A plain-testbench run of walk_vs_sibling_eviction on the small build with the new bound had not ended after 35 minutes of wall-clock time and was stopped, so whether it ends is not known. The affected tests are listed in `dv/tests/cases/known_failures.txt` with what was last seen of each. With the reference model's fix for the tree-failed bit during an initialization, meta_chain_fetch_error_waiters passes on both builds when run to its end (163,252 and 646,290 cycles) and murphi_discard_waiters on the small build, and meta_walk_chain_pristine_node passes on both builds and left the list. meta_four_chains_fetch_error now stops on the small build because its node N is never written back after eight rounds of pressure (cycle 1,997,246), which was not traced. The large build's murphi_chain_sibling_wait, murphi_walk_chain_entry and perf_ctr_distinct pass when run to their end but take longer than the runner's 600 s limit, so they stay listed. murphi_init_old_writeback, which now holds the B of a write-back across the initialization, passes on the small build, but on the large build its scoreboard found one counter-mode memory write that the model did not check and gave no tree epoch (cycle 771,406). It passed on the large build on a tree with the metadata cache's registered victim choice, so its outcome depends on timing, and it was listed without being traced.
+- Parts of the metadata concurrency design are not built yet. A chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands, so murphi_path_discard_fetch and murphi_path_stale_join, which the chain slot model gave for a discard with a lower level still in flight, do not reach their case (listed in `dv/tests/cases/known_failures.txt`). A tree initialization or a discarded chain does not yet end every affected walk and chain at once. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A write lookup or increment whose block waits in an open eviction-buffer entry is answered from the entry until the block's chain loads it for the seal. After that an increment is answered `CTR_INCR_RETRY` and the write walks and waits for the entry to retire. An increment taken by an open entry is lost if its chain is then discarded or ended by an initialization, after which the tree has failed or been replaced. A walk goes stale only when a line it will install is one that a chain holds or brings in, and it then waits for those chains to end before it probes again, instead of verifying against the entry. The wait and tree states still reach the walks' parent tags without a register. `cie_mde.sv`, the eviction buffer and the walk were split into `cie_mde_lookup.sv`, `cie_mde_evb_entries.sv`, `cie_mde_walk_levels.sv` and `cie_mde_walk_lines.sv`, but `cie_mde_chain.sv` (679 lines), `cie_mde_evb.sv` and `cie_mde.sv` (about 800 lines each, mostly declarations and port maps), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The walk lines' RAM read and the eviction buffer's increment match across every entry have not been timed.
+- murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full). Their chains fetched M and never N before M's fetch failed, because the design fetches a chain's levels one at a time. The rest of each test (the discard, the tree-failed state, the initialization and the read-back) passed. murphi_path_zero_slot passes on the small build (503,879 cycles) and stopped at the runner's 600 s limit on the large build in a `make test` beside other jobs, so it is listed too. None of the three was run to its end on the large build.
+- The top-level tests that drive write-back chains over footprints larger than the metadata cache still do not finish. The masked unit derives one tree key at a time (510 cycles), and every chain and walk level needs one, so such a footprint is bound by derivation. No progress assertion fires in these runs any more, but they run for millions of cycles. In walk_vs_sibling_eviction on the small build (seed scolecite, run in full with `+mde_trace`), the first of its six rounds ended at cycle 5,368,973, up to which 937 chains took 17,809 cycles on average and 66,220 at most, and 784 walks 27,078 on average. Up to that cycle a chain's tag op was refused for want of a free tagger slot in 4,789,369 cycles, because walk ops and other chains' ops held the slots while they waited for their keys, and then waited 629 cycles on average for its own key and 356 for older answers ahead of it. In meta_footprint_random on the small build (seed stibnite), the test stopped at its own 3,000,000-cycle budget with 1,000 of its 4,000 bursts issued and no data error. Two changes were built and tested on their own and are not in this release. A tagger that answers each op as it completes, chain ops first, with a slot kept for each chain slot, halved the chain times of walk_vs_sibling_eviction (7,993 cycles on average, 32,395 at most) and ended its first round at cycle 5,012,612. A victim choice by kind and level (counter blocks before nodes, lower levels first, clean before dirty in a level) doubled the chains ended by cycle 1,600,000 (625 against 304, mean 7,873 cycles). On the merged tree, health_alarm_during_derivation on the small build ran into its 1,500,000-cycle budget with writes after the alarm never answered, and ovf_commit_fetch_error on the large build ran past the runner's 600 s limit, where each passes in seconds on its own branch. The first test ran for minutes where it takes seconds on the victim choice's branch alone, and the second on trees that held the tagger beside either the victim choice or the page-key cache's queue change, and those runs were stopped without a verdict. The causes were not traced, so both changes were left out. With a write-back of node N aimed at the sets of P0's block and of N, the concurrency tests reach their case in the first round, and meta_chain_fetch_error_waiters, meta_write_in_tag_window, murphi_chain_tag_window, murphi_discard_waiters, meta_four_chains_fetch_error, meta_four_chains_dirty_set, murphi_chain_sibling_wait, murphi_walk_chain_entry, murphi_install_dirty_set, murphi_chain_path_reserve, murphi_chain_entry_reuse and murphi_init_old_writeback passed on both builds within the runner's limit on the tree before this release's RTL changes and left the list. Two tests then failed on a scoreboard error after an initialization with a write-back's B held: meta_four_chains_tree_init on the large build (seed mesolite, a counter-block write whose minor fell, cycle 190,370) and meta_four_chains_tree_zeroize on the small build (seed pumpellyite, a node write whose version did not rise, cycle 160,270), each followed by a counter-mode write that the model did not check. They look like an older chain writing after the initialization, which the missing end of every walk and chain at an initialization would explain, but they were not traced. meta_tree_init_during_chains, meta_tree_zeroize_during_chains and tree_key_load_refused pass on the small build in full (689,481, 687,303 and 672,018 cycles) and were stopped on the large build without a verdict. The other tests of the write-back group were not run to their end on this tree. Each listed test's entry in `dv/tests/cases/known_failures.txt` says what was run and seen.
 - In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 81.0% of the cycles on the large build and 64.8% on the small build, against targets of 90% and 80% (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small`). perf_ctr_new_page fails on that check and is listed in `dv/tests/cases/known_failures.txt`. The page-key cache now picks the next derivation while the previous key is still being installed, forms H^2 to H^5 and L*H in three GHASH round trips instead of five, and sends a key that finds both derivation queues empty straight to the request register. A queued key therefore starts 4 cycles after the previous result instead of 32 and 35 (`make test-pkc`), and the new-page stream went from 80.1% and 63.5% to the figures above. The stream gains little, because a page asks for its key only when its first line takes a tracker entry, and the entries free only as the previous page is written. The idle cycles per page are traced in `doc/test_plan.rst`. Meeting the targets needs the key of a waiting request to be asked for before it takes an entry, which the front end and region lookup do not offer. The change moved the large build's counter-mode mix from 93.8% to 93.7% of bypass (24,064 and 24,076 cycles for 20,000 lines in `perf_ctr_bandwidth`), although that stream derives no key after its warm-up, and the cause was not traced. perf_ctr_distinct was not run again after this change, so its figures are from the tree before it.
 - The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
 - `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds. A lookup that waits for a walk still counts no key-wait cycles of its own.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
-- `ctr_page_key_churn` (a test that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) stopped on the large build at the testbench's 5,000-cycle stall limit, which the specification does not state. `doc/interface.rst` now states the longest wait of a counter-mode request (18,740,278 cycles on the large build and 5,858,146 on the small one, `CTR_REQUEST_BOUND`), and the tracker checker, the LLC-side progress property and the testbench's stall and response limits for counter-mode traffic use it. The test then passed on the large build in 84,785 cycles and left the known failures. Almost all of that bound is the wait for a walk slot with every tracker entry ahead, so the checkers now catch only true hangs, and a test's own cycle budget usually ends a stuck run first. The bound's derivation relies on chain slots being granted in the order that fills ask for them, which is stated in `doc/interface.rst` and not checked.
+- `ctr_page_key_churn` (a test that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) stopped on the large build at the testbench's 5,000-cycle stall limit, which the specification does not state. `doc/interface.rst` now states the longest wait of a counter-mode request (18,743,922 cycles on the large build and 5,859,638 on the small one, `CTR_REQUEST_BOUND`), and the tracker checker, the LLC-side progress property and the testbench's stall and response limits for counter-mode traffic use it. The test then passed on the large build in 84,785 cycles and left the known failures. Almost all of that bound is the wait for a walk slot with every tracker entry ahead, so the checkers now catch only true hangs, and a test's own cycle budget usually ends a stuck run first. The bound's derivation relies on chain slots being granted in the order that fills ask for them, which is stated in `doc/interface.rst` and not checked.
 - `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release. In this release it also shows the chain-slot Murphi model repeating runs of the older message model's rules, the chain module repeating about 20 lines each of the eviction buffer's and the walk's tag and verify logic, the tracker checker's new read profile repeating its write profile, and repeated setup blocks in the metadata engine and cache testbenches. They were left as they are. This release adds the page-key cache's lowest-entry search tree written twice, for the entries in `cie_pkc.sv` and for the waiters in `cie_pkc_waiters.sv`, at two index widths, and a few short register blocks of the same shape as other units'.
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails logs a type 4 entry and leaves the lines it would have verified as they are (ovf_tag_line_error). The job's abandonment through the key-wait limit during a health alarm and through a zeroize of the page's key ID, and a health alarm after the commit with requests held behind the job, are tested at the top level on both builds (ovf_abandon_key_wait_held, ovf_abandon_zeroize_held, ovf_alarm_after_commit_held). A failed commit is tested on both builds: ovf_commit_fetch_error pushes the counter block out of the cache under a health alarm and fails its next fetch, and ovf_commit_tree_failed fails the tree before the commit. Both read the fault entry over APB. The slots' line buffers are kept in two banks behind the RAM wrapper, each 8 x 128 or 4 x 512 bits, which the wrapper maps to flops at that size, and the job's GHASH sums, the page's minors and its old and new page keys with their H powers stay in flops, for the reasons given in `doc/synthesis.rst`. With the banks, the job of `ctr_overflow_page` in `make test-trk` takes 1,933 cycles on the small build (1,882 before) and 862 on the large one (853 before), and the small build's tracker lost 578.9 µm² of standard cells (`make synth-unit UNIT=tracker BUILD=small`). The large build's tracker was not synthesized with the banks.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
@@ -175,9 +175,9 @@ When the RTL changes, a row's line is found again by its text if that text is in
   - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
   - Metadata engine: with the registered victim choice, which is not in this release, −919.0 ps and −108.8 ps on the small build (see the metadata cache item). Its wait and tree states still reach the walks' parent tags and the cache's victim pointer without a register.
   Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
-- The metadata cache's victim choice from registered state, checked one cycle later, is not in this release, after a second attempt. On its branch, a read of the chosen line misses from the check cycle until the line has left, and clean-only and `keep_dirty` fills skip lines that a lookup found since they were accepted (cases victim_read and found_kept in `make test-mdc`). The hang of random_evicting_footprint that had kept it out of the previous release was in the chain slots, not in the cache, and is fixed in this release (see the metadata concurrency item). walk_waits_for_chain had relied on the old victim rotation picking its dirty block, and on the branch it holds the other ways of that set with held increments. With the registered choice and this release's other changes, `make test-mde` passed on both builds with five seeds, and the engine's unit timing on the small build was −919.0 ps on all paths, from the walks' reached level into the memory request, and −108.8 ps between registers, into the cache's held and kept flags through a walk's lookup (`make synth-unit UNIT=mde BUILD=small`). But the new ovf_commit_fetch_error and ovf_commit_tree_failed then ran past the runner's 600 s limit on both builds (the small build's pool writes were still open after 20,000 cycles, where they take about 10,000 without it), and without the registered choice the small build's ovf_commit_fetch_error passes in 46,055 cycles. The cause was not traced, so the registered choice was left out again. The victim pointer is therefore still fed by the engine's wait state.
+- The metadata cache's victim choice from registered state, checked one cycle later, is not in this release, after a second attempt, so the victim pointer is still fed by the engine's wait state. The victim order by kind and level is not in this release either (see the write-back item). On its branch it ranked each way from flops (a 3-bit level per line, written at install), and the small build's engine unit went from −546.7 to −365.4 ps at the cache's victim pointer and from −531.9 to −360.4 ps at its victim way, with the unit's worst path (the engine's memory request) from −1,071.7 to −1,110.6 ps (`make synth-unit UNIT=mde BUILD=small`, one run each). Under that order the large build keeps at most one node of each of its two top levels in a set and those nodes rarely leave.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
-- The mutant table has 88 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. `make mutants MUTANTS=M57` proved the row in 196 s, and the new metadata engine rows M87 to M99 were run, but the whole table was not run on this tree. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`.
+- The mutant table has 88 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. New rows were drawn for the walk slots (M87, M89, M99), the chain slots (M90 to M92), the pending-fetch table (M93 to M95) and the tree generation checks (M96 to M98), and M88 left the table because it does not build. After the engine was split, M87, M89, M97 and M99 were followed by hand to the lines that now hold their text (M99 with the line's new text, `level_tag` for `tag_q[level_q]`). On a merged tree that also held the tagger and victim-order changes left out of this release, `make mutants` with the 27 rows in the engine, the cache and the page-key cache (M50 to M57, M67, M71, M80 to M82, M85 to M87, M89 to M99) gave 25 killed and M52 and M57 proved (M57 in 205 s). The whole table runs again in this tree's `.ci/run`. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
