@@ -93,7 +93,7 @@ Built and tested:
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| in the test window | 3.45 | not run (d = 1) | `make leakage` |
 | Leakage at the result cycle 509, which presents the recombined session key and lies outside the window, \|t\| first order and second order (a stated limit, not a verdict) | 14.22 and 9.85 | 15.55, second order not run | `make leakage` |
 | Leakage, zero-mask control, max \|t\| in the test window (must exceed 4.5) | 596.86 | 596.86 | `make leakage` |
-| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 97.3% and 90.2%; 197 of 201, four missed | 98.2% and 94.8%; 194 of 198, four missed | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 98.4% and 94.0%; 201 of 201 | 98.6% and 96.4%; 198 of 198 | `make coverage` (in `.ci/run`) |
 | Formal proofs at reduced sizes (8 trackers, 2 AXI IDs, 128-bit data path) | release ordering, per-ID order and one response per request bounded to depth 16, one-burst order to 20, tracker step bound to 36, no unbounded proof | same proofs | `make formal` |
 | Unbounded proofs of release, order and once by k-induction at depth 8, 600 s each | none proved: release and order timed out, once has a counterexample to induction from a free state | same proofs | `make formal-prove` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
@@ -185,4 +185,4 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest counter-mode request wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
-- `make coverage` misses its cover points on both builds. In the `.ci/run` of this tree, lines reach 97.3% (large) and 98.2% (small) and branches 90.2% and 94.8%, so both thresholds are met, but four metadata cover points are missed on each build (cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback, cp_meta_write_in_tag_window). Their tests are known failures, whose runs are not counted, because they are cut at 150,000 cycles and the list goes by test name on both builds. The cases are reached when those tests run to their end (the first on the small build near cycle 158,212, the second on the large build near 664,611, the last on the small build near 148,832, and the third in murphi_init_old_writeback on the small build, which is listed for its large-build failure). These points are set by flags of the tests rather than by design signals. The metadata engine alone is under 90% of its branches (82.0% large, 89.3% small), because the write-back traffic that reaches its chain branches is mostly in the known failures. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
+- The metadata engine alone stays just under 90% of its branches on the large build. In the `.ci/run` of this tree, lines reach 98.4% (large) and 98.6% (small), branches 94.0% and 96.4%, and every cover point is hit on both builds, but the engine has 96.7% of its lines and 89.8% of its branches on the large build (93.0% on the small one), because the write-back traffic that reaches its chain branches is mostly in the known failures, whose runs are not counted. Its walk module is a parameter variant per walk slot, so each walk branch is counted once for every slot (8 on the large build, 4 on the small one). The cover points cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback and cp_meta_write_in_tag_window are set by flags of the tests rather than by design signals. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
