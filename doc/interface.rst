@@ -641,9 +641,9 @@ Acceptance order
 ----------------
 
 AR and AW can be accepted in the same cycle, and the AW is then ordered
-first. When both stay valid and only one can be taken, they alternate: after
-an accepted AR the next choice goes to AW, and after an accepted AW it goes to
-AR. An AW and an AR accepted together count as an AW followed by an AR. The
+first. When both stay valid (valid in this cycle and in the one before) and
+only one can be taken, they alternate: after an accepted AR the next choice
+goes to AW, and after an accepted AW it goes to AR. An AW and an AR accepted together count as an AW followed by an AR. The
 engine can hold either ready low for flow control.
 
 The acceptance order, given by the cycles of the AR and AW handshakes with the
@@ -732,10 +732,10 @@ Other meeting points
    * - Read lines of different IDs ready for the R channel together
      - The order between them is free.
    * - Faults detected in one cycle
-     - They enter the fault log in a fixed but unspecified order.
+     - They enter the fault log in the order given in `Fault log`_.
    * - An interrupt event and a write of one to clear the same IRQ_STATUS
        bit in one cycle
-     - The event wins and the bit stays set.
+     - See `Interrupt`_.
    * - Two APB transfers
      - APB serves one transfer at a time, in order.
 
@@ -1045,7 +1045,8 @@ A counter-mode read first obtains the line's counter block, verified up to
 the first cached ancestor or the root. If the line's counter is (major 0,
 minor 0), the line has never been written since the tree was initialized.
 It reads as 64 zero bytes with OKAY and its tag is not checked. The engine
-may still read the data line from memory, and it discards that data.
+may still read the data line from memory, and it discards that data and any
+error that the read returns.
 
 Otherwise the engine reads the data line and its tag line, computes the tag
 over the ciphertext and compares it with the stored tag. The plaintext is
@@ -1165,8 +1166,8 @@ both with the internal bit set. The job leaves such a line as it is.
 A tag line of the page whose read returns a memory error is logged with
 fault type 4, the internal bit set, the tag line's address and the tree key
 slot, as for any tag line fetch. The job then leaves the lines of that tag
-line that it would have had to verify as they are, so they fail their tag
-check when they are read later. Lines of that tag line at (0, 0) need no tag
+line that it would have had to verify as they are, without reading them, so
+they fail their tag check when they are read later. Lines of that tag line at (0, 0) need no tag
 and are written as encrypted zeros as usual.
 
 If the commit in step 3 fails because the walk of the counter block fails,
@@ -1882,7 +1883,9 @@ one response.
      - The write-back retires and the tree enters the failed state
      - 5
    * - Memory error on a tag line write-back
-     - The write-back retires, nothing else changes
+     - The write-back retires. A line whose tag the write carried then
+       fails its tag check (type 1) once the tag line has been fetched
+       again
      - 5
    * - Parent fetch of a write-back chain fails (error or verification)
      - The chain is discarded and the tree enters the failed state
@@ -1912,9 +1915,9 @@ saturates at 65,535). FAULT_DATA0 and FAULT_DATA1 show the oldest entry, and
 writing one to FAULT_POP bit 0 removes it. While the log is empty both read
 as zero, and a pop has no effect.
 
-Up to two entries can arrive in one cycle. An entry raised by a request on
-its data line is pushed ahead of an entry raised by the metadata engine in
-the same cycle. Room is judged on the fill at the start of the cycle, so an
+Up to two entries can arrive in one cycle. An entry raised by a request or
+by a re-encryption job is pushed ahead of an entry raised by the metadata
+engine in the same cycle. Room is judged on the fill at the start of the cycle, so an
 entry that arrives while the log holds 16 entries is lost even if a pop
 takes effect in the same cycle. Writing one to FAULT_POP bit 1 clears the
 lost count. Entries lost in the cycle of the clear are counted after it.
@@ -1929,16 +1932,20 @@ than by a request, has the internal bit set and its AXI ID and write bit
 zero. Its address is the address of the metadata line or data line
 concerned. An entry of type 2, 3 or 4 carries the address of the counter
 block, tree node or tag line whose fetch or check failed, and an entry of
-type 7 carries the address of the parent node whose fetch failed. These four
-types carry the tree key slot number (64 or 16) in their key slot field,
-because the metadata belongs to the tree rather than to a key ID.
+type 7 carries the address of the parent node whose fetch failed. Every
+entry raised by the metadata engine carries the tree key slot number (64 or
+16) in its key slot field, and a re-encryption job's entry for one of its
+lines carries the page's key ID. A request's entry carries the key ID that
+its lookup gave, under every policy.
 
 Interrupt
 ---------
 
 ``ime_irq_o`` is high while any bit of IRQ_STATUS is set together with the
-same bit of IRQ_ENABLE. An IRQ_STATUS bit is set by its event and cleared by
-writing one to it.
+same bit of IRQ_ENABLE, and it follows both registers one cycle later. An
+IRQ_STATUS bit is set by its event and cleared by writing one to it. A write
+of one clears the bit at the end of its APB access phase, and an event in
+that cycle keeps it set.
 
 .. list-table::
    :header-rows: 1
@@ -2067,9 +2074,10 @@ tag lines and page keys hit in their caches. It is measured after a warm-up
 pass over a footprint of 16 pages (1,024 lines) in the large build and 4
 pages (256 lines) in the small build. Two cases fall outside that condition.
 A stream whose tag lines miss needs one tag line per eight data lines, so it
-cannot exceed 8/9 (88.9%) of bypass. A stream that enters a new page every 64
-lines needs a derivation per page, which limits it to roughly 13% of bypass
-in the large build and 50% in the small build.
+cannot exceed 8/9 (88.9%) of bypass. A write stream that enters a new page
+every 64 lines needs a derivation per page, and it reaches 11.6% of bypass in
+the large build and 31.0% in the small build (``make perf``, test
+perf_ctr_new_page). A read stream into pages never written needs no key.
 
 
 Register map
@@ -2402,7 +2410,8 @@ Register fields
      - Write one to start a tree initialization. Refused while one is
        running, while a LOAD is running, while STATUS.startup_done is
        clear, or while any of CTR_BASE, TAG_BASE, TREE_BASE and PROT_BASE
-       is disabled.
+       is disabled. A write with bit 0 clear has no effect and is never
+       refused.
    * - KEY_CMD
      - 7:0
      - Key slot: 0 to ``KEY_IDS`` - 1 for data key IDs, ``KEY_IDS`` for the
@@ -2442,7 +2451,8 @@ Register fields
      - Adaptive proportion test cutoff C
    * - RESEED_INTERVAL
      - 31:0
-     - DRBG output cycles between reseeds. A write of zero is refused.
+     - DRBG output cycles between reseeds. A write of zero is refused. A
+       new value takes effect at the next reseed.
    * - HEALTH_STATUS
      - 0
      - The repetition count test failed
@@ -2518,7 +2528,8 @@ policy and key ID written with it.
 
 The four base register pairs are refused for writing while STATUS.tree_ready
 is set, because moving a metadata area or the window would make the tree
-unverifiable. They can be set once after each reset.
+unverifiable. They can be written any number of times until the first tree
+initialization after a reset.
 
 
 Testbench conventions
