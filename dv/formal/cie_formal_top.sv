@@ -419,6 +419,7 @@ module cie_formal_top
           attr: '{
               policy: policy_e'(line_policy_i[fe_lkp_req.line_addr[1:0]]),
               key_id: '0,
+              tree_closed: 1'b0,
               access_fault: access_fault_i
           }
       };

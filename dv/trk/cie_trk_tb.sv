@@ -771,7 +771,7 @@ module cie_trk_tb;
     repeat (LOOKUP_STAGES - 1) @(posedge clk);
     lkp_trk_req_valid <= 1'b1;
     lkp_trk_req.req   <= '{line_addr: line, write: write, id: id, idx: idx, desc: desc};
-    lkp_trk_req.attr  <= '{policy: policy, key_id: key_id, access_fault: 1'b0};
+    lkp_trk_req.attr  <= '{policy: policy, key_id: key_id, tree_closed: 1'b0, access_fault: 1'b0};
     @(posedge clk);
     lkp_trk_req_valid <= 1'b0;
     if (write) begin
@@ -2087,7 +2087,12 @@ module cie_trk_tb;
                     burst_error: 1'b0
                 }
             };
-            lkp_trk_req.attr = '{policy: POLICY_CTR, key_id: KEY_NORMAL, access_fault: 1'b0};
+            lkp_trk_req.attr = '{
+                policy: POLICY_CTR,
+                key_id: KEY_NORMAL,
+                tree_closed: 1'b0,
+                access_fault: 1'b0
+            };
             plain_of[lkp_trk_req.req.line_addr] = random_line();
             data = plain_of[lkp_trk_req.req.line_addr];
             void'(insert_due.pop_front());

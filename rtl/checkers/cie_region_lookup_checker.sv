@@ -29,7 +29,6 @@ module cie_region_lookup_checker
   logic region_hit;
   logic area_hit;
   logic window_hit;
-  logic ctr_open;
 
   // test an address against one aligned area and its enable bit
   function automatic logic in_area(line_addr_t line_addr, addr_t base, int unsigned size_log2);
@@ -48,7 +47,6 @@ module cie_region_lookup_checker
       fe_lkp_req_i.line_addr, regs_lkp_cfg_i.tree_base, TREE_AREA_LOG2
   );
   assign window_hit = in_area(fe_lkp_req_i.line_addr, regs_lkp_cfg_i.prot_base, PROT_WINDOW_LOG2);
-  assign ctr_open = window_hit && mde_lkp_ctr_open_i;
 
   always_comb begin
     region_hit = 1'b0;
@@ -77,15 +75,24 @@ module cie_region_lookup_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fe_lkp_req_valid_i && area_hit |-> ##LOOKUP_STAGES lkp_trk_req_o.attr.access_fault);
 
-  // outside every area only the policy rules fault, counter mode needs the window and an open tree
+  // outside every area only the policy rules fault, counter mode needs the window
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fe_lkp_req_valid_i && !area_hit && ctr_open |-> ##LOOKUP_STAGES
+    fe_lkp_req_valid_i && !area_hit && window_hit |-> ##LOOKUP_STAGES
         lkp_trk_req_o.attr.access_fault == (lkp_trk_req_o.attr.policy == POLICY_RESERVED));
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    fe_lkp_req_valid_i && !area_hit && !ctr_open |-> ##LOOKUP_STAGES
+    fe_lkp_req_valid_i && !area_hit && !window_hit |-> ##LOOKUP_STAGES
         lkp_trk_req_o.attr.access_fault
             == (lkp_trk_req_o.attr.policy inside {POLICY_CTR, POLICY_RESERVED}));
+
+  // refuse counter mode in the window of a closed tree, and nothing else
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_lkp_req_valid_i && !area_hit && window_hit && !mde_lkp_ctr_open_i |-> ##LOOKUP_STAGES
+        lkp_trk_req_o.attr.tree_closed == (lkp_trk_req_o.attr.policy == POLICY_CTR));
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    fe_lkp_req_valid_i && (area_hit || !window_hit || mde_lkp_ctr_open_i) |-> ##LOOKUP_STAGES
+        !lkp_trk_req_o.attr.tree_closed);
 
   // unmatched lines take the default policy and key
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -191,7 +191,7 @@ module cie_tracker_checker
   assign insert = lkp_trk_req_valid_i;
   assign insert_idx = lkp_trk_req_i.req.idx;
   assign insert_no_mem = lkp_trk_req_i.req.desc.burst_error || lkp_trk_req_i.attr.access_fault ||
-                         (lkp_trk_req_i.attr.policy == POLICY_RESERVED);
+                         lkp_trk_req_i.attr.tree_closed || (lkp_trk_req_i.attr.policy == POLICY_RESERVED);
   assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
   assign insert_xts = (insert && !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS)) ?
       decode(

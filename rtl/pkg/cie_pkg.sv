@@ -177,10 +177,13 @@ package cie_pkg;
     run_desc_t desc;
   } line_req_t;
 
-  // result of the region lookup
+  // Result of the region lookup. A counter-mode line refused because the tree
+  // is not open has tree_closed set instead of access_fault. It makes no memory
+  // access either, but counts under its policy.
   typedef struct packed {
     policy_e policy;
     key_id_t key_id;
+    logic tree_closed;
     logic access_fault;
   } line_attr_t;
 

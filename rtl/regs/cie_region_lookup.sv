@@ -14,7 +14,7 @@ module cie_region_lookup
     input region_t     [REGIONS-1:0] regs_lkp_region_i,
     input lookup_cfg_t               regs_lkp_cfg_i,
 
-    // counter-mode lines may be attributed
+    // tree open for counter mode
     input logic mde_lkp_ctr_open_i,
 
     // attributed requests to the tracker, LOOKUP_STAGES cycles later
@@ -38,7 +38,6 @@ module cie_region_lookup
   logic tag_area_hit;
   logic tree_area_hit;
   logic window_hit_s1;
-  logic ctr_open_s1;
 
   logic valid_s1_q;
   line_req_t req_s1_q;
@@ -46,7 +45,8 @@ module cie_region_lookup
   line_attr_t [GROUPS-1:0] group_attr_s1_q;
   line_attr_t default_attr_s1_q;
   logic area_fault_s1_q;
-  logic ctr_open_s1_q;
+  logic window_hit_s1_q;
+  logic tree_open_s1_q;
 
   logic [GROUPS-1:0] group_pick_s2;
   line_attr_t region_attr_s2;
@@ -66,6 +66,7 @@ module cie_region_lookup
       assign region_attr[r] = '{
               policy: regs_lkp_region_i[r].policy,
               key_id: regs_lkp_region_i[r].key_id,
+              tree_closed: 1'b0,
               access_fault: 1'b0
           };
     end else begin : g_pad
@@ -111,9 +112,6 @@ module cie_region_lookup
       && (fe_lkp_req_i.line_addr[LINE_ADDR_W-1:PROT_WINDOW_LOG2-LINE_OFFSET_W]
           == regs_lkp_cfg_i.prot_base[ADDR_W-1:PROT_WINDOW_LOG2]);
 
-  // admit counter mode only inside the window of a ready tree
-  assign ctr_open_s1 = window_hit_s1 && mde_lkp_ctr_open_i;
-
   // stage 1 registers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,10 +130,12 @@ module cie_region_lookup
     default_attr_s1_q <= '{
         policy: regs_lkp_cfg_i.default_policy,
         key_id: regs_lkp_cfg_i.default_key_id,
+        tree_closed: 1'b0,
         access_fault: 1'b0
     };
     area_fault_s1_q <= ctr_area_hit || tag_area_hit || tree_area_hit;
-    ctr_open_s1_q <= ctr_open_s1;
+    window_hit_s1_q <= window_hit_s1;
+    tree_open_s1_q <= mde_lkp_ctr_open_i;
   end
 
   // pick the lowest-numbered group with a hit
@@ -160,7 +160,10 @@ module cie_region_lookup
     attr_s2 = (|group_hit_s1_q) ? region_attr_s2 : default_attr_s1_q;
     attr_s2.access_fault = area_fault_s1_q
         || (attr_s2.policy == POLICY_RESERVED)
-        || ((attr_s2.policy == POLICY_CTR) && !ctr_open_s1_q);
+        || ((attr_s2.policy == POLICY_CTR) && !window_hit_s1_q);
+
+    // refuse counter mode on a closed tree without an access fault
+    attr_s2.tree_closed = (attr_s2.policy == POLICY_CTR) && !attr_s2.access_fault && !tree_open_s1_q;
   end
 
   // stage 2 registers

@@ -215,7 +215,7 @@ module cie_tracker_entries
   // XTS and counter-mode lines learn their key and counter state after insert.
   assign insert_req = insert_req_i.req;
   assign insert_no_mem = insert_req.desc.burst_error || insert_req_i.attr.access_fault ||
-                         (insert_req_i.attr.policy == POLICY_RESERVED);
+                         insert_req_i.attr.tree_closed || (insert_req_i.attr.policy == POLICY_RESERVED);
   assign insert_xts = (insert_req_i.attr.policy == POLICY_XTS) && !insert_no_mem;
   assign insert_ctr = (insert_req_i.attr.policy == POLICY_CTR) && !insert_no_mem;
   assign insert_sel = insert_i ? decode(insert_req.idx) : '0;
