@@ -97,7 +97,14 @@ module cie_fault_log_checker
   // well-formed events from both sources
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_fault_valid_i |-> trk_fault_i.kind inside {FAULT_DATA_TAG, FAULT_DATA_MEM, FAULT_KEY_WAIT}
-        && !trk_fault_i.internal && trk_fault_i.slot < slot_t'(KEY_IDS));
+        && trk_fault_i.slot < slot_t'(KEY_IDS));
+
+  // The tracker port also carries the line faults of a re-encryption job,
+  // which are internal. Key waits come only from requests.
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fault_valid_i && trk_fault_i.internal |->
+        trk_fault_i.kind inside {FAULT_DATA_TAG, FAULT_DATA_MEM}
+        && trk_fault_i.id == '0 && !trk_fault_i.write);
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     mde_fault_valid_i |-> mde_fault_i.kind inside {[FAULT_DATA_TAG:FAULT_KEY_WAIT]});

@@ -818,6 +818,14 @@ module cie_tracker_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_fault_valid_o |-> (trk_fault_o.kind inside {FAULT_DATA_TAG, FAULT_DATA_MEM, FAULT_KEY_WAIT}));
 
+  // An entry's fault is sent the cycle after its grant and is not internal.
+  // Any other event is a line fault of the re-encryption job, which is.
+  a_fault_internal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fault_valid_o |-> trk_fault_o.internal == ($past(
+      fault_grant
+  ) == '0));
+
   a_ctr_lookup_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_mde_lookup_valid_o && !mde_trk_lookup_ready_i |=> trk_mde_lookup_valid_o && $stable(
