@@ -191,7 +191,7 @@ module cie_tracker_checker
   assign insert = lkp_trk_req_valid_i;
   assign insert_idx = lkp_trk_req_i.req.idx;
   assign insert_no_mem = lkp_trk_req_i.req.desc.burst_error || lkp_trk_req_i.attr.access_fault ||
-                         (lkp_trk_req_i.attr.policy == POLICY_RESERVED);
+                         lkp_trk_req_i.attr.tree_closed || (lkp_trk_req_i.attr.policy == POLICY_RESERVED);
   assign answer_sel = pkc_trk_answer_valid_i ? decode(pkc_trk_answer_i.idx) : '0;
   assign insert_xts = (insert && !insert_no_mem && (lkp_trk_req_i.attr.policy == POLICY_XTS)) ?
       decode(
@@ -817,6 +817,14 @@ module cie_tracker_checker
   a_fault_kind :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     trk_fault_valid_o |-> (trk_fault_o.kind inside {FAULT_DATA_TAG, FAULT_DATA_MEM, FAULT_KEY_WAIT}));
+
+  // An entry's fault is sent the cycle after its grant and is not internal.
+  // Any other event is a line fault of the re-encryption job, which is.
+  a_fault_internal :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trk_fault_valid_o |-> trk_fault_o.internal == ($past(
+      fault_grant
+  ) == '0));
 
   a_ctr_lookup_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
