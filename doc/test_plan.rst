@@ -245,6 +245,17 @@ Each test below runs on the large and the small build (``make test-top``).
        against the model's bounds. At the end the six traffic counters are
        compared with the line runs the testbench counts, the metadata
        counters must read zero, and a reset clears them all.
+   * - ctr_tree_refusal_counts
+     - Counter-mode reads and writes refused because the tree is not
+       initialized, because a TREE_CMD is held open by a counter-mode write
+       whose memory B is held back, and because a counter block write-back
+       answered SLVERR has failed the tree. Each run gets SLVERR without
+       touching its data line, its tag line or its counter block, and counts
+       in CNT_CTR_LINES, CNT_ERROR_LINES and its direction counter, as the
+       testbench counts them from the requests. Runs on a key ID without
+       KEY_CTR_VALID count the same way, a counter-mode line outside the
+       window counts only in CNT_ERROR_LINES and its direction counter, and
+       the held write completes with OKAY once its B is released.
    * - tree_init_control
      - TREE_CMD refusals (areas disabled, startup not done, a LOAD
        running), the first initialization from TREE_CMD and the base
@@ -356,6 +367,15 @@ Each test below runs on the large and the small build (``make test-top``).
        address (its key slot field is shown, not checked), CNT_OVERFLOWS stays
        0 and IRQ_STATUS bit 6 is set. A tree initialization and a reload of the
        keys then let the page be written and read back.
+   * - ovf_job_fault_entry, ovf_job_read_error_entry
+     - Line A written once and line B of the same page 127 times, then a
+       ciphertext bit of A flipped in DRAM (or A's next memory read answered
+       SLVERR) and B written again. The job reads A once and leaves it as it
+       is, writes each of the other 62 lines once with its ciphertext at
+       counter (1, 0), and logs exactly one entry for A: internal, type 1 (or
+       6), key slot 2, ID 0 and the write bit clear, with IRQ_STATUS bit 1
+       set. A later read of A gets SLVERR with a type 1 entry of its own, and
+       the rest of the page reads back.
    * - zeroize_under_write_load
      - Three rounds of whole and partial counter-mode writes on two keys, one
        of which is zeroized mid-stream and reloaded. Writes that got SLVERR

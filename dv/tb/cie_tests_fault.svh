@@ -587,6 +587,251 @@ task tree_slot_init_completes();
   load_tree_key();
 endtask
 
+// Counters of refused counter-mode runs
+
+localparam int unsigned COUNT_CTR = 5;
+localparam int unsigned REFUSAL_SETTLE_CYCLES = 4;
+localparam int unsigned REFUSAL_ANSWER_CYCLES = 5_000;
+localparam int unsigned REFUSAL_HOLD_CYCLES = 5_000;
+localparam bit [3:0] FAULT_WRITE_BACK = 4'd5;
+
+// second metadata layout, each area aligned to its own size in both builds
+localparam addr_t SECOND_CTR_AREA = 40'h01_0000_0000;
+localparam addr_t SECOND_TAG_AREA = 40'h02_0000_0000;
+localparam addr_t SECOND_TREE_AREA = 40'h01_4000_0000;
+localparam addr_t SECOND_PROT_WINDOW = 40'h40_0000_0000;
+
+bit [31:0] refusal_start[ALL_COUNTERS];
+int unsigned refusal_expected[TRAFFIC_COUNTERS];
+cie_axi_txn refusal_runs[$];
+int unsigned refusal_accesses[line_addr_t];
+
+task set_second_layout();
+  env.set_area(REG_CTR_BASE_LO, SECOND_CTR_AREA, 1'b1);
+  env.set_area(REG_TAG_BASE_LO, SECOND_TAG_AREA, 1'b1);
+  env.set_area(REG_TREE_BASE_LO, SECOND_TREE_AREA, 1'b1);
+  env.set_area(REG_PROT_BASE_LO, SECOND_PROT_WINDOW, 1'b1);
+endtask
+
+// Take the counters at the start of a group of runs
+task refusal_begin(string step);
+  cie_report::info(step);
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    env.reg_read(counter_address(counter), refusal_start[counter]);
+  end
+  foreach (refusal_expected[counter]) refusal_expected[counter] = 0;
+  refusal_runs.delete();
+  refusal_accesses.delete();
+endtask
+
+// Watch a memory line that a refused run must not reach
+function void refusal_watch(line_addr_t line);
+  refusal_accesses[line] = dram.accesses(line);
+endfunction
+
+// One-line read or whole-line write that the rules refuse, counted from the register shadow
+function cie_axi_txn refusal_request(bit write, bit [AXI_ID_W-1:0] id, addr_t address);
+  line_addr_t line = line_of(address);
+  cie_axi_txn txn = request(write, id, address, BEATS);
+  cie_report::check(env.regs.refused(line), $sformatf(
+                    "line %09h is not refused by the register shadow", line));
+  refusal_runs.push_back(txn);
+  refusal_watch(line);
+  count_response(txn, refusal_expected);
+  return txn;
+endfunction
+
+// Watch the data line, its tag slot's line and its counter block in the standard layout
+function cie_axi_txn refusal_ctr_request(bit write, bit [AXI_ID_W-1:0] id, addr_t address);
+  longint unsigned page = (address - PROT_WINDOW) >> PAGE_OFFSET_W;
+  refusal_watch(line_of(ctr_tag_address(line_of(address))));
+  refusal_watch(meta_line(0, page));
+  return refusal_request(write, id, address);
+endfunction
+
+// Wait for the group's answers, then compare every counter with the runs counted
+task refusal_end(string step);
+  longint unsigned deadline = now_cycle() + REFUSAL_ANSWER_CYCLES;
+  bit answered;
+  bit [31:0] value;
+  bit [31:0] added;
+  do begin
+    answered = 1'b1;
+    foreach (refusal_runs[index]) if (refusal_runs[index].done_cycle == 0) answered = 1'b0;
+    if (!answered) env.wait_cycles(1);
+  end while (!answered && now_cycle() < deadline);
+  cie_report::check(answered, $sformatf(
+                    "%s: %0d runs not answered within %0d cycles",
+                    step,
+                    refusal_runs.size(),
+                    REFUSAL_ANSWER_CYCLES
+                    ));
+  env.wait_cycles(REFUSAL_SETTLE_CYCLES);
+
+  foreach (refusal_accesses[line]) begin
+    cie_report::check(dram.accesses(line) == refusal_accesses[line], $sformatf(
+                      "%s: memory line %09h accessed %0d times by refused runs",
+                      step,
+                      line,
+                      dram.accesses(
+                          line
+                      ) - refusal_accesses[line]
+                      ));
+  end
+
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    env.reg_read(counter_address(counter), value);
+    added = value - refusal_start[counter];
+    if (counter < int'(TRAFFIC_COUNTERS)) begin
+      cie_report::check(added == refusal_expected[counter], $sformatf(
+                        "%s: %s rose by %0d, expected %0d",
+                        step,
+                        counter_name(
+                            counter
+                        ),
+                        added,
+                        refusal_expected[counter]
+                        ));
+    end else if (counter == int'(COUNT_OVERFLOWS)) begin
+      cie_report::check(added == 0, $sformatf(
+                        "%s: %s rose by %0d without a job", step, counter_name(counter), added));
+    end else begin
+      cie_report::info($sformatf("%s: %s rose by %0d", step, counter_name(counter), added));
+    end
+  end
+endtask
+
+task ctr_tree_refusal_counts();
+  bit ready;
+  bit evicted;
+  bit [31:0] status;
+  bit [31:0] data0;
+  bit [31:0] data1;
+  bit [31:0] value;
+  bit [31:0] page = 32'(CTR_BASE_ADDR >> PAGE_OFFSET_W);
+  addr_t keyless_base = ctr_region_base(2);
+  addr_t held_address = ctr_region_base(0) + 4 * PAGE_BYTES;
+  addr_t failing_address;
+  line_addr_t held_line = line_of(held_address);
+  line_addr_t failing;
+  longint unsigned reads_before;
+  longint unsigned writes_before;
+  int unsigned held_writes;
+  cie_axi_txn held;
+  env.cycle_budget = 1_500_000;
+  env.stall_limit  = 20_000;
+
+  // Tree never initialized
+  cie_report::info("areas and window enabled, counter mode by default, no TREE_CMD");
+  set_second_layout();
+  env.reg_write(REG_DEFAULT_POLICY, 32'h0000_0002);
+  refusal_begin("read and write before the tree is initialized");
+  for (int counter = 0; counter < int'(ALL_COUNTERS); counter++) begin
+    cie_report::check(refusal_start[counter] == 0, $sformatf(
+                      "%s reads %0d after reset", counter_name(counter), refusal_start[counter]));
+  end
+  reads_before  = dram.read_count;
+  writes_before = dram.write_count;
+  void'(refusal_request(1'b0, 8'h01, SECOND_PROT_WINDOW));
+  void'(refusal_request(1'b1, 8'h01, SECOND_PROT_WINDOW + LINE_BYTES));
+  refusal_end("tree not ready");
+  cie_report::check(dram.read_count == reads_before && dram.write_count == writes_before, $sformatf(
+                    "runs refused before the tree was initialized made %0d memory reads and %0d writes",
+                    dram.read_count - reads_before,
+                    dram.write_count - writes_before
+                    ));
+  for (int counter = COUNT_META_FETCHES; counter <= COUNT_META_WRITES; counter++) begin
+    env.reg_read(counter_address(counter), value);
+    cie_report::check(value == 0, $sformatf(
+                      "%s reads %0d with no memory access", counter_name(counter), value));
+  end
+
+  // Standard layout with a ready tree
+  env.reset();
+  ctr_bring_up(2, ready);
+  if (!ready) return;
+
+  cie_report::info("key ID 3 never loaded, and a counter-mode region outside the window");
+  env.reg_expect(key_vector(REG_KEY_CTR_VALID_LO, 3), 32'd0, key_bit(3));
+  env.set_region(3, page + 2 * CTR_REGION_PAGES, page + 2 * CTR_REGION_PAGES, POLICY_CTR, 8'd3);
+  env.set_region(4, 32'(TEST_BASE >> PAGE_OFFSET_W), 32'(TEST_BASE >> PAGE_OFFSET_W), POLICY_CTR,
+                 8'd0);
+  refusal_begin("runs without a counter-mode working key and outside the window");
+  void'(refusal_ctr_request(1'b0, 8'h31, line_address(keyless_base, 3)));
+  void'(refusal_ctr_request(1'b1, 8'h32, line_address(keyless_base, 4)));
+  void'(refusal_request(1'b0, 8'h33, line_address(TEST_BASE, 5)));
+  void'(refusal_request(1'b1, 8'h34, line_address(TEST_BASE, 6)));
+  refusal_end("key and window refusals");
+
+  // Initialization held open by a write whose memory B is held
+  cie_report::info($sformatf("write to line %09h with its memory B held", held_line));
+  held_writes = meta_writes(held_line);
+  dram.hold_bresp[held_line] = 1'b1;
+  held = ctr_write_line(8'h41, held_address, ctr_pattern(held_line, 1));
+  for (int wait_count = 0; wait_count < int'(REFUSAL_HOLD_CYCLES); wait_count++) begin
+    if (meta_writes(held_line) > held_writes) break;
+    env.wait_cycles(1);
+  end
+  cie_report::check(meta_writes(held_line) > held_writes, $sformatf(
+                    "held write to line %09h did not reach memory within %0d cycles",
+                    held_line,
+                    REFUSAL_HOLD_CYCLES
+                    ));
+  env.reg_write(REG_TREE_CMD, 32'h1);
+  env.reg_expect(REG_STATUS, STATUS_TREE_INIT_BUSY, STATUS_TREE_INIT_BUSY);
+  refusal_begin("read and write sent after the TREE_CMD write");
+  void'(refusal_ctr_request(1'b0, 8'h42, line_address(ctr_region_base(0), 70)));
+  void'(refusal_ctr_request(1'b1, 8'h43, line_address(ctr_region_base(1), 71)));
+  refusal_end("initialization under way");
+  env.reg_expect(REG_STATUS, STATUS_TREE_INIT_BUSY, STATUS_TREE_INIT_BUSY);
+  cie_report::check(held.done_cycle == 0, "held write answered while its memory B was held");
+
+  refusal_begin("memory B released, the held write completes");
+  refusal_runs.push_back(held);
+  refusal_expected[COUNT_WRITE]++;
+  refusal_expected[COUNT_CTR]++;
+  dram.hold_bresp.delete(held_line);
+  refusal_end("held write");
+  meta_keys = 2;
+  meta_reload(ready);
+  if (!ready) return;
+
+  // Tree failed by a counter block write-back error
+  path_pool_region(0);
+  failing = meta_line(0, path_pool_first);
+  failing_address = {failing, 6'd0};
+  cie_report::info($sformatf("pool block %09h answers SLVERR on its write-back", failing));
+  dram.write_error[failing] = AXI_RESP_SLVERR;
+  ctr_key_open[1] = 1'b1;
+  path_evict(failing, "tree failure", evicted);
+  if (!evicted) return;
+  env.poll(REG_STATUS, STATUS_TREE_FAILED, STATUS_TREE_FAILED, "STATUS.tree_failed", 20_000,
+           status);
+  env.wait_idle();
+  dram.write_error.delete(failing);
+
+  // the key slot field of a type 5 entry is not fixed, so it is shown and not checked
+  fault_settle();
+  read_fault(data0, data1);
+  cie_report::info($sformatf("write-back fault: FAULT_DATA0 %08h FAULT_DATA1 %08h", data0, data1));
+  cie_report::check(
+      data0 == {failing_address[31:6], 6'd0} &&
+      (data1 & 32'hFF80_FFFF) == {8'hC0 | 8'(FAULT_WRITE_BACK), 1'b0, 7'd0, 8'd0,
+                                 failing_address[39:32]},
+      $sformatf(
+      "fault entry %08h %08h, expected internal type 5 for block %09h", data0, data1, failing));
+  env.reg_write(REG_FAULT_POP, 32'h1);
+  ctr_expect_log_empty("after the write-back fault");
+
+  refusal_begin("read and write with the tree failed");
+  void'(refusal_ctr_request(1'b0, 8'h51, line_address(ctr_region_base(0), 72)));
+  void'(refusal_ctr_request(1'b1, 8'h52, line_address(ctr_region_base(1), 73)));
+  refusal_end("tree failed");
+  ctr_key_open.delete(1);
+  ctr_expect_log_empty("after the refusals");
+  ctr_finish();
+endtask
+
 // Key-wait limit
 
 task key_wait_xts_alarm();

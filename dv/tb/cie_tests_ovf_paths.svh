@@ -366,6 +366,181 @@ task ovf_tag_line_error();
   ctr_finish();
 endtask
 
+// Job entry for a line that fails during re-encryption
+
+localparam addr_t JOB_LINE_A = 40'h40_0000_9000;
+localparam addr_t JOB_LINE_B = 40'h40_0000_9500;
+localparam int unsigned JOB_FLIP_BIT = 7 * 8 + 6;
+localparam int unsigned JOB_KEY = 2;
+localparam int unsigned JOB_REGION = 1;
+localparam bit [31:0] JOB_REGION_BASE = 32'h0400_0000;
+localparam bit [31:0] JOB_REGION_LIMIT = 32'h0400_00FF;
+
+function addr_t job_tag_address(line_addr_t line);
+  addr_t address = {line, 6'd0};
+  return SECOND_TAG_AREA + ((address - SECOND_PROT_WINDOW) >> 3);
+endfunction
+
+// Second layout, tree, tree key, key IDs 0 to 2 and one counter-mode region under key ID 2
+task job_bring_up(output bit ready);
+  bit [31:0] status;
+  ready = 1'b0;
+  cie_report::info("second metadata layout and tree initialization");
+  set_second_layout();
+  env.start_entropy();
+  env.reg_write(REG_TREE_CMD, 32'h1);
+  env.poll(REG_STATUS, STATUS_TREE_READY | STATUS_TREE_INIT_BUSY, STATUS_TREE_READY,
+           "tree initialization", CTR_TREE_TIMEOUT, status);
+  if ((status & (STATUS_TREE_READY | STATUS_TREE_INIT_BUSY)) != STATUS_TREE_READY) return;
+
+  // let the scoreboard hand the epoch over
+  env.wait_cycles(2);
+  if (cie_dpi_tree_epoch_known(ctr_epoch) == 0) begin
+    cie_report::error("tree epoch not handed to the model");
+    return;
+  end
+
+  cie_report::info("tree key and key IDs 0 to 2");
+  ctr_tree_master = cie_env::random_key();
+  env.load_key(KEY_IDS, ctr_tree_master, 1'b0);
+  env.poll(REG_STATUS, STATUS_KEY_BUSY, 32'd0, "LOAD of the tree key", 100_000, status);
+  env.reg_expect(REG_KEY_STATUS, {16'd0, 8'(KEY_IDS), 8'h01}, 32'h0000_FF05);
+  for (int unsigned slot = 0; slot <= JOB_KEY; slot++) begin
+    masters[slot] = cie_env::random_key();
+    env.load_key(slot, masters[slot]);
+    env.reg_expect(key_vector(REG_KEY_CTR_VALID_LO, slot), key_bit(slot), key_bit(slot));
+  end
+  env.set_region(JOB_REGION, JOB_REGION_BASE, JOB_REGION_LIMIT, POLICY_CTR, 8'(JOB_KEY));
+  env.reg_expect(REG_REGION_BASE + APB_ADDR_W'(JOB_REGION * REG_REGION_STRIDE + 8), 32'h0000_0221);
+  ovf_jobs_before = cie_dpi_ctr_jobs();
+  env.reg_write(REG_IRQ_ENABLE, IRQ_REENC_DONE);
+  ctr_start_watch();
+  ready = 1'b1;
+endtask
+
+// Line A fails during the job of its page, by a flipped ciphertext bit or a memory error
+task ovf_job_entry(bit read_error);
+  bit ready;
+  addr_t page_base = JOB_LINE_A & ~addr_t'(PAGE_BYTES - 1);
+  line_addr_t line_a = line_of(JOB_LINE_A);
+  line_addr_t line_b = line_of(JOB_LINE_B);
+  bit [3:0] kind = read_error ? cie_reg_model::FAULT_DATA_MEMORY : FAULT_DATA_TAG;
+  int unsigned reads_before[64];
+  int unsigned writes_before[64];
+  tag_t tags_before[64];
+  line_t stored_a;
+  line_t cipher;
+  tag_t tag;
+  tag_t tag_a;
+  bit [1:0] resp;
+  env.cycle_budget = 1_000_000;
+  env.stall_limit  = 20_000;
+  job_bring_up(ready);
+  if (!ready) return;
+
+  cie_report::info("line A written once and line B 127 times");
+  ovf_rewrite(JOB_LINE_A, 1);
+  ovf_rewrite(JOB_LINE_B, OVF_MINOR_MAX);
+  env.wait_idle();
+  ovf_expect_counter(line_a, 0, 1);
+  ovf_expect_counter(line_b, 0, OVF_MINOR_MAX);
+  ctr_seal(JOB_KEY, line_a, 0, 1, ctr_plain_line(line_a), cipher, tag_a);
+  ctr_expect_log_empty("before the job");
+
+  if (read_error) begin
+    cie_report::info("the next memory read of line A answers SLVERR");
+    dram.read_error_once[line_a] = AXI_RESP_SLVERR;
+  end else begin
+    cie_report::info($sformatf("flip bit %0d of line A in DRAM", JOB_FLIP_BIT));
+    dram.flip_bit(line_a, JOB_FLIP_BIT);
+  end
+  stored_a = dram.peek(line_a);
+  for (int index = 0; index < 64; index++) begin
+    line_addr_t line = line_of(line_address(page_base, index));
+    reads_before[index]  = meta_reads(line);
+    writes_before[index] = meta_writes(line);
+    tags_before[index]   = dram.tag_at(job_tag_address(line));
+  end
+
+  cie_report::info("line B written at minor 127, so the page's job starts");
+  void'(ctr_write_line(8'h5B, JOB_LINE_B, ctr_pattern(line_b, 2 * OVF_MINOR_MAX)));
+  ovf_count_write(line_b);
+  env.wait_idle();
+  ovf_expect_jobs("after the job", 1, 1'b1);
+
+  cie_report::info("the job's entry for line A");
+  fault_settle();
+  expect_fault_count(1, 0);
+  env.reg_expect(REG_IRQ_STATUS, IRQ_FAULT_LOGGED, IRQ_FAULT_LOGGED);
+  path_expect_internal_fault(line_a, kind, JOB_KEY);
+  ctr_expect_log_empty("after the job's entry");
+
+  cie_report::info("the job read line A once, left it, and wrote every other line once");
+  if (read_error) begin
+    cie_report::check(!dram.read_error_once.exists(line_a),
+                      "no memory read of line A took the SLVERR");
+  end
+  cie_report::check(dram.peek(line_a) == stored_a, "line A changed in DRAM during the job");
+  for (int index = 0; index < 64; index++) begin
+    line_addr_t line = line_of(line_address(page_base, index));
+    int unsigned reads = meta_reads(line) - reads_before[index];
+    int unsigned writes = meta_writes(line) - writes_before[index];
+    tag_t stored = dram.tag_at(job_tag_address(line));
+    if (line == line_a) begin
+      cie_report::check(
+          reads == 1 && writes == 0, $sformatf(
+          "line A read %0d and written %0d times by the job, expected once and never", reads, writes
+          ));
+      cie_report::check(stored == tags_before[index] || stored == tag_a, $sformatf(
+                        "tag of line A reads %016h in DRAM, expected %016h or its own %016h",
+                        stored,
+                        tags_before[index],
+                        tag_a
+                        ));
+      continue;
+    end
+    cie_report::check(reads == 0 && writes == 1, $sformatf(
+                      "line %0d of the page read %0d and written %0d times, expected 0 and 1",
+                      index,
+                      reads,
+                      writes
+                      ));
+    ovf_expect_counter(line, 1, 0);
+    ctr_seal(JOB_KEY, line, 1, 0, ctr_plain_line(line), cipher, tag);
+    cie_report::check(dram.peek(line) == cipher, $sformatf(
+                      "line %0d of the page does not hold its ciphertext at counter (1, 0)", index
+                      ));
+    cie_report::check(stored == tag || stored == tags_before[index], $sformatf(
+                      "tag of line %0d reads %016h in DRAM, expected %016h or %016h",
+                      index,
+                      stored,
+                      tag,
+                      tags_before[index]
+                      ));
+  end
+
+  cie_report::info("a later read of line A fails its tag check");
+  ctr_poisoned[line_a] = 1'b1;
+  ctr_attacked_read(line_a, 8'hA7, resp);
+  cie_report::check(resp == AXI_RESP_SLVERR, $sformatf("line A read with %s", resp_name(resp)));
+  fault_settle();
+  ctr_expect_fault(line_a, 8'hA7, JOB_KEY, 1'b0, FAULT_DATA_TAG);
+  ctr_expect_log_empty("after the read of line A");
+
+  cie_report::info("the rest of the page reads back under the new major");
+  ctr_read_back(page_base, 64, line_a);
+  ctr_expect_log_empty("after the read-back");
+  ctr_finish();
+endtask
+
+task ovf_job_fault_entry();
+  ovf_job_entry(1'b0);
+endtask
+
+task ovf_job_read_error_entry();
+  ovf_job_entry(1'b1);
+endtask
+
 // Resolve writes whose outcome was left open, from their own B
 task path_resolve(const ref cie_axi_txn writes[$], const ref int unsigned rounds[$],
                   output int unsigned refused);
