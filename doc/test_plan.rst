@@ -368,6 +368,20 @@ Each test below runs on the large and the small build (``make test-top``).
        8. Every logged entry belongs to a waiting request. Cached pages keep
        working, and after the clear and reseed every page is written and
        read back.
+   * - health_alarm_walk_key_wait
+     - The metadata areas at 0x01_0000_0000 (counter blocks), 0x02_0000_0000
+       (tags) and 0x01_4000_0000 (tree), the window at 0x40_0000_0000 and
+       region 1 over it in counter mode under key ID 2. Whole-line writes of
+       line 5 of page 4,096 and of pages k x 4,096 for k = 2 to 59, at most
+       six outstanding, write the counter block of page 4,096 back (a class 2
+       write of 0x01_0004_0000). Once both ports are idle, KEY_WAIT_LIMIT is
+       set to 500 and a health alarm is raised. A read of line 5 of page 4,096
+       with ARID 7 fetches the block and must get SLVERR during the alarm, 500
+       to 4,000 cycles after its acceptance, with one type 8 entry (ID 7, key
+       slot 2, read). The upper figure allows the limit and one memory access
+       of the longest wait (423 cycles on the small build) for every line of a
+       path. The alarm is cleared 6,000 cycles after it rose, and reads with
+       ARID 7 of pages 4,096 and 8,192 then return their data.
    * - ctr_zeroize_under_load
      - A zeroize under random counter-mode bursts, a zeroize while eight
        fresh pages derive their keys, and a zeroize during the activation of

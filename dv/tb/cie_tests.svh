@@ -106,6 +106,7 @@ class cie_tests;
       "ovf_commit_tree_failed": ovf_commit_tree_failed();
       "zeroize_under_write_load": zeroize_under_write_load();
       "health_alarm_during_derivation": health_alarm_during_derivation();
+      "health_alarm_walk_key_wait": health_alarm_walk_key_wait();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();
       "counters_after_random": counters_after_random();
       "fault_log_contents": fault_log_contents();

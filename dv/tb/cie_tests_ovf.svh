@@ -819,6 +819,237 @@ task health_alarm_during_derivation();
   ctr_finish();
 endtask
 
+// A read whose walk waits for a tree key through a health alarm
+
+localparam addr_t WALK_WAIT_CTR_AREA = 40'h01_0000_0000;
+localparam addr_t WALK_WAIT_TAG_AREA = 40'h02_0000_0000;
+localparam addr_t WALK_WAIT_TREE_AREA = 40'h01_4000_0000;
+localparam addr_t WALK_WAIT_WINDOW = 40'h40_0000_0000;
+localparam bit [31:0] WALK_WAIT_REGION_BASE = 32'h0400_0000;
+localparam bit [31:0] WALK_WAIT_REGION_LIMIT = 32'h0403_FFFF;
+localparam int unsigned WALK_WAIT_KEY_ID = 2;
+localparam longint unsigned WALK_WAIT_STRIDE = 4096;
+localparam int unsigned WALK_WAIT_LINE = 5;
+localparam int unsigned WALK_WAIT_LAST_PAGE = 59;
+localparam int unsigned WALK_WAIT_OUTSTANDING = 6;
+localparam int unsigned WALK_WAIT_LIMIT = 500;
+localparam int unsigned WALK_WAIT_ALARM_CYCLES = 6000;
+localparam int unsigned WALK_WAIT_IDLE_TIMEOUT = 100_000;
+localparam bit [AXI_ID_W-1:0] WALK_WAIT_ID = 8'h07;
+
+// No latency from the limit to the answer is specified. Allow the limit plus one full memory
+// access (423 cycles on the small build, 261 on the large) for every line of a path, fetched
+// one after another before the walk waits, which is at most 3,038 cycles, and round up.
+localparam int unsigned WALK_WAIT_ANSWER_CYCLES = 4000;
+
+longint unsigned walk_wait_block_reads[$];
+longint unsigned walk_wait_block_writes[$];
+
+function addr_t walk_wait_address(longint unsigned page);
+  return WALK_WAIT_WINDOW + (addr_t'(page) << PAGE_OFFSET_W) + addr_t'(WALK_WAIT_LINE) * LINE_BYTES;
+endfunction
+
+// Areas, window, tree, tree key, key IDs 0 to 2 and region 1 over the window under key ID 2
+task walk_wait_bring_up(output bit ready);
+  bit [31:0] status;
+  ready = 1'b0;
+  cie_report::info("metadata areas and protected window");
+  env.set_area(REG_CTR_BASE_LO, WALK_WAIT_CTR_AREA, 1'b1);
+  env.set_area(REG_TAG_BASE_LO, WALK_WAIT_TAG_AREA, 1'b1);
+  env.set_area(REG_TREE_BASE_LO, WALK_WAIT_TREE_AREA, 1'b1);
+  env.set_area(REG_PROT_BASE_LO, WALK_WAIT_WINDOW, 1'b1);
+  env.start_entropy();
+
+  cie_report::info("tree initialization");
+  env.reg_write(REG_TREE_CMD, 32'h1);
+  env.poll(REG_STATUS, STATUS_TREE_READY | STATUS_TREE_INIT_BUSY, STATUS_TREE_READY,
+           "tree initialization", CTR_TREE_TIMEOUT, status);
+  if ((status & (STATUS_TREE_READY | STATUS_TREE_INIT_BUSY)) != STATUS_TREE_READY) return;
+
+  // let the scoreboard hand the epoch over
+  env.wait_cycles(2);
+  if (cie_dpi_tree_epoch_known(ctr_epoch) == 0) begin
+    cie_report::error("tree epoch not handed to the model");
+    return;
+  end
+
+  cie_report::info("tree key and key IDs 0 to 2");
+  ctr_tree_master = cie_env::random_key();
+  env.load_key(KEY_IDS, ctr_tree_master, 1'b0);
+  env.poll(REG_STATUS, STATUS_KEY_BUSY, 32'd0, "LOAD of the tree key", 100_000, status);
+  env.reg_expect(REG_KEY_STATUS, {16'd0, 8'(KEY_IDS), 8'h01}, 32'h0000_FF05);
+  for (int unsigned slot = 0; slot <= WALK_WAIT_KEY_ID; slot++) begin
+    masters[slot] = cie_env::random_key();
+    env.load_key(slot, masters[slot]);
+    env.reg_expect(key_vector(REG_KEY_CTR_VALID_LO, slot), key_bit(slot), key_bit(slot));
+  end
+
+  cie_report::info("region 1 over the whole window in counter mode");
+  env.set_region(1, WALK_WAIT_REGION_BASE, WALK_WAIT_REGION_LIMIT, POLICY_CTR,
+                 8'(WALK_WAIT_KEY_ID));
+  env.reg_expect(REG_REGION_BASE + REG_REGION_STRIDE + 8, 32'h0000_0221);
+  ctr_start_watch();
+  ready = 1'b1;
+endtask
+
+// Record the metadata-class reads and writes of one line at the memory port
+task walk_wait_watch(line_addr_t line);
+  forever begin
+    @(posedge env.sys.clk);
+    if (dram.vif.arvalid && dram.vif.arready && line_of(
+            dram.vif.araddr
+        ) == line && dram.vif.arid[MEM_ID_W-1-:2] == MEM_CLASS_META)
+      walk_wait_block_reads.push_back(now_cycle());
+    if (dram.vif.awvalid && dram.vif.awready && line_of(
+            dram.vif.awaddr
+        ) == line && dram.vif.awid[MEM_ID_W-1-:2] == MEM_CLASS_META)
+      walk_wait_block_writes.push_back(now_cycle());
+  end
+endtask
+
+function int unsigned walk_wait_count(const ref longint unsigned cycles[$],
+                                      input longint unsigned from, longint unsigned to);
+  int unsigned count = 0;
+  foreach (cycles[index]) if (cycles[index] >= from && cycles[index] <= to) count++;
+  return count;
+endfunction
+
+// Wait until nothing is outstanding at the LLC port or the memory port
+task walk_wait_ports_idle();
+  longint unsigned start;
+  bit idle = 1'b0;
+  env.wait_idle();
+  start = now_cycle();
+  while (!idle && now_cycle() < start + WALK_WAIT_IDLE_TIMEOUT) begin
+    env.wait_cycles(1);
+    idle = llc.pending() == 0 && dram.idle() && !dram.vif.arvalid && !dram.vif.awvalid &&
+        !dram.vif.wvalid;
+  end
+  cie_report::check(
+      idle, $sformatf(
+      "memory port still busy %0d cycles after the last response", WALK_WAIT_IDLE_TIMEOUT));
+  cie_report::info($sformatf("both ports idle after %0d cycles", now_cycle() - start));
+endtask
+
+// Write-back chains that retry their tag ops through the alarm must not keep the read's walk
+// from its key-wait limit
+task health_alarm_walk_key_wait();
+  bit ready;
+  addr_t target = walk_wait_address(WALK_WAIT_STRIDE);
+  addr_t other = walk_wait_address(2 * WALK_WAIT_STRIDE);
+  line_addr_t block = line_of(WALK_WAIT_CTR_AREA + addr_t'(WALK_WAIT_STRIDE) * LINE_BYTES);
+  cie_axi_txn read;
+  longint unsigned alarm_cycle;
+  longint unsigned clear_cycle;
+  longint unsigned answered;
+  longint unsigned latency;
+  int unsigned write_backs;
+  int unsigned fetches;
+  bit [31:0] count;
+  env.cycle_budget = 1_000_000;
+  env.stall_limit  = 20_000;
+  walk_wait_bring_up(ready);
+  if (!ready) return;
+  fork
+    walk_wait_watch(block);
+  join_none
+
+  cie_report::info($sformatf(
+                   "whole-line writes of line %0d of pages %0d to %0d x %0d, %0d outstanding",
+                   WALK_WAIT_LINE,
+                   WALK_WAIT_STRIDE,
+                   WALK_WAIT_LAST_PAGE,
+                   WALK_WAIT_STRIDE,
+                   WALK_WAIT_OUTSTANDING
+                   ));
+  void'(ctr_write_line(random_id(16), target, ctr_pattern(line_of(target), 1)));
+  for (int unsigned k = 2; k <= WALK_WAIT_LAST_PAGE; k++) begin
+    addr_t address = walk_wait_address(64'(k) * WALK_WAIT_STRIDE);
+    while (llc.pending() >= WALK_WAIT_OUTSTANDING) env.wait_cycles(1);
+    void'(ctr_write_line(random_id(16), address, ctr_pattern(line_of(address), 1)));
+  end
+  walk_wait_ports_idle();
+  write_backs = walk_wait_block_writes.size();
+  cie_report::info($sformatf("counter block %09h written back %0d times", block, write_backs));
+  cie_report::check(write_backs > 0, $sformatf(
+                    "counter block %09h of page %0d never written back, so no walk will fetch it",
+                    block,
+                    WALK_WAIT_STRIDE
+                    ));
+
+  cie_report::info($sformatf("KEY_WAIT_LIMIT %0d, then a stuck raw bit", WALK_WAIT_LIMIT));
+  env.reg_write(REG_KEY_WAIT_LIMIT, WALK_WAIT_LIMIT);
+  path_alarm_on(alarm_cycle);
+
+  cie_report::info($sformatf("read of %010h with ARID %0h", target, WALK_WAIT_ID));
+  ctr_line_fails[line_of(target)] = 1'b1;
+  ctr_clear_seen(int'(WALK_WAIT_ID));
+  read = ctr_read(WALK_WAIT_ID, target);
+  while (now_cycle() < alarm_cycle + WALK_WAIT_ALARM_CYCLES) env.wait_cycles(1);
+  answered = read.done_cycle;
+
+  cie_report::info($sformatf("alarm held %0d cycles, then cleared", now_cycle() - alarm_cycle));
+  clear_cycle = now_cycle();
+  path_alarm_off();
+  env.wait_idle();
+  env.wait_cycles(2);
+  ctr_line_fails.delete(line_of(target));
+
+  cie_report::info("walk fetch, response and its timing");
+  latency = read.done_cycle - read.accept_cycle;
+  fetches = walk_wait_count(walk_wait_block_reads, read.accept_cycle, read.done_cycle);
+  cie_report::info($sformatf(
+                   "read accepted at cycle %0d, answered %s at cycle %0d (%0d cycles), block fetched %0d times",
+                   read.accept_cycle,
+                   resp_name(
+                       ctr_rresp_seen.exists(
+                           int'(WALK_WAIT_ID)) ? ctr_rresp_seen[int'(WALK_WAIT_ID)] : AXI_RESP_OKAY
+                   ),
+                   read.done_cycle,
+                   latency,
+                   fetches
+                   ));
+  cie_report::check(walk_wait_count(walk_wait_block_writes, 0, read.accept_cycle) > 0,
+                    "counter block not written back before the read");
+  cie_report::check(fetches > 0, $sformatf("read's walk did not fetch counter block %09h", block));
+  cie_report::check(ctr_rresp_seen.exists(int'(WALK_WAIT_ID)
+                    ) && ctr_rresp_seen[int'(WALK_WAIT_ID)] == AXI_RESP_SLVERR,
+                    "read waiting through the alarm not answered SLVERR");
+  cie_report::check(answered != 0 && answered < clear_cycle, $sformatf(
+                    "read not answered during the alarm (answered at cycle %0d, cleared at %0d)",
+                    read.done_cycle,
+                    clear_cycle
+                    ));
+  cie_report::check(latency >= WALK_WAIT_LIMIT && latency <= WALK_WAIT_ANSWER_CYCLES, $sformatf(
+                    "read answered %0d cycles after acceptance, expected %0d to %0d",
+                    latency,
+                    WALK_WAIT_LIMIT,
+                    WALK_WAIT_ANSWER_CYCLES
+                    ));
+  if (fetches > 0 && answered != 0 && answered < clear_cycle)
+    cie_report::info("case reached: the read's walk fetched the block and waited in the alarm");
+
+  cie_report::info("one key-wait fault for the read");
+  fault_settle();
+  env.reg_read(REG_FAULT_COUNT, count);
+  cie_report::check(count[4:0] == 1, $sformatf(
+                    "fault log holds %0d entries, expected the read's key-wait entry", count[4:0]));
+  ctr_expect_fault(line_of(target), WALK_WAIT_ID, WALK_WAIT_KEY_ID, 1'b0, FAULT_KEY_WAIT);
+  ctr_expect_log_empty("after the key-wait fault");
+
+  cie_report::info($sformatf("ARID %0h again after the clear", WALK_WAIT_ID));
+  ctr_clear_seen(int'(WALK_WAIT_ID));
+  void'(ctr_read(WALK_WAIT_ID, other));
+  void'(ctr_read(WALK_WAIT_ID, target));
+  env.wait_idle();
+  env.wait_cycles(2);
+  cie_report::check(ctr_rresp_seen.exists(int'(WALK_WAIT_ID)
+                    ) && ctr_rresp_seen[int'(WALK_WAIT_ID)] == AXI_RESP_OKAY, $sformatf(
+                    "reads with ARID %0h after the clear not answered OKAY", WALK_WAIT_ID));
+  ctr_expect_log_empty("after the reads");
+  ctr_finish();
+endtask
+
 // Zeroize under counter-mode load, during a page-key derivation and during an activation
 task ctr_zeroize_under_load();
   bit ready;
