@@ -378,10 +378,10 @@ Each test below runs on the large and the small build (``make test-top``).
        set to 500 and a health alarm is raised. A read of line 5 of page 4,096
        with ARID 7 fetches the block and must get SLVERR during the alarm, 500
        to 4,000 cycles after its acceptance, with one type 8 entry (ID 7, key
-       slot 2, read). The upper figure allows the limit and one memory access
-       of the longest wait (423 cycles on the small build) for every line of a
-       path. The alarm is cleared 6,000 cycles after it rose, and reads with
-       ARID 7 of pages 4,096 and 8,192 then return their data.
+       slot 2, read). The upper figure allows the limit plus the longest
+       memory access (423 cycles on the small build) for every line of a path.
+       The alarm is cleared 6,000 cycles after it rose, and reads with ARID 7
+       of pages 4,096 and 8,192 then return their data.
    * - ctr_zeroize_under_load
      - A zeroize under random counter-mode bursts, a zeroize while eight
        fresh pages derive their keys, and a zeroize during the activation of
