@@ -937,7 +937,8 @@ task health_alarm_walk_key_wait();
   bit ready;
   addr_t target = walk_wait_address(WALK_WAIT_STRIDE);
   addr_t other = walk_wait_address(2 * WALK_WAIT_STRIDE);
-  line_addr_t block = line_of(WALK_WAIT_CTR_AREA + addr_t'(WALK_WAIT_STRIDE) * LINE_BYTES);
+  addr_t block_address = WALK_WAIT_CTR_AREA + addr_t'(WALK_WAIT_STRIDE) * LINE_BYTES;
+  line_addr_t block = line_of(block_address);
   cie_axi_txn read;
   longint unsigned alarm_cycle;
   longint unsigned clear_cycle;
@@ -970,10 +971,11 @@ task health_alarm_walk_key_wait();
   end
   walk_wait_ports_idle();
   write_backs = walk_wait_block_writes.size();
-  cie_report::info($sformatf("counter block %09h written back %0d times", block, write_backs));
+  cie_report::info($sformatf(
+                   "counter block %010h written back %0d times", block_address, write_backs));
   cie_report::check(write_backs > 0, $sformatf(
-                    "counter block %09h of page %0d never written back, so no walk will fetch it",
-                    block,
+                    "counter block %010h of page %0d never written back, so no walk will fetch it",
+                    block_address,
                     WALK_WAIT_STRIDE
                     ));
 
@@ -1011,7 +1013,8 @@ task health_alarm_walk_key_wait();
                    ));
   cie_report::check(walk_wait_count(walk_wait_block_writes, 0, read.accept_cycle) > 0,
                     "counter block not written back before the read");
-  cie_report::check(fetches > 0, $sformatf("read's walk did not fetch counter block %09h", block));
+  cie_report::check(fetches > 0, $sformatf(
+                    "read's walk did not fetch counter block %010h", block_address));
   cie_report::check(ctr_rresp_seen.exists(int'(WALK_WAIT_ID)
                     ) && ctr_rresp_seen[int'(WALK_WAIT_ID)] == AXI_RESP_SLVERR,
                     "read waiting through the alarm not answered SLVERR");
