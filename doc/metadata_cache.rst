@@ -184,7 +184,7 @@ The eviction buffer holds dirty counter blocks and nodes on their way to DRAM, i
 
 The chain of a victim probes its parent, then each level above, in the cache and in the buffer, until it finds one in the cache or reaches the root. A level found sealed in the buffer makes the chain wait until that entry retires and probe again. The levels between the victim and the first cached ancestor are then brought into open entries from the top down, each fetched (ID class ``MEM_CLASS_META``, index 32 + entry) and checked against the slot above it, or created as zeros under a zero slot. From the victim upward each line then gets its tag from the tagger (a node first raises its version by one), is sealed in the cycle the tag op takes its content, and has the tag placed in its parent: an open entry of the chain, the cached ancestor through a slot update that marks it dirty, or the root. A sealed entry is written to DRAM with every strobe (index 48 + entry) and retires when memory has acknowledged the write and its parent holds its tag. Until then lookups and walks find it and read it, and nothing writes it.
 
-Parent fetches and tag requests of the chain go ahead of those of the walk. Slot updates of the chain go ahead of increments on the update port.
+Parent fetches of the chain go ahead of those of the walk. Tag ops of the chains and the walks take turns at the tagger, because a chain that is answered ``no_key`` asks again at once, and during a health alarm its retries would otherwise keep every walk out. Slot updates of the chain go ahead of increments on the update port.
 
 Key requests
 ------------
@@ -206,6 +206,13 @@ Every counter block and node has its own tree-derived tag key, so the engine tel
      - The chain stops at its next step or its next ``no_key`` answer, no entry is written, and the buffer is cleared with the cache.
 
 In the failed state ``mde_tree_failed_o`` is high and every counter lookup is answered ``CTR_UNAVAILABLE`` until the next tree initialization.
+
+Key-wait limit
+--------------
+
+The lookups that wait on a walk count their key wait through the walk, because none of them holds a waiter in the page-key cache. The walk counts the cycles in which ``rng_mde_stalled_i`` is high (derivation stopped by a health alarm or waiting for a seed) while one of its fetched levels waits for its tag, from the first beat of that level's line to the tag answer. The count runs over every restart of the walk and is cleared when its slot goes idle. Once it exceeds ``regs_mde_key_wait_limit_i`` (KEY_WAIT_LIMIT), the walk gives up at its next check or fill of a level. Its waiting lookups are then answered ``CTR_KEY_WAIT`` at once, and the tracker logs fault type 8 for each of them. The walk drains the tag ops it still has in the tagger and ends without a fault of its own. A lookup that joins it after that looks up again at its end and starts a new walk.
+
+A commit whose walk gives up is answered ``CTR_FAULT`` at once, and that walk logs fault type 8 for the line it waited on, because the job has no request of its own in the engine.
 
 Commit
 ------
@@ -246,9 +253,9 @@ Faults are raised with the internal bit, the tree key slot and the address of th
    * - 7
      - a write-back chain is discarded
    * - 8
-     - the tagger answers ``no_key`` for a line fetched by a walk
+     - the tagger answers ``no_key`` for a line fetched by a walk, or the walk of a commit gives up at the key-wait limit
 
-The lookups that wait on a failed walk or tag line fetch are answered ``CTR_FAULT``. The miss counters count a hit for every OK answer of a lookup that never missed its block, a miss once per lookup that started or joined a walk, every metadata and tag line fetch at its address handshake, and every tag line write-back at its address handshake.
+The lookups that wait on a failed walk or tag line fetch are answered ``CTR_FAULT``, and those of a walk that gave up at the key-wait limit ``CTR_KEY_WAIT``. The miss counters count a hit for every OK answer of a lookup that never missed its block, a miss once per lookup that started or joined a walk, every metadata and tag line fetch at its address handshake, and every tag line write-back at its address handshake.
 
 Testbench
 =========

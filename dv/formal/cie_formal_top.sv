@@ -719,7 +719,7 @@ module cie_formal_top
         && (pkc_answer_status_i != PKC_RESERVED)));
     assume (!(|pkc_due) || (pkc_answer_valid_i && pkc_due[pkc_answer_idx_i]));
     assume (!mde_answer_valid_i || (mde_pending_q[mde_answer_idx_i]
-        && (mde_answer_status_i != CTR_RESERVED)));
+        && (mde_answer_status_i != CTR_KEY_WAIT)));
     assume (!(|mde_due) || (mde_answer_valid_i && mde_due[mde_answer_idx_i]));
     assume ((mde_incr_status_i == CTR_INCR_OK)
         || (INCR_RETRY && (mde_incr_status_i == CTR_INCR_RETRY)));

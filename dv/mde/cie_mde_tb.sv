@@ -75,6 +75,8 @@ module cie_mde_tb;
   logic fault_valid;
   fault_event_t fault;
   mde_count_t count;
+  logic [31:0] key_wait_limit;
+  logic stalled;
 
   cie_mde u_dut (
       .clk_i                          (clk),
@@ -121,6 +123,8 @@ module cie_mde_tb;
       .mde_key_req_valid_o            (key_req_valid),
       .key_mde_req_ready_i            (key_req_ready),
       .mde_key_req_o                  (key_req),
+      .regs_mde_key_wait_limit_i      (key_wait_limit),
+      .rng_mde_stalled_i              (stalled),
       .regs_mde_cfg_i                 (cfg),
       .regs_mde_tree_cmd_i            (tree_cmd),
       .ks_zeroize_valid_i             (zeroize_valid),
@@ -304,6 +308,14 @@ module cie_mde_tb;
   bit tagger_hold;
   int unsigned tag_requests;
 
+  // Health alarm: the tagger holds as many ops as the cache's tagger, and
+  // answers each no_key once its own stopped count passes the limit.
+  localparam int unsigned ALARM_TAG_SLOTS = (TRACKERS >= 64) ? 4 : 2;
+  bit tagger_alarm;
+  bit alarm_no_key_ops[logic [META_TAG_OP_W-1:0]];
+  int unsigned alarm_walk_ops;
+  int unsigned alarm_chain_retries;
+
   function automatic logic [NODE_TAG_W-1:0] tag_function(
       meta_kind_e kind, logic [47:0] object, logic [63:0] epoch_value, logic [15:0] nonce,
       logic [LINE_W-1:0] content);
@@ -342,9 +354,13 @@ module cie_mde_tb;
     if (tag_pending.size() > 0 && tag_pending[0].due <= cycle && !tagger_hold) begin
       meta_tag_answer_valid = 1'b1;
       meta_tag_answer = tag_pending[0].answer;
+      if (tagger_alarm && meta_tag_answer.no_key) alarm_no_key_ops[meta_tag_answer.op] = 1'b1;
       void'(tag_pending.pop_front());
     end
     meta_tag_ready = $urandom_range(99) < 70;
+    if (tagger_alarm) begin
+      meta_tag_ready = tag_pending.size() < ALARM_TAG_SLOTS;
+    end
   endtask
 
   task automatic tagger_accept();
@@ -376,6 +392,13 @@ module cie_mde_tb;
           )
       };
       pending.due = cycle + longint'($urandom_range(2, 8));
+      if (tagger_alarm) begin
+        pending.answer.no_key = 1'b1;
+        pending.answer.value = '0;
+        pending.due = cycle + longint'(key_wait_limit) + 2;
+        if (!meta_tag_req.chain) alarm_walk_ops++;
+        else if (alarm_no_key_ops.exists(meta_tag_req.op)) alarm_chain_retries++;
+      end
       if (tag_pending.size() > 0 && tag_pending[$].due > pending.due) begin
         pending.due = tag_pending[$].due;
       end
@@ -1757,6 +1780,120 @@ module cie_mde_tb;
     test_end("chain_no_key", checks_before);
   endtask
 
+  // A read whose walk waits for its keys through a health alarm, while chains
+  // retry their tag ops, is answered CTR_KEY_WAIT once the walk's stopped
+  // cycles pass KEY_WAIT_LIMIT. The type 8 entry is the tracker's, so the
+  // engine logs none. Every cycle of the alarm is a stopped one, so the answer
+  // comes more than the limit after the lookup and at most the allowance after
+  // the limit counted from the first beat of the walk.
+  localparam longint unsigned ALARM_LIMIT = 300;
+  localparam longint unsigned ALARM_ALLOWANCE = 64;
+
+  task automatic test_walk_key_wait_alarm();
+    int unsigned checks_before = checks;
+    int unsigned faults;
+    int unsigned not_ok;
+    int unsigned chains_before;
+    int unsigned retries_at_launch;
+    longint unsigned launched_at;
+    longint unsigned first_beat = 0;
+    longint unsigned answered = 0;
+    int unsigned target = 17;
+    ctr_status_e status;
+    test_begin("walk_key_wait_alarm");
+    tree_initialize(1'b0);
+
+    // write the target's block back to memory while keys are at hand
+    one_op(page_idx_t'(target), 2, 1'b1, status);
+    check(status == CTR_OK, "first write to the target page failed");
+    for (int w = 1; w <= MDC_WAYS; w++) begin
+      one_op(page_idx_t'(target + w * MDC_SETS), 2, 1'b1, status);
+      check(status == CTR_OK, $sformatf("write to page %0d failed", target + w * MDC_SETS));
+    end
+    for (int c = 0; c < 4000 && !(&u_dut.u_evb.chain_idle); c++) tick();
+    check(&u_dut.u_evb.chain_idle, "write-back of the target's block did not end");
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      dirty_set(3 + 2 * s);
+    end
+
+    // raise the alarm, start a chain in every slot, then read the target
+    $display("[mde] alarm raised with KEY_WAIT_LIMIT %0d", ALARM_LIMIT);
+    key_wait_limit = 32'(ALARM_LIMIT);
+    stalled = 1'b1;
+    tagger_alarm = 1'b1;
+    alarm_no_key_ops.delete();
+    alarm_walk_ops = 0;
+    alarm_chain_retries = 0;
+    faults = faults_seen;
+    chains_before = chains_busy_max;
+    chains_busy_max = 0;
+    for (int s = 0; s < CHAIN_SLOTS; s++) begin
+      for (int j = MDC_WAYS; j < MDC_WAYS + 2; j++) begin
+        launch(page_idx_t'(3 + 2 * s + j * MDC_SETS), line_idx_t'(s), 1'b1);
+      end
+    end
+    for (int c = 0; c < 3000 && chains_busy_max < CHAIN_SLOTS; c++) tick();
+    tick(50);
+    check(chains_busy_max == CHAIN_SLOTS, $sformatf(
+          "%0d chains busy in the alarm, expected %0d", chains_busy_max, CHAIN_SLOTS));
+    for (longint c = 0; c < 4 * ALARM_LIMIT && alarm_chain_retries == 0; c++) tick();
+    check(alarm_chain_retries > 0, "no chain asked again after a no_key answer");
+    retries_at_launch = alarm_chain_retries;
+    check(entry[ENTRIES-1].state == ENTRY_IDLE, "no idle entry for the read");
+    allow_fault = 1'b1;
+    launched_at = cycle;
+    entry[ENTRIES-1].state = ENTRY_LOOKUP;
+    entry[ENTRIES-1].write = 1'b0;
+    entry[ENTRIES-1].page = page_idx_t'(target);
+    entry[ENTRIES-1].line = 2;
+    entry[ENTRIES-1].status = CTR_OK;
+    line_busy[page_idx_t'(target)][2] = 1'b1;
+    while (entry[ENTRIES-1].state != ENTRY_IDLE && cycle - launched_at < 8 * ALARM_LIMIT) begin
+      tick();
+      if (first_beat == 0 && mem_rbeat_valid && mem_rbeat.id[MEM_ID_W-1-:3] == {MEM_CLASS_META, 1'b0}
+          && mem_rbeat.beat == '0) begin
+        first_beat = cycle;
+      end
+    end
+    answered = cycle;
+    status   = entry[ENTRIES-1].status;
+    $display("[mde] read of page %0d answered %0d after %0d cycles, %0d after its first beat",
+             target, status, answered - launched_at, first_beat == 0 ? 0 : answered - first_beat);
+    $display("[mde] in the alarm: %0d walk tag ops taken, %0d chain tag ops taken again",
+             alarm_walk_ops, alarm_chain_retries);
+    check(entry[ENTRIES-1].state == ENTRY_IDLE, "read through the alarm not answered");
+    check(status == CTR_KEY_WAIT, $sformatf("read answered %0d, expected CTR_KEY_WAIT", status));
+    check(answered - launched_at > ALARM_LIMIT, $sformatf(
+          "read answered %0d cycles into a wait of at least %0d",
+          answered - launched_at,
+          ALARM_LIMIT + 1
+          ));
+    check(first_beat != 0 && answered - first_beat <= ALARM_LIMIT + 1 + ALARM_ALLOWANCE, $sformatf(
+          "read answered %0d cycles after its first beat, limit %0d",
+          answered - first_beat,
+          ALARM_LIMIT
+          ));
+    check(alarm_chain_retries > retries_at_launch, "no chain asked again while the read waited");
+    check(alarm_walk_ops > 0, "no walk tag op taken during the alarm");
+    tick(20);
+    check(faults_seen == faults, $sformatf(
+          "%0d engine faults for the read, expected none", faults_seen - faults));
+    allow_fault = 1'b0;
+
+    // clear the alarm: the chains end, the writes complete and the read passes
+    stalled = 1'b0;
+    tagger_alarm = 1'b0;
+    key_wait_limit = 32'd4096;
+    wait_entries("walk_key_wait_alarm", not_ok);
+    tick(400);
+    check(not_ok == 0, $sformatf("%0d writes into the dirty sets failed", not_ok));
+    check(!tree_failed && ctr_open, "tree failed after the alarm");
+    one_op(page_idx_t'(target), 2, 1'b0, status);
+    check(status == CTR_OK, "read of the target after the alarm failed");
+    chains_busy_max = chains_before > CHAIN_SLOTS ? chains_before : CHAIN_SLOTS;
+    test_end("walk_key_wait_alarm", checks_before);
+  endtask
+
   // A tag answer of an older tree generation, put ahead of the real answer to
   // a chain's tag op, must be dropped. Taken as the chain's verify or seal
   // result, it would fail the chain or leave a wrong tag in the parent slot.
@@ -2783,6 +2920,9 @@ module cie_mde_tb;
     meta_tag_answer = '0;
     tagger_no_key = 1'b0;
     tagger_hold = 1'b0;
+    tagger_alarm = 1'b0;
+    key_wait_limit = 32'd4096;
+    stalled = 1'b0;
     major_offset = '0;
     read_delay = 0;
     bresp_delay = 0;
@@ -2833,6 +2973,7 @@ module cie_mde_tb;
     test_tag_read();
     test_memory_flips();
     test_chain_no_key();
+    test_walk_key_wait_alarm();
     test_stale_tag_answer();
     test_init_during_chain_tag(1'b0);
     test_init_during_chain_tag(1'b1);

@@ -108,9 +108,6 @@ module cie_mde_checker
       |-> mde_trk_incr_answer_o.major != incr_major_q[CTR_INCR_LATENCY-1])
   else $error("MAJOR answer with the major of its increment");
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mde_trk_answer_valid_o |-> mde_trk_answer_o.status != CTR_RESERVED)
-  else $error("lookup answer with the reserved status");
 
   // tree state
   assert property (@(posedge clk_i) disable iff (!rst_ni)

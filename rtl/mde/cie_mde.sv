@@ -59,6 +59,10 @@ module cie_mde
     input  logic          key_mde_req_ready_i,
     output meta_key_req_t mde_key_req_o,
 
+    // key-wait limit of requests that wait through a walk
+    input logic [31:0] regs_mde_key_wait_limit_i,
+    input logic        rng_mde_stalled_i,
+
     // Configuration and tree control. The protected window and the default
     // policy are applied by the region lookup, not here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -218,6 +222,8 @@ module cie_mde
   logic                                     walk_fetch_offered_q;
   logic                                     walk_tag_valid;
   meta_tag_req_t                            walk_tag_req;
+  logic                                     walk_tag_first;
+  logic                                     walk_tag_turn_q;
   logic                                     chain_tag_valid;
   meta_tag_req_t                            chain_tag_req;
   logic                                     tree_fail;
@@ -262,6 +268,8 @@ module cie_mde
   logic                                     commit_match;
   logic               [(1<<WALK_IDX_W)-1:0] walk_end;
   logic               [(1<<WALK_IDX_W)-1:0] walk_fail;
+  logic               [(1<<WALK_IDX_W)-1:0] walk_wait_fail;
+  logic               [     WALK_SLOTS-1:0] walk_wait_log;
   logic                                     walk_lookup_q;
   logic                                     walk_lookup_block;
   logic                                     commit_walking_q;
@@ -324,6 +332,7 @@ module cie_mde
       .walk_match_slot_i          (walk_match_slot),
       .walk_end_i                 (walk_end),
       .walk_fail_i                (walk_fail),
+      .walk_wait_fail_i           (walk_wait_fail),
       .chain_done_i               (chain_done),
       .replay_waiting_o           (replay_waiting),
       .probe_o                    (pipe_probe),
@@ -449,6 +458,10 @@ module cie_mde
       .idle_o            (walk_idle),
       .end_o             (walk_end),
       .fail_o            (walk_fail),
+      .stalled_i         (rng_mde_stalled_i),
+      .wait_limit_i      (wait_count_t'(regs_mde_key_wait_limit_i)),
+      .wait_log_i        (walk_wait_log),
+      .wait_fail_o       (walk_wait_fail),
       .lookup_o          (walk_lookup),
       .lookup_key_o      (walk_lookup_key),
       .lookup_block_i    (walk_lookup_block),
@@ -485,7 +498,7 @@ module cie_mde
       .write_addr_i      (meta_write.line_addr),
       .write_hold_o      (meta_write_hold),
       .tag_req_valid_o   (walk_tag_valid),
-      .tag_req_ready_i   (tag_mde_req_ready_i && !chain_tag_valid),
+      .tag_req_ready_i   (tag_mde_req_ready_i && walk_tag_first),
       .tag_req_o         (walk_tag_req),
       .tag_answer_valid_i(tag_mde_answer_valid_i),
       .tag_answer_i      (tag_mde_answer_i),
@@ -591,7 +604,7 @@ module cie_mde
       .bresp_valid_i     (mem_mde_bresp_valid_i),
       .bresp_i           (mem_mde_bresp_i),
       .tag_req_valid_o   (chain_tag_valid),
-      .tag_req_ready_i   (tag_mde_req_ready_i),
+      .tag_req_ready_i   (tag_mde_req_ready_i && !walk_tag_first),
       .tag_req_o         (chain_tag_req),
       .tag_answer_valid_i(tag_mde_answer_valid_i),
       .tag_answer_i      (tag_mde_answer_i),
@@ -633,8 +646,8 @@ module cie_mde
   assign commit_release = job_release || chain_release;
   assign commit_line = job_release ? job_line : chain_release_line;
 
-  // Parent fetches and tags go ahead of the walks', except that a walk fetch
-  // already offered to memory stays there until it is taken.
+  // Parent fetches go ahead of the walks', except that a walk fetch already
+  // offered to memory stays there until it is taken.
   assign walk_fetch_first = walk_fetch_offered_q || !chain_fetch_valid;
   assign meta_fetch_valid = chain_fetch_valid || walk_fetch_valid;
   assign meta_fetch = walk_fetch_first ? walk_fetch : chain_fetch;
@@ -646,8 +659,20 @@ module cie_mde
       walk_fetch_offered_q <= walk_fetch_valid && walk_fetch_first && !meta_fetch_ready;
     end
   end
+  // Tag ops take turns once a chain op has been taken, because a chain asks
+  // again at once after a no_key answer and its retries through a health
+  // alarm would otherwise keep every walk op out of the tagger.
+  assign walk_tag_first = walk_tag_valid && (walk_tag_turn_q || !chain_tag_valid);
   assign mde_tag_req_valid_o = chain_tag_valid || walk_tag_valid;
-  assign mde_tag_req_o = chain_tag_valid ? chain_tag_req : walk_tag_req;
+  assign mde_tag_req_o = walk_tag_first ? walk_tag_req : chain_tag_req;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_tag_turn_q <= 1'b0;
+    end else if (mde_tag_req_valid_o && tag_mde_req_ready_i) begin
+      walk_tag_turn_q <= !walk_tag_first;
+    end
+  end
 
   // key requests, the chain's first
   assign mde_key_req_valid_o = chain_key_valid || walk_key_valid;
@@ -772,10 +797,19 @@ module cie_mde
       };
 
   // The commit's walk takes a free slot when no walk has its page, and its
-  // end is the end of that slot. Any other end wakes a waiting commit.
+  // end is the end of that slot. Any other end wakes a waiting commit. A
+  // commit walk that gives up at the key-wait limit fails the commit at once
+  // and logs the key-wait fault itself, because the job has no request entry.
   assign job_walk_idle = walk_free && !commit_match && !busy;
-  assign job_walk_end = commit_walking_q ? walk_end[commit_slot_q] : |walk_end;
-  assign job_walk_fail = walk_fail[commit_slot_q];
+  assign job_walk_end = commit_walking_q ? walk_end[commit_slot_q] || walk_wait_fail[commit_slot_q]
+      : |walk_end;
+  assign job_walk_fail = walk_fail[commit_slot_q] || walk_wait_fail[commit_slot_q];
+
+  always_comb begin
+    for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
+      walk_wait_log[s] = commit_walking_q && commit_slot_q == walk_idx_t'(s);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -49,6 +49,7 @@ module cie_mde_lookup
     input  walk_idx_t                       walk_match_slot_i,
     input  logic      [(1<<WALK_IDX_W)-1:0] walk_end_i,
     input  logic      [(1<<WALK_IDX_W)-1:0] walk_fail_i,
+    input  logic      [(1<<WALK_IDX_W)-1:0] walk_wait_fail_i,
     input  logic                            chain_done_i,
     output logic                            replay_waiting_o,
 
@@ -154,6 +155,7 @@ module cie_mde_lookup
   logic                                      p1_wait;
   wait_state_e                               p1_wait_state;
   logic                                      walk_any_end;
+  logic               [ (1<<WALK_IDX_W)-1:0] walk_wake;
   logic                                      walk_match_end;
   logic                                      p2_valid_q;
   pipe_req_t                                 p2_req_q;
@@ -207,7 +209,7 @@ module cie_mde_lookup
   // replay waiting lookups ahead of new ones
   always_comb begin
     for (int unsigned t = 0; t < TRACKERS; t++) begin
-      replay_ready[t] = wait_state_q[t] inside {WAIT_RETRY, WAIT_FAULT}
+      replay_ready[t] = wait_state_q[t] inside {WAIT_RETRY, WAIT_FAULT, WAIT_KEY}
           || (!open_i && wait_state_q[t] != WAIT_NONE);
       walk_waiting[t] = wait_entry_q[t].missed && (wait_state_q[t] == WAIT_RETRY
           || (wait_state_q[t] == WAIT_WALK && !wait_joined_q[t]));
@@ -253,7 +255,8 @@ module cie_mde_lookup
           line: wait_entry_q[replay_idx].line,
           write: wait_entry_q[replay_idx].write,
           missed: wait_entry_q[replay_idx].missed,
-          fault: wait_state_q[replay_idx] == WAIT_FAULT,
+          fault: wait_state_q[replay_idx] inside {WAIT_FAULT, WAIT_KEY},
+          key_wait: wait_state_q[replay_idx] == WAIT_KEY,
           from_buffer: 1'b0
       };
     end else begin
@@ -264,6 +267,7 @@ module cie_mde_lookup
           write: trk_mde_lookup_i.write,
           missed: 1'b0,
           fault: 1'b0,
+          key_wait: 1'b0,
           from_buffer: 1'b0
       };
     end
@@ -412,7 +416,7 @@ module cie_mde_lookup
     if (!open_i || (p4_skip_q && !p4_req_q.fault)) begin
       answer.status = CTR_UNAVAILABLE;
     end else if (p4_req_q.fault) begin
-      answer.status = CTR_FAULT;
+      answer.status = p4_req_q.key_wait ? CTR_KEY_WAIT : CTR_FAULT;
     end
     if (!p4_tag_q || answer.status != CTR_OK) begin
       answer.tag = '0;
@@ -456,13 +460,18 @@ module cie_mde_lookup
   assign mde_trk_answer_valid_o = answer_valid_q;
   assign mde_trk_answer_o = answer_q;
 
+  // A walk that gives up at the key-wait limit answers its waiters at once,
+  // each with its own key-wait fault, and then drains the tag ops it still has
+  // in the tagger. Lookups that join it later look up again at its end.
+  assign walk_wake = walk_end_i | walk_wait_fail_i;
+
   // waiting lookups: wake, replay and park
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       first_q <= '0;
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
-        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_end_i[wait_slot_q[t]]) begin
+        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_wake[wait_slot_q[t]]) begin
           first_q[t] <= 1'b1;
         end
       end
@@ -480,7 +489,10 @@ module cie_mde_lookup
     end else begin
       for (int unsigned t = 0; t < TRACKERS; t++) begin
         // wake the waiters of an ended walk, and those waiting for a slot
-        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_end_i[wait_slot_q[t]]) begin
+        if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_wait_fail_i[wait_slot_q[t]]) begin
+          wait_state_q[t] <= WAIT_KEY;
+        end else if (wait_state_q[t] == WAIT_WALK && wait_joined_q[t] && walk_end_i[wait_slot_q[t]])
+            begin
           wait_state_q[t] <= walk_fail_i[wait_slot_q[t]] ? WAIT_FAULT : WAIT_RETRY;
         end
         if (wait_state_q[t] == WAIT_WALK && !wait_joined_q[t] && (walk_any_end || chain_done_i)) begin

@@ -22,6 +22,10 @@ package cie_mde_pkg;
   typedef logic [TREE_GEN_W-1:0] tree_gen_t;
   typedef logic [WALK_IDX_W-1:0] walk_idx_t;
 
+  // stopped cycles of a walk's key waits, as wide as KEY_WAIT_LIMIT
+  localparam int unsigned KEY_WAIT_W = 32;
+  typedef logic [KEY_WAIT_W-1:0] wait_count_t;
+
   // tag op of the metadata engine, echoed in the tagger's answer
   typedef struct packed {
     logic chain;
@@ -77,6 +81,7 @@ package cie_mde_pkg;
     logic write;
     logic missed;
     logic fault;
+    logic key_wait;
     logic from_buffer;
   } pipe_req_t;
 
@@ -86,7 +91,8 @@ package cie_mde_pkg;
     WAIT_RETRY = 3'd1,
     WAIT_WALK  = 3'd2,
     WAIT_TAG   = 3'd3,
-    WAIT_FAULT = 3'd4
+    WAIT_FAULT = 3'd4,
+    WAIT_KEY   = 3'd5
   } wait_state_e;
 
   typedef struct packed {

@@ -33,6 +33,12 @@ module cie_mde_walk
     input  logic                        installed_i,
     input  level_t                      installed_level_i,
 
+    // key-wait limit, and the pulse of a walk that gave up at it
+    input  logic        stalled_i,
+    input  wait_count_t wait_limit_i,
+    input  logic        wait_log_i,
+    output logic        wait_fail_o,
+
     // metadata cache: the lookup and read ports when granted, and the fill port
     output logic               lookup_o,
     input  logic               lookup_grant_i,
@@ -137,6 +143,15 @@ module cie_mde_walk
   level_t                         fetch_level_q;
   evb_idx_t                       held_entry_q;
 
+  // key wait
+  logic                           key_wait;
+  wait_count_t                    wait_count_q;
+  logic                           wait_over_q;
+  logic                           wait_expired;
+  logic                           wait_fail_q;
+  logic                           gave_up_q;
+  logic                           drain_give_up;
+
   level_vec_t                     installed_q;
 
   // verification of the current level
@@ -155,10 +170,21 @@ module cie_mde_walk
   logic                           fault_valid_q;
   fault_event_t                   fault_q;
 
+  // key-wait fault of a level
+  function automatic fault_event_t wait_fault(level_t level);
+    fault_event_t fault;
+    fault = '0;
+    fault.kind = FAULT_KEY_WAIT;
+    fault.line_addr = meta_line_addr(ctr_base_i, tree_base_i, level_key(level, page_q));
+    fault.slot = slot_t'(KEY_IDS);
+    fault.internal = 1'b1;
+    return fault;
+  endfunction
+
   assign idle_o = state_q == WALK_IDLE;
   assign clear_o = state_q inside {WALK_IDLE, WALK_RESTART};
   assign end_o = state_q == WALK_END;
-  assign fail_o = fail_q;
+  assign fail_o = fail_q && !gave_up_q;
   assign page_o = page_q;
   assign level_o = level_q;
   assign reach_o = reach_q;
@@ -227,7 +253,8 @@ module cie_mde_walk
       .no_key_o          (verify_no_key),
       .tag_o             (level_tag),
       .child_tag_o       (child_tag),
-      .settled_o         (levels_settled)
+      .settled_o         (levels_settled),
+      .key_wait_o        (key_wait)
   );
 
   // verify the current level against its parent's slot
@@ -244,6 +271,31 @@ module cie_mde_walk
   // look up again.
   assign current = generation_q == generation_i;
   assign stale = stale_q || stale_i || !current;
+
+  // Count the stopped cycles of the walk's key waits from its start, through
+  // restarts, for the requests that wait on it. The compare is registered.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_count_q <= '0;
+      wait_over_q  <= 1'b0;
+    end else begin
+      if (state_q == WALK_IDLE) begin
+        wait_count_q <= '0;
+      end else if (key_wait && stalled_i && wait_count_q != '1) begin
+        wait_count_q <= wait_count_q + 1'b1;
+      end
+      wait_over_q <= state_q != WALK_IDLE && wait_count_q > wait_limit_i;
+    end
+  end
+
+  // A level answered no_key after the count passed the limit had its cache
+  // waiter time out, so it gives up as well.
+  assign wait_expired = wait_over_q && (key_wait || verify_no_key);
+
+  // a stale walk gives up while it drains, rather than after its restart
+  assign drain_give_up = state_q == WALK_DRAIN && restart_q && wait_over_q && key_wait && current
+      && !fail_q;
+  assign wait_fail_o = wait_fail_q;
 
   // A walk made stale keeps its slot and its waiters. Once its fetches and
   // tag ops are answered it waits until the chains that covered its path
@@ -360,7 +412,10 @@ module cie_mde_walk
       skip_q        <= 1'b0;
       unreserved_q  <= 1'b0;
       refused_q     <= 1'b0;
+      wait_fail_q   <= 1'b0;
+      gave_up_q     <= 1'b0;
     end else begin
+      wait_fail_q <= 1'b0;
       if (fault_valid_q && (fault_take_i || !current)) begin
         fault_valid_q <= 1'b0;
       end
@@ -379,6 +434,7 @@ module cie_mde_walk
             page_q     <= start_page_i;
             level_q    <= '0;
             fail_q     <= 1'b0;
+            gave_up_q  <= 1'b0;
             pristine_q <= 1'b0;
           end
         end
@@ -476,6 +532,13 @@ module cie_mde_walk
         WALK_VERIFY: begin
           if (stale) begin
             state_q <= WALK_DRAIN;
+          end else if (wait_expired) begin
+            state_q <= WALK_DRAIN;
+            fail_q <= 1'b1;
+            gave_up_q <= 1'b1;
+            wait_fail_q <= 1'b1;
+            fault_valid_q <= wait_log_i;
+            fault_q <= wait_fault(level_q);
           end else if (verify_ready) begin
             if (verify_error || verify_no_key || !verify_match) begin
               state_q <= WALK_DRAIN;
@@ -520,6 +583,14 @@ module cie_mde_walk
             state_q <= WALK_FILL_WAIT;
             skip_q <= 1'b0;
             unreserved_q <= !evb_room_i;
+          end else if (wait_expired) begin
+            // the line in hand is verified, so the fault names the next one down
+            state_q <= WALK_DRAIN;
+            fail_q <= 1'b1;
+            gave_up_q <= 1'b1;
+            wait_fail_q <= 1'b1;
+            fault_valid_q <= wait_log_i;
+            fault_q <= wait_fault(level_q - 1'b1);
           end
         end
         WALK_FILL_WAIT: begin
@@ -552,10 +623,15 @@ module cie_mde_walk
         end
         WALK_DRAIN: begin
           // wait for every fetch and tag answer of this walk, and its fault
+          if (drain_give_up) begin
+            fail_q <= 1'b1;
+            gave_up_q <= 1'b1;
+            wait_fail_q <= 1'b1;
+          end
           if (fetching_q) begin
             fetching_q <= 1'b0;
           end else if (settled && !fault_valid_q) begin
-            state_q <= restart_q && current && !fail_q ? WALK_RESTART : WALK_END;
+            state_q <= restart_q && current && !fail_q && !drain_give_up ? WALK_RESTART : WALK_END;
           end
         end
         WALK_RESTART: begin

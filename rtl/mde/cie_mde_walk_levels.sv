@@ -49,7 +49,8 @@ module cie_mde_walk_levels
     output logic      no_key_o,
     output node_tag_t tag_o,
     output node_tag_t child_tag_o,
-    output logic      settled_o
+    output logic      settled_o,
+    output logic      key_wait_o
 );
 
   localparam int unsigned LEVELS = TOP_LEVEL + 1;
@@ -75,6 +76,7 @@ module cie_mde_walk_levels
   level_vec_t  tag_done_q;
   level_vec_t  no_key_q;
   level_vec_t  key_want_q;
+  level_vec_t  key_asked_q;
   beat_count_t beats_q        [LEVELS];
   slice_t      head_q         [LEVELS];
   node_tag_t   child_q        [LEVELS];
@@ -172,6 +174,26 @@ module cie_mde_walk_levels
       end
     end
   end
+
+  // A level waits for its key from its first beat until its tag answer, also
+  // while its key request or tag op is held back, because no waiter of the
+  // cache counts for it then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      key_asked_q <= '0;
+    end else if (clear_i) begin
+      key_asked_q <= '0;
+    end else begin
+      if (rbeat_valid_i && rbeat_i.beat == '0 && !rbeat_i.error) begin
+        key_asked_q[rbeat_level_i] <= 1'b1;
+      end
+      if (walk_answer) begin
+        key_asked_q[answer_level] <= 1'b0;
+      end
+    end
+  end
+
+  assign key_wait_o = |(key_asked_q & ~error_q) && !fail_i;
 
   // Tag requests as lines arrive, the highest level first. None is sent once
   // the walk drains, because its answer would reach the next walk. The line

@@ -28,6 +28,12 @@ module cie_mde_walks
     output logic      [(1<<WALK_IDX_W)-1:0] end_o,
     output logic      [(1<<WALK_IDX_W)-1:0] fail_o,
 
+    // key-wait limit, and the slots that gave up at it
+    input  logic                              stalled_i,
+    input  wait_count_t                       wait_limit_i,
+    input  logic        [     WALK_SLOTS-1:0] wait_log_i,
+    output logic        [(1<<WALK_IDX_W)-1:0] wait_fail_o,
+
     // metadata cache lookup and read, after the chain's
     output logic               lookup_o,
     output meta_key_t          lookup_key_o,
@@ -133,6 +139,7 @@ module cie_mde_walks
   slot_vec_t                       clear;
   slot_vec_t                       ended;
   slot_vec_t                       failed;
+  slot_vec_t                       wait_failed;
   slot_vec_t                       start;
   page_idx_t                       page             [   WALK_SLOTS];
   level_t                          level            [   WALK_SLOTS];
@@ -260,6 +267,10 @@ module cie_mde_walks
         .stale_chains_i        (stale_chains[s]),
         .installed_i           (installed[s]),
         .installed_level_i     (fill_level_q),
+        .stalled_i             (stalled_i),
+        .wait_limit_i          (wait_limit_i),
+        .wait_log_i            (wait_log_i[s]),
+        .wait_fail_o           (wait_failed[s]),
         .lookup_o              (lookup_want[s]),
         .lookup_grant_i        (lookup_grant[s]),
         .lookup_key_o          (lookup_key[s]),
@@ -332,8 +343,10 @@ module cie_mde_walks
     start[slot_first(idle)] = start_i;
     end_o = '0;
     fail_o = '0;
+    wait_fail_o = '0;
     end_o[WALK_SLOTS-1:0] = ended;
     fail_o[WALK_SLOTS-1:0] = failed;
+    wait_fail_o[WALK_SLOTS-1:0] = wait_failed;
   end
 
   // round-robin grants, after the chain's on the shared ports

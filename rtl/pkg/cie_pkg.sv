@@ -359,12 +359,12 @@ package cie_pkg;
     CTR_OK = 2'd0,
     CTR_FAULT = 2'd1,
     CTR_UNAVAILABLE = 2'd2,
-    CTR_RESERVED = 2'd3
+    CTR_KEY_WAIT = 2'd3
   } ctr_status_e;
 
   // Answer to a lookup: the verified counter and, for a read, the stored tag
-  // of the line. CTR_FAULT is a failed walk, CTR_UNAVAILABLE a tree that is
-  // not ready or has failed.
+  // of the line. CTR_FAULT is a failed walk, CTR_KEY_WAIT a walk that passed
+  // the key-wait limit, CTR_UNAVAILABLE a tree that is not ready or has failed.
   typedef struct packed {
     trk_idx_t idx;
     ctr_status_e status;

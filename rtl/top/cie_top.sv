@@ -872,6 +872,8 @@ module cie_top
       .mde_key_req_valid_o            (mde_key_req_valid),
       .key_mde_req_ready_i            (key_mde_req_ready),
       .mde_key_req_o                  (mde_key_req),
+      .regs_mde_key_wait_limit_i      (regs_pkc_key_wait_limit),
+      .rng_mde_stalled_i              (rng_regs_status.alarm || !rng_regs_status.seeded),
       .regs_mde_cfg_i                 (regs_lkp_cfg),
       .regs_mde_tree_cmd_i            (regs_mde_tree_cmd),
       .ks_zeroize_valid_i             (ks_zeroize_valid),

@@ -901,7 +901,8 @@ module cie_tracker_entries
       fault_kind[i] = FAULT_NONE;
       if ((rbeat_sel[i] && mem_rbeat_error_i) || (bresp_sel[i] && mem_bresp_error_i)) begin
         fault_kind[i] = FAULT_DATA_MEM;
-      end else if (answer_sel[i] && (answer_data_i.status == PKC_TIMEOUT)) begin
+      end else if ((answer_sel[i] && (answer_data_i.status == PKC_TIMEOUT)) ||
+                   (ctr_answer_sel[i] && (ctr_answer_data_i.status == CTR_KEY_WAIT))) begin
         fault_kind[i] = FAULT_KEY_WAIT;
       end else if (check_fail[i] && !ctl_q[i].error) begin
         fault_kind[i] = FAULT_DATA_TAG;
