@@ -108,7 +108,6 @@ module cie_mde_checker
       |-> mde_trk_incr_answer_o.major != incr_major_q[CTR_INCR_LATENCY-1])
   else $error("MAJOR answer with the major of its increment");
 
-
   // tree state
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mde_ctr_open_o == (mde_tree_ready_o && !mde_tree_init_busy_o && !mde_tree_failed_o))

@@ -590,7 +590,7 @@ module cie_mde_walk
             gave_up_q <= 1'b1;
             wait_fail_q <= 1'b1;
             fault_valid_q <= wait_log_i;
-            fault_q <= wait_fault(level_q - 1'b1);
+            fault_q <= wait_fault(level_q == '0 ? level_q : level_q - 1'b1);
           end
         end
         WALK_FILL_WAIT: begin
@@ -627,11 +627,13 @@ module cie_mde_walk
             fail_q <= 1'b1;
             gave_up_q <= 1'b1;
             wait_fail_q <= 1'b1;
+            fault_valid_q <= wait_log_i;
+            fault_q <= wait_fault(level_q);
           end
           if (fetching_q) begin
             fetching_q <= 1'b0;
-          end else if (settled && !fault_valid_q) begin
-            state_q <= restart_q && current && !fail_q && !drain_give_up ? WALK_RESTART : WALK_END;
+          end else if (settled && !fault_valid_q && !drain_give_up) begin
+            state_q <= restart_q && current && !fail_q ? WALK_RESTART : WALK_END;
           end
         end
         WALK_RESTART: begin
