@@ -262,7 +262,7 @@ Testbench
 
 ``make test-mdc`` builds ``dv/mdc/cie_mdc_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mdc_seeds.txt``. The bench keeps its own model of the lines on chip, the newest value of every tag and the memory copy, and checks every answer against it. Directed tests name the rule they check. Add ``+trace`` to a run to print every request and answer.
 
-``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference. A random test over a footprint of four times the cache's lines runs with continuous evictions and write-back chains, and every line it wrote is read back through walks that verify the written blocks and nodes. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench. Two tests cover the tree generation: one puts a tag answer of the previous generation ahead of each of a chain's real answers, and one starts a tree initialization (by TREE_CMD and by a tree-slot zeroize) while a chain waits for its tag answer, holds that answer for 300 cycles, and checks that the initialization waits for it and that no root write, metadata write or fault follows.
+``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference. A random test over a footprint of four times the cache's lines runs with continuous evictions and write-back chains, and every line it wrote is read back through walks that verify the written blocks and nodes. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench. Two tests cover the tree generation: one puts a tag answer of the previous generation ahead of each of a chain's real answers, and one starts a tree initialization (by TREE_CMD and by a tree-slot zeroize) while a chain waits for its tag answer, holds that answer for 300 cycles, and checks that the initialization waits for it and that no root write, metadata write or fault follows. In walk_key_wait_alarm the bench's tagger holds as many ops as the cache's tagger and answers each ``no_key`` once its own stopped count passes KEY_WAIT_LIMIT (300). With a chain in every slot asking again after each answer, a read whose walk fetches its counter block must get a tag op into the tagger and be answered ``CTR_KEY_WAIT`` more than 300 cycles after its lookup and no more than 365 cycles after the first beat of its walk, with no engine fault.
 
 Limits
 ======
