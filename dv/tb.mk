@@ -88,11 +88,11 @@ define TB_SUITE
 	  $(foreach build,$(1),$(call tb_results,$(build),$(2)))
 	@passed=0; failed=0; known=0; \
 	for result in $(foreach build,$(1),$(call tb_results,$(build),$(2))); do \
-	  test=$$(basename $$result | cut -d. -f1); \
 	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
-	  elif grep -q "^$$test " dv/tests/cases/known_failures.txt; then known=$$((known + 1)); \
-	    echo "KNOWN FAIL $$result (listed in dv/tests/cases/known_failures.txt)"; \
+	  elif [ -f $$result ] && grep -q '^KNOWN' $$result; then known=$$((known + 1)); \
+	    echo "KNOWN FAIL $$result"; \
 	  else failed=$$((failed + 1)); [ -f $$result ] || echo "FAIL $$result not run"; fi; \
+	  [ ! -f $$result ] || sed -n "s|^LISTED|NOTE $$result:|p" $$result; \
 	done; \
 	echo "known failures: $$known"; \
 	echo "$@: $$passed passed, $$failed failed"; \

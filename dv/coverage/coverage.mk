@@ -22,5 +22,4 @@ coverage:
 	@$(if $(TB_COVERAGE_ON),true,echo "coverage: TB_COVERAGE=0 builds carry no coverage"; exit 1)
 	@python3 dv/coverage/coverage.py report --threshold $(COV_THRESHOLD) --out $(COV_OUT) \
 	  --exclusions $(COV_EXCLUSIONS) --cases dv/tests/cases/tests.txt \
-	  --known dv/tests/cases/known_failures.txt \
 	  $(foreach build,$(TB_BUILDS),--build $(build):$(TB_OUT)/$(build))

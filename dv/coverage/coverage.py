@@ -117,7 +117,6 @@ def read_cases(path):
 def report_build(args, build, folder, entries, out, problems):
     results = pathlib.Path(folder) / "results"
     binary = pathlib.Path(folder) / "obj" / "Vcie_tb"
-    known = {line.split()[0] for line in open(args.known) if line.strip() and not line.startswith("#")}
     if not binary.exists():
         problems.append(("broken", f"{build}: no coverage testbench {binary}, run make test"))
         print(f"coverage: {build}: no coverage testbench {binary}, run make test first")
@@ -131,7 +130,8 @@ def report_build(args, build, folder, entries, out, problems):
         if not result.exists():
             missing.append(f"{name}.{seed_name} not run")
         elif not result.read_text().startswith("PASS"):
-            failed.append(f"{name}.{seed_name}" + (" (known failure)" if name in known else ""))
+            known = result.read_text().startswith("KNOWN")
+            failed.append(f"{name}.{seed_name}" + (" (known failure)" if known else ""))
         elif not data.exists():
             missing.append(f"{name}.{seed_name} passed without coverage data")
         elif data.stat().st_mtime < binary.stat().st_mtime:
@@ -278,7 +278,6 @@ def main():
     report.add_argument("--out", required=True)
     report.add_argument("--exclusions", required=True)
     report.add_argument("--cases", required=True)
-    report.add_argument("--known", required=True)
     report.add_argument("--build", action="append", required=True)
     args = parser.parse_args()
     if args.command == "vlt":

@@ -134,7 +134,7 @@ Each passing top-level run writes `build/tb/<build>/results/<test>.<seed>.dat`. 
 
 The top-level test runs are the largest part of `make test`. The Verilator runtime is therefore compiled at -O3 instead of its default -Os (`VERILATOR_RUNTIME_FLAGS` in the `Makefile`), because every multi-cycle assertion of the checkers calls the runtime's assertion control on each evaluation, and the -Os build of that call was the largest single cost of a run. The generated C++ of the top-level testbench keeps Verilator's -Os. At -O0 it compiles in less than half the time but the tests run about twice as long. The page-key cache, masked derivation unit, randomness unit, register file and tracker testbenches run for a few seconds, so their generated C++ is compiled at -O0 (`UNIT_OPT_FLAGS`). That roughly halves their build time and lengthens their runs by less than it saves.
 
-A test listed in `dv/tests/cases/known_failures.txt` is stopped at 150,000 cycles and reported as a known failure, because most of the listed tests run until a progress check fires, which can take several hundred thousand cycles. Set `KNOWN_FAILURE_CYCLE_CAP=0` to run them to their own cycle budget. A listed test that passes within the cap is counted as passed.
+Each line of `dv/tests/cases/known_failures.txt` names a top-level test, one build, a seed name (or `*` for any seed), a cycle cap, a wall-clock limit, the failure text in double quotes and the reason. A run that a line matches is stopped at the line's cap (0 for none), because most of these tests run for hundreds of thousands of cycles until a progress check fires, and it gets the line's limit (`-` for `TB_TIMEOUT`). It is reported as a known failure only when its first error line contains the failure text, for example `known-failure cycle cap` for a run stopped at the cap. If it fails in any other way, it counts as failed. If it passes, it counts as passed and the suite prints a note that the line no longer matches a failure, so you can remove the line. A run that no line matches, such as the other build of a listed test, runs in full like any other test. The wall-clock limit of a run is the longer of `TB_TIMEOUT` and its own limit, which for an unlisted run is the optional fourth column of `tests.txt` or `perf.txt`. Set `KNOWN_FAILURE_CYCLE_CAP=0` to run the listed runs in full, and raise `TB_TIMEOUT` to give them the time they need.
 
 The top-level testbench is written as one C++ file per generated class file (`--output-groups 0`). Before the copies, `make mutants` builds the tree's own top-level testbenches, and runs each unit testbench that a row needs on the tree unless a build of it is already newer than the sources, which also shows that the bench passes without a fault. A mutant's copy then finds almost every object in the compiler cache and recompiles only the files that its fault changes. Rows start longest first, by their wall-clock time in the last whole run, kept in `dv/mutants/row_seconds.tsv`, where an R marks a row whose copy finds almost nothing in the compiler cache and is compiled at -O0. `run.py` writes these times to `build/mutants/row_seconds.tsv` after every run, and you copy that file over the committed one after a whole run. A row that is not listed starts by the length of its kind (eqy proof, tracker testbench, top-level test, other unit testbench). `make mutants` runs one row per core (`MUTANT_JOBS` to change). It prints each verdict as the row ends with its wall-clock time, the CPU time of its build and run (or of its unit testbench, or its proof) and how many objects its copy took from the compiler cache, and keeps the verdicts in table order in `build/mutants/summary.txt`. Its last lines give the CPU time by step and the count of each verdict. A unit testbench run is stopped after 1,800 s (`MUTANT_UNIT_TIMEOUT`) and an eqy proof after 3,600 s (`MUTANT_PROOF_TIMEOUT`, run with two eqy jobs, `MUTANT_PROOF_JOBS`), and neither counts as a kill or a proof. A proved row keeps its eqy script in `dv/mutants/eqy/` under its id, and a second script for the other build (`M20.large.eqy` beside `M20.eqy`) must prove as well. A row that is equivalent only under a protocol of its unit's neighbours keeps a Yosys script in `dv/mutants/seq/` under its id instead, with the protocol as assumptions beside it, and it is proved only when every matched net ends proved (`equiv_status -assert`).
 
