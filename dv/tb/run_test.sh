@@ -65,7 +65,14 @@ status=$?
 
 # pass only on a clean exit with a PASSED verdict
 summary=$(grep -m1 '^RESULT ' "$log")
-first_error=$(grep -m1 -E '^(ERROR|%Error)' "$log")
+
+# Take the scoreboard's lines as errors only when the run counted them. A test
+# that changes DRAM behind the scoreboard expects its errors.
+error_lines='^(ERROR|%Error)'
+if grep -q -E '^ERROR .*: scoreboard found [0-9]+ errors' "$log"; then
+  error_lines='^(ERROR|%Error|cie_scoreboard: ERROR)'
+fi
+first_error=$(grep -m1 -E "$error_lines" "$log")
 if [ "$status" -eq 0 ] && [[ "$summary" == *": PASSED"* ]]; then
   verdict=PASS
   detail=${summary#*PASSED }
