@@ -12,7 +12,7 @@ log=${result%.result}.log
 coverage=${result%.result}.dat
 cases=$(dirname "$0")/../tests/cases
 
-# record a verdict line and stop
+# write the verdict line
 report() {
   printf '%-5s %-5s %-20s %-11s %s (%d s)\n' "$1" "$build" "$test" "$seed_name" "$2" \
     $((SECONDS - start)) | tee "$result"
@@ -58,13 +58,11 @@ fi
 timeout=${TB_TIMEOUT:-600}
 if [[ "$limit" =~ ^[0-9]+$ ]] && [ "$limit" -gt "$timeout" ]; then timeout=$limit; fi
 
+# run from random initial state under the named seed
 timeout "$timeout" "$binary" +TEST="$test" +SEED_NAME="$seed_name" +SEED="$seed" \
   +CYCLE_CAP="$cap" +verilator+seed+"$seed" +verilator+rand+reset+2 \
   +verilator+coverage+file+"$coverage" >"$log" 2>&1
 status=$?
-
-# pass only on a clean exit with a PASSED verdict
-summary=$(grep -m1 '^RESULT ' "$log")
 
 # Take the scoreboard's lines as errors only when the run counted them. A test
 # that changes DRAM behind the scoreboard expects its errors.
@@ -73,6 +71,9 @@ if grep -q -E '^ERROR .*: scoreboard found [0-9]+ errors' "$log"; then
   error_lines='^(ERROR|%Error|cie_scoreboard: ERROR)'
 fi
 first_error=$(grep -m1 -E "$error_lines" "$log")
+
+# pass only on a clean exit with a PASSED verdict
+summary=$(grep -m1 '^RESULT ' "$log")
 if [ "$status" -eq 0 ] && [[ "$summary" == *": PASSED"* ]]; then
   verdict=PASS
   detail=${summary#*PASSED }
