@@ -51,6 +51,13 @@ tb_field = $(word $(2),$(subst :, ,$(1)))
 tb_result = $(TB_OUT)/$(1)/results/$(call tb_field,$(2),1).$(call tb_field,$(2),2).result
 tb_results = $(foreach case,$(2),$(call tb_result,$(1),$(case)))
 
+# Cases with a wall-clock limit of their own run longest, so the suite starts
+# them on every build before the others.
+TB_LONG_CASES := $(shell awk '!/^\#/ && NF >= 4 {print $$1 ":" $$2 ":" $$3}' \
+  dv/tests/cases/tests.txt dv/tests/cases/perf.txt)
+tb_suite_results = $(foreach build,$(1),$(call tb_results,$(build),$(filter $(TB_LONG_CASES),$(2)))) \
+  $(foreach build,$(1),$(call tb_results,$(build),$(filter-out $(TB_LONG_CASES),$(2))))
+
 .PHONY: test-top test-large test-small test-one perf tb-force
 .PRECIOUS: $(TB_OUT)/%/$(TB_OBJ)/Vcie_tb
 
@@ -85,7 +92,7 @@ tb-force:
 define TB_SUITE
 	@rm -rf $(foreach build,$(1),$(TB_OUT)/$(build)/results)
 	-+@$(MAKE) --no-print-directory -k $(call jobs_flag,$(TB_JOBS)) \
-	  $(foreach build,$(1),$(call tb_results,$(build),$(2)))
+	  $(call tb_suite_results,$(1),$(2))
 	@passed=0; failed=0; known=0; \
 	for result in $(foreach build,$(1),$(call tb_results,$(build),$(2))); do \
 	  if [ -f $$result ] && grep -q '^PASS' $$result; then passed=$$((passed + 1)); \
