@@ -1171,7 +1171,8 @@ they fail their tag check when they are read later. Lines of that tag line at (0
 and are written as encrypted zeros as usual.
 
 If the commit in step 3 fails because the walk of the counter block fails,
-that walk's fault (type 2, 3 or 4) is logged, the triggering write gets
+that walk's fault (type 2, 3 or 4, or type 8 when the walk passes the
+key-wait limit) is logged, the triggering write gets
 SLVERR and the job is abandoned with nothing changed. This can happen when
 the counter block has left the metadata cache during step 2. The walk's
 entry is the only one logged, and the triggering write adds none of its
@@ -1824,6 +1825,22 @@ KEY_WAIT_LIMIT, the request gets SLVERR, its write (if any) is not written,
 and a fault of type 8 is logged. Cycles in which derivation runs normally
 are not counted, so a queue of ordinary derivations never triggers the
 limit.
+
+A request that waits through its walk takes the count of that walk. The walk
+counts the stopped cycles from the first beat of each counter block or node
+line it fetches until that line's tag is computed, wherever its tag op is
+held up. A request that joins a walk late can therefore reach the limit
+after fewer stopped cycles of its own. When the walk's count exceeds
+KEY_WAIT_LIMIT, every request waiting on it gets SLVERR with a type 8 entry
+of its own, and a request that joins the walk after that looks up its counter
+again.
+
+The request is answered, and its entry logged, within 256 cycles after its
+count exceeds KEY_WAIT_LIMIT, unless the LLC holds its R or B channel or an
+older request with the same ID is still unanswered. Without other traffic
+the entry is logged 6 cycles after the count exceeds the limit for a request
+that waits on its page key, and 12 cycles after for one that waits through
+its walk, and the response follows within one more cycle.
 
 A request held behind the re-encryption job of its page does not count
 while it is held. The job counts for its own derivation, and only the

@@ -160,7 +160,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 81.0% of the cycles on the large build and 64.8% on the small build, against targets of 90% and 80% (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small`). perf_ctr_new_page fails on that check and is listed in `dv/tests/cases/known_failures.txt`. The page-key cache now picks the next derivation while the previous key is still being installed, forms H^2 to H^5 and L*H in three GHASH round trips instead of five, and sends a key that finds both derivation queues empty straight to the request register. A queued key therefore starts 4 cycles after the previous result instead of 32 and 35 (`make test-pkc`), and the new-page stream went from 80.1% and 63.5% to the figures above. The stream gains little, because a page asks for its key only when its first line takes a tracker entry, and the entries free only as the previous page is written. The idle cycles per page are traced in `doc/test_plan.rst`. Meeting the targets needs the key of a waiting request to be asked for before it takes an entry, which the front end and region lookup do not offer. The change moved the large build's counter-mode mix from 93.8% to 93.7% of bypass (24,064 and 24,076 cycles for 20,000 lines in `perf_ctr_bandwidth`), although that stream derives no key after its warm-up, and the cause was not traced. perf_ctr_distinct was not run again after this change, so its figures are from the tree before it.
 - The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
-- `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds. A lookup that waits for a walk still counts no key-wait cycles of its own.
+- `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
 - `ctr_page_key_churn` (a test that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) stopped on the large build at the testbench's 5,000-cycle stall limit, which the specification does not state. `doc/interface.rst` now states the longest wait of a counter-mode request under "Longest wait of a counter-mode request" (`CTR_REQUEST_BOUND`), and the tracker checker, the LLC-side progress property and the testbench's stall and response limits for counter-mode traffic use it. The test then passed on the large build in 84,785 cycles and left the known failures. Almost all of that bound is the wait for a walk slot with every tracker entry ahead, so the checkers now catch only true hangs, and a test's own cycle budget usually ends a stuck run first. The bound's derivation relies on chain slots being granted in the order that fills ask for them, which is stated in `doc/interface.rst` and not checked.
 - `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release. In this release it also shows the chain-slot Murphi model repeating runs of the older message model's rules, the chain module repeating about 20 lines each of the eviction buffer's and the walk's tag and verify logic, the tracker checker's new read profile repeating its write profile, and repeated setup blocks in the metadata engine and cache testbenches. They were left as they are. This release adds the page-key cache's lowest-entry search tree written twice, for the entries in `cie_pkc.sv` and for the waiters in `cie_pkc_waiters.sv`, at two index widths, and a few short register blocks of the same shape as other units'. This release's split of the metadata engine repeats port lists and declarations between the new modules and their parents, the walks' line store repeats the chain's tag-sum loop, the lookup path writes a wait-table entry the same way in two branches, and the engine testbench's open-entry case repeats the set-up of walk_waits_for_chain. They were left as they are.
