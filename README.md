@@ -124,7 +124,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make synth-aes-stage`, `make synth-ghash` | synthesis and timing of one AES stage or of the GHASH unit with the OpenROAD flow (outside CI) |
 | `make model` | the Murphi models (outside CI; needs the Debian package `rumur`) |
 
-The test command is `make test`. It runs the reference model test, the nine unit testbenches and the top-level suite side by side on one set of job slots, as many as the machine has cores (`TEST_JOBS` to change). The Verilator builds inside the suites take their compile jobs from the same slots, so no more compiles and simulations run at once than there are slots. A unit testbench's output is printed when it ends, and each top-level result as soon as it is known. Every suite ends with a line `test-<suite>: N passed, M failed`. `make test` then prints each suite's verdict, counts and wall-clock time, and a last line with the sum of the counts. It fails when any suite fails. A top-level test listed in `dv/tests/cases/known_failures.txt` is reported as a known failure and counted apart. The whole output is also kept in `build/suites/test.log`.
+The test command is `make test`. It runs the reference model test, the nine unit testbenches and the top-level suite side by side on one set of job slots, as many as the machine has cores (`TEST_JOBS` to change). The Verilator builds inside the suites take their compile jobs from the same slots, so no more compiles and simulations run at once than there are slots. A unit testbench's output is printed when it ends, and each top-level result as soon as it is known. Every suite ends with a line `test-<suite>: N passed, M failed`. `make test` then prints each suite's verdict, counts and wall-clock time, and a last line with the sum of the counts. It fails when any suite fails. A top-level run that fails the way its line in `dv/tests/cases/known_failures.txt` records is reported as a known failure and counted apart. The whole output is also kept in `build/suites/test.log`.
 
 CI runs `.ci/run`, which calls `make lint`, `make elab`, `make test`, `make coverage`, `make formal` and `make mutants`, prints the wall-clock and CPU time of each and lists the wall-clock times again at the end. Every phase runs on as many job slots as there are cores (`CI_JOBS` to change), except elaboration and the formal proofs. Elaboration's time is set by one long Yosys run for each build, so it runs on two slots beside lint and test, and its output is printed once the test phase is over. The proofs run on two slots beside `make mutants`, whose last rows leave most cores idle, and their output is printed once the mutants are done. A coverage miss, that is a build under 90% for lines or branches or a missed cover point, is printed as `ci: coverage MISSED` and does not stop CI, and the run ends with `ci: passed with a coverage miss`. Set `CI_COVERAGE_GATE=1` to make a miss fail CI. A coverage report that cannot be made (a passing run without its data file, a data file older than the testbench, an unparsed line or a failed merge) always fails CI.
 
@@ -155,8 +155,8 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests (`80a9544`, whose later commits change only the README) on a clean clone, with an empty HOME on this 8-core machine, took 3,841 s: lint 27 s, elaboration 172 s beside lint and test, `make test` 1,719 s (1,121 passed, 0 failed, top level 217 passed with the known-failure runs of each build), `make coverage` 9 s, `make mutants` 2,081 s (88 rows: 78 killed, 8 proved, the two waivers surviving) and `make formal` 582 s beside the mutants. The test phase is longer than before because twelve concurrency tests now run to their end instead of stopping at the known-failure cap. The copies of the mutant rows that a unit testbench catches find few of their objects in the compiler cache and build the testbench again.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. A chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands, so murphi_path_discard_fetch and murphi_path_stale_join, which the chain slot model gave for a discard with a lower level still in flight, do not reach their case (listed in `dv/tests/cases/known_failures.txt`). A tree initialization or a discarded chain does not yet end every affected walk and chain at once. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A write lookup or increment whose block waits in an open eviction-buffer entry is answered from the entry until the block's chain loads it for the seal. After that an increment is answered `CTR_INCR_RETRY` and the write walks and waits for the entry to retire. An increment taken by an open entry is lost if its chain is then discarded or ended by an initialization, after which the tree has failed or been replaced. A walk goes stale only when a line it will install is one that a chain holds or brings in, and it then waits for those chains to end before it probes again, instead of verifying against the entry. The wait and tree states still reach the walks' parent tags without a register. `cie_mde.sv`, the eviction buffer and the walk were split into `cie_mde_lookup.sv`, `cie_mde_evb_entries.sv`, `cie_mde_walk_levels.sv` and `cie_mde_walk_lines.sv`, but `cie_mde_chain.sv` (679 lines), `cie_mde_evb.sv` and `cie_mde.sv` (about 800 lines each, mostly declarations and port maps), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The walk lines' RAM read and the eviction buffer's increment match across every entry have not been timed.
-- murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full). Their chains fetched M and never N before M's fetch failed, because the design fetches a chain's levels one at a time. The rest of each test (the discard, the tree-failed state, the initialization and the read-back) passed. murphi_path_zero_slot passes on the small build (503,879 cycles) and stopped at the runner's 600 s limit on the large build in a `make test` beside other jobs, so it is listed too. None of the three was run to its end on the large build.
-- The top-level tests that drive write-back chains over footprints larger than the metadata cache still do not finish. The masked unit derives one tree key at a time (510 cycles), and every chain and walk level needs one, so such a footprint is bound by derivation. No progress assertion fires in these runs any more, but they run for millions of cycles. In walk_vs_sibling_eviction on the small build (seed scolecite, run in full with `+mde_trace`), the first of its six rounds ended at cycle 5,368,973, up to which 937 chains took 17,809 cycles on average and 66,220 at most, and 784 walks 27,078 on average. Up to that cycle a chain's tag op was refused for want of a free tagger slot in 4,789,369 cycles, because walk ops and other chains' ops held the slots while they waited for their keys, and then waited 629 cycles on average for its own key and 356 for older answers ahead of it. In meta_footprint_random on the small build (seed stibnite), the test stopped at its own 3,000,000-cycle budget with 1,000 of its 4,000 bursts issued and no data error. Two changes were built and tested on their own and are not in this release. A tagger that answers each op as it completes, chain ops first, with a slot kept for each chain slot, halved the chain times of walk_vs_sibling_eviction (7,993 cycles on average, 32,395 at most) and ended its first round at cycle 5,012,612. A victim choice by kind and level (counter blocks before nodes, lower levels first, clean before dirty in a level) doubled the chains ended by cycle 1,600,000 (625 against 304, mean 7,873 cycles). On the merged tree, health_alarm_during_derivation on the small build ran into its 1,500,000-cycle budget with writes after the alarm never answered, and ovf_commit_fetch_error on the large build ran past the runner's 600 s limit, where each passes in seconds on its own branch. The first test ran for minutes where it takes seconds on the victim choice's branch alone, and the second on trees that held the tagger beside either the victim choice or the page-key cache's queue change, and those runs were stopped without a verdict. The causes were not traced, so both changes were left out. With a write-back of node N aimed at the sets of P0's block and of N, the concurrency tests reach their case in the first round, and meta_chain_fetch_error_waiters, meta_write_in_tag_window, murphi_chain_tag_window, murphi_discard_waiters, meta_four_chains_fetch_error, meta_four_chains_dirty_set, murphi_chain_sibling_wait, murphi_walk_chain_entry, murphi_install_dirty_set, murphi_chain_path_reserve, murphi_chain_entry_reuse and murphi_init_old_writeback passed on both builds within the runner's limit on the tree before this release's RTL changes and left the list. Two tests then failed on a scoreboard error after an initialization with a write-back's B held: meta_four_chains_tree_init on the large build (seed mesolite, a counter-block write whose minor fell, cycle 190,370) and meta_four_chains_tree_zeroize on the small build (seed pumpellyite, a node write whose version did not rise, cycle 160,270), each followed by a counter-mode write that the model did not check. They look like an older chain writing after the initialization, which the missing end of every walk and chain at an initialization would explain, but they were not traced. meta_tree_init_during_chains, meta_tree_zeroize_during_chains and tree_key_load_refused pass on the small build in full (689,481, 687,303 and 672,018 cycles) and were stopped on the large build without a verdict. The other tests of the write-back group were not run to their end on this tree. Each listed test's entry in `dv/tests/cases/known_failures.txt` says what was run and seen.
+- murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full) because the design fetches a chain's levels one at a time. In discard_fetch M was never fetched under the pressure, and in stale_join N was not fetched before M failed, so no fetch was in flight when the discard came. murphi_path_zero_slot passes on the small build (493,457 cycles). On the large build the three are listed at the 150,000-cycle cap and none was run to its end.
+- The top-level tests that drive write-back chains over footprints larger than the metadata cache still do not finish. The masked unit derives one tree key at a time (510 cycles), and every chain and walk level needs one, so such a footprint is bound by derivation. No progress assertion fires in these runs any more, but they run for millions of cycles. In walk_vs_sibling_eviction on the small build (seed scolecite, run in full with `+mde_trace`), the first of its six rounds ended at cycle 5,368,973, up to which 937 chains took 17,809 cycles on average and 66,220 at most, and 784 walks 27,078 on average. Up to that cycle a chain's tag op was refused for want of a free tagger slot in 4,789,369 cycles, because walk ops and other chains' ops held the slots while they waited for their keys, and then waited 629 cycles on average for its own key and 356 for older answers ahead of it. In meta_footprint_random on the small build (seed stibnite), the test stopped at its own 3,000,000-cycle budget with 1,000 of its 4,000 bursts issued and no data error. Two changes were built and tested on their own and are not in this release. A tagger that answers each op as it completes, chain ops first, with a slot kept for each chain slot, halved the chain times of walk_vs_sibling_eviction (7,993 cycles on average, 32,395 at most) and ended its first round at cycle 5,012,612. A victim choice by kind and level (counter blocks before nodes, lower levels first, clean before dirty in a level) doubled the chains ended by cycle 1,600,000 (625 against 304, mean 7,873 cycles). On the merged tree, health_alarm_during_derivation on the small build ran into its 1,500,000-cycle budget with writes after the alarm never answered, and ovf_commit_fetch_error on the large build ran past the runner's 600 s limit, where each passes in seconds on its own branch. The first test ran for minutes where it takes seconds on the victim choice's branch alone, and the second on trees that held the tagger beside either the victim choice or the page-key cache's queue change, and those runs were stopped without a verdict. The causes were not traced, so both changes were left out. With a write-back of node N aimed at the sets of P0's block and of N, the concurrency tests reach their case in the first round, and meta_chain_fetch_error_waiters, meta_write_in_tag_window, murphi_chain_tag_window, murphi_discard_waiters, meta_four_chains_fetch_error, meta_four_chains_dirty_set, murphi_chain_sibling_wait, murphi_walk_chain_entry, murphi_install_dirty_set, murphi_chain_path_reserve, murphi_chain_entry_reuse and murphi_init_old_writeback passed on both builds within the runner's limit on the tree before this release's RTL changes and left the list. meta_four_chains_tree_init passes on both builds (136,167 and 181,223 cycles). meta_four_chains_tree_zeroize passes on the large build (187,591 cycles) and fails on the small build (seed pumpellyite) on a node write whose version did not rise, after a zeroize with a write-back's B held, which looks like an older chain writing after the initialization and was not traced. meta_tree_init_during_chains, meta_tree_zeroize_during_chains and tree_key_load_refused pass in full on the small build (653,689, 685,339 and 626,523 cycles), meta_tree_init_during_chains also on the large build (2,717,155 cycles), and meta_attack_block_replay and meta_attack_node_replay on the small build (3,957,001 and 4,059,604 cycles). On the small build writeback_stress_scattered and murphi_chain_reservation run into their 6,000,000-cycle budgets, and meta_attack_node_flip was stopped after 1,500 s past cycle 4,301,013 without an error. The other runs of the write-back group were not run to their end and stop at the 150,000-cycle cap. Each listed test's entry in `dv/tests/cases/known_failures.txt` says what was run and seen.
 - In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 81.0% of the cycles on the large build and 64.8% on the small build, against targets of 90% and 80% (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small`). perf_ctr_new_page fails on that check and is listed in `dv/tests/cases/known_failures.txt`. The page-key cache now picks the next derivation while the previous key is still being installed, forms H^2 to H^5 and L*H in three GHASH round trips instead of five, and sends a key that finds both derivation queues empty straight to the request register. A queued key therefore starts 4 cycles after the previous result instead of 32 and 35 (`make test-pkc`), and the new-page stream went from 80.1% and 63.5% to the figures above. The stream gains little, because a page asks for its key only when its first line takes a tracker entry, and the entries free only as the previous page is written. The idle cycles per page are traced in `doc/test_plan.rst`. Meeting the targets needs the key of a waiting request to be asked for before it takes an entry, which the front end and region lookup do not offer. The change moved the large build's counter-mode mix from 93.8% to 93.7% of bypass (24,064 and 24,076 cycles for 20,000 lines in `perf_ctr_bandwidth`), although that stream derives no key after its warm-up, and the cause was not traced. perf_ctr_distinct was not run again after this change, so its figures are from the tree before it.
 - The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
@@ -167,7 +167,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails logs a type 4 entry and leaves the lines it would have verified as they are (ovf_tag_line_error). The job's abandonment through the key-wait limit during a health alarm and through a zeroize of the page's key ID, and a health alarm after the commit with requests held behind the job, are tested at the top level on both builds (ovf_abandon_key_wait_held, ovf_abandon_zeroize_held, ovf_alarm_after_commit_held). A failed commit is tested on both builds: ovf_commit_fetch_error pushes the counter block out of the cache under a health alarm and fails its next fetch, and ovf_commit_tree_failed fails the tree before the commit. Both read the fault entry over APB. The slots' line buffers are kept in two banks behind the RAM wrapper, each 8 x 128 or 4 x 512 bits, which the wrapper maps to flops at that size, and the job's GHASH sums, the page's minors and its old and new page keys with their H powers stay in flops, for the reasons given in `doc/synthesis.rst`. With the banks, the job of `ctr_overflow_page` in `make test-trk` takes 1,933 cycles on the small build (1,882 before) and 862 on the large one (853 before), and the small build's tracker lost 578.9 µm² of standard cells (`make synth-unit UNIT=tracker BUILD=small`). The large build's tracker was not synthesized with the banks.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent. A whole-line write to a page whose major the tracker has seen sends no lookup, and its increment finds the counter block through a table of 32 recent pages in the metadata engine. An increment whose block has left the cache, or whose page has left that table, answers RETRY and the write then looks up its counter, which waits on the walk. The increment itself never waits on a walk. The engine selects the increment's line from that table ahead of the cache's update check, a path that has not been timed. Such an increment also clears the keep mark that another write's lookup set on the block, so that write's block can then be chosen as a victim and its increment answered RETRY.
-- The large build's `perf_ctr_distinct` takes longer than the runner's wall-clock limit on the shared machine. Run in full with `TB_TIMEOUT=4000 KNOWN_FAILURE_CYCLE_CAP=0` on the tree before this release's RTL changes, it passed in 959,919 cycles (1,281 s) with distinct-line reads at 3.0% and writes at 2.5% of bypass. It is listed in `dv/tests/cases/known_failures.txt`. It was not run on this tree.
+- The large build's `perf_ctr_distinct` runs longer than the default wall-clock limit, so its case in `dv/tests/cases/perf.txt` gives it 2,400 s. It passed in 929,477 cycles (826 s) on the tree before this release's RTL changes, with distinct-line reads at 3.1% and writes at 2.6% of bypass.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
 - `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. On `9892ca7`, the tree before this release's RTL changes, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
   - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
