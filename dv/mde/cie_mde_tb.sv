@@ -1780,6 +1780,23 @@ module cie_mde_tb;
     test_end("chain_no_key", checks_before);
   endtask
 
+  // Wait for the lookups launched in an alarm. A walk held up by the chains
+  // through the alarm can give up too, so CTR_KEY_WAIT is counted apart.
+  task automatic wait_alarm_entries(string what, output int unsigned not_ok,
+                                    output int unsigned key_waits);
+    longint unsigned start = cycle;
+    while (!entries_idle() && cycle - start <= 20000) tick();
+    check(entries_idle(), $sformatf("%s: lookups still open after 20000 cycles", what));
+    not_ok = 0;
+    key_waits = 0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (launched[e] && entry[e].status == CTR_KEY_WAIT) key_waits++;
+      else if (launched[e] && entry[e].status != CTR_OK) not_ok++;
+      launched[e] = 1'b0;
+    end
+    $display("[mde] %s: %0d lookups beside the read answered CTR_KEY_WAIT", what, key_waits);
+  endtask
+
   // A read whose walk waits for its keys through a health alarm, while chains
   // retry their tag ops, is answered CTR_KEY_WAIT once the walk's stopped
   // cycles pass KEY_WAIT_LIMIT. The type 8 entry is the tracker's, so the
@@ -1793,6 +1810,7 @@ module cie_mde_tb;
     int unsigned checks_before = checks;
     int unsigned faults;
     int unsigned not_ok;
+    int unsigned key_waits;
     int unsigned chains_before;
     int unsigned retries_at_launch;
     longint unsigned launched_at;
@@ -1824,6 +1842,7 @@ module cie_mde_tb;
     alarm_no_key_ops.delete();
     alarm_walk_ops = 0;
     alarm_chain_retries = 0;
+    allow_fault = 1'b1;
     faults = faults_seen;
     chains_before = chains_busy_max;
     chains_busy_max = 0;
@@ -1840,7 +1859,6 @@ module cie_mde_tb;
     check(alarm_chain_retries > 0, "no chain asked again after a no_key answer");
     retries_at_launch = alarm_chain_retries;
     check(entry[ENTRIES-1].state == ENTRY_IDLE, "no idle entry for the read");
-    allow_fault = 1'b1;
     launched_at = cycle;
     entry[ENTRIES-1].state = ENTRY_LOOKUP;
     entry[ENTRIES-1].write = 1'b0;
@@ -1878,13 +1896,13 @@ module cie_mde_tb;
     tick(20);
     check(faults_seen == faults, $sformatf(
           "%0d engine faults for the read, expected none", faults_seen - faults));
-    allow_fault = 1'b0;
 
     // clear the alarm: the chains end, the writes complete and the read passes
     stalled = 1'b0;
     tagger_alarm = 1'b0;
     key_wait_limit = 32'd4096;
-    wait_entries("walk_key_wait_alarm", not_ok);
+    wait_alarm_entries("walk_key_wait_alarm", not_ok, key_waits);
+    allow_fault = 1'b0;
     tick(400);
     check(not_ok == 0, $sformatf("%0d writes into the dirty sets failed", not_ok));
     check(!tree_failed && ctr_open, "tree failed after the alarm");
@@ -2253,6 +2271,127 @@ module cie_mde_tb;
     one_op(41, 6, 1'b0, status);
     check(status == CTR_OK, "read-back of page 41 failed");
     test_end("walk_waits_for_chain", checks_before);
+  endtask
+
+  // A read whose walk is held on the node entry of a chain that keeps getting
+  // no_key through a health alarm is answered CTR_KEY_WAIT once the walk's
+  // stopped cycles pass KEY_WAIT_LIMIT. The walk holds nothing in flight, so
+  // it ends at once and the engine logs no fault.
+  task automatic test_walk_held_key_wait_alarm();
+    int unsigned checks_before = checks;
+    page_idx_t image_pages[$] = '{40, 41};
+    line_addr_t node = node_addr(1, 40);
+    int unsigned not_ok;
+    int unsigned key_waits;
+    int unsigned node_reads;
+    int unsigned holds;
+    int unsigned faults;
+    int unsigned retries_at_hold;
+    longint unsigned launched_at;
+    longint unsigned held_at = 0;
+    longint unsigned answered;
+    ctr_status_e status;
+    test_begin("walk_held_key_wait_alarm");
+    image_tree(image_pages);
+    one_op(41, 6, 1'b1, status);
+    check(status == CTR_OK, "write to page 41 failed");
+    for (int k = 1; k <= 4 * MDC_WAYS && line_cached(1, 40); k++) begin
+      one_op(page_idx_t'(42 + 8 * MDC_SETS * k), 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read %0d beside the L1 node failed", k));
+      if (line_cached(1, 40)) begin
+        one_op(page_idx_t'(43 + 8 * MDC_SETS * k), 0, 1'b0, status);
+        check(status == CTR_OK, $sformatf("second read %0d beside the L1 node failed", k));
+      end
+    end
+    check(!line_cached(1, 40), "the shared L1 node is still cached");
+    node_reads = reads_of(node);
+
+    // raise the alarm, so the chain of block 41 stops at its node
+    $display("[mde] alarm raised with KEY_WAIT_LIMIT %0d", ALARM_LIMIT);
+    key_wait_limit = 32'(ALARM_LIMIT);
+    stalled = 1'b1;
+    tagger_alarm = 1'b1;
+    alarm_no_key_ops.delete();
+    alarm_walk_ops = 0;
+    alarm_chain_retries = 0;
+    allow_fault = 1'b1;
+    faults = faults_seen;
+    for (int j = 1; j <= MDC_WAYS + 2; j++) begin
+      launch(page_idx_t'(41 + MDC_SETS * j), line_idx_t'(j), 1'b1);
+    end
+    for (int c = 0; c < 3000 && reads_of(node) == node_reads; c++) tick();
+    check(reads_of(node) > node_reads, "no chain fetched the L1 node");
+    for (longint c = 0; c < 4 * ALARM_LIMIT && alarm_chain_retries == 0; c++) tick();
+    check(alarm_chain_retries > 0, "no chain asked again after a no_key answer");
+
+    // read under the same node, and time the hold of its walk
+    check(entry[ENTRIES-1].state == ENTRY_IDLE, "no idle entry for the read");
+    holds = walk_node_holds;
+    walk_starts_of_page = 0;
+    watched_page = 40;
+    launched_at = cycle;
+    entry[ENTRIES-1].state = ENTRY_LOOKUP;
+    entry[ENTRIES-1].write = 1'b0;
+    entry[ENTRIES-1].page = 40;
+    entry[ENTRIES-1].line = 3;
+    entry[ENTRIES-1].status = CTR_OK;
+    line_busy[40][3] = 1'b1;
+    retries_at_hold = alarm_chain_retries;
+    while (entry[ENTRIES-1].state != ENTRY_IDLE && cycle - launched_at < 8 * ALARM_LIMIT) begin
+      tick();
+      for (int s = 0; s < WALK_SLOTS && held_at == 0; s++) begin
+        if (walk_state(
+                s
+            ) == cie_mde_pkg::WALK_HELD && u_dut.u_walks.page[s] == page_idx_t'(40)) begin
+          held_at = cycle;
+        end
+      end
+    end
+    answered = cycle;
+    status   = entry[ENTRIES-1].status;
+    $display("[mde] read of page 40 answered %0d after %0d cycles, %0d after its walk was held",
+             status, answered - launched_at, held_at == 0 ? 0 : answered - held_at);
+    $display("[mde] in the alarm: %0d chain tag ops taken again while the read waited",
+             alarm_chain_retries - retries_at_hold);
+
+    // check the answer, its timing and the hold
+    check(entry[ENTRIES-1].state == ENTRY_IDLE, "read held through the alarm not answered");
+    check(status == CTR_KEY_WAIT, $sformatf("read answered %0d, expected CTR_KEY_WAIT", status));
+    check(answered - launched_at > ALARM_LIMIT, $sformatf(
+          "read answered %0d cycles into a wait of at least %0d",
+          answered - launched_at,
+          ALARM_LIMIT + 1
+          ));
+    check(held_at != 0 && answered - held_at <= ALARM_LIMIT + 1 + ALARM_ALLOWANCE, $sformatf(
+          "read answered %0d cycles after its walk was held, limit %0d",
+          answered - held_at,
+          ALARM_LIMIT
+          ));
+    check(walk_node_holds > holds, "the walk never waited on the chain's node entry");
+    check(walk_starts_of_page == 1, $sformatf(
+          "%0d walks started for page 40, expected one", walk_starts_of_page));
+    check(alarm_chain_retries > retries_at_hold, "no chain asked again while the read waited");
+    tick(20);
+    check(faults_seen == faults, $sformatf(
+          "%0d engine faults for the read, expected none", faults_seen - faults));
+
+    // clear the alarm: the chain ends, the writes complete and the read passes
+    stalled = 1'b0;
+    tagger_alarm = 1'b0;
+    key_wait_limit = 32'd4096;
+    wait_alarm_entries("walk_held_key_wait_alarm", not_ok, key_waits);
+    allow_fault = 1'b0;
+    tick(400);
+    check(not_ok == 0, $sformatf("%0d writes beside the chain failed", not_ok));
+    check(!tree_failed && ctr_open, "tree failed after the alarm");
+    check(reads_of(node) == node_reads + 1, $sformatf(
+          "L1 node fetched %0d times through the alarm, expected once", reads_of(node) - node_reads
+          ));
+    one_op(40, 3, 1'b0, status);
+    check(status == CTR_OK, "read of page 40 after the alarm failed");
+    one_op(41, 6, 1'b0, status);
+    check(status == CTR_OK, "read-back of page 41 failed");
+    test_end("walk_held_key_wait_alarm", checks_before);
   endtask
 
   // A dirty block whose chain waits at its uncached L1 node stays open in the
@@ -2984,6 +3123,7 @@ module cie_mde_tb;
     test_two_chains_shared_parent();
     test_four_chains();
     test_walk_waits_for_chain();
+    test_walk_held_key_wait_alarm();
     test_init_under_chains();
     test_shared_node_join();
     test_evb_held_block();

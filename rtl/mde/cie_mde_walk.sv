@@ -145,6 +145,7 @@ module cie_mde_walk
 
   // key wait
   logic                           key_wait;
+  logic                           hold_wait;
   wait_count_t                    wait_count_q;
   logic                           wait_over_q;
   logic                           wait_expired;
@@ -272,6 +273,13 @@ module cie_mde_walk
   assign current = generation_q == generation_i;
   assign stale = stale_q || stale_i || !current;
 
+  // The walk also waits for keys when it is held by a buffer entry, by the
+  // chains on its path, or by a full buffer, because those chains can be
+  // waiting for their own tree keys.
+  assign hold_wait = (state_q == WALK_HELD && !held_wait)
+      || (state_q == WALK_RESTART && current && !restart)
+      || (fill_want_o && refused_q && !evb_room_i);
+
   // Count the stopped cycles of the walk's key waits from its start, through
   // restarts, for the requests that wait on it. The compare is registered.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -281,7 +289,7 @@ module cie_mde_walk
     end else begin
       if (state_q == WALK_IDLE) begin
         wait_count_q <= '0;
-      end else if (key_wait && stalled_i && wait_count_q != '1) begin
+      end else if ((key_wait || hold_wait) && stalled_i && wait_count_q != '1) begin
         wait_count_q <= wait_count_q + 1'b1;
       end
       wait_over_q <= state_q != WALK_IDLE && wait_count_q > wait_limit_i;
@@ -290,7 +298,7 @@ module cie_mde_walk
 
   // A level answered no_key after the count passed the limit had its cache
   // waiter time out, so it gives up as well.
-  assign wait_expired = wait_over_q && (key_wait || verify_no_key);
+  assign wait_expired = wait_over_q && (key_wait || verify_no_key || hold_wait);
 
   // a stale walk gives up while it drains, rather than after its restart
   assign drain_give_up = state_q == WALK_DRAIN && restart_q && wait_over_q && key_wait && current
@@ -500,6 +508,13 @@ module cie_mde_walk
             fail_q  <= 1'b1;
           end else if (held_wait) begin
             state_q <= WALK_PROBE;
+          end else if (wait_expired) begin
+            state_q <= WALK_DRAIN;
+            fail_q <= 1'b1;
+            gave_up_q <= 1'b1;
+            wait_fail_q <= 1'b1;
+            fault_valid_q <= wait_log_i;
+            fault_q <= wait_fault(level_q);
           end
         end
         WALK_READ: begin
@@ -647,6 +662,14 @@ module cie_mde_walk
             level_q <= '0;
             pristine_q <= 1'b0;
             refused_q <= 1'b0;
+          end else if (wait_expired) begin
+            // nothing is in flight after the drain, so the walk ends at once
+            state_q <= WALK_DRAIN;
+            fail_q <= 1'b1;
+            gave_up_q <= 1'b1;
+            wait_fail_q <= 1'b1;
+            fault_valid_q <= wait_log_i;
+            fault_q <= wait_fault('0);
           end
         end
         WALK_END: state_q <= WALK_IDLE;
