@@ -121,8 +121,7 @@ Each test below runs on the large and the small build (``make test-top``).
      - A tree slot zeroize starts a tree initialization that waits for its
        epoch while the DRBG is unseeded. LOAD and TREE_CMD are refused while
        it waits, and it ends with tree_ready once the DRBG is seeded, after
-       which the tree key can be loaded. This is a known failure while tree
-       initialization is not built.
+       which the tree key can be loaded.
    * - key_load
      - Share and command registers, completion shown on STATUS, KEY_STATUS,
        KEY_VALID and IRQ_STATUS bit 3, zeroize and reload.
@@ -422,20 +421,10 @@ Each test below runs on the large and the small build (``make test-top``).
        count 5 lost. Every IRQ_STATUS bit is cleared by writing one to it
        alone, the lock is cleared by a zeroize, and the reload raises bit 3.
 
-The last five are known failures while the fault log, the traffic counters
-and tree initialization are not built (``dv/tests/cases/known_failures.txt``).
-So is health_alarm, because its reads on key 1 reach the key-wait limit and
-the model then expects their faults of type 8 in the log.
 The model takes a fault entry as logged 40 ns after the response of its
 line, the bound given in the interface specification, and faults whose
 windows overlap may appear in either order.
 
-The overflow tests (ctr_overflow_*, murphi_overflow_*, alarm_during_overflow
-and zeroize_during_overflow) are known failures while overflow
-re-encryption is not built.
-ctr_zeroize_under_load is a known failure because a never-written line of a
-zeroized key ID is answered OKAY with zero data, where the interface
-specification (section Errors) requires SLVERR.
 
 The model checks every counter read over APB. It predicts the six traffic
 counters within bounds that close when the engine is idle, because a run is
@@ -967,20 +956,16 @@ on the small build because N was never written back after eight rounds of
 the pool. With them N left after one round in every run of the second
 table.
 
-Both failures have the same form. After the TREE_CMD or zeroize with the B
-of a metadata write-back held, the scoreboard finds a metadata write that
-goes against the model (large build: a counter block at ``0x801f569440``
-whose minor fell from 1 to 0, small build: a node at ``0xc000215d00``
-whose version was 1 where 4 was expected), and at the end one counter-mode
-memory write that the model did not check and gave no tree epoch. The
-same tests passed on the tree before the directed rounds, when the event
-landed at another point of the chains. They stay in ``known_failures.txt``
-and have not been traced.
+meta_four_chains_tree_init now passes on both builds and
+meta_four_chains_tree_zeroize on the large build. On the small build
+meta_four_chains_tree_zeroize still fails. After the zeroize with the B of a
+metadata write-back held, the scoreboard finds a node write at
+``0xc000215d00`` whose version was 1 where 4 was expected. Its line in
+``known_failures.txt`` records that error, and it has not been traced.
 
-The tests that passed on both builds within the runner's 600 s limit left
-``known_failures.txt``, so ``make coverage`` now counts them. A listed test
-that passes within the 150,000-cycle cap is counted as well, which holds
-for meta_four_chains_tree_init on the small build. Every cover point of
+Every run that no line of ``known_failures.txt`` matches runs in full and
+is counted by ``make coverage`` when it passes, and so is a listed run that
+passes. Every cover point of
 ``cie_cover_meta`` is therefore set by a counted run on both builds, as
 long as the runs of the coverage testbench reach their cases at the same
 cycles as the plain runs above. That was not checked, because
@@ -1126,11 +1111,11 @@ These figures come from ``make test-one BUILD=<build> TEST=<test>
 TB_COVERAGE=0 TB_TIMEOUT=3600 KNOWN_FAILURE_CYCLE_CAP=0`` with the seeds of
 ``dv/tests/cases/perf.txt``. Each session key keeps the unit busy for about
 509 cycles. Both builds miss the busy target in the new-page write stream,
-so perf_ctr_new_page is a known failure. perf_ctr_distinct passed on the
-large build in 959,919 cycles, which took 1,281 s, longer than the runner's
-default limit of 600 s. Its figures were measured before the page-key cache
-started the next derivation during the install of the previous key, and it
-was not run again after that change.
+so perf_ctr_new_page is a known failure on both builds. perf_ctr_distinct
+passed on the large build in 929,477 cycles (826 s) and on the small build in
+248,633 cycles, on the tree before the walk key-wait change. Its case in
+``perf.txt`` gives it 2,400 s, because the large run takes longer than the
+default limit of 600 s.
 
 In the new-page write stream, the unit waits between the key of one page
 and the start of the next page's derivation, because the next page asks for
