@@ -183,7 +183,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
 - Not run yet: `make pnr` and the gate-level run from X.
-- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries (types 2, 3, 4 and 7) carry the address of the failed line and the tree key slot number, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
+- The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries of types 2, 3, 4 and 7 carry the address of the failed line, every entry of the metadata engine carries the tree key slot number, and a re-encryption job's line entries carry the page's key ID, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest counter-mode request wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
 - The metadata engine alone stays just under 90% of its branches on the large build. In the `.ci/run` of this tree, lines reach 98.4% (large) and 98.6% (small), branches 94.0% and 96.4%, and every cover point is hit on both builds, but the engine has 96.7% of its lines and 89.8% of its branches on the large build (93.0% on the small one), because the write-back traffic that reaches its chain branches is mostly in the known failures, whose runs are not counted. Its walk module is a parameter variant per walk slot, so each walk branch is counted once for every slot (8 on the large build, 4 on the small one). The cover points cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback and cp_meta_write_in_tag_window are set by flags of the tests rather than by design signals. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
