@@ -24,8 +24,11 @@ set_load 3.898 [all_outputs]
 # The raw entropy bit is asynchronous and enters through a synchronizer.
 set_false_path -from [get_ports trng_ime_bit_i]
 
-# The reset tree is not buffered before placement, so only data pins are
-# timed. The synchronized reset also gates some ready outputs, and those
-# uses are left to the timing after reset buffering.
-set_false_path -from [get_ports rst_ni]
-set_false_path -from [get_cells u_reset_sync/*]
+# Release of the reset at the clear and preset pins is a recovery and removal
+# check, which needs the reset tree that is built at placement. The timing
+# scripts switch those checks off, and these exceptions keep them out should
+# they be switched on. rst_ni reaches nothing but the synchronizer's clear
+# pins, and every other load of the synchronized reset is timed as data.
+set reset_pins [all_registers -async_pins]
+set_false_path -from [get_ports rst_ni] -to $reset_pins
+set_false_path -from [get_cells u_reset_sync/*] -to $reset_pins

@@ -40,6 +40,7 @@ set cells_after [llength [get_cells *]]
 puts "repair $build: cells $cells_before before repair, $cells_after after"
 
 report_setup "repair $build:" $path_limit
+report_reset "repair $build:" $path_limit $top
 write_verilog $out_dir/${top}_repaired.v
 if {$top ne "cie_top"} {
   report_internal "repair-internal $build:" $path_limit

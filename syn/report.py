@@ -157,10 +157,14 @@ def check_units(areas):
             raise ReportError(f"{nested} was not kept as its own module")
 
 
-def read_timing(sta_log, build, tool):
+def read_timing(sta_log, build, tool, reset=False):
     prefix = f"{tool} {build}: "
-    summary = {"paths": []}
+    summary = {"paths": [], "reset_paths": []}
     patterns = [
+        (re.compile(r"reset pins (\d+)$"), "reset_pins"),
+        (re.compile(r"reset port loads (\d+)$"), "reset_port_loads"),
+        (re.compile(r"reset worst path$"), None),
+        (re.compile(r"reset listed (\d+) endpoints, (\d+) failing$"), "reset_listed"),
         (re.compile(r"registers (\d+)$"), "registers"),
         (re.compile(r"worst path$"), None),
         (re.compile(r"repair_design$"), None),
@@ -170,22 +174,22 @@ def read_timing(sta_log, build, tool):
         (re.compile(r"listed (\d+) endpoints, (\d+) failing$"), "listed"),
         (re.compile(r"done$"), "done"),
     ]
-    path_re = re.compile(r"path (-?[0-9.]+) (\S+) (\S+)$")
+    path_re = re.compile(r"(reset )?path (-?[0-9.]+) (\S+) (\S+)$")
     for line in Path(sta_log).read_text().splitlines():
         if not line.startswith(prefix):
             continue
         body = line[len(prefix):]
         match = path_re.match(body)
         if match:
-            slack, start, end = match.groups()
-            summary["paths"].append((float(slack), start, end))
+            group, slack, start, end = match.groups()
+            summary["reset_paths" if group else "paths"].append((float(slack), start, end))
             continue
         for pattern, key in patterns:
             match = pattern.match(body)
             if match:
-                if key == "listed":
-                    summary["listed"] = int(match.group(1))
-                    summary["failing"] = int(match.group(2))
+                if key in ("listed", "reset_listed"):
+                    summary[key] = int(match.group(1))
+                    summary[key.replace("listed", "failing")] = int(match.group(2))
                 elif key == "cells":
                     summary["cells_before"] = int(match.group(1))
                     summary["cells_after"] = int(match.group(2))
@@ -199,11 +203,17 @@ def read_timing(sta_log, build, tool):
     required = ["registers", "worst_slack", "tns", "listed", "done"]
     if tool == "repair":
         required.append("cells_before")
+    if reset:
+        required += ["reset_pins", "reset_listed"]
     for key in required:
         if key not in summary:
             raise ReportError(f"timing log {sta_log} has no {key} line")
     if len(summary["paths"]) != summary["listed"]:
         raise ReportError("timing log path count does not match its summary")
+    if reset and len(summary["reset_paths"]) != summary["reset_listed"]:
+        raise ReportError("timing log reset path count does not match its summary")
+    if not reset and (summary["reset_paths"] or "reset_listed" in summary):
+        raise ReportError(f"timing log {sta_log} has reset paths under {prefix.strip()}")
     return summary
 
 
@@ -213,6 +223,12 @@ def emit_timing(emit, timing, title):
     emit(f"Worst slack {timing['worst_slack']:.1f} ps, total negative slack {timing['tns']:.1f} ps, "
          f"{timing['failing']} failing endpoints among the {timing['listed']} worst listed, "
          f"{int(timing['registers'])} registers.")
+    emit("")
+    slack, start, end = timing["reset_paths"][0]
+    emit(f"Reset fan-out, the data loads of the synchronized reset: worst slack {slack:.1f} ps "
+         f"from {start} to {end}, {timing['reset_failing']} failing endpoints among the "
+         f"{timing['reset_listed']} listed. The {timing['reset_pins']:.0f} clear and preset pins "
+         f"are not timed.")
     emit("")
     groups = {}
     for slack, start, end in timing["paths"]:
@@ -260,8 +276,8 @@ def main():
     if missing:
         raise ReportError(f"no area for macros {missing}")
     areas = read_areas(out / "stat.json", cell_areas, macros)
-    timing = read_timing(out / "sta.log", args.build, "sta")
-    repaired = read_timing(out / "repair.log", args.build, "repair")
+    timing = read_timing(out / "sta.log", args.build, "sta", reset=True)
+    repaired = read_timing(out / "repair.log", args.build, "repair", reset=True)
 
     lines = []
     emit = lines.append

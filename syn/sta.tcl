@@ -23,6 +23,7 @@ read_sdc $sdc
 set sta_recovery_removal_checks_enabled 0
 
 report_setup "sta $build:" $path_limit
+report_reset "sta $build:" $path_limit $top
 if {$top ne "cie_top"} {
   report_internal "sta-internal $build:" $path_limit
 }

@@ -33,6 +33,10 @@ rm -rf "$out"
 mkdir -p "$out"
 cp "$ports/$unit/unit.sdc" "$ports/$unit/ports.txt" "$out/"
 
+# name the reset ports for the reset timing
+reset_ports=$(awk 'NR > 1 && $4 == "reset" { print $2 }' "$out/ports.txt" | tr '\n' ' ')
+[ -n "$reset_ports" ] || fail "no reset port in $out/ports.txt"
+
 echo "synth-unit $unit $build: synthesizing $top with Yosys, log in $out/yosys.log"
 start=$(date +%s)
 BUILD=$build SYNTH_OUT=$out CLOCK_PERIOD=$period UNIT_MODULE=$module \
@@ -41,13 +45,13 @@ BUILD=$build SYNTH_OUT=$out CLOCK_PERIOD=$period UNIT_MODULE=$module \
 synth_end=$(date +%s)
 
 echo "synth-unit $unit $build: timing with OpenSTA"
-BUILD=$build SYNTH_OUT=$out UNIT_TOP=$top UNIT_SDC=$out/unit.sdc \
+BUILD=$build SYNTH_OUT=$out UNIT_TOP=$top UNIT_SDC=$out/unit.sdc UNIT_RESET="$reset_ports" \
   "$sta" -no_init -exit "$syn_dir/sta.tcl" > "$out/sta.log" 2>&1 \
   || { tail -20 "$out/sta.log"; fail "OpenSTA failed"; }
 sta_end=$(date +%s)
 
 echo "synth-unit $unit $build: repairing slew and capacitance with OpenROAD, then timing"
-BUILD=$build SYNTH_OUT=$out UNIT_TOP=$top UNIT_SDC=$out/unit.sdc \
+BUILD=$build SYNTH_OUT=$out UNIT_TOP=$top UNIT_SDC=$out/unit.sdc UNIT_RESET="$reset_ports" \
   "$openroad" -no_init -no_splash -exit "$syn_dir/repair.tcl" > "$out/repair.log" 2>&1 \
   || { tail -20 "$out/repair.log"; fail "OpenROAD repair failed"; }
 grep -q "^repair $build: done" "$out/repair.log" \

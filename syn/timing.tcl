@@ -29,6 +29,85 @@ proc report_setup {prefix path_limit} {
   puts "$prefix listed [llength $paths] endpoints, $failing failing"
 }
 
+# rst_ni must reach nothing but the synchronizer, because its exception
+# covers every clear and preset pin
+proc check_reset_port {prefix reset_pins} {
+  set reset_names {}
+  foreach pin $reset_pins {
+    lappend reset_names [get_full_name $pin]
+  }
+  set loads 0
+  foreach pin [get_fanout -from [get_ports rst_ni] -flat -pin_levels 1] {
+    set name [get_full_name $pin]
+    if {$name eq "rst_ni"} {
+      continue
+    }
+    if {![string match u_reset_sync/* $name] || [lsearch -exact $reset_names $name] < 0} {
+      error "$prefix rst_ni reaches $name outside the clear and preset pins of u_reset_sync"
+    }
+    incr loads
+  }
+  if {$loads == 0} {
+    error "$prefix rst_ni reaches no pin of u_reset_sync"
+  }
+  puts "$prefix reset port loads $loads"
+}
+
+# Time the data loads of the synchronized reset as their own group, from the
+# synchronizer's output at the top level and from the reset ports of a unit.
+proc report_reset {prefix path_limit top} {
+  set reset_pins [all_registers -async_pins]
+  if {[llength $reset_pins] == 0} {
+    error "$prefix no clear or preset pin"
+  }
+  puts "$prefix reset pins [llength $reset_pins]"
+  if {$top eq "cie_top"} {
+    check_reset_port $prefix $reset_pins
+    # OpenROAD links the netlist flat, so take the synchronizer's output as
+    # the cell pins in it that drive a load outside it
+    set option -through
+    set sources {}
+    foreach pin [get_pins -quiet u_reset_sync/*/* -filter "direction == output"] {
+      foreach load [get_fanout -from $pin -flat -pin_levels 1] {
+        if {![string match u_reset_sync/* [get_full_name $load]]} {
+          lappend sources $pin
+          break
+        }
+      }
+    }
+  } else {
+    if {![info exists ::env(UNIT_RESET)]} {
+      error "$prefix UNIT_RESET names no reset port"
+    }
+    set option -from
+    set sources [get_ports -quiet $::env(UNIT_RESET)]
+  }
+  if {[llength $sources] == 0} {
+    error "$prefix no synchronized reset found"
+  }
+
+  puts "$prefix reset worst path"
+  report_checks -path_delay max $option $sources -format full -digits 1
+
+  # list the worst reset path to each endpoint
+  set paths [find_timing_paths -path_delay max $option $sources \
+    -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    error "$prefix no timed path from the synchronized reset"
+  }
+  set failing 0
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$slack < 0} {
+      incr failing
+    }
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    puts "$prefix reset path [format %.1f $slack] $start $end"
+  }
+  puts "$prefix reset listed [llength $paths] endpoints, $failing failing"
+}
+
 # Time a unit's paths between registers and macros alone, so its own paths
 # show apart from the budgets of its ports. The false paths serve this report
 # only and are set after every other figure has been read.

@@ -113,6 +113,7 @@ def classify(design, units, macros):
         ports = []
         for port, direction in cell["port_directions"].items():
             kinds = set()
+            reset_kinds = set()
             sources = set()
             for bit in cell["connections"][port]:
                 if not isinstance(bit, int):
@@ -127,7 +128,8 @@ def classify(design, units, macros):
                         if name == CLOCK_PORT:
                             kinds.add("clock")
                         elif name == RESET_PORT:
-                            kinds.add("reset")
+                            raise PortError(f"unit {unit['name']}: {port} takes {RESET_PORT} "
+                                            f"ahead of {RESET_SYNC_INSTANCE}")
                         elif name in ASYNC_PORTS:
                             kinds.add("asynchronous")
                         else:
@@ -135,6 +137,7 @@ def classify(design, units, macros):
                         sources.add(name)
                     elif driver[1] == RESET_SYNC_INSTANCE:
                         kinds.add("reset")
+                        reset_kinds.add("unit-registered" if driver_registered(driver) else "unit")
                         sources.add(f"{driver[1]}.{driver[2]}")
                     elif driver[1] in unit_cells:
                         kinds.add("unit-registered" if driver_registered(driver) else "unit")
@@ -156,7 +159,8 @@ def classify(design, units, macros):
                         kinds.add("unloaded")
             ports.append({"name": port, "direction": direction,
                           "width": len(cell["connections"][port]),
-                          "kinds": kinds, "sources": sorted(sources)})
+                          "kinds": kinds, "reset_kinds": reset_kinds,
+                          "sources": sorted(sources)})
         result[unit["name"]] = {"module": module_name, "ports": ports}
     return result
 
@@ -167,15 +171,22 @@ def budget(port, period):
     if not kinds:
         return "constant", None
     for special in ("clock", "reset", "asynchronous"):
-        if special in kinds:
-            if kinds != {special}:
-                raise PortError(f"port {port['name']} mixes {special} with {sorted(kinds)}")
-            return special, None
+        if special in kinds and kinds != {special}:
+            raise PortError(f"port {port['name']} mixes {special} with {sorted(kinds)}")
+    if kinds in ({"clock"}, {"asynchronous"}):
+        return kinds.pop(), None
     if "undriven" in kinds:
         raise PortError(f"input {port['name']} has undriven bits")
     if port["direction"] == "output" and kinds == {"unloaded"}:
         return "unloaded", None
     kinds.discard("unloaded")
+
+    # the synchronized reset is budgeted by the synchronizer's output
+    if kinds == {"reset"}:
+        kinds = port["reset_kinds"]
+        rule = "reset"
+    else:
+        rule = None
 
     # the tightest budget of any bit holds for the whole port
     delays = []
@@ -188,7 +199,8 @@ def budget(port, period):
             delays.append(("unit", period / 2.0))
         else:
             raise PortError(f"port {port['name']} has bits of kind {kind}")
-    return max(delays, key=lambda item: item[1])
+    kind, delay = max(delays, key=lambda item: item[1])
+    return rule or kind, delay
 
 
 def write_unit(out_dir, unit, info, period):
@@ -209,13 +221,18 @@ def write_unit(out_dir, unit, info, period):
         command = None
         if rule == "clock":
             clocks += 1
-        elif rule in ("reset", "asynchronous"):
+        elif rule == "asynchronous":
             command = f"set_false_path -from [get_ports {{{name}}}]"
         elif rule in ("constant", "unloaded"):
             pass
         elif port["direction"] == "input":
             command = (f"set_input_delay {delay:.1f} -clock core_clock [get_ports {{{name}}}]\n"
                        f"set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports {{{name}}}]")
+            if rule == "reset":
+                command += ("\n# Leave reset release at the clear and preset pins to the reset tree "
+                            "of placement.\n"
+                            f"set_false_path -from [get_ports {{{name}}}] "
+                            "-to [all_registers -async_pins]")
         else:
             command = f"set_output_delay {delay:.1f} -clock core_clock [get_ports {{{name}}}]"
         if command:

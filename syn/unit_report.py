@@ -89,8 +89,8 @@ def main():
     modules = read_module_cells(out / "stat.json")
     if args.top not in modules:
         raise ReportError(f"no module {args.top} in {out / 'stat.json'}")
-    timing = read_timing(out / "sta.log", args.build, "sta")
-    repaired = read_timing(out / "repair.log", args.build, "repair")
+    timing = read_timing(out / "sta.log", args.build, "sta", reset=True)
+    repaired = read_timing(out / "repair.log", args.build, "repair", reset=True)
     internal = read_timing(out / "repair.log", args.build, "repair-internal")
     rules = port_rules(out / "ports.txt")
 
@@ -127,6 +127,12 @@ def main():
         emit(f"synth-unit {args.unit} {args.build}: {title} worst slack "
              f"{data['worst_slack']:.1f} ps, {data['failing']}{more} failing endpoints, "
              f"tns {data['tns']:.1f} ps")
+        if "reset_listed" in data:
+            slack, start, end = data["reset_paths"][0]
+            more = "+" if data["reset_listed"] == data["reset_failing"] else ""
+            emit(f"synth-unit {args.unit} {args.build}: {title} reset fan-out worst slack "
+                 f"{slack:.1f} ps, {data['reset_failing']}{more} failing of "
+                 f"{data['reset_listed']} endpoints, {start} -> {end}")
     groups = {}
     for slack, start, end in repaired["paths"]:
         if slack < 0:
