@@ -228,7 +228,8 @@ def emit_timing(emit, timing, title):
     emit(f"Reset fan-out, the data loads of the synchronized reset: worst slack {slack:.1f} ps "
          f"from {start} to {end}, {timing['reset_failing']} failing endpoints among the "
          f"{timing['reset_listed']} listed. The {timing['reset_pins']:.0f} clear and preset pins "
-         f"are not timed.")
+         f"are not timed, and rst_ni reaches {timing['reset_port_loads']:.0f} of them in the "
+         f"synchronizer and no other pin.")
     emit("")
     groups = {}
     for slack, start, end in timing["paths"]:
@@ -278,6 +279,9 @@ def main():
     areas = read_areas(out / "stat.json", cell_areas, macros)
     timing = read_timing(out / "sta.log", args.build, "sta", reset=True)
     repaired = read_timing(out / "repair.log", args.build, "repair", reset=True)
+    for data, log_name in ((timing, "sta.log"), (repaired, "repair.log")):
+        if "reset_port_loads" not in data:
+            raise ReportError(f"{log_name} has no check of the loads of rst_ni")
 
     lines = []
     emit = lines.append
