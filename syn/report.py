@@ -224,12 +224,15 @@ def emit_timing(emit, timing, title):
          f"{timing['failing']} failing endpoints among the {timing['listed']} worst listed, "
          f"{int(timing['registers'])} registers.")
     emit("")
-    slack, start, end = timing["reset_paths"][0]
-    emit(f"Reset fan-out, the data loads of the synchronized reset: worst slack {slack:.1f} ps "
-         f"from {start} to {end}, {timing['reset_failing']} failing endpoints among the "
-         f"{timing['reset_listed']} listed. The {timing['reset_pins']:.0f} clear and preset pins "
-         f"are not timed, and rst_ni reaches {timing['reset_port_loads']:.0f} of them in the "
-         f"synchronizer and no other pin.")
+    if timing["reset_paths"]:
+        slack, start, end = timing["reset_paths"][0]
+        emit(f"Reset fan-out, the data loads of the synchronized reset: worst slack {slack:.1f} ps "
+             f"from {start} to {end}, {timing['reset_failing']} failing endpoints among the "
+             f"{timing['reset_listed']} listed.")
+    else:
+        emit("Reset fan-out: the synchronized reset reaches no data pin.")
+    emit(f"The {timing['reset_pins']:.0f} clear and preset pins are not timed, and rst_ni reaches "
+         f"{timing['reset_port_loads']:.0f} of them in the synchronizer and no other pin.")
     emit("")
     groups = {}
     for slack, start, end in timing["paths"]:

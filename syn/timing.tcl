@@ -92,9 +92,6 @@ proc report_reset {prefix path_limit top} {
   # list the worst reset path to each endpoint
   set paths [find_timing_paths -path_delay max $option $sources \
     -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
-  if {[llength $paths] == 0} {
-    error "$prefix no timed path from the synchronized reset"
-  }
   set failing 0
   foreach path $paths {
     set slack [get_property $path slack]

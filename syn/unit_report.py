@@ -127,7 +127,9 @@ def main():
         emit(f"synth-unit {args.unit} {args.build}: {title} worst slack "
              f"{data['worst_slack']:.1f} ps, {data['failing']}{more} failing endpoints, "
              f"tns {data['tns']:.1f} ps")
-        if "reset_listed" in data:
+        if "reset_listed" in data and not data["reset_paths"]:
+            emit(f"synth-unit {args.unit} {args.build}: {title} reset fan-out no data load")
+        elif "reset_listed" in data:
             slack, start, end = data["reset_paths"][0]
             more = "+" if data["reset_listed"] == data["reset_failing"] else ""
             emit(f"synth-unit {args.unit} {args.build}: {title} reset fan-out worst slack "
