@@ -31,6 +31,7 @@ source $platform_dir/setRC.tcl
 initialize_floorplan -utilization 40 -aspect_ratio 1 -core_space 2 -site asap7sc7p5t
 set_dont_use [get_lib_cells {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}]
 set sta_recovery_removal_checks_enabled 0
+group_reset "repair $build:" $top
 
 # buffer and size for the liberty slew and capacitance limits, no restructuring
 puts "repair $build: repair_design"
@@ -40,7 +41,8 @@ set cells_after [llength [get_cells *]]
 puts "repair $build: cells $cells_before before repair, $cells_after after"
 
 report_setup "repair $build:" $path_limit
-report_reset "repair $build:" $path_limit $top
+report_group "repair $build:" $path_limit reset_fanout reset
+report_group "repair $build:" $path_limit core_clock other
 write_verilog $out_dir/${top}_repaired.v
 if {$top ne "cie_top"} {
   report_internal "repair-internal $build:" $path_limit

@@ -159,12 +159,13 @@ def check_units(areas):
 
 def read_timing(sta_log, build, tool, reset=False):
     prefix = f"{tool} {build}: "
-    summary = {"paths": [], "reset_paths": []}
+    summary = {"paths": [], "reset_paths": [], "other_paths": []}
     patterns = [
         (re.compile(r"reset pins (\d+)$"), "reset_pins"),
         (re.compile(r"reset port loads (\d+)$"), "reset_port_loads"),
-        (re.compile(r"reset worst path$"), None),
+        (re.compile(r"(reset|other) worst path$"), None),
         (re.compile(r"reset listed (\d+) endpoints, (\d+) failing$"), "reset_listed"),
+        (re.compile(r"other listed (\d+) endpoints, (\d+) failing$"), "other_listed"),
         (re.compile(r"registers (\d+)$"), "registers"),
         (re.compile(r"worst path$"), None),
         (re.compile(r"repair_design$"), None),
@@ -174,7 +175,7 @@ def read_timing(sta_log, build, tool, reset=False):
         (re.compile(r"listed (\d+) endpoints, (\d+) failing$"), "listed"),
         (re.compile(r"done$"), "done"),
     ]
-    path_re = re.compile(r"(reset )?path (-?[0-9.]+) (\S+) (\S+)$")
+    path_re = re.compile(r"(?:(reset|other) )?path (-?[0-9.]+) (\S+) (\S+)$")
     for line in Path(sta_log).read_text().splitlines():
         if not line.startswith(prefix):
             continue
@@ -182,12 +183,12 @@ def read_timing(sta_log, build, tool, reset=False):
         match = path_re.match(body)
         if match:
             group, slack, start, end = match.groups()
-            summary["reset_paths" if group else "paths"].append((float(slack), start, end))
+            summary[f"{group}_paths" if group else "paths"].append((float(slack), start, end))
             continue
         for pattern, key in patterns:
             match = pattern.match(body)
             if match:
-                if key in ("listed", "reset_listed"):
+                if key in ("listed", "reset_listed", "other_listed"):
                     summary[key] = int(match.group(1))
                     summary[key.replace("listed", "failing")] = int(match.group(2))
                 elif key == "cells":
@@ -204,16 +205,17 @@ def read_timing(sta_log, build, tool, reset=False):
     if tool == "repair":
         required.append("cells_before")
     if reset:
-        required += ["reset_pins", "reset_listed"]
+        required += ["reset_pins", "reset_listed", "other_listed"]
     for key in required:
         if key not in summary:
             raise ReportError(f"timing log {sta_log} has no {key} line")
     if len(summary["paths"]) != summary["listed"]:
         raise ReportError("timing log path count does not match its summary")
-    if reset and len(summary["reset_paths"]) != summary["reset_listed"]:
-        raise ReportError("timing log reset path count does not match its summary")
-    if not reset and (summary["reset_paths"] or "reset_listed" in summary):
-        raise ReportError(f"timing log {sta_log} has reset paths under {prefix.strip()}")
+    for group in ("reset", "other"):
+        if reset and len(summary[f"{group}_paths"]) != summary[f"{group}_listed"]:
+            raise ReportError(f"timing log {group} path count does not match its summary")
+        if not reset and (summary[f"{group}_paths"] or f"{group}_listed" in summary):
+            raise ReportError(f"timing log {sta_log} has {group} paths under {prefix.strip()}")
     return summary
 
 
@@ -224,14 +226,21 @@ def emit_timing(emit, timing, title):
          f"{timing['failing']} failing endpoints among the {timing['listed']} worst listed, "
          f"{int(timing['registers'])} registers.")
     emit("")
-    if timing["reset_paths"]:
-        slack, start, end = timing["reset_paths"][0]
-        emit(f"Reset fan-out, the data loads of the synchronized reset: worst slack {slack:.1f} ps "
-             f"from {start} to {end}, {timing['reset_failing']} failing endpoints among the "
-             f"{timing['reset_listed']} listed.")
-    else:
-        emit("Reset fan-out: the synchronized reset reaches no data pin.")
-    emit(f"The {timing['reset_pins']:.0f} clear and preset pins are not timed, and rst_ni reaches "
+    emit("Path groups")
+    emit("")
+    emit(f"| {'Group':<14} | {'Worst':>10} | {'Failing':>7} | {'Listed':>6} | Worst path |")
+    emit(f"|{'-' * 16}|{'-' * 12}|{'-' * 9}|{'-' * 8}|{'-' * 12}|")
+    for label, key in (("all paths", ""), ("reset fan-out", "reset_"), ("other paths", "other_")):
+        paths = timing[f"{key}paths"]
+        if paths:
+            slack, start, end = paths[0]
+            emit(f"| {label:<14} | {slack:>10.1f} | {timing[key + 'failing']:>7} "
+                 f"| {timing[key + 'listed']:>6} | {start} -> {end} |")
+        else:
+            emit(f"| {label:<14} | {'-':>10} | {0:>7} | {0:>6} | no timed path |")
+    emit("")
+    emit(f"The reset fan-out holds the paths from the synchronizer's output to data pins and ports. "
+         f"The {timing['reset_pins']:.0f} clear and preset pins are not timed, and rst_ni reaches "
          f"{timing['reset_port_loads']:.0f} of them in the synchronizer and no other pin.")
     emit("")
     groups = {}

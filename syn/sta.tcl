@@ -21,9 +21,11 @@ read_sdc $sdc
 
 # time data pins only, because resets are unbuffered
 set sta_recovery_removal_checks_enabled 0
+group_reset "sta $build:" $top
 
 report_setup "sta $build:" $path_limit
-report_reset "sta $build:" $path_limit $top
+report_group "sta $build:" $path_limit reset_fanout reset
+report_group "sta $build:" $path_limit core_clock other
 if {$top ne "cie_top"} {
   report_internal "sta-internal $build:" $path_limit
 }

@@ -13,20 +13,28 @@ proc report_setup {prefix path_limit} {
   puts "$prefix worst slack [format %.1f [worst_slack -max]]"
   puts "$prefix tns [format %.1f [total_negative_slack -max]]"
 
-  # list the worst path to each endpoint, failing ones first
+  # List the worst path to each endpoint, failing ones first. Every path group
+  # gives its own worst path to an endpoint, so keep the first of each.
   set paths [find_timing_paths -path_delay max -group_path_count $path_limit \
     -endpoint_path_count 1 -sort_by_slack]
+  set listed 0
   set failing 0
+  set seen [dict create]
   foreach path $paths {
+    set end [get_full_name [get_property $path endpoint]]
+    if {[dict exists $seen $end] || $listed == $path_limit} {
+      continue
+    }
+    dict set seen $end 1
+    incr listed
     set slack [get_property $path slack]
     if {$slack < 0} {
       incr failing
     }
     set start [get_full_name [get_property $path startpoint]]
-    set end [get_full_name [get_property $path endpoint]]
     puts "$prefix path [format %.1f $slack] $start $end"
   }
-  puts "$prefix listed [llength $paths] endpoints, $failing failing"
+  puts "$prefix listed $listed endpoints, $failing failing"
 }
 
 # rst_ni must reach nothing but the synchronizer, because its exception
@@ -53,9 +61,10 @@ proc check_reset_port {prefix reset_pins} {
   puts "$prefix reset port loads $loads"
 }
 
-# Time the data loads of the synchronized reset as their own group, from the
-# synchronizer's output at the top level and from the reset ports of a unit.
-proc report_reset {prefix path_limit top} {
+# Put the data loads of the synchronized reset in their own path group, from
+# the synchronizer's output at the top level and from the reset ports of a
+# unit. Call it before the first timing report.
+proc group_reset {prefix top} {
   set reset_pins [all_registers -async_pins]
   if {[llength $reset_pins] == 0} {
     error "$prefix no clear or preset pin"
@@ -85,12 +94,16 @@ proc report_reset {prefix path_limit top} {
   if {[llength $sources] == 0} {
     error "$prefix no synchronized reset found"
   }
+  group_path -name reset_fanout $option $sources
+}
 
-  puts "$prefix reset worst path"
-  report_checks -path_delay max $option $sources -format full -digits 1
+# List one path group, the reset fan-out or the other paths of core_clock
+proc report_group {prefix path_limit group label} {
+  puts "$prefix $label worst path"
+  report_checks -path_delay max -path_group $group -format full -digits 1
 
-  # list the worst reset path to each endpoint
-  set paths [find_timing_paths -path_delay max $option $sources \
+  # list the worst path of the group to each endpoint
+  set paths [find_timing_paths -path_delay max -path_group $group \
     -group_path_count $path_limit -endpoint_path_count 1 -sort_by_slack]
   set failing 0
   foreach path $paths {
@@ -100,9 +113,9 @@ proc report_reset {prefix path_limit top} {
     }
     set start [get_full_name [get_property $path startpoint]]
     set end [get_full_name [get_property $path endpoint]]
-    puts "$prefix reset path [format %.1f $slack] $start $end"
+    puts "$prefix $label path [format %.1f $slack] $start $end"
   }
-  puts "$prefix reset listed [llength $paths] endpoints, $failing failing"
+  puts "$prefix $label listed [llength $paths] endpoints, $failing failing"
 }
 
 # Time a unit's paths between registers and macros alone, so its own paths

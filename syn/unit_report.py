@@ -127,14 +127,17 @@ def main():
         emit(f"synth-unit {args.unit} {args.build}: {title} worst slack "
              f"{data['worst_slack']:.1f} ps, {data['failing']}{more} failing endpoints, "
              f"tns {data['tns']:.1f} ps")
-        if "reset_listed" in data and not data["reset_paths"]:
-            emit(f"synth-unit {args.unit} {args.build}: {title} reset fan-out no data load")
-        elif "reset_listed" in data:
-            slack, start, end = data["reset_paths"][0]
-            more = "+" if data["reset_listed"] == data["reset_failing"] else ""
-            emit(f"synth-unit {args.unit} {args.build}: {title} reset fan-out worst slack "
-                 f"{slack:.1f} ps, {data['reset_failing']}{more} failing of "
-                 f"{data['reset_listed']} endpoints, {start} -> {end}")
+        for group, label in (("reset", "reset fan-out"), ("other", "other paths")):
+            if f"{group}_listed" not in data:
+                continue
+            if not data[f"{group}_paths"]:
+                emit(f"synth-unit {args.unit} {args.build}: {title} {label} no timed path")
+                continue
+            slack, start, end = data[f"{group}_paths"][0]
+            more = "+" if data[f"{group}_listed"] == data[f"{group}_failing"] else ""
+            emit(f"synth-unit {args.unit} {args.build}: {title} {label} worst slack "
+                 f"{slack:.1f} ps, {data[f'{group}_failing']}{more} failing of "
+                 f"{data[f'{group}_listed']} endpoints, {start} -> {end}")
     groups = {}
     for slack, start, end in repaired["paths"]:
         if slack < 0:
