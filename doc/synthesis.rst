@@ -12,7 +12,7 @@ Each build writes its results to ``build/synth/<build>/``. Set ``SYNTH_ROOT`` to
    * - File
      - Contents
    * - ``report.txt``
-     - standard-cell area per unit, macros, masked-unit ratio, setup summary and worst endpoints
+     - standard-cell area per unit, macros, masked-unit ratio, setup summary with its path groups, and worst endpoints
    * - ``cie_top.v``
      - hierarchical netlist
    * - ``stat.txt``, ``stat.json``
@@ -49,7 +49,7 @@ The synthesized netlist has no buffer trees, so a register enable over a 512-bit
 2. Set the platform's layer and wire RC (``setRC.tcl``) and create a floorplan at 40% utilization, only so the resizer has rows for the cells it adds. No cell is placed, so no wire parasitics are estimated and only pin loads count.
 3. Mark the same cells as in synthesis as not to be used (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``).
 4. Run ``repair_design -verbose`` with its default margins. It inserts buffers and resizes cells where a net breaks the library's maximum slew or capacitance. No maximum fanout is set, and ``repair_timing`` is not run, so no logic is restructured, cloned or swapped.
-5. Time the result as OpenSTA does (data pins only, recovery and removal off) and write ``cie_top_repaired.v``.
+5. Time the result as OpenSTA does (data pins only, recovery and removal off, the reset fan-out in its own group) and write ``cie_top_repaired.v``.
 
 Because wires are not counted, the repaired figures are optimistic for long nets and pessimistic for paths that placement would fix with ``repair_timing``.
 
@@ -131,8 +131,11 @@ The port budgets of a unit follow ``syn/constraint.sdc``. They are derived from 
    * - ``unit-registered``
      - an input driven straight from a flop, a clocked read port or a macro output of another unit
      - none, so the unit has the whole cycle
-   * - ``reset``, ``asynchronous``
-     - the synchronized reset and the raw entropy bit
+   * - ``reset``
+     - the synchronized reset (``rst_ni`` of every unit)
+     - that of its driver, so none for the synchronizer's flop, and a false path to the unit's clear and preset pins
+   * - ``asynchronous``
+     - the raw entropy bit
      - false path, as at the top level
    * - ``constant``, ``unloaded``
      - an input tied off or an output read by no unit
@@ -150,6 +153,7 @@ Results are written to ``build/synth-unit/<build>/<unit>/``, with the same files
 - the standard-cell area, cells and macros of the unit, and of every module kept inside it,
 - the port budgets by rule,
 - worst slack, failing endpoints and total negative slack after synthesis and after repair (a ``+`` after the count means that every listed endpoint failed, so there may be more),
+- the same worst slack split into the reset fan-out and the other paths (see `Reset timing`_), each with its failing and listed endpoints and its worst path (``no timed path`` when the unit uses its reset only at clear and preset pins),
 - the same figures after repair for the paths between registers and macros alone, which do not depend on the port budgets,
 - the failing endpoints after repair by kind (register or port at each end),
 - the ten worst groups of failing endpoints, of all paths and of those between registers, each group named by its start and end signal without bit indices and given with its worst slack and endpoint count,
@@ -164,7 +168,44 @@ Timing constraints
 
 The clock is 2222 ps. The LLC, memory and APB ports get a third of the cycle outside the engine on each side, because no budget is agreed with the neighbours yet. The raw entropy bit is asynchronous and is not timed.
 
-Only data pins are timed, because the reset tree is not buffered before placement. Recovery and removal checks are off, and paths from ``rst_ni`` and from the reset synchronizer are false paths. The synchronized reset also gates some ready outputs, so those uses must be timed after reset buffering.
+Reset timing
+------------
+
+``rst_ni`` drives nothing but the clear and preset pins of the reset synchronizer (``u_reset_sync``). The synchronizer's output is the asynchronous reset of every other flop and is also used as data. It is the whole of ``ime_mem_rready_o`` and ``ime_mem_bready_o``, it gates AWREADY, ARREADY and WREADY of the LLC port, and it feeds the memory port's R and B takes, the FIFO input readies, the tracker's allocation ready and the readies of the masked derivation unit and the metadata engine. These data loads are timed like any path from a flop. The ready outputs are checked against their output delays like every other port, and the handshake in the first cycle after the internal reset is part of setup timing, at the ports and inside the units.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Timing
+   * - synchronizer output to D pins, macro pins and output ports
+     - timed, and reported as the reset fan-out
+   * - ``rst_ni`` to the synchronizer's clear and preset pins
+     - false path
+   * - synchronizer output to the clear and preset pins of every flop
+     - false path
+   * - ``rst_ni`` to any other pin
+     - not allowed, the timing step stops
+
+The two false paths end at ``all_registers -async_pins`` and cover nothing else. Reset release at those pins is a recovery and removal check, which is only meaningful on the reset tree that is built at placement. For the same reason the timing scripts switch recovery and removal checks off, and the false paths keep those checks out if they are switched on. OpenSTA does not time through the clear and preset arcs of a flop (``sta_preset_clear_arcs_enabled`` is left at 0), so the assertion of the reset reaches no data pin.
+
+Before placement the synchronizer's output drives the clear or preset pin of every reset flop on one net, so its data loads see that load as well. ``repair_design`` upsizes the driver of that net but adds no buffer to it, so the reset fan-out fails by far more than the other paths, after synthesis and after repair, and stays pessimistic until the reset tree is built at placement. In ``make synth-unit`` the unit's ``rst_ni`` is driven by the input driver of every unit port and carries the clear pins of the unit. The repair step leaves the net of an input port as it is, so the unit figure keeps that load.
+
+The data loads of the reset are timed in their own path group (``reset_fanout``), set by the timing scripts on the paths through the synchronizer's output (in a unit, the paths from ``rst_ni``). Every other path stays in the group of its clock (``core_clock``). The reset fan-out would otherwise hide the other failing paths, so the report gives three groups side by side:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Paths
+   * - all paths
+     - the worst path to each endpoint, as in the endpoint tables
+   * - reset fan-out
+     - the worst path from the synchronized reset to each of its data endpoints
+   * - other paths
+     - the worst path to each endpoint that does not start at the synchronized reset
+
+Each group gives its worst slack, the number of failing and listed endpoints and the start and end of its worst path. At most 5,000 endpoints are listed per group. Hold is not reported for any group.
 
 Register stages for timing
 ==========================
@@ -238,9 +279,9 @@ The paths below failed in earlier runs and were cut with a register stage in the
 Checks
 ======
 
-``make synth`` fails when a tool, the platform or a library is missing, when Yosys, OpenSTA or OpenROAD fails or the repair log does not reach its last line, when an array above the limit is left in flops, when a line of the timing log is not understood or a section is missing, and when the masked derivation unit with its DRBG takes 15% or more of the small build's standard-cell area. The masked figure counts the masked derivation unit (``u_mdu``) and the randomness unit's DRBG (``u_rng.u_drbg``, with its Trivium cores), without the health tests and the seed pool.
+``make synth`` fails when a tool, the platform or a library is missing, when Yosys, OpenSTA or OpenROAD fails or the repair log does not reach its last line, when an array above the limit is left in flops, when ``rst_ni`` reaches a pin other than a clear or preset pin of the synchronizer, when the design has no clear or preset pin or no output of the synchronizer is found, when a line of the timing log is not understood or a section is missing, and when the masked derivation unit with its DRBG takes 15% or more of the small build's standard-cell area. The masked figure counts the masked derivation unit (``u_mdu``) and the randomness unit's DRBG (``u_rng.u_drbg``, with its Trivium cores), without the health tests and the seed pool.
 
-``make synth-unit`` fails in the same way when a tool, a library, the unit's port budgets or a section of its timing logs is missing, and the budget step fails when a unit input is undriven in ``cie_top``, when a port mixes the clock, the reset or the entropy bit with data, or when a unit does not receive the clock on exactly one port.
+``make synth-unit`` fails in the same way when a tool, a library, the unit's port budgets or a section of its timing logs is missing, and the budget step fails when a unit input is undriven in ``cie_top``, when a port mixes the clock, the reset or the entropy bit with data, when a unit takes ``rst_ni`` ahead of the synchronizer, or when a unit does not receive the clock on exactly one port.
 
 Results
 =======
