@@ -24,11 +24,12 @@ set_load 3.898 [all_outputs]
 # The raw entropy bit is asynchronous and enters through a synchronizer.
 set_false_path -from [get_ports trng_ime_bit_i]
 
-# Release of the reset at the clear and preset pins is a recovery and removal
-# check, which needs the reset tree that is built at placement. The timing
-# scripts switch those checks off, and these exceptions keep them out should
-# they be switched on. rst_ni reaches nothing but the synchronizer's clear
-# pins, and every other load of the synchronized reset is timed as data.
+# Reset release at the clear and preset pins is a recovery and removal check,
+# which is only meaningful on the reset tree that is built at placement. The
+# timing scripts switch those checks off, and these exceptions keep them out
+# if the checks are switched on. Every other load of the synchronized reset is
+# data and is timed. The timing scripts check that rst_ni reaches nothing but
+# the synchronizer's clear and preset pins.
 set reset_pins [all_registers -async_pins]
 set_false_path -from [get_ports rst_ni] -to $reset_pins
 set_false_path -from [get_cells u_reset_sync/*] -to $reset_pins
