@@ -153,7 +153,7 @@ Results are written to ``build/synth-unit/<build>/<unit>/``, with the same files
 - the standard-cell area, cells and macros of the unit, and of every module kept inside it,
 - the port budgets by rule,
 - worst slack, failing endpoints and total negative slack after synthesis and after repair (a ``+`` after the count means that every listed endpoint failed, so there may be more),
-- the same worst slack split into the reset fan-out and the other paths (see `Reset timing`_), each with its failing and listed endpoints and its worst path (``no timed path`` when the unit uses its reset only at clear and preset pins),
+- the same worst slack split into the reset fan-out and the other paths (see `Reset timing`_), each with its failing and listed endpoints (at most 5,000) and its worst path (``no timed path`` when the unit uses its reset only at clear and preset pins),
 - the same figures after repair for the paths between registers and macros alone, which do not depend on the port budgets,
 - the failing endpoints after repair by kind (register or port at each end),
 - the ten worst groups of failing endpoints, of all paths and of those between registers, each group named by its start and end signal without bit indices and given with its worst slack and endpoint count,

@@ -134,10 +134,9 @@ def main():
                 emit(f"synth-unit {args.unit} {args.build}: {title} {label} no timed path")
                 continue
             slack, start, end = data[f"{group}_paths"][0]
-            more = "+" if data[f"{group}_listed"] == data[f"{group}_failing"] else ""
             emit(f"synth-unit {args.unit} {args.build}: {title} {label} worst slack "
-                 f"{slack:.1f} ps, {data[f'{group}_failing']}{more} failing of "
-                 f"{data[f'{group}_listed']} endpoints, {start} -> {end}")
+                 f"{slack:.1f} ps, {data[f'{group}_failing']} failing of "
+                 f"{data[f'{group}_listed']} listed endpoints, {start} -> {end}")
     groups = {}
     for slack, start, end in repaired["paths"]:
         if slack < 0:
