@@ -189,7 +189,7 @@ Reset timing
 
 The two false paths end at ``all_registers -async_pins`` and cover nothing else. Reset release at those pins is a recovery and removal check, which is only meaningful on the reset tree that is built at placement. For the same reason the timing scripts switch recovery and removal checks off, and the false paths keep those checks out if they are switched on. OpenSTA does not time through the clear and preset arcs of a flop (``sta_preset_clear_arcs_enabled`` is left at 0), so the assertion of the reset reaches no data pin.
 
-Before placement the synchronizer's output drives the clear or preset pin of every reset flop on one net, so its data loads see that load as well. ``repair_design`` upsizes the driver of that net but adds no buffer to it, so the reset fan-out fails by far more than the other paths, after synthesis and after repair, and stays pessimistic until the reset tree is built at placement. In ``make synth-unit`` the unit's ``rst_ni`` is driven by the input driver of every unit port and carries the clear pins of the unit. The repair step leaves the net of an input port as it is, so the unit figure keeps that load.
+Before placement the synchronizer's output drives the clear or preset pin of every reset flop on one net, so its data loads see that load as well. ``repair_design`` upsizes the driver of that net but adds no buffer to it, so the reset fan-out fails by far more than the other paths, after synthesis and after repair, and stays pessimistic until the reset tree is built at placement. In ``make synth-unit`` the unit's ``rst_ni`` is driven by ``BUFx2_ASAP7_75t_R``, as every unit input is, and carries the clear pins of the unit. The repair step leaves the net of an input port as it is, so the unit figure keeps that load.
 
 The data loads of the reset are timed in their own path group (``reset_fanout``), set by the timing scripts on the paths through the synchronizer's output (in a unit, the paths from ``rst_ni``). Every other path stays in the group of its clock (``core_clock``). The reset fan-out would otherwise hide the other failing paths, so the report gives three groups side by side:
 
@@ -203,7 +203,7 @@ The data loads of the reset are timed in their own path group (``reset_fanout``)
    * - reset fan-out
      - the worst path from the synchronized reset to each of its data endpoints
    * - other paths
-     - the worst path to each endpoint that does not start at the synchronized reset
+     - the worst path to each endpoint among those that do not pass the synchronizer's output
 
 Each group gives its worst slack, the number of failing and listed endpoints and the start and end of its worst path. At most 5,000 endpoints are listed per group. Hold is not reported for any group.
 
