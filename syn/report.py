@@ -157,10 +157,15 @@ def check_units(areas):
             raise ReportError(f"{nested} was not kept as its own module")
 
 
-def read_timing(sta_log, build, tool):
+def read_timing(sta_log, build, tool, reset=False):
     prefix = f"{tool} {build}: "
-    summary = {"paths": []}
+    summary = {"paths": [], "reset_paths": [], "other_paths": []}
     patterns = [
+        (re.compile(r"reset pins (\d+)$"), "reset_pins"),
+        (re.compile(r"reset port loads (\d+)$"), "reset_port_loads"),
+        (re.compile(r"(reset|other) worst path$"), None),
+        (re.compile(r"reset listed (\d+) endpoints, (\d+) failing$"), "reset_listed"),
+        (re.compile(r"other listed (\d+) endpoints, (\d+) failing$"), "other_listed"),
         (re.compile(r"registers (\d+)$"), "registers"),
         (re.compile(r"worst path$"), None),
         (re.compile(r"repair_design$"), None),
@@ -170,22 +175,22 @@ def read_timing(sta_log, build, tool):
         (re.compile(r"listed (\d+) endpoints, (\d+) failing$"), "listed"),
         (re.compile(r"done$"), "done"),
     ]
-    path_re = re.compile(r"path (-?[0-9.]+) (\S+) (\S+)$")
+    path_re = re.compile(r"(?:(reset|other) )?path (-?[0-9.]+) (\S+) (\S+)$")
     for line in Path(sta_log).read_text().splitlines():
         if not line.startswith(prefix):
             continue
         body = line[len(prefix):]
         match = path_re.match(body)
         if match:
-            slack, start, end = match.groups()
-            summary["paths"].append((float(slack), start, end))
+            group, slack, start, end = match.groups()
+            summary[f"{group}_paths" if group else "paths"].append((float(slack), start, end))
             continue
         for pattern, key in patterns:
             match = pattern.match(body)
             if match:
-                if key == "listed":
-                    summary["listed"] = int(match.group(1))
-                    summary["failing"] = int(match.group(2))
+                if key in ("listed", "reset_listed", "other_listed"):
+                    summary[key] = int(match.group(1))
+                    summary[key.replace("listed", "failing")] = int(match.group(2))
                 elif key == "cells":
                     summary["cells_before"] = int(match.group(1))
                     summary["cells_after"] = int(match.group(2))
@@ -199,11 +204,18 @@ def read_timing(sta_log, build, tool):
     required = ["registers", "worst_slack", "tns", "listed", "done"]
     if tool == "repair":
         required.append("cells_before")
+    if reset:
+        required += ["reset_pins", "reset_listed", "other_listed"]
     for key in required:
         if key not in summary:
             raise ReportError(f"timing log {sta_log} has no {key} line")
     if len(summary["paths"]) != summary["listed"]:
         raise ReportError("timing log path count does not match its summary")
+    for group in ("reset", "other"):
+        if reset and len(summary[f"{group}_paths"]) != summary[f"{group}_listed"]:
+            raise ReportError(f"timing log {group} path count does not match its summary")
+        if not reset and (summary[f"{group}_paths"] or f"{group}_listed" in summary):
+            raise ReportError(f"timing log {sta_log} has {group} paths under {prefix.strip()}")
     return summary
 
 
@@ -213,6 +225,23 @@ def emit_timing(emit, timing, title):
     emit(f"Worst slack {timing['worst_slack']:.1f} ps, total negative slack {timing['tns']:.1f} ps, "
          f"{timing['failing']} failing endpoints among the {timing['listed']} worst listed, "
          f"{int(timing['registers'])} registers.")
+    emit("")
+    emit("Path groups")
+    emit("")
+    emit(f"| {'Group':<14} | {'Worst':>10} | {'Failing':>7} | {'Listed':>6} | Worst path |")
+    emit(f"|{'-' * 16}|{'-' * 12}|{'-' * 9}|{'-' * 8}|{'-' * 12}|")
+    for label, key in (("all paths", ""), ("reset fan-out", "reset_"), ("other paths", "other_")):
+        paths = timing[f"{key}paths"]
+        if paths:
+            slack, start, end = paths[0]
+            emit(f"| {label:<14} | {slack:>10.1f} | {timing[key + 'failing']:>7} "
+                 f"| {timing[key + 'listed']:>6} | {start} -> {end} |")
+        else:
+            emit(f"| {label:<14} | {'-':>10} | {0:>7} | {0:>6} | no timed path |")
+    emit("")
+    emit(f"The reset fan-out holds the paths from the synchronizer's output to data pins and ports. "
+         f"The {timing['reset_pins']:.0f} clear and preset pins are not timed, and rst_ni reaches "
+         f"{timing['reset_port_loads']:.0f} of them in the synchronizer and no other pin.")
     emit("")
     groups = {}
     for slack, start, end in timing["paths"]:
@@ -260,8 +289,11 @@ def main():
     if missing:
         raise ReportError(f"no area for macros {missing}")
     areas = read_areas(out / "stat.json", cell_areas, macros)
-    timing = read_timing(out / "sta.log", args.build, "sta")
-    repaired = read_timing(out / "repair.log", args.build, "repair")
+    timing = read_timing(out / "sta.log", args.build, "sta", reset=True)
+    repaired = read_timing(out / "repair.log", args.build, "repair", reset=True)
+    for data, log_name in ((timing, "sta.log"), (repaired, "repair.log")):
+        if "reset_port_loads" not in data:
+            raise ReportError(f"{log_name} has no check of the loads of rst_ni")
 
     lines = []
     emit = lines.append

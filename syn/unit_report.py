@@ -89,8 +89,8 @@ def main():
     modules = read_module_cells(out / "stat.json")
     if args.top not in modules:
         raise ReportError(f"no module {args.top} in {out / 'stat.json'}")
-    timing = read_timing(out / "sta.log", args.build, "sta")
-    repaired = read_timing(out / "repair.log", args.build, "repair")
+    timing = read_timing(out / "sta.log", args.build, "sta", reset=True)
+    repaired = read_timing(out / "repair.log", args.build, "repair", reset=True)
     internal = read_timing(out / "repair.log", args.build, "repair-internal")
     rules = port_rules(out / "ports.txt")
 
@@ -127,6 +127,16 @@ def main():
         emit(f"synth-unit {args.unit} {args.build}: {title} worst slack "
              f"{data['worst_slack']:.1f} ps, {data['failing']}{more} failing endpoints, "
              f"tns {data['tns']:.1f} ps")
+        for group, label in (("reset", "reset fan-out"), ("other", "other paths")):
+            if f"{group}_listed" not in data:
+                continue
+            if not data[f"{group}_paths"]:
+                emit(f"synth-unit {args.unit} {args.build}: {title} {label} no timed path")
+                continue
+            slack, start, end = data[f"{group}_paths"][0]
+            emit(f"synth-unit {args.unit} {args.build}: {title} {label} worst slack "
+                 f"{slack:.1f} ps, {data[f'{group}_failing']} failing of "
+                 f"{data[f'{group}_listed']} listed endpoints, {start} -> {end}")
     groups = {}
     for slack, start, end in repaired["paths"]:
         if slack < 0:
