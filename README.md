@@ -77,10 +77,11 @@ Built and tested:
 | Counter-mode streaming reads and writes into pages never touched, with a page-key derivation per page, % of bypass (known limit, no target) | 95.7% and 11.6% | 112.5% and 31.0% | `make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 TB_TIMEOUT=3600 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small` |
 | Derivation unit busy (`mdu_busy_o`) in the new-page write stream, and session keys per new page (target at least 90% large, 80% small) | 81.0%, 1.00 keys a page, target missed | 64.8%, 1.19 keys a page, target missed | the same `perf_ctr_new_page` runs |
 | Derivation unit busy and session keys per page in the distinct-line reads and writes | 85.5% and 3.99, 88.8% and 5.08 | 76.3% and 3.91, 82.7% and 4.44 | the same `perf_ctr_distinct` runs |
-| Standard-cell area after synthesis, ASAP7 slow corner, tree before this release (`9892ca7`) | 311,798 µm², 181 macros (26,778 µm²); AES pipeline 28.2%, metadata engine 24.6%, tracker 17.4%, page-key cache 11.0%, metadata cache 6.5%, GHASH unit 6.5% | 151,368 µm², 67 macros (10,784 µm²); metadata engine 29.7%, AES pipeline 26.6%, tracker 19.0%, page-key cache 9.1%, metadata cache 5.4%, GHASH unit 3.4% | `make synth` |
-| Worst setup slack at 2222 ps after synthesis, and after OpenROAD's repair_design, same tree (target 0) | −5,923.3 ps and −1,993.0 ps, more than 5,000 failing endpoints, target missed | −1,015.5 ps and −1,015.5 ps, 1,580 failing endpoints after repair, target missed | `make synth` |
-| Masked derivation unit and its DRBG, share of the standard-cell area, same tree (target below 15% of the small build) | 1.4% (4,484 µm²) | 1.9% (2,859 µm²) | `make synth` |
-| Run time of synthesis, timing and repair, same tree, beside other jobs on an 8-core machine | 109.5 min | 28.5 min | `make synth` |
+| Standard-cell area after synthesis, ASAP7 slow corner, RTL of the tree before this release's RTL changes (`8a3c7e1`) | 295,167 µm², 189 macros (28,613 µm²); AES pipeline 29.8%, metadata engine 20.1%, tracker 18.6%, page-key cache 11.6%, metadata cache 6.9%, GHASH unit 6.8% | 155,044 µm², 67 macros (10,784 µm²); metadata engine 31.6%, AES pipeline 26.0%, tracker 18.3%, page-key cache 8.9%, metadata cache 5.3%, GHASH unit 3.3% | `make synth` |
+| Worst setup slack at 2222 ps after synthesis and after OpenROAD's repair_design, same RTL, of the paths that do not start at the reset synchronizer (target 0) | −10,531.3 ps and −2,298.0 ps, more than 5,000 failing endpoints, target missed | −1,415.6 ps and −1,182.8 ps, more than 5,000 failing endpoints, target missed | `make synth` |
+| Worst setup slack of the synchronized reset's data fan-out (its readies, takes and first-cycle handshakes), same RTL, after synthesis and after repair, with the reset net not yet buffered (target 0) | −185,777.6 ps and −46,489.0 ps, target missed | −84,225.2 ps and −20,561.1 ps, target missed | `make synth` |
+| Masked derivation unit and its DRBG, share of the standard-cell area, same RTL (target below 15% of the small build) | 1.5% | 1.8% (2,859 µm²) | `make synth` |
+| Run time of synthesis, timing and repair, same RTL, beside other jobs on an 8-core machine | 131.7 min | 50.4 min | `make synth` |
 | GHASH unit alone after synthesis, 2222 ps | +1,279 ps, 19,388 µm² | +1,475 ps, 4,900 µm² | `make synth-ghash` |
 | AES stage (two rounds and key path, both directions), ASAP7 slow corner, 2222 ps clock, after synthesis | +605 ps worst slack, 3,798 µm² | same stage | `make synth-aes-stage` |
 | Masked derivation, 2-block and 4-block job | 510 and 958 cycles | 510 and 958 cycles | `make test-mdu` |
@@ -170,7 +171,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent. A whole-line write to a page whose major the tracker has seen sends no lookup, and its increment finds the counter block through a table of 32 recent pages in the metadata engine. An increment whose block has left the cache, or whose page has left that table, answers RETRY and the write then looks up its counter, which waits on the walk. The increment itself never waits on a walk. The engine selects the increment's line from that table ahead of the cache's update check, a path that has not been timed. Such an increment also clears the keep mark that another write's lookup set on the block, so that write's block can then be chosen as a victim and its increment answered RETRY.
 - The large build's `perf_ctr_distinct` runs longer than the default wall-clock limit, so its case in `dv/tests/cases/perf.txt` gives it 2,400 s. It passed in 929,477 cycles (826 s) on the tree before this release's RTL changes, with distinct-line reads at 3.1% and writes at 2.6% of bypass.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. On `9892ca7`, the tree before this release's RTL changes, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
+- `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. The synchronized reset's data fan-out is now timed, and only the clear and preset pins of the flops are excepted (`doc/synthesis.rst`, Reset timing). Before placement the reset net has no buffers, and repair_design inserts none, so that group fails by tens of nanoseconds (−46,489.0 ps on the large build and −20,561.1 ps on the small one after repair, with `ime_mem_rready_o`, `ime_mem_bready_o` and `ime_llc_awready_o` among its worst endpoints) until a reset tree is built at placement, which no script here does yet. The other paths of the RTL of `8a3c7e1` miss by 2,298.0 ps (large) and 1,182.8 ps (small) after repair. In `make synth-unit` the reset port's fan-out is timed too, and it is the unit's worst group in the small build's memory port (−608.8 ps to `mem_mde_wbeat_ready_o`) and tracker (−5,969.5 ps to `trk_fe_alloc_ready_o`), and inside the front end's budget on both builds (−223.1 and −306.2 ps). The figures below were taken before the reset was timed. On `9892ca7`, an older tree, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
   - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
   - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build is at +66.6 ps.
   - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
