@@ -171,7 +171,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent. A whole-line write to a page whose major the tracker has seen sends no lookup, and its increment finds the counter block through a table of 32 recent pages in the metadata engine. An increment whose block has left the cache, or whose page has left that table, answers RETRY and the write then looks up its counter, which waits on the walk. The increment itself never waits on a walk. The engine selects the increment's line from that table ahead of the cache's update check, a path that has not been timed. Such an increment also clears the keep mark that another write's lookup set on the block, so that write's block can then be chosen as a victim and its increment answered RETRY.
 - The large build's `perf_ctr_distinct` runs longer than the default wall-clock limit, so its case in `dv/tests/cases/perf.txt` gives it 2,400 s. It passed in 929,477 cycles (826 s) on the tree before this release's RTL changes, with distinct-line reads at 3.1% and writes at 2.6% of bypass.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. The synchronized reset's data fan-out is now timed, and only the clear and preset pins of the flops are excepted (`doc/synthesis.rst`, Reset timing). Before placement the reset net has no buffers, and repair_design inserts none, so that group fails by tens of nanoseconds (−46,489.0 ps on the large build and −20,561.1 ps on the small one after repair, with `ime_mem_rready_o`, `ime_mem_bready_o` and `ime_llc_awready_o` among its worst endpoints) until a reset tree is built at placement, which no script here does yet. The other paths of the RTL of `8a3c7e1` miss by 2,298.0 ps (large) and 1,182.8 ps (small) after repair. In `make synth-unit` the reset port's fan-out is timed too, and it is the unit's worst group in the small build's memory port (−608.8 ps to `mem_mde_wbeat_ready_o`) and tracker (−5,969.5 ps to `trk_fe_alloc_ready_o`), and inside the front end's budget on both builds (−223.1 and −306.2 ps). The figures below were taken before the reset was timed. On `9892ca7`, an older tree, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
+- `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. The synchronized reset's data fan-out is now timed, and only the clear and preset pins of the flops are excepted (`doc/synthesis.rst`, Reset timing). Before placement the reset net has no buffers, and repair_design inserts none, so that group fails by tens of nanoseconds (−46,489.0 ps on the large build and −20,561.1 ps on the small one after repair, with `ime_mem_rready_o`, `ime_mem_bready_o` and `ime_llc_awready_o` among its worst endpoints) until a reset tree is built at placement, which no script here does yet. The other paths of the RTL of `8a3c7e1` miss by 2,298.0 ps (large) and 1,182.8 ps (small) after repair. In `make synth-unit` the reset port's fan-out is timed too, and it is the unit's worst group in the small build's memory port (−608.8 ps to `mem_mde_wbeat_ready_o`) and tracker (−5,969.5 ps to `trk_fe_alloc_ready_o`), and it fails in the AXI front end on both builds (−223.1 ps small and −306.2 ps large, into its request valid and beat ready). The figures below were taken before the reset was timed. On `9892ca7`, an older tree, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
   - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
   - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build is at +66.6 ps.
   - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
