@@ -165,7 +165,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - A request that waits on its counter through a walk takes the walk's key-wait count, which is kept per walk slot and not per request (`doc/interface.rst`, Key-wait limit). A request that joins a walk late can therefore get SLVERR with fewer than KEY_WAIT_LIMIT stopped cycles of its own, and one that joins after the walk gave up starts a new walk from zero. A request counts nothing while it waits for a free walk slot, looks up its counter again after a retry, or waits for a tag line fetch, so a health alarm that keeps every walk slot busy can hold such a request for as long as it lasts. The bound of 256 cycles from the count passing KEY_WAIT_LIMIT to the answer is derived from the pipeline stages and the contention for the engine's wait table, replays and the LLC response port, and only the uncontended case is checked, by health_alarm_walk_key_wait (SLVERR 586 and 587 cycles after acceptance with a limit of 500, small and large build) and the engine bench cases walk_key_wait_alarm and walk_held_key_wait_alarm.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
 - `ctr_page_key_churn` (a test that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) stopped on the large build at the testbench's 5,000-cycle stall limit, which the specification does not state. `doc/interface.rst` now states the longest wait of a counter-mode request under "Longest wait of a counter-mode request" (`CTR_REQUEST_BOUND`), and the tracker checker, the LLC-side progress property and the testbench's stall and response limits for counter-mode traffic use it. The test then passed on the large build in 84,785 cycles and left the known failures. Almost all of that bound is the wait for a walk slot with every tracker entry ahead, so the checkers now catch only true hangs, and a test's own cycle budget usually ends a stuck run first. The bound's derivation relies on chain slots being granted in the order that fills ask for them, which is stated in `doc/interface.rst` and not checked.
-- `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release. In this release it also shows the chain-slot Murphi model repeating runs of the older message model's rules, the chain module repeating about 20 lines each of the eviction buffer's and the walk's tag and verify logic, the tracker checker's new read profile repeating its write profile, and repeated setup blocks in the metadata engine and cache testbenches. They were left as they are. This release adds the page-key cache's lowest-entry search tree written twice, for the entries in `cie_pkc.sv` and for the waiters in `cie_pkc_waiters.sv`, at two index widths, and a few short register blocks of the same shape as other units'. This release's split of the metadata engine repeats port lists and declarations between the new modules and their parents, the walks' line store repeats the chain's tag-sum loop, the lookup path writes a wait-table entry the same way in two branches, and the engine testbench's open-entry case repeats the set-up of walk_waits_for_chain. They were left as they are.
+- `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release. In this release it also shows the chain-slot Murphi model repeating runs of the older message model's rules, the chain module repeating about 20 lines each of the eviction buffer's and the walk's tag and verify logic, the tracker checker's new read profile repeating its write profile, and repeated setup blocks in the metadata engine and cache testbenches. They were left as they are. This release adds the page-key cache's lowest-entry search tree written twice, for the entries in `cie_pkc.sv` and for the waiters in `cie_pkc_waiters.sv`, at two index widths, and a few short register blocks of the same shape as other units'. This release's split of the metadata engine repeats port lists and declarations between the new modules and their parents, the walks' line store repeats the chain's tag-sum loop, the lookup path writes a wait-table entry the same way in two branches, and the engine testbench's open-entry case repeats the set-up of walk_waits_for_chain. They were left as they are. The walk's key-wait give-up sets the same five registers in each of the walk states it can leave from, and the engine testbench's two alarm cases repeat their chain set-up. They were left as they are.
 - The re-encryption job takes the AES lanes, the GHASH data port, the page-key read port and the memory request port in cycles the tracker entries leave free, and after waiting 16 cycles for one of them it takes the next cycle in which that port can accept it. Memory read beats that are decrypted or hashed as they arrive still come first, so an unbroken stream of XTS or counter-mode read beats can keep the lanes, the GHASH port or the page-key read port from the job for as long as it lasts. The key lookup, pin release, tag write and fault ports are still taken only when no entry uses them. In `make test-trk` (test ctr_overflow_fairness), with whole-line writes to other pages sent at full rate, the longest wait for a port is at most 16 cycles and the job takes 2,198 cycles on the large build and 4,988 on the small one. Each job slot is held until the B of its line's write, so the job time is mostly memory latency (855 cycles a page on the large build and 1,880 on the small one in `make test-trk`, with 40-cycle memory and no other traffic). A tag-line read that fails logs a type 4 entry and leaves the lines it would have verified as they are (ovf_tag_line_error). The job's abandonment through the key-wait limit during a health alarm and through a zeroize of the page's key ID, and a health alarm after the commit with requests held behind the job, are tested at the top level on both builds (ovf_abandon_key_wait_held, ovf_abandon_zeroize_held, ovf_alarm_after_commit_held). A failed commit is tested on both builds: ovf_commit_fetch_error pushes the counter block out of the cache under a health alarm and fails its next fetch, and ovf_commit_tree_failed fails the tree before the commit. Both read the fault entry over APB. The slots' line buffers are kept in two banks behind the RAM wrapper, each 8 x 128 or 4 x 512 bits, which the wrapper maps to flops at that size, and the job's GHASH sums, the page's minors and its old and new page keys with their H powers stay in flops, for the reasons given in `doc/synthesis.rst`. With the banks, the job of `ctr_overflow_page` in `make test-trk` takes 1,933 cycles on the small build (1,882 before) and 862 on the large one (853 before), and the small build's tracker lost 578.9 µm² of standard cells (`make synth-unit UNIT=tracker BUILD=small`). The large build's tracker was not synthesized with the banks.
 - The re-encryption job's tag-line read returns the stored tags of a line that was never written (whatever DRAM or the tag array holds, not zero), because the metadata engine cannot tell such a line once the commit has cleared the minors. The job ignores the tags of lines whose counter was (0, 0).
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent. A whole-line write to a page whose major the tracker has seen sends no lookup, and its increment finds the counter block through a table of 32 recent pages in the metadata engine. An increment whose block has left the cache, or whose page has left that table, answers RETRY and the write then looks up its counter, which waits on the walk. The increment itself never waits on a walk. The engine selects the increment's line from that table ahead of the cache's update check, a path that has not been timed. Such an increment also clears the keep mark that another write's lookup set on the block, so that write's block can then be chosen as a victim and its increment answered RETRY.
