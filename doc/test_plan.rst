@@ -956,12 +956,13 @@ on the small build because N was never written back after eight rounds of
 the pool. With them N left after one round in every run of the second
 table.
 
-meta_four_chains_tree_init now passes on both builds and
-meta_four_chains_tree_zeroize on the large build. On the small build
-meta_four_chains_tree_zeroize still fails. After the zeroize with the B of a
-metadata write-back held, the scoreboard finds a node write at
-``0xc000215d00`` whose version was 1 where 4 was expected. Its line in
-``known_failures.txt`` records that error, and it has not been traced.
+meta_four_chains_tree_init and meta_four_chains_tree_zeroize now pass on
+both builds. On the tree before walk and chain tag ops took turns at the
+tagger, meta_four_chains_tree_zeroize still failed on the small build. After
+the zeroize with the B of a metadata write-back held, the scoreboard found a
+node write at ``0xc000215d00`` whose version was 1 where 4 was expected.
+With the turns it passed in 173,102 cycles in the ``.ci/run`` of this tree.
+The error was not traced, so it can come back under other timing.
 
 Every run that no line of ``known_failures.txt`` matches runs in full and
 is counted by ``make coverage`` when it passes, and so is a listed run that
