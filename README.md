@@ -94,7 +94,7 @@ Built and tested:
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| in the test window | 3.45 | not run (d = 1) | `make leakage` |
 | Leakage at the result cycle 509, which presents the recombined session key and lies outside the window, \|t\| first order and second order (a stated limit, not a verdict) | 14.22 and 9.85 | 15.55, second order not run | `make leakage` |
 | Leakage, zero-mask control, max \|t\| in the test window (must exceed 4.5) | 596.86 | 596.86 | `make leakage` |
-| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 98.4% and 94.0%; 201 of 201 | 98.6% and 96.4%; 198 of 198 | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of the RTL from the passing top-level runs, and cover points hit (target 90% and every point) | 98.2% and 94.0%; 201 of 201 | 98.5% and 96.4%; 198 of 198 | `make coverage` (in `.ci/run`) |
 | Formal proofs at reduced sizes (8 trackers, 2 AXI IDs, 128-bit data path) | release ordering, per-ID order and one response per request bounded to depth 16, one-burst order to 20, tracker step bound to 36, no unbounded proof | same proofs | `make formal` |
 | Unbounded proofs of release, order and once by k-induction at depth 8, 600 s each | none proved: release and order timed out, once has a counterexample to induction from a free state | same proofs | `make formal-prove` |
 | Randomness startup and first seed at the reset settings | 2,048 samples | 1,536 samples | `make test-rng` |
@@ -157,7 +157,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. A chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands, so murphi_path_discard_fetch and murphi_path_stale_join, which the chain slot model gave for a discard with a lower level still in flight, do not reach their case (listed in `dv/tests/cases/known_failures.txt`). A tree initialization or a discarded chain does not yet end every affected walk and chain at once. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A write lookup or increment whose block waits in an open eviction-buffer entry is answered from the entry until the block's chain loads it for the seal. After that an increment is answered `CTR_INCR_RETRY` and the write walks and waits for the entry to retire. An increment taken by an open entry is lost if its chain is then discarded or ended by an initialization, after which the tree has failed or been replaced. A walk goes stale only when a line it will install is one that a chain holds or brings in, and it then waits for those chains to end before it probes again, instead of verifying against the entry. The wait and tree states still reach the walks' parent tags without a register. `cie_mde.sv`, the eviction buffer and the walk were split into `cie_mde_lookup.sv`, `cie_mde_evb_entries.sv`, `cie_mde_walk_levels.sv` and `cie_mde_walk_lines.sv`, but `cie_mde_chain.sv` (679 lines), `cie_mde_evb.sv` and `cie_mde.sv` (about 800 lines each, mostly declarations and port maps), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The walk lines' RAM read and the eviction buffer's increment match across every entry have not been timed.
 - murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full) because the design fetches a chain's levels one at a time. In discard_fetch M was never fetched under the pressure, and in stale_join N was not fetched before M failed, so no fetch was in flight when the discard came. murphi_path_zero_slot passes on the small build (493,457 cycles). On the large build the three are listed at the 150,000-cycle cap and none was run to its end.
-- The top-level tests that drive write-back chains over footprints larger than the metadata cache still do not finish. The masked unit derives one tree key at a time (510 cycles), and every chain and walk level needs one, so such a footprint is bound by derivation. No progress assertion fires in these runs any more, but they run for millions of cycles. In walk_vs_sibling_eviction on the small build (seed scolecite, run in full with `+mde_trace`), the first of its six rounds ended at cycle 5,368,973, up to which 937 chains took 17,809 cycles on average and 66,220 at most, and 784 walks 27,078 on average. Up to that cycle a chain's tag op was refused for want of a free tagger slot in 4,789,369 cycles, because walk ops and other chains' ops held the slots while they waited for their keys, and then waited 629 cycles on average for its own key and 356 for older answers ahead of it. In meta_footprint_random on the small build (seed stibnite), the test stopped at its own 3,000,000-cycle budget with 1,000 of its 4,000 bursts issued and no data error. Two changes were built and tested on their own and are not in this release. A tagger that answers each op as it completes, chain ops first, with a slot kept for each chain slot, halved the chain times of walk_vs_sibling_eviction (7,993 cycles on average, 32,395 at most) and ended its first round at cycle 5,012,612. A victim choice by kind and level (counter blocks before nodes, lower levels first, clean before dirty in a level) doubled the chains ended by cycle 1,600,000 (625 against 304, mean 7,873 cycles). On the merged tree, health_alarm_during_derivation on the small build ran into its 1,500,000-cycle budget with writes after the alarm never answered, and ovf_commit_fetch_error on the large build ran past the runner's 600 s limit, where each passes in seconds on its own branch. The first test ran for minutes where it takes seconds on the victim choice's branch alone, and the second on trees that held the tagger beside either the victim choice or the page-key cache's queue change, and those runs were stopped without a verdict. The causes were not traced, so both changes were left out. With a write-back of node N aimed at the sets of P0's block and of N, the concurrency tests reach their case in the first round, and meta_chain_fetch_error_waiters, meta_write_in_tag_window, murphi_chain_tag_window, murphi_discard_waiters, meta_four_chains_fetch_error, meta_four_chains_dirty_set, murphi_chain_sibling_wait, murphi_walk_chain_entry, murphi_install_dirty_set, murphi_chain_path_reserve, murphi_chain_entry_reuse and murphi_init_old_writeback passed on both builds within the runner's limit on the tree before this release's RTL changes and left the list. meta_four_chains_tree_init passes on both builds (136,167 and 181,223 cycles). meta_four_chains_tree_zeroize passes on both builds (187,591 and 173,102 cycles). Before walk and chain tag ops took turns at the tagger it failed on the small build on a node write whose version did not rise after a zeroize with a write-back's B held, which looks like an older chain writing after the initialization. That error was not traced and can come back under other timing. meta_tree_init_during_chains, meta_tree_zeroize_during_chains and tree_key_load_refused pass in full on the small build (653,689, 685,339 and 626,523 cycles), meta_tree_init_during_chains also on the large build (2,717,155 cycles), and meta_attack_block_replay and meta_attack_node_replay on the small build (3,957,001 and 4,059,604 cycles). On the small build writeback_stress_scattered and murphi_chain_reservation run into their 6,000,000-cycle budgets, and meta_attack_node_flip was stopped after 1,500 s past cycle 4,301,013 without an error. The other runs of the write-back group were not run to their end and stop at the 150,000-cycle cap. Each listed test's entry in `dv/tests/cases/known_failures.txt` says what was run and seen.
+- The top-level tests that drive write-back chains over footprints larger than the metadata cache still do not finish. The masked unit derives one tree key at a time (510 cycles), and every chain and walk level needs one, so such a footprint is bound by derivation. No progress assertion fires in these runs any more, but they run for millions of cycles. In walk_vs_sibling_eviction on the small build (seed scolecite, run in full with `+mde_trace`), the first of its six rounds ended at cycle 5,368,973, up to which 937 chains took 17,809 cycles on average and 66,220 at most, and 784 walks 27,078 on average. Up to that cycle a chain's tag op was refused for want of a free tagger slot in 4,789,369 cycles, because walk ops and other chains' ops held the slots while they waited for their keys, and then waited 629 cycles on average for its own key and 356 for older answers ahead of it. In meta_footprint_random on the small build (seed stibnite), the test stopped at its own 3,000,000-cycle budget with 1,000 of its 4,000 bursts issued and no data error. Two changes were built and tested on their own and are not in this release. A tagger that answers each op as it completes, chain ops first, with a slot kept for each chain slot, halved the chain times of walk_vs_sibling_eviction (7,993 cycles on average, 32,395 at most) and ended its first round at cycle 5,012,612. A victim choice by kind and level (counter blocks before nodes, lower levels first, clean before dirty in a level) doubled the chains ended by cycle 1,600,000 (625 against 304, mean 7,873 cycles). On the merged tree, health_alarm_during_derivation on the small build ran into its 1,500,000-cycle budget with writes after the alarm never answered, and ovf_commit_fetch_error on the large build ran past the runner's 600 s limit, where each passes in seconds on its own branch. The first test ran for minutes where it takes seconds on the victim choice's branch alone, and the second on trees that held the tagger beside either the victim choice or the page-key cache's queue change, and those runs were stopped without a verdict. The causes were not traced, so both changes were left out. With a write-back of node N aimed at the sets of P0's block and of N, the concurrency tests reach their case in the first round, and meta_chain_fetch_error_waiters, meta_write_in_tag_window, murphi_chain_tag_window, murphi_discard_waiters, meta_four_chains_fetch_error, meta_four_chains_dirty_set, murphi_chain_sibling_wait, murphi_walk_chain_entry, murphi_install_dirty_set, murphi_chain_path_reserve, murphi_chain_entry_reuse and murphi_init_old_writeback passed on both builds within the runner's limit on the tree before this release's RTL changes and left the list. In the `.ci/run` of this tree these pass in full: meta_four_chains_tree_init on both builds (181,223 and 139,744 cycles) and meta_four_chains_tree_zeroize on both builds (187,591 and 173,102), meta_tree_init_during_chains on both builds (2,739,383 cycles in 2,300 s on the large build, 640,450 on the small one), and on the small build meta_tree_zeroize_during_chains (638,208), tree_key_load_refused (590,067), murphi_path_zero_slot (484,014), meta_attack_block_flip (2,006,137) and meta_attack_block_replay and meta_attack_node_replay (3,903,732 and 3,892,654, about 1,010 s each). Before walk and chain tag ops took turns at the tagger, meta_four_chains_tree_zeroize failed on the small build on a node write whose version did not rise after a zeroize with a write-back's B held, which looks like an older chain writing after the initialization. That error was not traced and can come back under other timing. On the tree before this release's RTL changes, writeback_stress_scattered and murphi_chain_reservation ran into their 6,000,000-cycle budgets on the small build, and meta_attack_node_flip was stopped after 1,500 s past cycle 4,301,013 without an error. The other runs of the write-back group were not run to their end and stop at the 150,000-cycle cap. Each listed test's entry in `dv/tests/cases/known_failures.txt` says what was run and seen.
 - In a counter-mode write stream that enters a new page every 64 lines, the derivation unit is busy in 81.0% of the cycles on the large build and 64.8% on the small build, against targets of 90% and 80% (`make test-one BUILD=large TEST=perf_ctr_new_page TB_COVERAGE=0 KNOWN_FAILURE_CYCLE_CAP=0`, and the same with `BUILD=small`). perf_ctr_new_page fails on that check and is listed in `dv/tests/cases/known_failures.txt`. The page-key cache now picks the next derivation while the previous key is still being installed, forms H^2 to H^5 and L*H in three GHASH round trips instead of five, and sends a key that finds both derivation queues empty straight to the request register. A queued key therefore starts 4 cycles after the previous result instead of 32 and 35 (`make test-pkc`), and the new-page stream went from 80.1% and 63.5% to the figures above. The stream gains little, because a page asks for its key only when its first line takes a tracker entry, and the entries free only as the previous page is written. The idle cycles per page are traced in `doc/test_plan.rst`. Meeting the targets needs the key of a waiting request to be asked for before it takes an entry, which the front end and region lookup do not offer. The change moved the large build's counter-mode mix from 93.8% to 93.7% of bypass (24,064 and 24,076 cycles for 20,000 lines in `perf_ctr_bandwidth`), although that stream derives no key after its warm-up, and the cause was not traced. perf_ctr_distinct was not run again after this change, so its figures are from the tree before it.
 - The specification did not bound how long background write-back may continue after the last response. `doc/interface.rst` now states that the memory port is never idle for more than Q cycles while a chain is under way (102,144 cycles on the large build and 39,312 on the small one), derived from the specification's key-queue terms and not checked against the RTL. The concurrency tests end only after Q quiet cycles at the memory port with nothing outstanding, so each adds Q cycles, and a test whose write-back never falls quiet that long runs into its own cycle budget.
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
@@ -187,4 +187,4 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries of types 2, 3, 4 and 7 carry the address of the failed line, every entry of the metadata engine carries the tree key slot number, and a re-encryption job's line entries carry the page's key ID, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest counter-mode request wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
-- The metadata engine alone stays just under 90% of its branches on the large build. In the `.ci/run` of this tree, lines reach 98.4% (large) and 98.6% (small), branches 94.0% and 96.4%, and every cover point is hit on both builds, but the engine has 96.7% of its lines and 89.8% of its branches on the large build (93.0% on the small one), because the write-back traffic that reaches its chain branches is mostly in the known failures, whose runs are not counted. Its walk module is a parameter variant per walk slot, so each walk branch is counted once for every slot (8 on the large build, 4 on the small one). The cover points cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback and cp_meta_write_in_tag_window are set by flags of the tests rather than by design signals. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
+- The metadata engine alone stays just under 90% of its branches on the large build. In the `.ci/run` of this tree, lines reach 98.2% (large) and 98.5% (small), branches 94.0% and 96.4%, and every cover point is hit on both builds, but the engine has 96.0% of its lines and 89.6% of its branches on the large build (93.1% on the small one), because the write-back traffic that reaches its chain branches is mostly in the known failures, whose runs are not counted. Its walk module is a parameter variant per walk slot, so each walk branch is counted once for every slot (8 on the large build, 4 on the small one). The cover points cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback and cp_meta_write_in_tag_window are set by flags of the tests rather than by design signals. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
