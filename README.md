@@ -153,7 +153,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests (`80a9544`, whose later commits change only the README) on a clean clone, with an empty HOME on this 8-core machine, took 3,841 s: lint 27 s, elaboration 172 s beside lint and test, `make test` 1,719 s (1,121 passed, 0 failed, top level 217 passed with the known-failure runs of each build), `make coverage` 9 s, `make mutants` 2,081 s (88 rows: 78 killed, 8 proved, the two waivers surviving) and `make formal` 582 s beside the mutants. The test phase is longer than before because twelve concurrency tests now run to their end instead of stopping at the known-failure cap. The copies of the mutant rows that a unit testbench catches find few of their objects in the compiler cache and build the testbench again.
+- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests (`aa04ecd`, whose later commits change only documents, the synthesis scripts and one line of `dv/tests/cases/known_failures.txt` for a run that passed in it) on a clean clone, with an empty HOME on this 8-core machine, took 4,487 s: lint 27 s, elaboration 161 s beside lint and test, `make test` 2,667 s (1,160 passed, 0 failed, top level 236 passed and 40 known-failure runs), `make coverage` 8 s, `make mutants` 1,782 s (88 rows: 78 killed, 8 proved, the two waivers surviving) and `make formal` 495 s beside the mutants. The test phase is set by meta_tree_init_during_chains on the large build, which runs in full for 2,739,383 cycles (2,300 s) and starts first with the other cases that have a wall-clock limit of their own. The copies of the mutant rows that a unit testbench catches find few of their objects in the compiler cache and build the testbench again.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. A chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands, so murphi_path_discard_fetch and murphi_path_stale_join, which the chain slot model gave for a discard with a lower level still in flight, do not reach their case (listed in `dv/tests/cases/known_failures.txt`). A tree initialization or a discarded chain does not yet end every affected walk and chain at once. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A write lookup or increment whose block waits in an open eviction-buffer entry is answered from the entry until the block's chain loads it for the seal. After that an increment is answered `CTR_INCR_RETRY` and the write walks and waits for the entry to retire. An increment taken by an open entry is lost if its chain is then discarded or ended by an initialization, after which the tree has failed or been replaced. A walk goes stale only when a line it will install is one that a chain holds or brings in, and it then waits for those chains to end before it probes again, instead of verifying against the entry. The wait and tree states still reach the walks' parent tags without a register. `cie_mde.sv`, the eviction buffer and the walk were split into `cie_mde_lookup.sv`, `cie_mde_evb_entries.sv`, `cie_mde_walk_levels.sv` and `cie_mde_walk_lines.sv`, but `cie_mde_chain.sv` (679 lines), `cie_mde_evb.sv` and `cie_mde.sv` (about 800 lines each, mostly declarations and port maps), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The walk lines' RAM read and the eviction buffer's increment match across every entry have not been timed.
 - murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full) because the design fetches a chain's levels one at a time. In discard_fetch M was never fetched under the pressure, and in stale_join N was not fetched before M failed, so no fetch was in flight when the discard came. murphi_path_zero_slot passes on the small build (493,457 cycles). On the large build the three are listed at the 150,000-cycle cap and none was run to its end.
