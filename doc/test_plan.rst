@@ -1014,7 +1014,11 @@ Unit testbenches
        initialization, zeroize, the key-wait limit during a stall, the
        order of the two derivation queues, prefetch joins, upper tree keys
        through page-key churn, and every tracker, walk slot and chain slot
-       asking for its keys at once while derivation is held.
+       asking for its keys at once while derivation is held. In
+       time_out_fill, lookups and tag ops under new keys time out during a
+       stall until more keys have timed out than the cache has entries, and
+       the lookups and tag ops that ask for new keys while those keys still
+       wait must each be answered with their own key once the stall ends.
    * - ``make test-ram``
      - The macro tiling of the RAM wrappers used by ``make synth`` against
        their flop model, for every shape in use.

@@ -14,6 +14,7 @@ module cie_pkc_tb
   localparam int unsigned TAG_EPOCHS = 2;
   localparam int unsigned DERIVE_LATENCY = 40;
   localparam int unsigned CYCLE_LIMIT = 400000;
+  localparam int unsigned TIMEOUT_ANSWER_CYCLES = 256;
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned LANE_LATENCY = cie_aes_pkg::AES_LATENCY;
   localparam int unsigned UPPER_KEYS = 6;
@@ -67,6 +68,9 @@ module cie_pkc_tb
     page_addr_t page;
     major_t major;
     pkc_status_e expect_status;
+    bit answered;
+    longint unsigned asked;
+    longint unsigned stalled_before;
   } lookup_t;
 
   typedef struct {
@@ -76,8 +80,9 @@ module cie_pkc_tb
 
   typedef struct {
     logic [META_TAG_OP_W-1:0] op;
-    bit no_key;
+    bit key_valid;
     logic [NODE_TAG_W-1:0] value;
+    longint unsigned stalled_before;
   } tag_expect_t;
 
   typedef struct {
@@ -137,6 +142,13 @@ module cie_pkc_tb
   meta_tag_req_t directed_tags[$];
   pkc_lookup_t directed_lookups[$];
   bit release_hold;
+  bit lookup_claimed[TRACKERS];
+  bit tags_by_op;
+  longint unsigned stalled_cycles;
+  int unsigned timeouts;
+  longint unsigned timeout_wait_min;
+  longint unsigned timeout_wait_max;
+  longint unsigned ready_wait_max;
   int unsigned bank_checks;
   int unsigned tag_answers;
   int unsigned no_key_tags;
@@ -441,6 +453,12 @@ module cie_pkc_tb
     end
   end
 
+  // Count stalled cycles with a nonblocking update, so that every block reads
+  // the same count in a cycle and a key wait is the difference of two reads.
+  always @(posedge clk) begin
+    stalled_cycles <= stalled_cycles + longint'(rst_n && stalled);
+  end
+
   // neighbours that load the side lane and the GHASH data port
   always @(posedge clk) begin
     trk_side_valid <= rst_n && neighbours_on && ($urandom % 5) == 0;
@@ -466,17 +484,20 @@ module cie_pkc_tb
       lookup.key_id = trk_pkc_lookup.key_id;
       lookup.page = trk_pkc_lookup.page;
       lookup.major = trk_pkc_lookup.major;
-      if (lookup.ctr ? !ctr_valid[lookup.key_id] : !xts_valid[lookup.key_id]) begin
-        lookup.expect_status = PKC_NO_KEY;
-      end else begin
-        lookup.expect_status = stalled ? PKC_TIMEOUT : PKC_READY;
-      end
+      lookup.expect_status = (lookup.ctr ? ctr_valid[lookup.key_id] : xts_valid[lookup.key_id])
+          ? PKC_READY : PKC_NO_KEY;
+      lookup.answered = 1'b0;
+      lookup.asked = cycle;
+      lookup.stalled_before = stalled_cycles;
       lookups[trk_pkc_lookup.idx] = lookup;
+      lookup_claimed[trk_pkc_lookup.idx] = 1'b0;
       if (lookups_left != 0) begin
         lookups_left--;
       end
     end
-    if (rst_n && directed_lookups.size() != 0) begin
+    if (rst_n && trk_pkc_lookup_valid && !pkc_trk_lookup_ready) begin
+      trk_pkc_lookup_valid <= 1'b1;
+    end else if (rst_n && directed_lookups.size() != 0) begin
       trk_pkc_lookup_valid <= 1'b1;
       trk_pkc_lookup <= directed_lookups.pop_front();
     end else if (rst_n && lookups_on && lookups_left != 0 && ($urandom % 3) == 0) begin
@@ -501,15 +522,57 @@ module cie_pkc_tb
     trk_pkc_release_valid  <= 1'b0;
     if (rst_n && pkc_trk_answer_valid) begin
       lookup_t lookup;
+      longint unsigned key_wait;
+      pkc_status_e expect_status;
       lookup = lookups[pkc_trk_answer.idx];
       answers++;
       report(lookup.busy, $sformatf("answer for idle tracker %0d", pkc_trk_answer.idx));
-      report(pkc_trk_answer.status == lookup.expect_status, $sformatf(
-             "tracker %0d status %s, expected %s",
+      report(!lookup.answered, $sformatf("second answer for tracker %0d", pkc_trk_answer.idx));
+      lookups[pkc_trk_answer.idx].answered = 1'b1;
+
+      // a READY lookup times out once its stalled cycles exceed the limit
+      key_wait = stalled_cycles - lookup.stalled_before;
+      expect_status = lookup.expect_status;
+      if (expect_status == PKC_READY && key_wait > longint'(wait_limit)) begin
+        expect_status = PKC_TIMEOUT;
+      end
+      report(pkc_trk_answer.status == expect_status, $sformatf(
+             "tracker %0d status %s after %0d stalled cycles, expected %s",
              pkc_trk_answer.idx,
              pkc_trk_answer.status.name(),
-             lookup.expect_status.name()
+             key_wait,
+             expect_status.name()
              ));
+
+      // bound the answer of a time-out and the wait of a key
+      if (pkc_trk_answer.status == PKC_TIMEOUT) begin
+        timeouts++;
+        if (key_wait < timeout_wait_min) begin
+          timeout_wait_min = key_wait;
+        end
+        if (key_wait > timeout_wait_max) begin
+          timeout_wait_max = key_wait;
+        end
+        report(key_wait <= longint'(wait_limit) + TIMEOUT_ANSWER_CYCLES, $sformatf(
+               "tracker %0d timed out after %0d stalled cycles, limit %0d and %0d to answer",
+               pkc_trk_answer.idx,
+               key_wait,
+               wait_limit,
+               TIMEOUT_ANSWER_CYCLES
+               ));
+      end else if (pkc_trk_answer.status == PKC_READY) begin
+        longint unsigned ready_wait;
+        ready_wait = cycle - lookup.asked - key_wait;
+        if (ready_wait > ready_wait_max) begin
+          ready_wait_max = ready_wait;
+        end
+        report(ready_wait <= KEY_WAIT_BOUND, $sformatf(
+               "tracker %0d waited %0d cycles outside a stall for its key, bound %0d",
+               pkc_trk_answer.idx,
+               ready_wait,
+               KEY_WAIT_BOUND
+               ));
+      end
       if (pkc_trk_answer.status == PKC_READY) begin
         checks.push_back('{idx: pkc_trk_answer.idx, entry: pkc_trk_answer.entry});
       end else begin
@@ -580,7 +643,8 @@ module cie_pkc_tb
       tag_expect_t expected;
       longint tag;
       expected.op = mde_tag_req.op;
-      expected.no_key = !ctr_valid[KEY_IDS] || stalled;
+      expected.key_valid = ctr_valid[KEY_IDS];
+      expected.stalled_before = stalled_cycles;
       if (mde_tag_req.kind == META_BLOCK) begin
         void'(cie_pkc_ref_block_tag(working_ctr[KEY_IDS], longint'(mde_tag_req.object),
                                     mde_tag_req.content, tag));
@@ -593,7 +657,7 @@ module cie_pkc_tb
             tag
         ));
       end
-      expected.value = expected.no_key ? '0 : tag[NODE_TAG_W-1:0];
+      expected.value = tag[NODE_TAG_W-1:0];
       tag_expects.push_back(expected);
       mde_tag_req_valid <= 1'b0;
       if (tags_left != 0) begin
@@ -635,25 +699,54 @@ module cie_pkc_tb
       mde_tag_req_valid <= 1'b1;
     end
     if (rst_n && tag_mde_answer_valid) begin
-      tag_expect_t expected;
+      int found;
       tag_answers++;
-      if (tag_expects.size() == 0) begin
-        report(1'b0, "tag answer without a request");
+
+      // take the oldest request, or the one with the answer's op
+      found = tag_expects.size() != 0 ? 0 : -1;
+      if (tags_by_op) begin
+        found = -1;
+        foreach (tag_expects[t]) begin
+          if (found < 0 && tag_expects[t].op == tag_mde_answer.op) begin
+            found = t;
+          end
+        end
+      end
+      if (found < 0) begin
+        report(1'b0, $sformatf("tag answer op %0d without a request", tag_mde_answer.op));
       end else begin
-        expected = tag_expects.pop_front();
+        tag_expect_t expected;
+        longint unsigned key_wait;
+        bit no_key;
+        logic [NODE_TAG_W-1:0] value;
+        expected = tag_expects[found];
+        tag_expects.delete(found);
+        key_wait = stalled_cycles - expected.stalled_before;
+        no_key = !expected.key_valid || key_wait > longint'(wait_limit);
+        value = no_key ? '0 : expected.value;
         report(
-            tag_mde_answer.op == expected.op && tag_mde_answer.no_key == expected.no_key
-               && tag_mde_answer.value == expected.value,
+            tag_mde_answer.op == expected.op && tag_mde_answer.no_key == no_key
+               && tag_mde_answer.value == value,
             $sformatf(
-            "tag answer op %0d no_key %0d value %h, expected op %0d no_key %0d value %h",
+            "tag answer op %0d no_key %0d value %h after %0d stalled cycles, expected op %0d no_key %0d value %h",
             tag_mde_answer.op,
             tag_mde_answer.no_key,
             tag_mde_answer.value,
+            key_wait,
             expected.op,
-            expected.no_key,
-            expected.value
+            no_key,
+            value
             ));
-        if (expected.no_key) begin
+        if (expected.key_valid && tag_mde_answer.no_key) begin
+          report(key_wait <= longint'(wait_limit) + TIMEOUT_ANSWER_CYCLES, $sformatf(
+                 "tag op %0d timed out after %0d stalled cycles, limit %0d and %0d to answer",
+                 tag_mde_answer.op,
+                 key_wait,
+                 wait_limit,
+                 TIMEOUT_ANSWER_CYCLES
+                 ));
+        end
+        if (no_key) begin
           no_key_tags++;
         end
       end
@@ -1041,8 +1134,15 @@ module cie_pkc_tb
       xts_derivations[k] = 0;
     end
     for (int i = 0; i < int'(TRACKERS); i++) begin
-      lookups[i].busy = 1'b0;
+      lookups[i].busy   = 1'b0;
+      lookup_claimed[i] = 1'b0;
     end
+    tags_by_op = 1'b0;
+    stalled_cycles = 0;
+    timeouts = 0;
+    timeout_wait_min = '1;
+    timeout_wait_max = 0;
+    ready_wait_max = 0;
     xts_valid = '0;
     ctr_valid = '0;
     for (int k = 0; k < int'(DATA_KEYS); k++) begin
@@ -1131,6 +1231,7 @@ module cie_pkc_tb
     chain_queue_repeat();
     upper_victim_share();
     prefetch_hold();
+    time_out_fill();
 
     neighbours_on = 1'b0;
     repeat (LANE_LATENCY + 2) @(posedge clk);
@@ -1385,5 +1486,206 @@ module cie_pkc_tb
     derive_hold = 1'b0;
     settle("prefetches after the hold");
   endtask
+
+  localparam int unsigned FILL_WAIT_LIMIT = 300;
+  localparam int unsigned FILL_KEY_IDS = 3;
+  localparam int unsigned FILL_TAG_INDEX = 900;
+
+  // requests of the time-out fill, each under a key of its own
+  int unsigned fill_lookups = 0;
+  int unsigned fill_tags = 0;
+
+  // give a free tracker a lookup for a new page
+  task automatic fill_lookup(logic [63:0] major);
+    int unsigned first;
+    first = $urandom % TRACKERS;
+    for (int n = 0; n < int'(TRACKERS); n++) begin
+      int unsigned idx;
+      idx = (first + n) % TRACKERS;
+      if (!lookups[idx].busy && !lookup_claimed[idx]) begin
+        lookup_claimed[idx] = 1'b1;
+        directed_lookups.push_back(
+            '{idx: trk_idx_t'(idx), key_id: key_id_t'(fill_lookups % FILL_KEY_IDS), ctr: 1'b1,
+            page: page_addr_t'(28'h0E10_000 + fill_lookups), major: major_t'(major)});
+        fill_lookups++;
+        return;
+      end
+    end
+  endtask
+
+  // send a tag op for a new counter block or level-1 node, walk and chain in turn
+  task automatic fill_tag(logic [63:0] major, logic [63:0] version);
+    meta_tag_req_t request;
+    if (fill_tags % 2 == 0) begin
+      request = block_tag(FILL_TAG_INDEX + fill_tags, major, fill_tags % 4 == 2);
+    end else begin
+      request = node_tag(1, FILL_TAG_INDEX + fill_tags, version, fill_tags % 4 == 3);
+    end
+    request.op = META_TAG_OP_W'(fill_tags);
+    directed_tags.push_back(request);
+    fill_tags++;
+  endtask
+
+  function automatic int unsigned busy_trackers();
+    int unsigned count;
+    count = 0;
+    for (int i = 0; i < int'(TRACKERS); i++) begin
+      if (lookups[i].busy || lookup_claimed[i]) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Stall derivation as a health alarm does and time out more keys than the
+  // cache has entries, each lookup and tag op under a key of its own, so
+  // that the timed-out keys fill the cache and wait without a pin. Then give
+  // every tracker and tagger slot a new key while those keys still wait, end
+  // the stall, and check that each waiting request is answered with its own key.
+  task automatic time_out_fill();
+    logic [63:0] major;
+    logic [63:0] version;
+    int unsigned tags_before;
+    int unsigned answers_before;
+    int unsigned checks_before;
+    int unsigned timeouts_before;
+    int unsigned timed_out;
+    int unsigned taken;
+    int unsigned shown;
+    longint unsigned longest;
+    longint unsigned start;
+    $display("[pkc] time_out_fill: key-wait limit %0d, %0d entries, %0d trackers, %0d tagger slots",
+             FILL_WAIT_LIMIT, PKC_ENTRIES, TRACKERS, TAG_SLOTS);
+    restart_cache();
+    major = 64'h0000_1200_0000_0000 + 64'(key_offset);
+    version = 64'h0000_1280_0000_0000 + 64'(key_offset) * 128 + 5;
+    fill_lookups = 0;
+    fill_tags = 0;
+    tags_before = tag_answers;
+    timeouts_before = timeouts;
+    no_key_tags = 0;
+    timeout_wait_min = '1;
+    timeout_wait_max = 0;
+    tags_by_op = 1'b1;
+
+    // stall derivation under a short key-wait limit
+    wait_limit <= FILL_WAIT_LIMIT;
+    stalled <= 1'b1;
+    repeat (4) @(posedge clk);
+
+    // keep every tracker and tagger slot on new keys until enough have timed out
+    start = cycle;
+    shown = 0;
+    while (timeouts - timeouts_before + no_key_tags <= PKC_ENTRIES && cycle - start < DRAIN_LIMIT)
+        begin
+      fill_lookup(major);
+      if (fill_tags - (tag_answers - tags_before) < TAG_SLOTS) begin
+        fill_tag(major, version);
+      end
+      @(posedge clk);
+      if (timeouts - timeouts_before + no_key_tags >= shown + TRACKERS) begin
+        shown = timeouts - timeouts_before + no_key_tags;
+        $display(
+            "[pkc] time_out_fill: %0d keys timed out by cycle %0d, %0d lookups and %0d tag ops sent",
+            shown, cycle, fill_lookups, fill_tags);
+      end
+    end
+
+    // let the requests still waiting time out as well
+    do begin
+      @(posedge clk);
+    end while ((busy_trackers() != 0 || fill_tags != tag_answers - tags_before) &&
+               cycle - start < DRAIN_LIMIT);
+    timed_out = timeouts - timeouts_before + no_key_tags;
+    $display(
+        "[pkc] time_out_fill: %0d keys timed out (%0d lookups, %0d tag ops) by cycle %0d, after %0d to %0d stalled cycles",
+        timed_out, timeouts - timeouts_before, no_key_tags, cycle, timeout_wait_min,
+        timeout_wait_max);
+    report(busy_trackers() == 0 && fill_tags == tag_answers - tags_before, $sformatf(
+           "%0d lookups and %0d tag ops unanswered %0d cycles into the stall",
+           busy_trackers(),
+           fill_tags - (tag_answers - tags_before),
+           cycle - start
+           ));
+    report(timed_out == fill_lookups + fill_tags, $sformatf(
+           "%0d of %0d requests timed out during the stall", timed_out, fill_lookups + fill_tags));
+    report(timed_out > PKC_ENTRIES, $sformatf(
+           "only %0d keys timed out, not more than the %0d entries", timed_out, PKC_ENTRIES));
+
+    // new keys for every tracker and tagger slot while the timed-out keys wait
+    answers_before = answers;
+    checks_before = bank_checks;
+    tags_before = tag_answers;
+    ready_wait_max = 0;
+    for (int i = 0; i < int'(TRACKERS); i++) begin
+      fill_lookup(major);
+    end
+    for (int t = 0; t < int'(TAG_SLOTS); t++) begin
+      fill_tag(major, version);
+    end
+    start = cycle;
+    do begin
+      @(posedge clk);
+      taken = 0;
+      for (int i = 0; i < int'(TRACKERS); i++) begin
+        if (lookups[i].busy) begin
+          taken++;
+        end
+      end
+    end while ((taken != TRACKERS || tag_expects.size() != TAG_SLOTS) &&
+               cycle - start < FILL_WAIT_LIMIT / 2);
+    longest = 0;
+    for (int i = 0; i < int'(TRACKERS); i++) begin
+      if (lookups[i].busy && stalled_cycles - lookups[i].stalled_before > longest) begin
+        longest = stalled_cycles - lookups[i].stalled_before;
+      end
+    end
+    $display(
+        "[pkc] time_out_fill: %0d lookups and %0d tag ops taken in %0d cycles, longest wait %0d stalled cycles",
+        taken, tag_expects.size(), cycle - start, longest);
+    report(taken == TRACKERS && tag_expects.size() == TAG_SLOTS, $sformatf(
+           "%0d of %0d lookups and %0d of %0d tag ops taken while timed-out keys waited",
+           taken,
+           TRACKERS,
+           tag_expects.size(),
+           TAG_SLOTS
+           ));
+
+    // end the stall and let every key derive
+    stalled <= 1'b0;
+    start = cycle;
+    do begin
+      @(posedge clk);
+    end while ((answers - answers_before != TRACKERS || tag_answers - tags_before != TAG_SLOTS ||
+                checks.size() != 0 || reading_valid || checking_valid) &&
+               cycle - start < KEY_WAIT_BOUND);
+    $display(
+        "[pkc] time_out_fill: %0d lookups answered, %0d keys checked, %0d tag ops answered by cycle %0d, longest wait after the stall %0d cycles, bound %0d",
+        answers - answers_before, bank_checks - checks_before, tag_answers - tags_before, cycle,
+        ready_wait_max, KEY_WAIT_BOUND);
+    report(answers - answers_before == TRACKERS, $sformatf(
+           "%0d of %0d waiting lookups answered after the stall", answers - answers_before, TRACKERS
+           ));
+    report(bank_checks - checks_before == TRACKERS, $sformatf(
+           "%0d of %0d waiting lookups answered READY and checked",
+           bank_checks - checks_before,
+           TRACKERS
+           ));
+    report(
+        tag_answers - tags_before == TAG_SLOTS, $sformatf(
+        "%0d of %0d waiting tag ops answered after the stall", tag_answers - tags_before, TAG_SLOTS
+        ));
+    report(timeouts - timeouts_before + no_key_tags == timed_out, $sformatf(
+           "%0d of the requests sent after the fill timed out",
+           timeouts - timeouts_before + no_key_tags - timed_out
+           ));
+    wait_limit <= 32'hFFFF_FFFF;
+    settle("time_out_fill");
+    report($countones(u_pkc.entry_pinned) == 0, $sformatf(
+           "%0d entries still pinned after every answer", $countones(u_pkc.entry_pinned)));
+    tags_by_op = 1'b0;
+    $display("[pkc] time_out_fill: done at cycle %0d", cycle);
+  endtask
+
 
 endmodule
