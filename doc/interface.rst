@@ -1399,6 +1399,18 @@ prefetches a counter-block key and a node key and sends their tag ops, all
 while derivation is held. Every request is taken, every key is derived
 once, and the trackers hold all their pins at once.
 
+A new key takes a free entry first, then an installed key that nothing pins.
+When the shared entries hold neither, it takes the entry of a key that waits
+without a pin and whose derivation has not started. Prefetches leave such
+keys, and so do requests that give up at the key-wait limit during a health
+alarm, because no derivation runs until the alarm is cleared. Their number
+is not bounded, but pinned entries never outnumber the waiters, so a new key
+always finds an entry. The key that gives up its entry is not derived, and a
+later request for it takes an entry again. Keys still waiting when the alarm
+is cleared are derived in turn. The checker asserts that an allocation never
+takes a pinned entry or one whose key is being derived, and that every ready
+answer names an entry holding the key that its request asked for.
+
 The keys of tree nodes at level 2 and above have a reserved share of the
 cache, 16 entries in the large build and 8 in the small build. They take a
 reserved entry while one is free or holds an installed key that nothing
@@ -1424,6 +1436,11 @@ takes the oldest key of the chain queue, except that after three chain keys
 in a row (``CHAIN_RUN``) it takes the oldest key of the order queue if one
 is waiting. A request for a key that is cached, waiting or being derived
 joins it and starts no second derivation.
+
+An entry keeps its place in a queue until that place comes up, even when its
+key is withdrawn, derived through the other queue or replaced in the
+meantime. A new key in such an entry takes over the places the entry holds,
+and joins its own queue only if the entry holds no place there.
 
 The metadata engine asks for the keys of a walk's missing levels, and for a
 chain's keys as the chain enters the eviction buffer, ahead of their tag

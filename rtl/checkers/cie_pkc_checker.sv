@@ -9,49 +9,59 @@ module cie_pkc_checker
     parameter  int unsigned ENTRIES = PKC_ENTRIES,
     localparam int unsigned COUNT_W = $clog2(ENTRIES) + 1
 ) (
-    input logic                                                        clk_i,
-    input logic                                                        rst_ni,
-    input logic                                                        trk_pkc_lookup_valid_i,
-    input logic                                                        pkc_trk_lookup_ready_o,
-    input trk_idx_t                                                    trk_pkc_lookup_idx_i,
-    input logic                                                        pkc_trk_answer_valid_o,
-    input pkc_answer_t                                                 pkc_trk_answer_o,
-    input logic                                                        trk_pkc_release_valid_i,
-    input pkc_idx_t                                                    trk_pkc_release_entry_i,
-    input logic                                                        pkc_ks_derive_valid_o,
-    input logic                                                        ks_pkc_derive_ready_i,
-    input ks_derive_req_t                                              pkc_ks_derive_o,
-    input logic                                                        pkc_aes_side_valid_o,
-    input logic                                                        aes_pkc_side_ready_i,
-    input logic           [                               ENTRIES-1:0] entry_valid_q,
-    input logic           [                               ENTRIES-1:0] entry_ready_q,
-    input logic           [                               ENTRIES-1:0] entry_pinned,
-    input logic           [                               ENTRIES-1:0] free_vec,
-    input logic           [                               ENTRIES-1:0] evict_vec,
-    input logic                                                        alloc_s2,
-    input logic                                                        lookup_valid_s2_q,
-    input logic           [                               ENTRIES-1:0] match_s2,
-    input pkc_idx_t                                                    victim_entry,
-    input logic                                                        victim_found,
-    input logic           [                               ENTRIES-1:0] entry_kill,
-    input logic           [                               ENTRIES-1:0] entry_ctr_q,
-    input logic                                                        mde_tree_init_i,
-    input logic                                                        ks_zeroize_valid_i,
-    input logic                                                        pkc_cnt_key_miss_o,
-    input logic                                                        mde_tag_req_valid_i,
-    input logic                                                        tag_mde_req_ready_o,
-    input logic                                                        tag_mde_answer_valid_o,
-    input logic                                                        aes_pkc_side_valid_i,
-    input logic           [AES_SIDE_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] side_tag_upper,
-    input logic                                                        ghash_pkc_valid_i,
-    input logic                                                        ghash_side,
-    input logic           [   GHASH_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] ghash_tag_upper,
-    input logic           [                               ENTRIES-1:0] reserved_vec,
-    input logic                                                        upper_s2,
-    input logic                                                        prefetch_take,
-    input logic                                                        key_mde_req_ready_o,
-    input logic           [                               COUNT_W-1:0] order_count,
-    input logic           [                               COUNT_W-1:0] chain_count
+    input logic clk_i,
+    input logic rst_ni,
+    input logic trk_pkc_lookup_valid_i,
+    input logic pkc_trk_lookup_ready_o,
+    input trk_idx_t trk_pkc_lookup_idx_i,
+    input logic pkc_trk_answer_valid_o,
+    input pkc_answer_t pkc_trk_answer_o,
+    input logic trk_pkc_release_valid_i,
+    input pkc_idx_t trk_pkc_release_entry_i,
+    input logic pkc_ks_derive_valid_o,
+    input logic ks_pkc_derive_ready_i,
+    input ks_derive_req_t pkc_ks_derive_o,
+    input logic pkc_aes_side_valid_o,
+    input logic aes_pkc_side_ready_i,
+    input logic [ENTRIES-1:0] entry_valid_q,
+    input logic [ENTRIES-1:0] entry_ready_q,
+    input logic [ENTRIES-1:0] entry_pinned,
+    input logic [ENTRIES-1:0] free_vec,
+    input logic [ENTRIES-1:0] evict_vec,
+    input logic [ENTRIES-1:0] entry_need_q,
+    input logic [ENTRIES-1:0] entry_again_q,
+    input logic derive_load,
+    input logic [ENTRIES-1:0] candidate_onehot,
+    input cie_pkc_pkg::pkc_tag_t [ENTRIES-1:0] entry_tag_q,
+    input logic attach_valid,
+    input cie_pkc_pkg::waiter_idx_t attach_waiter,
+    input cie_pkc_pkg::pkc_tag_t attach_tag,
+    input logic waiter_answer_valid,
+    input cie_pkc_pkg::wait_answer_t waiter_answer,
+    input logic alloc_s2,
+    input logic lookup_valid_s2_q,
+    input logic [ENTRIES-1:0] match_s2,
+    input pkc_idx_t victim_entry,
+    input logic victim_found,
+    input logic [ENTRIES-1:0] entry_kill,
+    input logic [ENTRIES-1:0] entry_ctr_q,
+    input logic mde_tree_init_i,
+    input logic ks_zeroize_valid_i,
+    input logic pkc_cnt_key_miss_o,
+    input logic mde_tag_req_valid_i,
+    input logic tag_mde_req_ready_o,
+    input logic tag_mde_answer_valid_o,
+    input logic aes_pkc_side_valid_i,
+    input logic [AES_SIDE_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] side_tag_upper,
+    input logic ghash_pkc_valid_i,
+    input logic ghash_side,
+    input logic [GHASH_TAG_W-cie_pkc_pkg::TAG_SLOT_W-2:0] ghash_tag_upper,
+    input logic [ENTRIES-1:0] reserved_vec,
+    input logic upper_s2,
+    input logic prefetch_take,
+    input logic key_mde_req_ready_o,
+    input logic [COUNT_W-1:0] order_count,
+    input logic [COUNT_W-1:0] chain_count
 );
 
   // Simulation starts flops at random values and an asynchronous reset held from
@@ -63,6 +73,8 @@ module cie_pkc_checker
   logic answer_ready;
   logic tag_accept;
   logic [7:0] tags_open_q;
+  cie_pkc_pkg::pkc_tag_t asked_tag_q[cie_pkc_pkg::WAITERS];
+  logic [ENTRIES-1:0] waiting_ok;
 
   always @(posedge clk_i) begin
     reset_held_q <= !rst_ni;
@@ -83,6 +95,17 @@ module cie_pkc_checker
           asked_q[i] <= 1'b0;
         end
       end
+    end
+  end
+
+  // waiting keys that may give up their entry, without the search's pick mask
+  assign waiting_ok = entry_valid_q & ~entry_ready_q & entry_need_q & ~entry_again_q
+      & ~entry_pinned;
+
+  // key each waiter asked for
+  always_ff @(posedge clk_i) begin
+    if (attach_valid) begin
+      asked_tag_q[attach_waiter] <= attach_tag;
     end
   end
 
@@ -137,11 +160,23 @@ module cie_pkc_checker
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_valid_s2_q |-> $onehot0(match_s2))
   else $error("lookup matched more than one entry");
 
-  // replacement finds an unpinned victim
+  // A READY answer names an entry that holds the key its waiter asked for.
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      alloc_s2 |-> (free_vec | evict_vec) != '0
-      && (free_vec[victim_entry] || evict_vec[victim_entry]))
+      waiter_answer_valid && waiter_answer.status == PKC_READY
+      |-> entry_tag_q[waiter_answer.entry] == asked_tag_q[waiter_answer.waiter])
+  else $error("READY answer for an entry that holds another key");
+
+  // replacement takes a free or installed entry, or a waiting key that nothing pins
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_s2 |-> free_vec[victim_entry] || evict_vec[victim_entry] || waiting_ok[victim_entry])
   else $error("allocation without an unpinned victim");
+
+  // a waiting key gives up its entry only before its derivation starts
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_s2 && entry_valid_q[victim_entry] && !entry_ready_q[victim_entry]
+      |-> entry_need_q[victim_entry] && !entry_again_q[victim_entry]
+      && !(derive_load && candidate_onehot[victim_entry]))
+  else $error("allocation of an entry whose key is being derived");
 
   // Every waiter holds at most one pin, and the waiters fit in the shared
   // entries, so an allocation always finds a victim.
@@ -244,6 +279,16 @@ bind cie_pkc cie_pkc_checker #(
     .entry_pinned           (entry_pinned),
     .free_vec               (free_vec),
     .evict_vec              (evict_vec),
+    .entry_need_q           (entry_need_q),
+    .entry_again_q          (entry_again_q),
+    .derive_load            (derive_load),
+    .candidate_onehot       (candidate_onehot),
+    .entry_tag_q            (entry_tag_q),
+    .attach_valid           (attach_valid),
+    .attach_waiter          (waiter_s2_q),
+    .attach_tag             (tag_s2_q),
+    .waiter_answer_valid    (waiter_answer_valid),
+    .waiter_answer          (waiter_answer),
     .alloc_s2               (alloc_s2),
     .lookup_valid_s2_q      (lookup_valid_s2_q),
     .match_s2               (match_s2),

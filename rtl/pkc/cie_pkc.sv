@@ -103,6 +103,7 @@ module cie_pkc
     logic     found;
     logic     free;
     logic     cold;
+    logic     waiting;
     pkc_idx_t entry;
   } victim_t;
 
@@ -227,6 +228,8 @@ module cie_pkc
   logic                         chain_s2_q;
   entry_vec_t                   free_vec;
   entry_vec_t                   evict_vec;
+  entry_vec_t                   wait_vec;
+  logic                         load_hold;
   entry_vec_t                   keep_mask;
   entry_vec_t                   shared_drop_mask;
   entry_vec_t                   upper_drop_mask;
@@ -529,19 +532,22 @@ module cie_pkc
   assign upper_s2 = tag_s2_q.slot == TREE_SLOT && tag_s2_q.domain == DOMAIN_CTR_NODE
       && tag_s2_q.object[OBJECT_W-1-:8] >= 8'(UPPER_LEVEL);
 
-  // victim within one share: a free entry, else a cold one, else any from the hand
+  // victim within one share: free, else cold, else from the hand, else waiting
   function automatic victim_t share_victim(entry_vec_t free, entry_vec_t cold, entry_vec_t evict,
-                                           pkc_idx_t hand);
+                                           entry_vec_t waiting, pkc_idx_t hand);
     victim_t victim;
-    victim.found = |(free | evict);
-    victim.free  = |free;
-    victim.cold  = |cold;
+    victim.found   = |(free | evict | waiting);
+    victim.free    = |free;
+    victim.cold    = |cold;
+    victim.waiting = !(|(free | evict));
     if (|free) begin
       victim.entry = first_entry(free);
     end else if (|cold) begin
       victim.entry = next_entry(cold, hand);
-    end else begin
+    end else if (|evict) begin
       victim.entry = next_entry(evict, hand);
+    end else begin
+      victim.entry = first_entry(waiting);
     end
     return victim;
   endfunction
@@ -553,18 +559,30 @@ module cie_pkc
   // take the reserved share while it has room and spill into the shared
   // entries, and every other key stays in the shared entries, so page-key
   // churn never evicts the upper tree keys. Each share has its own hand.
+  //
+  // Keys whose lookups all timed out in a health alarm stay queued without a
+  // pin, and nothing bounds their number. When the shared entries hold
+  // nothing else to replace, such a key gives up its entry, as long as its
+  // derivation has not started: still queued, not the pick of this cycle, not
+  // a retry, and not allocated in the previous cycle, whose pin is not counted
+  // yet.
   always_comb begin
-    free_vec  = ~entry_valid_q & ~victim_pinned_q;
+    free_vec = ~entry_valid_q & ~victim_pinned_q;
     evict_vec = entry_valid_q & entry_ready_q & ~victim_pinned_q;
+    wait_vec  = entry_valid_q & ~entry_ready_q & entry_need_q & ~entry_again_q & ~victim_pinned_q
+        & ~prev_onehot_q & ~(candidate_valid ? candidate_onehot : '0);
   end
 
   // search one share, leaving out the entries of a mask
-  function automatic victim_t search_share(entry_vec_t mask, entry_vec_t share, pkc_idx_t hand);
+  function automatic victim_t search_share(entry_vec_t mask, entry_vec_t share, pkc_idx_t hand,
+                                           logic take_waiting);
     entry_vec_t free;
     entry_vec_t evict;
-    free  = free_vec & mask & share;
-    evict = evict_vec & mask & share;
-    return share_victim(free, evict & ~entry_used_q, evict, hand);
+    entry_vec_t waiting;
+    free    = free_vec & mask & share;
+    evict   = evict_vec & mask & share;
+    waiting = take_waiting ? wait_vec & mask & share : '0;
+    return share_victim(free, evict & ~entry_used_q, evict, waiting, hand);
   endfunction
 
   // Search for the next victim of each share in the cycle before it is used,
@@ -579,10 +597,10 @@ module cie_pkc
     keep_mask = lookup_valid_s2_q ? ~match_s2_q : '1;
     shared_drop_mask = keep_mask & ~entry_onehot(1'b1, shared_victim_q.entry);
     upper_drop_mask = keep_mask & ~entry_onehot(1'b1, upper_victim_q.entry);
-    shared_keep = search_share(keep_mask, ~reserved_vec, hand_q);
-    shared_drop = search_share(shared_drop_mask, ~reserved_vec, hand_q);
-    upper_keep = search_share(keep_mask, reserved_vec, upper_hand_q);
-    upper_drop = search_share(upper_drop_mask, reserved_vec, upper_hand_q);
+    shared_keep = search_share(keep_mask, ~reserved_vec, hand_q, 1'b1);
+    shared_drop = search_share(shared_drop_mask, ~reserved_vec, hand_q, 1'b1);
+    upper_keep = search_share(keep_mask, reserved_vec, upper_hand_q, 1'b0);
+    upper_drop = search_share(upper_drop_mask, reserved_vec, upper_hand_q, 1'b0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -605,10 +623,10 @@ module cie_pkc
     upper_used_clear = reserved_vec &
         (upper_victim_q.cold ? entry_span(upper_hand_q, upper_victim_q.entry) : '1);
     if (upper_room) begin
-      hand_move  = alloc_s2 && !upper_victim_q.free;
+      hand_move  = alloc_s2 && !upper_victim_q.free && !upper_victim_q.waiting;
       used_clear = upper_used_clear;
     end else begin
-      hand_move  = alloc_s2 && !shared_victim_q.free;
+      hand_move  = alloc_s2 && !shared_victim_q.free && !shared_victim_q.waiting;
       used_clear = shared_used_clear;
     end
   end
@@ -759,8 +777,8 @@ module cie_pkc
   // Keep the pins of the victim search in flops of their own, so that the
   // search starts from registers. They also hold the pin that this cycle's hit
   // or join takes, and a hit answered no_key counts as pinned for one cycle,
-  // which only narrows the choice. An entry allocated in this cycle needs no
-  // pin here, because it is neither free nor installed in the next one.
+  // which only narrows the choice. An entry allocated in this cycle is left
+  // out of the next search through prev_onehot_q instead.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       victim_pinned_q <= '0;
@@ -827,6 +845,10 @@ module cie_pkc
   assign promote_valid = lookup_valid_s2_q && chain_s2_q && !no_key_s2
       && |((match_s2 | (join_s2 ? prev_onehot_q : '0)) & entry_need_q);
 
+  // A waiting key that gives up its entry in the cycle the queue picks it is
+  // not loaded, and the new key goes back into a queue with the allocation.
+  assign load_hold = alloc_s2 && candidate_valid && candidate_entry == victim_entry;
+
   cie_pkc_queue #(
       .ENTRIES(ENTRIES)
   ) u_queue (
@@ -836,6 +858,7 @@ module cie_pkc
       .push_chain_i      (chain_s2_q),
       .push_entry_i      (attach_entry),
       .unit_free_i       (derive_free),
+      .load_hold_i       (load_hold),
       .retry_valid_i     (retry),
       .retry_entry_i     (outstanding_entry),
       .entry_need_i      (entry_need_q),

@@ -18,6 +18,7 @@ module cie_pkc_queue
 
     // derivation request free for a load, and the job to ask for again
     input logic     unit_free_i,
+    input logic     load_hold_i,
     input logic     retry_valid_i,
     input pkc_idx_t retry_entry_i,
 
@@ -259,8 +260,10 @@ module cie_pkc_queue
 
   // The load looks at registered entry state only, so a kill in the cycle of
   // the load is not seen here. It starts the job dead instead, and the key
-  // store's answer to it is dropped like that of a job killed in flight.
-  assign derive_load = pick_valid_q && |(entry_need_i & pick_onehot_q);
+  // store's answer to it is dropped like that of a job killed in flight. A
+  // pick whose entry is taken by a new key in this cycle is dropped, because
+  // the job would carry the old key's context.
+  assign derive_load = pick_valid_q && |(entry_need_i & pick_onehot_q) && !load_hold_i;
 
   // chain keys issued since the order queue last had a turn
   always_ff @(posedge clk_i or negedge rst_ni) begin
