@@ -1428,19 +1428,20 @@ Derivation order
 ----------------
 
 Session keys are derived one at a time. A key that is not cached takes a
-cache entry and waits in one of two queues. The chain queue holds the keys
-that write-back chains ask for, and the order queue holds every other key in
-the order in which each was first asked for. A key waiting in the order
-queue that a chain then asks for also joins the chain queue. The masked unit
-takes the oldest key of the chain queue, except that after three chain keys
-in a row (``CHAIN_RUN``) it takes the oldest key of the order queue if one
-is waiting. A request for a key that is cached, waiting or being derived
-joins it and starts no second derivation.
+cache entry and waits in one of two queues of entries. The chain queue holds
+the entries of keys that write-back chains ask for, and the order queue the
+entries of every other key, each in the order in which it was queued. A key
+waiting in the order queue that a chain then asks for also joins the chain
+queue. The masked unit takes the oldest key of the chain queue, except that
+after three chain keys in a row (``CHAIN_RUN``) it takes the oldest key of
+the order queue if one is waiting. A request for a key that is cached,
+waiting or being derived joins it and starts no second derivation.
 
 An entry keeps its place in a queue until that place comes up, even when its
 key is withdrawn, derived through the other queue or replaced in the
 meantime. A new key in such an entry takes over the places the entry holds,
-and joins its own queue only if the entry holds no place there.
+so it can be derived ahead of keys asked for before it, and it joins its own
+queue only if the entry holds no place there.
 
 The metadata engine asks for the keys of a walk's missing levels, and for a
 chain's keys as the chain enters the eviction buffer, ahead of their tag
