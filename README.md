@@ -88,7 +88,7 @@ Built and tested:
 | Masked derivation unit, Yosys generic cells (not a standard-cell area) | 29,207 | 19,076 | `make cells-mdu` |
 | Counter-mode write, mean cycle after reservation at which memory's B arrives and the entry is freed, write stream and even mix | 71.0 and 73.0, 73.7 and 75.7 | channel-bound | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0` (the tracker checker's write profile) |
 | Counter-mode read of the even mix, mean cycle after reservation of its counter answer and of its entry's free | 10.8 and 73.6 | 9.2 and 80.1 | `make test-one BUILD=large TEST=perf_ctr_bandwidth TB_COVERAGE=0`, and the same with `BUILD=small` (the tracker checker's read profile) |
-| Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −1,559.3 and −392.3 ps (`330e53c`), page-key cache −131.5 and +325.0 ps (`cb6f9fc`), key store −156.3 and +648.2 ps (`ba5a796`), register file −109.1 ps and no failing path between registers (`d13cd2f`), AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,214.4 and +28.0 ps (`330e53c`), page-key cache +66.6 and +638.2 ps, key store −147.9 and +1,217.1 ps (`ba5a796`), metadata engine −919.0 and −108.8 ps with the registered victim choice that is not in this release (`6b4fba4`), AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (the commits named are on this release's branches, the others on earlier trees) |
+| Worst setup slack of each unit timed alone at 2222 ps after repair, all paths and paths between registers only (target 0) | tracker −1,559.3 and −392.3 ps (`330e53c`), page-key cache −225.3 and +168.9 ps (`59c1db8`), key store −156.3 and +648.2 ps (`ba5a796`), register file −109.1 ps and no failing path between registers (`d13cd2f`), AES pipeline +347.9 ps, masked unit +609.6 ps | tracker −1,214.4 and +28.0 ps (`330e53c`), page-key cache +132.0 and +632.7 ps (`59c1db8`), key store −147.9 and +1,217.1 ps (`ba5a796`), metadata engine −919.0 and −108.8 ps with the registered victim choice that is not in this release (`6b4fba4`), AES pipeline +374.8 ps, masked unit +642.9 ps | `make synth-unit` (the commits named are on this release's branches, the others on earlier trees) |
 | Metadata cache of the small build, standard cells and register-file macros | | 8,111 µm² and 16 `fakeregfile_64x64` macros (3,669 µm²), from about 56,900 µm² of standard cells | `make synth-unit UNIT=mde BUILD=small` |
 | Leakage of the masked derivation unit, 50,000 fixed-vs-random-key traces, max \|t\| first order in the test window, cycles 0 to 508 of the job (threshold 4.5) | 3.18 | 3.57 | `make leakage` |
 | Leakage, second order with centred products of sample pairs up to 8 cycles apart, max \|t\| in the test window | 3.45 | not run (d = 1) | `make leakage` |
@@ -163,6 +163,8 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
 - `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds.
 - A request that waits on its counter through a walk takes the walk's key-wait count, which is kept per walk slot and not per request (`doc/interface.rst`, Key-wait limit). A request that joins a walk late can therefore get SLVERR with fewer than KEY_WAIT_LIMIT stopped cycles of its own, and one that joins after the walk gave up starts a new walk from zero. A request counts nothing while it waits for a free walk slot, looks up its counter again after a retry, or waits for a tag line fetch, so a health alarm that keeps every walk slot busy can hold such a request for as long as it lasts. The bound of 256 cycles from the count passing KEY_WAIT_LIMIT to the answer is derived from the pipeline stages and the contention for the engine's wait table, replays and the LLC response port, and only the uncontended case is checked, by health_alarm_walk_key_wait (SLVERR 586 and 587 cycles after acceptance with a limit of 500, small and large build) and the engine bench cases walk_key_wait_alarm and walk_held_key_wait_alarm.
+- A walk that waits for the metadata cache's fill port counts no key-wait cycles either. The cache never takes a held line as a fill victim, and a write-back chain keeps the hold on its ancestor while it asks again after each no_key answer through a health alarm. Read from the RTL and not run: if chains held every way of one set during an alarm, a fill into that set would wait, and the requests on that walk would wait for the alarm to be cleared instead of getting SLVERR at KEY_WAIT_LIMIT. No test drives this case.
+- After a health alarm, the keys whose requests timed out stay in the page-key cache's queues and are derived in turn once derivation resumes, unless a new key takes their entry first, and while 40 or more (large build) or 18 or more (small build) of them wait without a pin, the metadata engine's key prefetches are held back. Requests after the alarm can therefore wait longer for their keys than the specification's bound, which does not cover alarms.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
 - `ctr_page_key_churn` (a test that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) stopped on the large build at the testbench's 5,000-cycle stall limit, which the specification does not state. `doc/interface.rst` now states the longest wait of a counter-mode request under "Longest wait of a counter-mode request" (`CTR_REQUEST_BOUND`), and the tracker checker, the LLC-side progress property and the testbench's stall and response limits for counter-mode traffic use it. The test then passed on the large build in 84,785 cycles and left the known failures. Almost all of that bound is the wait for a walk slot with every tracker entry ahead, so the checkers now catch only true hangs, and a test's own cycle budget usually ends a stuck run first. The bound's derivation relies on chain slots being granted in the order that fills ask for them, which is stated in `doc/interface.rst` and not checked.
 - `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release. In this release it also shows the chain-slot Murphi model repeating runs of the older message model's rules, the chain module repeating about 20 lines each of the eviction buffer's and the walk's tag and verify logic, the tracker checker's new read profile repeating its write profile, and repeated setup blocks in the metadata engine and cache testbenches. They were left as they are. This release adds the page-key cache's lowest-entry search tree written twice, for the entries in `cie_pkc.sv` and for the waiters in `cie_pkc_waiters.sv`, at two index widths, and a few short register blocks of the same shape as other units'. This release's split of the metadata engine repeats port lists and declarations between the new modules and their parents, the walks' line store repeats the chain's tag-sum loop, the lookup path writes a wait-table entry the same way in two branches, and the engine testbench's open-entry case repeats the set-up of walk_waits_for_chain. They were left as they are. The walk's key-wait give-up sets the same five registers in each of the walk states it can leave from, and the engine testbench's two alarm cases repeat their chain set-up. They were left as they are.
@@ -173,7 +175,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
 - `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. The synchronized reset's data fan-out is now timed, and only the clear and preset pins of the flops are excepted (`doc/synthesis.rst`, Reset timing). Before placement the reset net has no buffers, and repair_design inserts none, so that group fails by tens of nanoseconds (−46,489.0 ps on the large build and −20,561.1 ps on the small one after repair, with `ime_mem_rready_o`, `ime_mem_bready_o` and `ime_llc_awready_o` among its worst endpoints) until a reset tree is built at placement, which no script here does yet. The other paths of the RTL of `8a3c7e1` miss by 2,298.0 ps (large) and 1,182.8 ps (small) after repair. In `make synth-unit` the reset port's fan-out is timed too, and it is the unit's worst group in the small build's memory port (−608.8 ps to `mem_mde_wbeat_ready_o`) and tracker (−5,969.5 ps to `trk_fe_alloc_ready_o`), and it fails in the AXI front end on both builds (−223.1 ps small and −306.2 ps large, into its request valid and beat ready). The figures below were taken before the reset was timed. On `9892ca7`, an older tree, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
   - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
-  - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build is at +66.6 ps.
+  - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build was at +66.6 ps. With the fallback to a waiting key in the victim search (`59c1db8`), the large build is at −225.3 ps and +168.9 ps between registers, against −170.6 ps and +226.4 ps for the tree before it in runs of the same day, and the small build at +132.0 ps and +632.7 ps against +103.8 ps and +645.6 ps. On both trees the worst paths end at the waiters' key-wait counters, from the install's results on the side lane and the GHASH port and from the registered tree initialization, which the change does not touch.
   - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
   - Metadata engine: with the registered victim choice, which is not in this release, −919.0 ps and −108.8 ps on the small build (see the metadata cache item). Its wait and tree states still reach the walks' parent tags and the cache's victim pointer without a register.
   Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
