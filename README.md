@@ -49,7 +49,7 @@ Built and tested:
 - Randomness unit: the raw bit through a synchronizer, the SP 800-90B repetition count and adaptive proportion tests with register cutoffs, the 1,024-sample startup test, a seed pool, one or two Trivium instances (64 or 128 bits per cycle), reseeding and the sticky alarm, with its own testbench.
 - Masked derivation unit: byte-serial AES-256 with 3 shares (large build) or 2 (small build) under domain-oriented masking, a four-stage tower-field S-box with DOM-dep multipliers, a masked key schedule, activation results kept as shares and derivation results recombined in one place, with its own testbench.
 - Key store: two-share loading, activation of the XTS working key and of the counter-mode working key with the tree epoch, a LOAD into the tree key slot refused with PSLVERR while the slot holds a key, key ID locks, working keys kept as d + 1 shares in one RAM per share, background share refresh, zeroize with generations under traffic, during an activation and during an XTS pair derivation.
-- Page-key cache: 128 or 56 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries, the XTS pair install through the side lane, counter-mode page keys with H = E_K(0) on the side lane and H^2 to H^5 and L*H on the GHASH unit, a tagger for counter-block and tree-node tags under tree-derived keys, and the key-wait limit, with its own testbench against the reference model. Keys that are not cached wait in two queues in arrival order: the keys that write-back chains ask for go first, and after three chain keys in a row the oldest other key takes a turn. The metadata engine can ask for a tree-derived key ahead of its tag op, without a pin, and keys of tree levels 2 and up keep a reserved share of 16 or 8 entries. `doc/interface.rst` gives the longest wait for a key under "Longest wait for a key". XTS pairs stay through a tree initialization.
+- Page-key cache: 128 or 56 entries tagged by slot, domain, object, epoch and generation, pins, replacement among unpinned entries (free, then installed, then, when the shared entries hold neither, a key still waiting in a queue), the XTS pair install through the side lane, counter-mode page keys with H = E_K(0) on the side lane and H^2 to H^5 and L*H on the GHASH unit, a tagger for counter-block and tree-node tags under tree-derived keys, and the key-wait limit, with its own testbench against the reference model. Keys that are not cached wait in two queues in arrival order: the keys that write-back chains ask for go first, and after three chain keys in a row the oldest other key takes a turn. The metadata engine can ask for a tree-derived key ahead of its tag op, without a pin, and keys of tree levels 2 and up keep a reserved share of 16 or 8 entries. `doc/interface.rst` gives the longest wait for a key under "Longest wait for a key". XTS pairs stay through a tree initialization.
 - GHASH unit: four 128 x 128 multipliers (large build) or one (small build), partial products summed before one reduction, two pipeline stages, a data port that is never refused and a side port for metadata tags and the H-power precompute, with its own testbench against OpenSSL GCM and a bitwise reference.
 - Metadata engine: counter lookups answered in 5 cycles on a hit with the line's stored tag, minor increments answered in 2 cycles through the block handle of the page's last answer, with the block's major when it holds another, walks that create pristine blocks and nodes on chip or fetch every missing level at once and verify them top-down against the root, in up to 8 or 4 walk slots at once, whose fetched lines wait in a line store behind the RAM wrapper, with a miss waiting only for the walk of its own counter block and the shared ports given out round-robin after the chain's, a pending-fetch table of four entries per walk slot whose index is the fetch's memory ID, where a second fetch of a line joins the first and a chain's write-back of a line waits while a walk fetches it, an eviction buffer of 16 or 12 entries whose write-back chain climbs to the first cached ancestor or the root, seals each line in the cycle its tag op takes the content and updates the parent slot, in four chain slots beside the walks, where a chain probes from its victim's parent to the first cached ancestor or the root, holds that ancestor, claims one buffer entry per level of its path before it takes the victim, and waits for another chain's entry or claimed level that its path meets, walks that go stale when a line they will install is one a chain holds or brings in keep their slot and lookups and wait for those chains to end, counter lookups whose block waits in the eviction buffer answered from the entry, and the increments of a block whose entry is still open taken by that entry, entries that a walk has met installed in the cache as clean lines through the cache's clean-only fill as they retire (or freed without install when the cache refuses), a 2-bit tree generation carried by chains, eviction-buffer entries and their tag ops, with which a chain's stale tag answer, slot update, root write or write-back error is dropped, a chain that waits and asks again after a no_key answer, walk and chain tag ops that take turns at the tagger, walks that count the stopped cycles of a health alarm or seed wait for the lookups waiting on them and answer those lookups with a key-wait fault past KEY_WAIT_LIMIT, tree nodes whose dirty victim leaves through the eviction buffer, a counter block kept from eviction between a write's lookup and its increment, tree-key requests sent as a chain's line enters the buffer and as a walk's line arrives, the tree-failed state after a discarded chain or a failed write-back, the re-encryption job's counter-block commit and tag-line reads, tag-line fetches and strobed write-backs that stay visible until their B, tree initialization with a new epoch, fault events and miss counters, with its own testbench.
 - Re-encryption job (in the tracker): a write whose increment finds its minor at 127 starts its page's job, which waits for the requests on the page that hold a counter value, holds every other request on the page, derives and pins the page key of the next major, commits the counter block, then reads, verifies and re-encrypts every other line of the page at minor 0 on 8 or 4 slots of its own, with never-written lines written as encrypted zeros and the triggering write taking minor 0 of the new major. The slots' line buffers are kept in two banks behind the RAM wrapper, and the old and new keystream of a beat are merged into the buffer in one write. It takes the AES lanes, the GHASH data port, the page-key read port and the memory port in cycles the tracker entries leave free, and takes a port for itself after waiting 16 cycles for it. CNT_OVERFLOWS counts committed jobs and IRQ_STATUS bit 6 marks the end of a job.
