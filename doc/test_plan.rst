@@ -387,6 +387,33 @@ Each test below runs on the large and the small build (``make test-top``).
        8. Every logged entry belongs to a waiting request. Cached pages keep
        working, and after the clear and reseed every page is written and
        read back.
+   * - pkc_alarm_walk_reads
+     - The bring-up of health_alarm_walk_key_wait, with region 1 over the
+       whole window (REGION_LIMIT 0x403_FFFF or 0x4FF_FFFF). Line 5 of pages
+       k x 4,096 (k = 1 to 59 on the small build, 1 to 39 on the large) and
+       of pages 200 to 263 is written, at most six outstanding, and both
+       ports go idle. With KEY_WAIT_LIMIT at 300 and a stuck raw bit, 24
+       one-line reads of random lines of pages k x 4,096 (k = 1 to 54), with
+       IDs cycling through 0 to 63, are kept outstanding for 40,000 cycles
+       of the alarm, so that their walks need more tree keys than the
+       page-key cache can hold. The fault log is popped as it fills. Each
+       read must be answered once, OKAY with its data or SLVERR with its own
+       type 8 entry (its ID, key slot 2, read), and the requests answered
+       SLVERR without an entry must equal the lost count. KEY_WAIT_LIMIT
+       then goes to 200,000 for the last 3,000 cycles of the alarm, the alarm
+       is cleared, and reads go on for 8,000 cycles and until 24 reads
+       issued after the raise are answered. Each of those must be answered
+       OKAY with its data. Every line written is then read back, and DRAM
+       must hold its ciphertext.
+   * - pkc_alarm_writeback
+     - The same steps over line 5 of pages k x 4,096 and of MDC_LINES pages
+       from page 200 (64 or 256), so that the footprint holds more counter
+       blocks than the metadata cache and write-back chains and walks wait
+       for tree keys through the alarm. Every tracker (24 or 64) is kept
+       busy with reads and whole-line writes of footprint lines, half each,
+       one request per line at a time. A write answered SLVERR must leave
+       its line as it was, a write answered OKAY must read back, and no
+       other SLVERR or fault entry is allowed.
    * - health_alarm_walk_key_wait
      - The metadata areas at 0x01_0000_0000 (counter blocks), 0x02_0000_0000
        (tags) and 0x01_4000_0000 (tree), the window at 0x40_0000_0000 and
@@ -492,6 +519,12 @@ response since the last event that could have replaced it in the page-key
 cache. Such events are the first use of another page key or XTS key pair
 and every counter block or tree node access to memory, because the
 specification does not fix the cache's victim.
+
+A key-wait entry can be logged before the response of its request. While
+such a request is unanswered, the model gives up its fault log prediction
+when the log shows an entry that it has not placed, and it does not take an
+empty log as a fresh start until every such request is answered. Tests that
+pop the log during an alarm match the entries to their requests themselves.
 
 .. list-table::
    :header-rows: 1

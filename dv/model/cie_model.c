@@ -1827,6 +1827,35 @@ static void ctr_alarm_queue(burst_queue_t *queue)
   }
 }
 
+static unsigned key_waiters_in(const burst_queue_t *queue)
+{
+  const burst_t *burst;
+  unsigned waiters = 0;
+  unsigned i;
+
+  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
+    for (i = 0; i < burst->run_count; i++) {
+      if (burst->runs[i].wait_state != CIE_WAIT_NONE && burst->runs[i].fault_serial == 0) {
+        waiters++;
+      }
+    }
+  }
+  return waiters;
+}
+
+/* Runs that may still log a key-wait entry. The engine can log such an entry before the run's
+ * response, so the register model cannot place an entry it sees while one of them is open. */
+unsigned cie_model_key_waiters(void)
+{
+  unsigned waiters = 0;
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    waiters += key_waiters_in(&read_queue[i]) + key_waiters_in(&write_queue[i]);
+  }
+  return waiters;
+}
+
 static void ctr_alarm_rises(void)
 {
   unsigned i;

@@ -63,6 +63,7 @@ uint64_t cie_model_ctr_jobs(void);
 int cie_model_ctr_job_running(void);
 int cie_model_ctr_overflow_possible(void);
 unsigned cie_model_ctr_image_check(uint64_t time);
+unsigned cie_model_key_waiters(void);
 
 uint64_t cie_model_splitmix64(uint64_t addr);
 void cie_model_plain_line(uint64_t line_addr, uint8_t line[64], uint64_t *known);

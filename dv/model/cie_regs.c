@@ -853,9 +853,10 @@ static unsigned fault_read(uint64_t time, unsigned addr, uint32_t prdata)
 
   fault_retire(time);
   if (faults.loose) {
-    /* an empty log with nothing in flight puts the model back in step */
+    /* an empty log with nothing in flight puts the model back in step, but not while a run
+     * whose entry may already have been popped is still unanswered */
     if (addr == REG_FAULT_COUNT && (prdata & 0x1fu) == 0 && !fault_undone(1, time) &&
-        !fault_undone(0, time)) {
+        !fault_undone(0, time) && cie_model_key_waiters() == 0) {
       faults.count = 0;
       faults.lost = prdata >> 16;
       faults.loose = 0;
@@ -881,6 +882,12 @@ static unsigned fault_read(uint64_t time, unsigned addr, uint32_t prdata)
         lost_low--;
       }
     }
+    /* an entry beyond the prediction may belong to a run that has not been answered yet */
+    if (fill >= fill_low && lost >= lost_low && (prdata & 0xffe0u) == 0 &&
+        (fill > fill_high || lost > faults.lost) && cie_model_key_waiters() > 0) {
+      cie_regs_fault_doubt();
+      return 0;
+    }
     if (fill < fill_low || fill > fill_high || lost < lost_low || lost > faults.lost ||
         (prdata & 0xffe0u) != 0) {
       return report_value(time, "APB read", addr, "FAULT_COUNT",
@@ -890,6 +897,10 @@ static unsigned fault_read(uint64_t time, unsigned addr, uint32_t prdata)
   }
 
   head = fault_head();
+  if (head < 0 && prdata != 0 && cie_model_key_waiters() > 0) {
+    cie_regs_fault_doubt();
+    return 0;
+  }
   if (head < 0) {
     return prdata != 0 ? report_value(time, "APB read", addr, "empty fault log", 0, prdata) : 0;
   }
@@ -910,6 +921,11 @@ static unsigned fault_read(uint64_t time, unsigned addr, uint32_t prdata)
     if (fault_fits(&faults.records[candidates[index]].fault)) {
       matches[found++] = candidates[index];
     }
+  }
+  if (found == 0 && cie_model_key_waiters() > 0) {
+    faults.seen_valid = 0;
+    cie_regs_fault_doubt();
+    return 0;
   }
   if (found == 0) {
     const cie_fault_t *fault = &faults.records[head].fault;

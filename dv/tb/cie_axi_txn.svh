@@ -32,6 +32,7 @@ class cie_axi_txn;
   longint unsigned done_cycle;
   int unsigned beats_done;
   int unsigned wbeats_sent;
+  bit [1:0] resp;
 
   function new(bit write, bit [AXI_ID_W-1:0] id, addr_t addr, int unsigned beats,
                int unsigned size = BEAT_SIZE, bit [1:0] burst = AXI_BURST_INCR, bit lock = 1'b0);

@@ -301,6 +301,7 @@ class cie_llc_master;
           ));
     cie_report::check(vif.rlast == (beat == int'(txn.len)), $sformatf(
                       "%s beat %0d: RLAST %0d", txn.describe(), beat, vif.rlast));
+    if (vif.rresp > txn.resp) txn.resp = vif.rresp;
     txn.beats_done++;
     if (txn.beats_done == txn.beats()) begin
       void'(reads_out[vif.rid].pop_front());
@@ -326,6 +327,7 @@ class cie_llc_master;
         vif.bresp == txn.exp_bresp || (txn.either && vif.bresp == AXI_RESP_SLVERR), $sformatf(
         "%s: BRESP %s, expected %s", txn.describe(), resp_name(vif.bresp), resp_name(txn.exp_bresp)
         ));
+    txn.resp = vif.bresp;
     txn.done_cycle = now_cycle();
     ctr_done(txn);
     writes_outstanding--;

@@ -109,6 +109,8 @@ class cie_tests;
       "ovf_job_read_error_entry": ovf_job_read_error_entry();
       "zeroize_under_write_load": zeroize_under_write_load();
       "health_alarm_during_derivation": health_alarm_during_derivation();
+      "pkc_alarm_walk_reads": pkc_alarm_walk_reads();
+      "pkc_alarm_writeback": pkc_alarm_writeback();
       "health_alarm_walk_key_wait": health_alarm_walk_key_wait();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();
       "counters_after_random": counters_after_random();

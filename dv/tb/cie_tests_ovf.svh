@@ -850,7 +850,7 @@ function addr_t walk_wait_address(longint unsigned page);
 endfunction
 
 // Areas, window, tree, tree key, key IDs 0 to 2 and region 1 over the window under key ID 2
-task walk_wait_bring_up(output bit ready);
+task walk_wait_bring_up(output bit ready, input bit [31:0] region_limit = WALK_WAIT_REGION_LIMIT);
   bit [31:0] status;
   ready = 1'b0;
   cie_report::info("metadata areas and protected window");
@@ -885,8 +885,7 @@ task walk_wait_bring_up(output bit ready);
   end
 
   cie_report::info("region 1 over the whole window in counter mode");
-  env.set_region(1, WALK_WAIT_REGION_BASE, WALK_WAIT_REGION_LIMIT, POLICY_CTR,
-                 8'(WALK_WAIT_KEY_ID));
+  env.set_region(1, WALK_WAIT_REGION_BASE, region_limit, POLICY_CTR, 8'(WALK_WAIT_KEY_ID));
   env.reg_expect(REG_REGION_BASE + REG_REGION_STRIDE + 8, 32'h0000_0221);
   ctr_start_watch();
   ready = 1'b1;
@@ -1050,6 +1049,324 @@ task health_alarm_walk_key_wait();
                     ) && ctr_rresp_seen[int'(WALK_WAIT_ID)] == AXI_RESP_OKAY, $sformatf(
                     "reads with ARID %0h after the clear not answered OKAY", WALK_WAIT_ID));
   ctr_expect_log_empty("after the reads");
+  ctr_finish();
+endtask
+
+// Page-key cache under a health alarm
+
+localparam int unsigned PKC_ALARM_WAIT_LIMIT = 300;
+localparam int unsigned PKC_ALARM_RAISED_LIMIT = 200_000;
+localparam int unsigned PKC_ALARM_CYCLES = 40_000;
+localparam int unsigned PKC_ALARM_RAISED_CYCLES = 3_000;
+localparam int unsigned PKC_ALARM_CLEAR_CYCLES = 8_000;
+localparam int unsigned PKC_ALARM_LAST_STRIDE_PAGE = (BEATS == 1) ? 39 : 59;
+localparam int unsigned PKC_ALARM_READ_PAGES = 54;
+localparam int unsigned PKC_ALARM_READS = 24;
+localparam longint unsigned PKC_ALARM_RUN_PAGE = 200;
+localparam int unsigned PKC_ALARM_IDS = 64;
+localparam int unsigned PKC_ALARM_LOG_HOLD = FAULT_LOG_ENTRIES / 2;
+localparam int unsigned PKC_ALARM_POLL_CYCLES = 16;
+localparam int unsigned PKC_ALARM_REPORT_CYCLES = 10_000;
+
+// No test may hold a counter-mode request to less than R, so the budget gives one R each to the
+// fill, the traffic, the drain and the read-back
+localparam longint unsigned PKC_ALARM_BUDGET = 4 * longint'(cie_pkc_pkg::CTR_REQUEST_BOUND);
+
+// Traffic pool, requests in flight with the plaintext their line held before them, and the
+// requests that may still log a key-wait entry
+addr_t pkc_alarm_pool[$];
+cie_axi_txn pkc_alarm_in_flight[$];
+line_t pkc_alarm_before[line_addr_t];
+cie_axi_txn pkc_alarm_open[$];
+cie_axi_txn pkc_alarm_logged[$];
+bit pkc_alarm_running;
+bit pkc_alarm_stopped;
+bit pkc_alarm_either;
+int unsigned pkc_alarm_fill;
+int unsigned pkc_alarm_lost;
+int unsigned pkc_alarm_issued;
+int unsigned pkc_alarm_answered;
+int unsigned pkc_alarm_refused;
+int unsigned pkc_alarm_checked;
+
+function addr_t pkc_alarm_page_base(longint unsigned page);
+  return WALK_WAIT_WINDOW + (addr_t'(page) << PAGE_OFFSET_W);
+endfunction
+
+// Line 5 of pages k x 4,096, then a run of consecutive pages from page 200
+function void pkc_alarm_footprint(int unsigned run_pages, ref addr_t lines[$]);
+  for (int unsigned k = 1; k <= PKC_ALARM_LAST_STRIDE_PAGE; k++) begin
+    lines.push_back(walk_wait_address(64'(k) * WALK_WAIT_STRIDE));
+  end
+  for (int unsigned page = 0; page < run_pages; page++) begin
+    lines.push_back(walk_wait_address(PKC_ALARM_RUN_PAGE + page));
+  end
+endfunction
+
+// Bring up with region 1 over the whole window, write the footprint and let both ports go idle
+task pkc_alarm_prepare(const ref addr_t lines[$], output bit ready);
+  walk_wait_bring_up(ready, WALK_WAIT_REGION_BASE + 32'((64'd1 << PAGES_LOG2) - 1));
+  if (!ready) return;
+  cie_report::info($sformatf(
+                   "whole-line writes of line %0d of %0d pages, %0d outstanding",
+                   WALK_WAIT_LINE,
+                   lines.size(),
+                   WALK_WAIT_OUTSTANDING
+                   ));
+  foreach (lines[index]) begin
+    while (llc.pending() >= WALK_WAIT_OUTSTANDING) env.wait_cycles(1);
+    void'(ctr_write_line(random_id(16), lines[index], ctr_pattern(line_of(lines[index]), 1)));
+  end
+  walk_wait_ports_idle();
+endtask
+
+// Drop a request answered OKAY from the requests that may log an entry
+function void pkc_alarm_forget(cie_axi_txn txn);
+  foreach (pkc_alarm_open[index]) begin
+    if (pkc_alarm_open[index] == txn) begin
+      pkc_alarm_open.delete(index);
+      return;
+    end
+  end
+endfunction
+
+// Settle answered requests. A write answered SLVERR was not written, so its line keeps the
+// plaintext it held before.
+function void pkc_alarm_retire();
+  for (int index = pkc_alarm_in_flight.size() - 1; index >= 0; index--) begin
+    cie_axi_txn txn = pkc_alarm_in_flight[index];
+    line_addr_t line = line_of(txn.addr);
+    if (txn.done_cycle == 0) continue;
+    pkc_alarm_answered++;
+    if (!txn.either) pkc_alarm_checked++;
+    if (txn.resp != AXI_RESP_OKAY) begin
+      pkc_alarm_refused++;
+      if (txn.write) begin
+        ctr_plain[line] = pkc_alarm_before[line];
+        ctr_write_runs--;
+      end
+    end else begin
+      pkc_alarm_forget(txn);
+    end
+    pkc_alarm_before.delete(line);
+    pkc_alarm_in_flight.delete(index);
+  end
+endfunction
+
+// Keep requests outstanding on lines of the pool, one at a time per line, so that every
+// outcome is fixed by its own response. New requests wait while the fault log fills up.
+task pkc_alarm_traffic(bit writes, int unsigned outstanding);
+  int unsigned next_id = 0;
+  while (pkc_alarm_running || pkc_alarm_in_flight.size() > 0) begin
+    pkc_alarm_retire();
+    while (pkc_alarm_running && pkc_alarm_in_flight.size() < outstanding &&
+           pkc_alarm_fill < PKC_ALARM_LOG_HOLD) begin
+      addr_t address = pkc_alarm_pool[$urandom_range(pkc_alarm_pool.size()-1)];
+      line_addr_t line = line_of(address);
+      bit [AXI_ID_W-1:0] id = AXI_ID_W'(next_id % PKC_ALARM_IDS);
+      cie_axi_txn txn;
+      if (pkc_alarm_before.exists(line)) break;
+      pkc_alarm_before[line] = ctr_plain_line(line);
+      if (writes && $urandom_range(1)) txn = ctr_write_line(id, address, random_line());
+      else txn = ctr_read(id, address);
+      txn.either = pkc_alarm_either;
+      if (pkc_alarm_either) pkc_alarm_open.push_back(txn);
+      pkc_alarm_in_flight.push_back(txn);
+      pkc_alarm_issued++;
+      next_id++;
+    end
+    env.wait_cycles(1);
+  end
+  pkc_alarm_stopped = 1'b1;
+endtask
+
+// Take one entry for a request that waited through the alarm, preferring one already
+// answered SLVERR, because an entry can come before or after its response
+function void pkc_alarm_match(bit [31:0] data0, bit [31:0] data1);
+  int found = -1;
+  int rank = -1;
+  foreach (pkc_alarm_open[index]) begin
+    cie_axi_txn txn = pkc_alarm_open[index];
+    cie_reg_model::fault_t fault = env.regs.fault_entry(
+        line_of(txn.addr), 8'(txn.id), txn.write, FAULT_KEY_WAIT
+    );
+    int candidate_rank = (txn.done_cycle == 0) ? 1 : (txn.resp == AXI_RESP_SLVERR) ? 2 : 0;
+    if (data0 != cie_reg_model::fault_data0(fault) || data1 != cie_reg_model::fault_data1(fault))
+      continue;
+    if (candidate_rank > rank) begin
+      found = index;
+      rank  = candidate_rank;
+    end
+  end
+  cie_report::check(found >= 0, $sformatf(
+                    "fault entry DATA1 %08h DATA0 %08h is not a key-wait entry of a request that waited through the alarm",
+                    data1,
+                    data0
+                    ));
+  if (found < 0) return;
+  pkc_alarm_logged.push_back(pkc_alarm_open[found]);
+  pkc_alarm_open.delete(found);
+endfunction
+
+// Pop every entry in the log and match it to a request
+task pkc_alarm_pop();
+  bit [31:0] count;
+  env.reg_read(REG_FAULT_COUNT, count);
+  pkc_alarm_fill = count[4:0];
+  pkc_alarm_lost = count[31:16];
+  for (int entry = 0; entry < int'(count[4:0]); entry++) begin
+    bit [31:0] data0;
+    bit [31:0] data1;
+    read_fault(data0, data1);
+    pkc_alarm_match(data0, data1);
+    env.reg_write(REG_FAULT_POP, 32'h1);
+  end
+endtask
+
+task pkc_alarm_pop_until(longint unsigned end_cycle);
+  longint unsigned next_report = now_cycle() + PKC_ALARM_REPORT_CYCLES;
+  while (now_cycle() < end_cycle) begin
+    pkc_alarm_pop();
+    env.wait_cycles(PKC_ALARM_POLL_CYCLES);
+    if (now_cycle() < next_report) continue;
+    cie_report::info($sformatf(
+                     "%0d requests issued, %0d answered, %0d SLVERR, %0d key-wait entries",
+                     pkc_alarm_issued,
+                     pkc_alarm_answered,
+                     pkc_alarm_refused,
+                     pkc_alarm_logged.size()
+                     ));
+    next_report += PKC_ALARM_REPORT_CYCLES;
+  end
+endtask
+
+// Traffic through a health alarm with KEY_WAIT_LIMIT at 300, then under a limit the alarm
+// cannot reach, then after the clear until a tracker's worth of later requests is answered.
+// Only requests issued before the limit is raised may time out, and every later one must be
+// answered OKAY.
+task pkc_alarm_run(bit writes, int unsigned outstanding);
+  longint unsigned alarm_cycle;
+  int unsigned alarm_refused;
+  string kinds = writes ? "reads and whole-line writes" : "reads";
+  pkc_alarm_running = 1'b1;
+  pkc_alarm_stopped = 1'b0;
+  pkc_alarm_either  = 1'b1;
+  cie_report::info($sformatf("KEY_WAIT_LIMIT %0d, then a stuck raw bit", PKC_ALARM_WAIT_LIMIT));
+  env.reg_write(REG_KEY_WAIT_LIMIT, PKC_ALARM_WAIT_LIMIT);
+  path_alarm_on(alarm_cycle);
+
+  cie_report::info($sformatf(
+                   "%0d %s outstanding over %0d lines for %0d cycles of the alarm",
+                   outstanding,
+                   kinds,
+                   pkc_alarm_pool.size(),
+                   PKC_ALARM_CYCLES
+                   ));
+  fork
+    pkc_alarm_traffic(writes, outstanding);
+  join_none
+  pkc_alarm_pop_until(alarm_cycle + PKC_ALARM_CYCLES);
+
+  cie_report::info($sformatf(
+                   "KEY_WAIT_LIMIT %0d for the last %0d cycles of the alarm",
+                   PKC_ALARM_RAISED_LIMIT,
+                   PKC_ALARM_RAISED_CYCLES
+                   ));
+  env.reg_write(REG_KEY_WAIT_LIMIT, PKC_ALARM_RAISED_LIMIT);
+  pkc_alarm_either = 1'b0;
+  pkc_alarm_pop_until(now_cycle() + PKC_ALARM_RAISED_CYCLES);
+  alarm_refused = pkc_alarm_refused;
+
+  cie_report::info("alarm cleared, traffic goes on");
+  path_alarm_off();
+  pkc_alarm_pop_until(now_cycle() + PKC_ALARM_CLEAR_CYCLES);
+  while (pkc_alarm_checked < outstanding) pkc_alarm_pop_until(now_cycle() + PKC_ALARM_POLL_CYCLES);
+
+  cie_report::info("traffic stopped, waiting for every response");
+  pkc_alarm_running = 1'b0;
+  while (!pkc_alarm_stopped) begin
+    pkc_alarm_pop();
+    env.wait_cycles(PKC_ALARM_POLL_CYCLES);
+  end
+  env.wait_idle();
+  fault_settle();
+  pkc_alarm_pop();
+
+  cie_report::info($sformatf(
+                   "%0d requests answered, %0d SLVERR, %0d key-wait entries, %0d entries lost, %0d issued after the limit was raised",
+                   pkc_alarm_answered,
+                   pkc_alarm_refused,
+                   pkc_alarm_logged.size(),
+                   pkc_alarm_lost,
+                   pkc_alarm_checked
+                   ));
+  cie_report::check(pkc_alarm_answered == pkc_alarm_issued, $sformatf(
+                    "%0d of %0d requests answered", pkc_alarm_answered, pkc_alarm_issued));
+  cie_report::check(alarm_refused > 0, $sformatf(
+                    "no request reached KEY_WAIT_LIMIT %0d in %0d cycles of the alarm",
+                    PKC_ALARM_WAIT_LIMIT,
+                    PKC_ALARM_CYCLES
+                    ));
+  foreach (pkc_alarm_logged[index]) begin
+    cie_report::check(pkc_alarm_logged[index].resp == AXI_RESP_SLVERR, $sformatf(
+                      "%s answered %s has a key-wait entry",
+                      pkc_alarm_logged[index].describe(),
+                      resp_name(
+                          pkc_alarm_logged[index].resp
+                      )
+                      ));
+  end
+  cie_report::check(pkc_alarm_open.size() == pkc_alarm_lost, $sformatf(
+                    "%0d requests answered SLVERR without a key-wait entry, %0d entries lost",
+                    pkc_alarm_open.size(),
+                    pkc_alarm_lost
+                    ));
+  ctr_expect_log_empty("after the traffic");
+endtask
+
+// Read back every line given and compare DRAM with the ciphertext of the expected plaintext
+task pkc_alarm_read_back(const ref addr_t lines[$]);
+  cie_report::info($sformatf("read-back of %0d lines", lines.size()));
+  foreach (lines[index]) begin
+    void'(ctr_read(random_id(16), lines[index]));
+    while (llc.ar_queue.size() > 64) env.wait_cycles(1);
+  end
+  env.wait_idle();
+  foreach (lines[index]) void'(ctr_check_image(WALK_WAIT_KEY_ID, line_of(lines[index]), 1'b0));
+endtask
+
+// Reads whose walks need tree keys wait through a health alarm, many of them to the key-wait
+// limit, while the page-key cache has no room for all their keys
+task pkc_alarm_walk_reads();
+  bit ready;
+  addr_t written[$];
+  env.cycle_budget = PKC_ALARM_BUDGET;
+  env.stall_limit  = 20_000;
+  pkc_alarm_footprint(64, written);
+  pkc_alarm_prepare(written, ready);
+  if (!ready) return;
+  for (int unsigned k = 1; k <= PKC_ALARM_READ_PAGES; k++) begin
+    addr_t page_base = pkc_alarm_page_base(64'(k) * WALK_WAIT_STRIDE);
+    for (int line = 0; line < 64; line++) pkc_alarm_pool.push_back(line_address(page_base, line));
+  end
+  pkc_alarm_run(1'b0, PKC_ALARM_READS);
+  pkc_alarm_read_back(written);
+  ctr_expect_log_empty("after the read-back");
+  ctr_finish();
+endtask
+
+// Reads and whole-line writes over more counter blocks than the metadata cache holds, so that
+// write-back chains and walks wait for tree keys through a health alarm
+task pkc_alarm_writeback();
+  bit ready;
+  env.cycle_budget = PKC_ALARM_BUDGET;
+  env.stall_limit  = 20_000;
+  pkc_alarm_footprint(MDC_LINES, pkc_alarm_pool);
+  pkc_alarm_prepare(pkc_alarm_pool, ready);
+  if (!ready) return;
+  pkc_alarm_run(1'b1, TRACKERS);
+  pkc_alarm_read_back(pkc_alarm_pool);
+  ctr_expect_log_empty("after the read-back");
   ctr_finish();
 endtask
 

@@ -20,6 +20,11 @@
 #define REG_TREE_CMD 0x044u
 #define REG_KEY_CMD 0x050u
 #define REG_LOCKDOWN_EN_LO 0x058u
+#define REG_FAULT_COUNT 0x0e0u
+#define REG_FAULT_DATA0 0x0e4u
+#define REG_FAULT_DATA1 0x0e8u
+#define REG_FAULT_POP 0x0ecu
+#define FAULT_KEY_WAIT 8u
 #define STATUS_READY 0x09u
 #define STATUS_FAILED 0x0bu
 #define DATA_KEY_ID 3u
@@ -768,6 +773,34 @@ static void test_alarm_wait(const char *build)
   snprintf(name, sizeof name,
            "%s: write on a page whose key another derivation may have replaced may fail", build);
   expect(name, errors + cie_model_final(tick()), 0);
+  cie_model_reset(tick());
+  dram_count = 0;
+
+  /* the engine may log the entry ahead of the B, and the log may be popped before the B */
+  errors = bring_up(0x44, 1);
+  hold_entropy(1);
+  errors += llc_write(2, base + 0x3040, plain);
+  errors += apb_read(REG_FAULT_COUNT, 1);
+  errors += apb_read(REG_FAULT_DATA0, (uint32_t)(base + 0x3040));
+  errors += apb_read(REG_FAULT_DATA1, (1u << 31) | (FAULT_KEY_WAIT << 24) | (1u << 23) |
+                                          (DATA_KEY_ID << 16) | (2u << 8) |
+                                          (uint32_t)((base + 0x3040) >> 32));
+  errors += apb_write(REG_FAULT_POP, 1, 0);
+  errors += apb_read(REG_FAULT_COUNT, 0);
+  errors += cie_model_b(tick(), 2, SLVERR);
+  now += 100;
+  errors += apb_read(REG_FAULT_COUNT, 0);
+  snprintf(name, sizeof name, "%s: key-wait entry logged and popped before its B is accepted",
+           build);
+  expect(name, errors + cie_model_final(tick()), 0);
+  cie_model_reset(tick());
+  dram_count = 0;
+
+  errors = bring_up(0x45, 1);
+  hold_entropy(1);
+  errors += apb_read(REG_FAULT_COUNT, 1);
+  snprintf(name, sizeof name, "%s: entry with no request that could log it is caught", build);
+  expect_caught(name, errors);
   cie_model_reset(tick());
   dram_count = 0;
 
