@@ -403,8 +403,8 @@ Each test below runs on the large and the small build (``make test-top``).
        then goes to 200,000 for the last 3,000 cycles of the alarm, the alarm
        is cleared, and reads go on for 8,000 cycles and until 24 reads
        issued after the raise are answered. Each of those must be answered
-       OKAY with its data. Every line written is then read back, and DRAM
-       must hold its ciphertext.
+       OKAY with its data. Every line written is then read back, six at a
+       time, and DRAM must hold its ciphertext.
    * - pkc_alarm_writeback
      - The same steps over line 5 of pages k x 4,096 and of MDC_LINES pages
        from page 200 (64 or 256), so that the footprint holds more counter

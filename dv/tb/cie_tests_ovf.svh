@@ -1088,6 +1088,7 @@ int unsigned pkc_alarm_issued;
 int unsigned pkc_alarm_answered;
 int unsigned pkc_alarm_refused;
 int unsigned pkc_alarm_checked;
+longint unsigned pkc_alarm_next_report;
 
 function addr_t pkc_alarm_page_base(longint unsigned page);
   return WALK_WAIT_WINDOW + (addr_t'(page) << PAGE_OFFSET_W);
@@ -1224,11 +1225,10 @@ task pkc_alarm_pop();
 endtask
 
 task pkc_alarm_pop_until(longint unsigned end_cycle);
-  longint unsigned next_report = now_cycle() + PKC_ALARM_REPORT_CYCLES;
   while (now_cycle() < end_cycle) begin
     pkc_alarm_pop();
     env.wait_cycles(PKC_ALARM_POLL_CYCLES);
-    if (now_cycle() < next_report) continue;
+    if (now_cycle() < pkc_alarm_next_report) continue;
     cie_report::info($sformatf(
                      "%0d requests issued, %0d answered, %0d SLVERR, %0d key-wait entries",
                      pkc_alarm_issued,
@@ -1236,7 +1236,7 @@ task pkc_alarm_pop_until(longint unsigned end_cycle);
                      pkc_alarm_refused,
                      pkc_alarm_logged.size()
                      ));
-    next_report += PKC_ALARM_REPORT_CYCLES;
+    pkc_alarm_next_report = now_cycle() + PKC_ALARM_REPORT_CYCLES;
   end
 endtask
 
@@ -1254,6 +1254,7 @@ task pkc_alarm_run(bit writes, int unsigned outstanding);
   cie_report::info($sformatf("KEY_WAIT_LIMIT %0d, then a stuck raw bit", PKC_ALARM_WAIT_LIMIT));
   env.reg_write(REG_KEY_WAIT_LIMIT, PKC_ALARM_WAIT_LIMIT);
   path_alarm_on(alarm_cycle);
+  pkc_alarm_next_report = alarm_cycle + PKC_ALARM_REPORT_CYCLES;
 
   cie_report::info($sformatf(
                    "%0d %s outstanding over %0d lines for %0d cycles of the alarm",
@@ -1284,10 +1285,7 @@ task pkc_alarm_run(bit writes, int unsigned outstanding);
 
   cie_report::info("traffic stopped, waiting for every response");
   pkc_alarm_running = 1'b0;
-  while (!pkc_alarm_stopped) begin
-    pkc_alarm_pop();
-    env.wait_cycles(PKC_ALARM_POLL_CYCLES);
-  end
+  while (!pkc_alarm_stopped) pkc_alarm_pop_until(now_cycle() + PKC_ALARM_POLL_CYCLES);
   env.wait_idle();
   fault_settle();
   pkc_alarm_pop();
@@ -1324,12 +1322,17 @@ task pkc_alarm_run(bit writes, int unsigned outstanding);
   ctr_expect_log_empty("after the traffic");
 endtask
 
-// Read back every line given and compare DRAM with the ciphertext of the expected plaintext
+// Read back every line given and compare DRAM with the ciphertext of the expected plaintext.
+// Only a few reads are kept outstanding, because the pages k x 4,096 share their metadata cache
+// sets and many walks at once keep evicting each other's lines.
 task pkc_alarm_read_back(const ref addr_t lines[$]);
-  cie_report::info($sformatf("read-back of %0d lines", lines.size()));
+  cie_report::info($sformatf(
+                   "read-back of %0d lines, %0d outstanding", lines.size(), WALK_WAIT_OUTSTANDING));
   foreach (lines[index]) begin
+    while (llc.pending() >= WALK_WAIT_OUTSTANDING) env.wait_cycles(1);
     void'(ctr_read(random_id(16), lines[index]));
-    while (llc.ar_queue.size() > 64) env.wait_cycles(1);
+    if (index % 32 == 31)
+      cie_report::info($sformatf("%0d reads of the read-back issued", index + 1));
   end
   env.wait_idle();
   foreach (lines[index]) void'(ctr_check_image(WALK_WAIT_KEY_ID, line_of(lines[index]), 1'b0));
