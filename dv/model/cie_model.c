@@ -2205,10 +2205,48 @@ unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
 
 /* Register file */
 
+#define CTR_REG_IRQ_STATUS 0x018u
+#define CTR_REG_FAULT_COUNT 0x0E0u
+#define CTR_REG_FAULT_DATA1 0x0E8u
+
+static int key_wait_open(const burst_queue_t *queue)
+{
+  const burst_t *burst;
+  unsigned i;
+
+  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
+    for (i = 0; i < burst->run_count; i++) {
+      if (burst->runs[i].wait_state != CIE_WAIT_NONE && burst->runs[i].fault_serial == 0) {
+        return 1;
+      }
+    }
+  }
+  return 0;
+}
+
+/* A request logs its key-wait entry before its response, and an older request with its ID can
+ * hold that response back for long, so the log is left open while one may still time out. */
+static void fault_read_doubt(int write, unsigned addr)
+{
+  unsigned i;
+
+  if (write || (addr != CTR_REG_IRQ_STATUS &&
+                (addr < CTR_REG_FAULT_COUNT || addr > CTR_REG_FAULT_DATA1))) {
+    return;
+  }
+  for (i = 0; i < id_count; i++) {
+    if (key_wait_open(&read_queue[i]) || key_wait_open(&write_queue[i])) {
+      cie_regs_fault_doubt();
+      return;
+    }
+  }
+}
+
 unsigned cie_model_apb(uint64_t time, int write, unsigned addr, uint32_t wdata, unsigned strb,
                        uint32_t prdata, int pslverr)
 {
   ctr_alarm_watch(write, addr, wdata, prdata, pslverr);
+  fault_read_doubt(write, addr);
   return cie_regs_apb(time, write, addr, wdata, strb, prdata, pslverr);
 }
 
