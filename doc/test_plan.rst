@@ -401,6 +401,26 @@ Each test below runs on the large and the small build (``make test-top``).
        memory access (423 cycles on the small build) for every line of a path.
        The alarm is cleared 6,000 cycles after it rose, and reads with ARID 7
        of pages 4,096 and 8,192 then return their data.
+   * - pkc_alarm_timeouts
+     - The bring-up of health_alarm_walk_key_wait with region 1 over the
+       whole window. Whole-line writes of line 5 of pages k x 4,096 (k = 1
+       to 59 on the small build, 1 to 39 on the large) and of pages 200 to
+       263, at most six outstanding. Once the memory port has been quiet for
+       Q cycles, KEY_WAIT_LIMIT is set to 300 and a health alarm is raised.
+       For 40,000 cycles every tracker holds a one-line read or whole-line
+       write of a random filled line, with IDs cycling through 0 to 63,
+       while the fault log is popped as it fills. KEY_WAIT_LIMIT then rises
+       to 200,000 for 3,000 cycles, and the alarm is cleared under 8,000
+       more cycles of traffic. Every request must be answered once, and
+       every popped entry must be a request's type 8 entry (key slot 2)
+       whose line, ID and direction belong to a request that waited. The
+       entries popped and lost must equal the SLVERR responses, and no
+       request accepted more than 256 cycles after the rise may get
+       SLVERR. Every read answered OKAY, and the read-back of every filled
+       line, must return what the last write accepted before it and
+       answered OKAY left. The cycle budget charges the fill and the
+       read-back one bound R per wave, and the chains after the fill and
+       the drain one more each, plus a quarter.
    * - ctr_zeroize_under_load
      - A zeroize under random counter-mode bursts, a zeroize while eight
        fresh pages derive their keys, and a zeroize during the activation of
@@ -423,7 +443,11 @@ Each test below runs on the large and the small build (``make test-top``).
 
 The model takes a fault entry as logged 40 ns after the response of its
 line, the bound given in the interface specification, and faults whose
-windows overlap may appear in either order.
+windows overlap may appear in either order. A key-wait entry can be logged
+before the response of its request, which an older request with the same
+ID can hold back for long. The model therefore does not check reads of the
+fault log or IRQ_STATUS while a request that may reach the key-wait limit
+is outstanding, and takes up the log again once it reads empty.
 
 
 The model checks every counter read over APB. It predicts the six traffic

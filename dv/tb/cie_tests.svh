@@ -110,6 +110,7 @@ class cie_tests;
       "zeroize_under_write_load": zeroize_under_write_load();
       "health_alarm_during_derivation": health_alarm_during_derivation();
       "health_alarm_walk_key_wait": health_alarm_walk_key_wait();
+      "pkc_alarm_timeouts": pkc_alarm_timeouts();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();
       "counters_after_random": counters_after_random();
       "fault_log_contents": fault_log_contents();
@@ -2598,5 +2599,6 @@ class cie_tests;
   `include "cie_tests_concurrency.svh"
   `include "cie_tests_path.svh"
   `include "cie_tests_coverage.svh"
+  `include "cie_tests_pkc.svh"
 
 endclass

@@ -850,7 +850,7 @@ function addr_t walk_wait_address(longint unsigned page);
 endfunction
 
 // Areas, window, tree, tree key, key IDs 0 to 2 and region 1 over the window under key ID 2
-task walk_wait_bring_up(output bit ready);
+task walk_wait_bring_up(output bit ready, input bit [31:0] region_limit = WALK_WAIT_REGION_LIMIT);
   bit [31:0] status;
   ready = 1'b0;
   cie_report::info("metadata areas and protected window");
@@ -885,8 +885,7 @@ task walk_wait_bring_up(output bit ready);
   end
 
   cie_report::info("region 1 over the whole window in counter mode");
-  env.set_region(1, WALK_WAIT_REGION_BASE, WALK_WAIT_REGION_LIMIT, POLICY_CTR,
-                 8'(WALK_WAIT_KEY_ID));
+  env.set_region(1, WALK_WAIT_REGION_BASE, region_limit, POLICY_CTR, 8'(WALK_WAIT_KEY_ID));
   env.reg_expect(REG_REGION_BASE + REG_REGION_STRIDE + 8, 32'h0000_0221);
   ctr_start_watch();
   ready = 1'b1;
