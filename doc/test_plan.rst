@@ -512,8 +512,10 @@ internal bit, a zero AXI ID and write bit, and the tree key slot number.
 
 During a health alarm the model lets a counter-mode request wait for its
 page key, and fail at the key-wait limit, unless that key has served a
-response since the last event that could have replaced it in the page-key
-cache. Such events are the first use of another page key or XTS key pair
+request looked up after the last event that could have replaced it in the
+page-key cache. The lookup counts rather than the response, because an older
+request with the same ID can hold the response back long after the key was
+used. Such events are the first use of another page key or XTS key pair
 and every counter block or tree node access to memory, because the
 specification does not fix the cache's victim.
 

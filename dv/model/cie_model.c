@@ -85,15 +85,18 @@ struct run {
   run_t *line_prev;
   run_t *line_next;
 
-  /* counter mode */
+  /* counter mode, with the key install count once its lookup is in */
   unsigned ctr_serial;
+  uint64_t ctr_key_mark;
   int ctr_pristine;
   int ctr_read_optional;
   int ctr_tamper;
 
-  /* fault log entry of the run, and whether it may wait out the key-wait limit */
+  /* fault log entry of the run, whether it may wait out the key-wait limit, and whether the log
+   * was read while it could */
   unsigned fault_serial;
   int wait_state;
+  int wait_log_read;
 };
 
 struct burst {
@@ -479,13 +482,14 @@ static void ctr_key_seen(const run_t *run)
   if (run->ctr_serial != page->ctr_serial) {
     return;
   }
-  if (!ctr_key_cached(page, run)) {
-    ctr_key_install();
-  }
   page->key_used = 1;
   page->key_generation = run->key_generation;
   page->key_major = page->major;
-  page->key_mark = ctr_key_installs;
+
+  /* The key served the run some time after its lookup, and its response can come much later
+   * behind an older request of its ID, so it is known cached only as of the lookup, whose own
+   * install was counted then. */
+  page->key_mark = run->ctr_key_mark;
 }
 
 /* A write at minor 127 starts a job that derives the page's next major, and its write fails
@@ -1249,6 +1253,7 @@ static void run_attach(run_t *run)
     if (!ctr_key_cached(ctr_page(run->line_addr), run)) {
       ctr_key_install();
     }
+    run->ctr_key_mark = ctr_key_installs;
     if (ctr_key_may_wait(run)) {
       run->either = 1;
       /* a line answered SLVERR after waiting through the alarm logs a key-wait fault */
@@ -1313,7 +1318,8 @@ static void fault_memory(uint64_t time, run_t *run)
 static void fault_response(uint64_t time, run_t *run, int error, int sole_wait)
 {
   if (error && run->wait_state != CIE_WAIT_NONE && run->fault_serial == 0) {
-    if (run->wait_state == CIE_WAIT_ALARM && sole_wait && !run->mem_error) {
+    if (run->wait_state == CIE_WAIT_ALARM && sole_wait && !run->mem_error &&
+        !run->wait_log_read) {
       cie_fault_t fault;
 
       fault.line_addr = run->line_addr;
@@ -2209,25 +2215,31 @@ unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
 #define CTR_REG_FAULT_COUNT 0x0E0u
 #define CTR_REG_FAULT_DATA1 0x0E8u
 
-static int key_wait_open(const burst_queue_t *queue)
+static int key_wait_mark(burst_queue_t *queue)
 {
-  const burst_t *burst;
+  burst_t *burst;
+  int found = 0;
   unsigned i;
 
   for (burst = queue->head; burst != NULL; burst = burst->id_next) {
     for (i = 0; i < burst->run_count; i++) {
-      if (burst->runs[i].wait_state != CIE_WAIT_NONE && burst->runs[i].fault_serial == 0) {
-        return 1;
+      run_t *run = &burst->runs[i];
+
+      if (run->wait_state != CIE_WAIT_NONE && run->fault_serial == 0) {
+        run->wait_log_read = 1;
+        found = 1;
       }
     }
   }
-  return 0;
+  return found;
 }
 
 /* A request logs its key-wait entry before its response, and an older request with its ID can
- * hold that response back for long, so the log is left open while one may still time out. */
+ * hold that response back for long. The log is left open while one may still time out, and its
+ * entry is not predicted at its response, because the read may already have popped it. */
 static void fault_read_doubt(int write, unsigned addr)
 {
+  int found = 0;
   unsigned i;
 
   if (write || (addr != CTR_REG_IRQ_STATUS &&
@@ -2235,10 +2247,11 @@ static void fault_read_doubt(int write, unsigned addr)
     return;
   }
   for (i = 0; i < id_count; i++) {
-    if (key_wait_open(&read_queue[i]) || key_wait_open(&write_queue[i])) {
-      cie_regs_fault_doubt();
-      return;
-    }
+    found |= key_wait_mark(&read_queue[i]);
+    found |= key_wait_mark(&write_queue[i]);
+  }
+  if (found) {
+    cie_regs_fault_doubt();
   }
 }
 
