@@ -112,6 +112,7 @@ class cie_tests;
       "pkc_alarm_walk_reads": pkc_alarm_walk_reads();
       "pkc_alarm_writeback": pkc_alarm_writeback();
       "health_alarm_walk_key_wait": health_alarm_walk_key_wait();
+      "pkc_alarm_timeouts": pkc_alarm_timeouts();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();
       "counters_after_random": counters_after_random();
       "fault_log_contents": fault_log_contents();
@@ -2600,5 +2601,6 @@ class cie_tests;
   `include "cie_tests_concurrency.svh"
   `include "cie_tests_path.svh"
   `include "cie_tests_coverage.svh"
+  `include "cie_tests_pkc.svh"
 
 endclass
