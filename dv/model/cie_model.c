@@ -1833,18 +1833,34 @@ static void ctr_alarm_queue(burst_queue_t *queue)
   }
 }
 
-static unsigned key_waiters_in(const burst_queue_t *queue)
+/* Count the runs of a queue that may still log a key-wait entry, and mark them when the log is
+ * read while they wait. */
+static unsigned key_waiters_in(burst_queue_t *queue, int log_read)
 {
-  const burst_t *burst;
+  burst_t *burst;
   unsigned waiters = 0;
   unsigned i;
 
   for (burst = queue->head; burst != NULL; burst = burst->id_next) {
     for (i = 0; i < burst->run_count; i++) {
-      if (burst->runs[i].wait_state != CIE_WAIT_NONE && burst->runs[i].fault_serial == 0) {
+      run_t *run = &burst->runs[i];
+
+      if (run->wait_state != CIE_WAIT_NONE && run->fault_serial == 0) {
+        run->wait_log_read |= log_read;
         waiters++;
       }
     }
+  }
+  return waiters;
+}
+
+static unsigned key_waiters(int log_read)
+{
+  unsigned waiters = 0;
+  unsigned i;
+
+  for (i = 0; i < id_count; i++) {
+    waiters += key_waiters_in(&read_queue[i], log_read) + key_waiters_in(&write_queue[i], log_read);
   }
   return waiters;
 }
@@ -1853,13 +1869,7 @@ static unsigned key_waiters_in(const burst_queue_t *queue)
  * response, so the register model cannot place an entry it sees while one of them is open. */
 unsigned cie_model_key_waiters(void)
 {
-  unsigned waiters = 0;
-  unsigned i;
-
-  for (i = 0; i < id_count; i++) {
-    waiters += key_waiters_in(&read_queue[i]) + key_waiters_in(&write_queue[i]);
-  }
-  return waiters;
+  return key_waiters(0);
 }
 
 static void ctr_alarm_rises(void)
@@ -2244,42 +2254,16 @@ unsigned cie_model_b(uint64_t time, unsigned id, unsigned resp)
 #define CTR_REG_FAULT_COUNT 0x0E0u
 #define CTR_REG_FAULT_DATA1 0x0E8u
 
-static int key_wait_mark(burst_queue_t *queue)
-{
-  burst_t *burst;
-  int found = 0;
-  unsigned i;
-
-  for (burst = queue->head; burst != NULL; burst = burst->id_next) {
-    for (i = 0; i < burst->run_count; i++) {
-      run_t *run = &burst->runs[i];
-
-      if (run->wait_state != CIE_WAIT_NONE && run->fault_serial == 0) {
-        run->wait_log_read = 1;
-        found = 1;
-      }
-    }
-  }
-  return found;
-}
-
 /* A request logs its key-wait entry before its response, and an older request with its ID can
  * hold that response back for long. The log is left open while one may still time out, and its
  * entry is not predicted at its response, because the read may already have popped it. */
 static void fault_read_doubt(int write, unsigned addr)
 {
-  int found = 0;
-  unsigned i;
-
   if (write || (addr != CTR_REG_IRQ_STATUS &&
                 (addr < CTR_REG_FAULT_COUNT || addr > CTR_REG_FAULT_DATA1))) {
     return;
   }
-  for (i = 0; i < id_count; i++) {
-    found |= key_wait_mark(&read_queue[i]);
-    found |= key_wait_mark(&write_queue[i]);
-  }
-  if (found) {
+  if (key_waiters(1) != 0) {
     cie_regs_fault_doubt();
   }
 }
