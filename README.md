@@ -165,6 +165,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - A request that waits on its counter through a walk takes the walk's key-wait count, which is kept per walk slot and not per request (`doc/interface.rst`, Key-wait limit). A request that joins a walk late can therefore get SLVERR with fewer than KEY_WAIT_LIMIT stopped cycles of its own, and one that joins after the walk gave up starts a new walk from zero. A request counts nothing while it waits for a free walk slot, looks up its counter again after a retry, or waits for a tag line fetch, so a health alarm that keeps every walk slot busy can hold such a request for as long as it lasts. The bound of 256 cycles from the count passing KEY_WAIT_LIMIT to the answer is derived from the pipeline stages and the contention for the engine's wait table, replays and the LLC response port, and only the uncontended case is checked, by health_alarm_walk_key_wait (SLVERR 586 and 587 cycles after acceptance with a limit of 500, small and large build) and the engine bench cases walk_key_wait_alarm and walk_held_key_wait_alarm.
 - A walk that waits for the metadata cache's fill port counts no key-wait cycles either. The cache never takes a held line as a fill victim, and a write-back chain keeps the hold on its ancestor while it asks again after each no_key answer through a health alarm. Read from the RTL and not run: if chains held every way of one set during an alarm, a fill into that set would wait, and the requests on that walk would wait for the alarm to be cleared instead of getting SLVERR at KEY_WAIT_LIMIT. No test drives this case.
 - After a health alarm, the keys whose requests timed out stay in the page-key cache's queues and are derived in turn once derivation resumes, unless a new key takes their entry first, and while 40 or more (large build) or 18 or more (small build) of them wait without a pin, the metadata engine's key prefetches are held back. Requests after the alarm can therefore wait longer for their keys than the specification's bound, which does not cover alarms.
+- Of the three top-level tests of key-wait time-outs that fill the page-key cache, only pkc_alarm_timeouts fails on both builds on the tree before the cache's fallback to a waiting key, and there on the cache's checker. With assertions off, its read-back finds lines written under another page's key on both builds. pkc_alarm_walk_reads and pkc_alarm_writeback pass on the small build of that tree with the checker switched off, and pkc_alarm_walk_reads on the large build ran 3,824,473 cycles there without reaching the fault. In pkc_alarm_timeouts every tracker holds a request that waits for a walk slot when the alarm's 40,000 cycles end, so the 3,000 cycles under the raised limit and the 8,000 after the clear issue no new request on either build. pkc_alarm_writeback lost 20 of 2,383 key-wait entries to a full fault log on the large build, and those are checked by count only.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
 - `ctr_page_key_churn` (a test that writes one line on each of 120 counter-mode pages, more than the page-key cache's shared entries) stopped on the large build at the testbench's 5,000-cycle stall limit, which the specification does not state. `doc/interface.rst` now states the longest wait of a counter-mode request under "Longest wait of a counter-mode request" (`CTR_REQUEST_BOUND`), and the tracker checker, the LLC-side progress property and the testbench's stall and response limits for counter-mode traffic use it. The test then passed on the large build in 84,785 cycles and left the known failures. Almost all of that bound is the wait for a walk slot with every tracker entry ahead, so the checkers now catch only true hangs, and a test's own cycle budget usually ends a stuck run first. The bound's derivation relies on chain slots being granted in the order that fills ask for them, which is stated in `doc/interface.rst` and not checked.
 - `duplicates` shows small first-set and round-robin functions written again in the walk slots, the eviction buffer and the page-key cache's queues, and the walk slots' port list repeating the walk's. They were left as they are in this release. In this release it also shows the chain-slot Murphi model repeating runs of the older message model's rules, the chain module repeating about 20 lines each of the eviction buffer's and the walk's tag and verify logic, the tracker checker's new read profile repeating its write profile, and repeated setup blocks in the metadata engine and cache testbenches. They were left as they are. This release adds the page-key cache's lowest-entry search tree written twice, for the entries in `cie_pkc.sv` and for the waiters in `cie_pkc_waiters.sv`, at two index widths, and a few short register blocks of the same shape as other units'. This release's split of the metadata engine repeats port lists and declarations between the new modules and their parents, the walks' line store repeats the chain's tag-sum loop, the lookup path writes a wait-table entry the same way in two branches, and the engine testbench's open-entry case repeats the set-up of walk_waits_for_chain. They were left as they are. The walk's key-wait give-up sets the same five registers in each of the walk states it can leave from, and the engine testbench's two alarm cases repeat their chain set-up. They were left as they are.
