@@ -182,7 +182,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
   Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
 - The metadata cache's victim choice from registered state, checked one cycle later, is not in this release, after a second attempt, so the victim pointer is still fed by the engine's wait state. The victim order by kind and level is not in this release either (see the write-back item). On its branch it ranked each way from flops (a 3-bit level per line, written at install), and the small build's engine unit went from −546.7 to −365.4 ps at the cache's victim pointer and from −531.9 to −360.4 ps at its victim way, with the unit's worst path (the engine's memory request) from −1,071.7 to −1,110.6 ps (`make synth-unit UNIT=mde BUILD=small`, one run each). Under that order the large build keeps at most one node of each of its two top levels in a set and those nodes rarely leave.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
-- The mutant table has 88 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. New rows were drawn for the walk slots (M87, M89, M99), the chain slots (M90 to M92), the pending-fetch table (M93 to M95) and the tree generation checks (M96 to M98), and M88 left the table because it does not build. After the engine was split, M87, M89, M97 and M99 were followed by hand to the lines that now hold their text (M99 with the line's new text, `level_tag` for `tag_q[level_q]`). On a merged tree that also held the tagger and victim-order changes left out of this release, `make mutants` with the 27 rows in the engine, the cache and the page-key cache (M50 to M57, M67, M71, M80 to M82, M85 to M87, M89 to M99) gave 25 killed and M52 and M57 proved (M57 in 205 s). In this tree's `.ci/run` the whole table gave 78 killed, 8 proved and the two waived rows surviving. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`.
+- The mutant table has 88 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. New rows were drawn for the walk slots (M87, M89, M99), the chain slots (M90 to M92), the pending-fetch table (M93 to M95) and the tree generation checks (M96 to M98), and M88 left the table because it does not build. After the engine was split, M87, M89, M97 and M99 were followed by hand to the lines that now hold their text (M99 with the line's new text, `level_tag` for `tag_q[level_q]`). On a merged tree that also held the tagger and victim-order changes left out of this release, `make mutants` with the 27 rows in the engine, the cache and the page-key cache (M50 to M57, M67, M71, M80 to M82, M85 to M87, M89 to M99) gave 25 killed and M52 and M57 proved (M57 in 205 s). In this tree's `.ci/run` the whole table gave 78 killed, 8 proved and the two waived rows surviving. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`. After the page-key cache's fallback to a waiting key, M42 was followed by hand to line 805 of `cie_pkc.sv` (the loop over the entry flags) and M81 to line 110 of `cie_pkc_queue.sv` (the chain push), eight other rows of the cache with `--follow`, and `make mutants` over the eleven rows in the cache's files gave nine killed and M42 and M57 proved.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
