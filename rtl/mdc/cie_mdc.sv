@@ -32,6 +32,7 @@ module cie_mdc
     input  logic               eng_mdc_evict_ready_i,
     output mdc_evict_t         mdc_eng_evict_o,
     output logic               mdc_eng_fill_refused_o,
+    output logic               mdc_eng_fill_blocked_o,
     input  logic               eng_mdc_invalidate_i,
 
     // data tags
@@ -81,6 +82,7 @@ module cie_mdc
       .eng_mdc_evict_ready_i        (eng_mdc_evict_ready_i),
       .mdc_eng_evict_o              (mdc_eng_evict_o),
       .mdc_eng_fill_refused_o       (mdc_eng_fill_refused_o),
+      .mdc_eng_fill_blocked_o       (mdc_eng_fill_blocked_o),
       .eng_mdc_invalidate_i         (eng_mdc_invalidate_i)
   );
 

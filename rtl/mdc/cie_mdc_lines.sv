@@ -38,6 +38,7 @@ module cie_mdc_lines
     input  logic       eng_mdc_evict_ready_i,
     output mdc_evict_t mdc_eng_evict_o,
     output logic       mdc_eng_fill_refused_o,
+    output logic       mdc_eng_fill_blocked_o,
 
     // tree initialization
     input logic eng_mdc_invalidate_i
@@ -101,6 +102,7 @@ module cie_mdc_lines
   /* verilator lint_off UNUSEDSIGNAL */
   way_vec_t                           fill_key_match;
   /* verilator lint_on UNUSEDSIGNAL */
+  way_vec_t                           way_held;
   way_vec_t                           way_busy;
   way_vec_t                           way_free;
   way_vec_t                           way_clean;
@@ -111,6 +113,7 @@ module cie_mdc_lines
   logic                               victim_found;
   logic                               victim_dirty;
   logic                               fill_refuse;
+  logic                               fill_blocked;
   mdc_evict_t                         evict_q;
   logic                               evict_valid_q;
   logic                               evict_take;
@@ -202,10 +205,14 @@ module cie_mdc_lines
   assign internal_slot = fill_state_q inside {FILL_EVICT_READ, FILL_WRITE};
   assign fill_accept = eng_mdc_fill_valid_i && mdc_eng_fill_ready_o;
   // A clean-only fill is refused at once when no free or clean way can be
-  // taken, and never waits for one.
-  assign fill_refuse = fill_state_q == FILL_CHOOSE
-      && (fill_clean_only_q ? !victim_found : victim_found && victim_dirty && fill_q.keep_dirty);
+  // taken, and never waits for one. Any fill is refused when every way of its
+  // set is held, because write-back chains keep their holds through a health
+  // alarm, and a fill waiting for them would stop every fill behind it.
+  assign fill_blocked = fill_state_q == FILL_CHOOSE && !fill_clean_only_q && &way_held;
+  assign fill_refuse = fill_state_q == FILL_CHOOSE && (fill_clean_only_q ? !victim_found
+      : fill_blocked || (victim_found && victim_dirty && fill_q.keep_dirty));
   assign mdc_eng_fill_refused_o = fill_refuse;
+  assign mdc_eng_fill_blocked_o = fill_blocked;
   assign mdc_eng_fill_ready_o = ready_q && fill_state_q == FILL_IDLE;
   assign evict_take = evict_valid_q && eng_mdc_evict_ready_i;
 
@@ -489,7 +496,8 @@ module cie_mdc_lines
     for (int unsigned w = 0; w < MDC_WAYS; w++) begin
       fill_key_match[w] = line_valid_q[{fill_set, mdc_way_t'(w)}]
           && line_tag_q[{fill_set, mdc_way_t'(w)}] == key_tag(fill_q.key);
-      way_busy[w] = line_held_q[{fill_set, mdc_way_t'(w)}]
+      way_held[w] = line_held_q[{fill_set, mdc_way_t'(w)}];
+      way_busy[w] = way_held[w]
           || (update_accept && eng_mdc_update_i.line == {fill_set, mdc_way_t'(w)})
           || (write_ok_q && write_line_q == {fill_set, mdc_way_t'(w)})
           || (lookup_hold && lookup_line == {fill_set, mdc_way_t'(w)});
