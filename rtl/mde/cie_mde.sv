@@ -127,6 +127,7 @@ module cie_mde
   logic                                     mdc_fill_valid;
   logic                                     mdc_fill_ready;
   logic                                     mdc_fill_refused;
+  logic                                     mdc_fill_blocked;
   mdc_fill_t                                mdc_fill;
   logic                                     mdc_invalidate;
   logic                                     tag_fill_valid;
@@ -475,6 +476,8 @@ module cie_mde
       .fill_o            (walk_fill),
       .fill_ready_i      (mdc_fill_ready && !evb_install_valid && !install_busy),
       .fill_refused_i    (mdc_fill_refused && !install_pending_q),
+      .fill_blocked_i    (mdc_fill_blocked),
+      .release_i         (commit_release),
       .evb_probe_slot_o  (evb_probe_slot),
       .evb_hit_i         (evb_hit),
       .evb_entry_i       (evb_entry),
@@ -710,6 +713,7 @@ module cie_mde
       .eng_mdc_evict_ready_i        (mdc_evict_ready),
       .mdc_eng_evict_o              (mdc_evict),
       .mdc_eng_fill_refused_o       (mdc_fill_refused),
+      .mdc_eng_fill_blocked_o       (mdc_fill_blocked),
       .eng_mdc_invalidate_i         (mdc_invalidate),
       .eng_mdc_tag_write_valid_i    (trk_mde_tag_valid_i),
       .mdc_eng_tag_write_ready_o    (mde_trk_tag_ready_o),

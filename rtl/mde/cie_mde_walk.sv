@@ -57,6 +57,9 @@ module cie_mde_walk
     input  logic               fill_try_i,
     output logic               refused_o,
     input  logic               fill_refused_i,
+    output logic               blocked_o,
+    input  logic               fill_blocked_i,
+    input  logic               release_i,
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
@@ -132,6 +135,7 @@ module cie_mde_walk
   logic                           skip_q;
   logic                           unreserved_q;
   logic                           refused_q;
+  logic                           blocked_q;
   logic                           installed;
   logic                           stale;
   level_t                         reach_q;
@@ -202,12 +206,13 @@ module cie_mde_walk
   // A verified line is read out of the line store first.
   assign fill_want_o = state_q == WALK_FILL && !stale && !installed;
   assign line_need_o = !pristine_q;
-  assign fill_valid_o = fill_want_o && (pristine_q || line_ready_i)
+  assign fill_valid_o = fill_want_o && !blocked_q && (pristine_q || line_ready_i)
       && (evb_room_i || (fill_try_i && !refused_q));
   assign evb_reserve_o = fill_valid_o && fill_ready_i && evb_room_i;
   assign fill_wait_o = state_q == WALK_FILL_WAIT && !skip_q;
   assign refused_o = refused_q;
-  assign fill_done_o = fill_wait_o && fill_ready_i && !unreserved_q;
+  assign blocked_o = blocked_q;
+  assign fill_done_o = fill_wait_o && (fill_ready_i || fill_blocked_i) && !unreserved_q;
   assign fill_installed_o = fill_wait_o && fill_ready_i;
   assign fill_o = '{
           key: level_key(level_q, page_q),
@@ -274,11 +279,26 @@ module cie_mde_walk
   assign stale = stale_q || stale_i || !current;
 
   // The walk also waits for keys when it is held by a buffer entry, by the
-  // chains on its path, or by a full buffer, because those chains can be
-  // waiting for their own tree keys.
+  // chains on its path, by a full buffer or by a set whose every way is held,
+  // because those chains can be waiting for their own tree keys.
   assign hold_wait = (state_q == WALK_HELD && !held_wait)
       || (state_q == WALK_RESTART && current && !restart)
-      || (fill_want_o && refused_q && !evb_room_i);
+      || (fill_want_o && refused_q && !evb_room_i)
+      || (fill_want_o && blocked_q);
+
+  // Wait after a fill into a held set until a held line is released. A
+  // release in the cycle of the refusal may already have freed a way.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= 1'b0;
+    end else if (release_i) begin
+      blocked_q <= 1'b0;
+    end else if (fill_wait_o && fill_blocked_i) begin
+      blocked_q <= 1'b1;
+    end else if (state_q != WALK_FILL) begin
+      blocked_q <= 1'b0;
+    end
+  end
 
   // Count the stopped cycles of the walk's key waits from its start, through
   // restarts, for the requests that wait on it. The compare is registered.
@@ -610,10 +630,13 @@ module cie_mde_walk
         end
         WALK_FILL_WAIT: begin
           // A fill without room that would evict a dirty line is refused, and
-          // the walk then waits for room. A dirty victim's chain runs before
-          // the next fill and makes the walk stale if it takes a line of
-          // this path.
-          if (unreserved_q && fill_refused_i) begin
+          // the walk then waits for room. A fill into a held set is refused
+          // with or without room, and the walk waits for a release. A dirty
+          // victim's chain runs before the next fill and makes the walk stale
+          // if it takes a line of this path.
+          if (fill_wait_o && fill_blocked_i) begin
+            state_q <= WALK_FILL;
+          end else if (unreserved_q && fill_refused_i) begin
             state_q   <= WALK_FILL;
             refused_q <= 1'b1;
           end else if (fill_ready_i || skip_q) begin

@@ -48,6 +48,8 @@ module cie_mde_walks
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
     input  logic               fill_refused_i,
+    input  logic               fill_blocked_i,
+    input  logic               release_i,
 
     // eviction buffer probe and reservation
     output slot_idx_t                   evb_probe_slot_o,
@@ -159,6 +161,7 @@ module cie_mde_walks
   slot_vec_t                       fill_want;
   slot_vec_t                       fill_request;
   slot_vec_t                       fill_refused;
+  slot_vec_t                       fill_blocked;
   slot_vec_t                       try_ok;
   slot_vec_t                       fill_grant;
   slot_vec_t                       fill_wait;
@@ -285,6 +288,9 @@ module cie_mde_walks
         .fill_try_i            (fill_try && fill_grant[s]),
         .refused_o             (fill_refused[s]),
         .fill_refused_i        (fill_refused_i),
+        .blocked_o             (fill_blocked[s]),
+        .fill_blocked_i        (fill_blocked_i),
+        .release_i             (release_i),
         .fill_valid_o          (fill_valid[s]),
         .fill_o                (fill[s]),
         .fill_ready_i          (fill_ready_i && (fill_grant[s] || !fill_want[s])),
@@ -527,11 +533,12 @@ module cie_mde_walks
 
   // Without room in the eviction buffer a walk may still fill a line whose
   // set has a free or clean way, and the cache refuses the fill otherwise.
-  // No fill is taken in the cycle of a chain probe, which would miss the
-  // line and fetch it again.
+  // A walk whose fill found its set held waits for a release. No fill is
+  // taken in the cycle of a chain probe, which would miss the line and fetch
+  // it again.
   always_comb begin
     for (int unsigned s = 0; s < WALK_SLOTS; s++) begin
-      try_ok[s] = !chain_lookup_i && (evb_room_i || !fill_refused[s]);
+      try_ok[s] = !chain_lookup_i && !fill_blocked[s] && (evb_room_i || !fill_refused[s]);
     end
     fill_request = fill_want & try_ok;
     fill_try = !evb_room_i;
