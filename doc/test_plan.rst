@@ -1065,7 +1065,10 @@ Unit testbenches
        ready and late acknowledges, invalidate-all in mid-traffic, and one
        directed test for each rule of the metadata protocol that the arrays
        carry (slice forwarding, eviction stall, sealed check, fill bypass,
-       tag hold and tag fetch order).
+       tag hold and tag fetch order). A fill into a set whose every way is
+       held must be refused with ``fill_blocked`` in the cycle after
+       acceptance and must take a way once one is released
+       (held_set_refusal, held_set_dirty_way, random_held).
    * - ``make test-pkc``
      - The page-key cache with the AES pipeline and the GHASH unit, against
        the reference model's key derivation, H powers and tags: random

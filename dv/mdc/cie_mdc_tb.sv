@@ -14,8 +14,13 @@ module cie_mdc_tb;
 
   // port timing from the cache's guide, in cycles after fill acceptance
   localparam longint unsigned CLEAN_ONLY_REFUSE_DELAY = 1;
+  localparam longint unsigned HELD_SET_REFUSE_DELAY = 1;
   // and of a tag line write-back, in cycles after its eviction read
   localparam longint unsigned TAG_WRITEBACK_DELAY = 3;
+
+  // Give up on a directed fill after this many cycles. A fill that waits in
+  // its set for a release would otherwise run into the cycle watchdog.
+  localparam int unsigned FILL_WAIT_LIMIT = 64;
 
   logic clk;
   logic rst_n;
@@ -42,6 +47,7 @@ module cie_mdc_tb;
   mdc_fill_t fill_req;
   logic fill_clean_only;
   logic fill_refused;
+  logic fill_blocked;
   logic evict_valid;
   logic evict_ready;
   mdc_evict_t evict;
@@ -93,6 +99,7 @@ module cie_mdc_tb;
       .mdc_eng_evict_o              (evict),
       .eng_mdc_invalidate_i         (invalidate),
       .mdc_eng_fill_refused_o       (fill_refused),
+      .mdc_eng_fill_blocked_o       (fill_blocked),
       .eng_mdc_tag_invalidate_i     (1'b0),
       .eng_mdc_tag_write_valid_i    (tag_write_valid),
       .mdc_eng_tag_write_ready_o    (tag_write_ready),
@@ -207,6 +214,7 @@ module cie_mdc_tb;
   int unsigned set_fills[MDC_SETS];
   int unsigned inv_epoch;
   bit fill_busy;
+  bit fill_busy_clean_only;
   meta_key_t fill_key;
   int unsigned held_per_set[MDC_SETS];
 
@@ -247,9 +255,12 @@ module cie_mdc_tb;
   int unsigned count_read;
   int unsigned count_fill;
   int unsigned count_refused;
+  int unsigned count_blocked;
   longint unsigned fill_accept_cycle;
   longint unsigned refuse_delay;
+  bit last_refuse_blocked;
   mdc_lookup_status_e last_lookup_status;
+  bit last_lookup_held;
   mdc_update_status_e last_update_status;
   field_t last_old_value;
   bit last_read_hit;
@@ -265,6 +276,15 @@ module cie_mdc_tb;
     lookup_rec.delete();
     update_rec.delete();
     read_rec.delete();
+  endfunction
+
+  // ways of a set held by answered hold lookups and not yet released
+  function automatic int unsigned held_ways(mdc_set_t set);
+    int unsigned count = 0;
+    foreach (model[k]) begin
+      if (model[k].held && set_of(k) == set) count++;
+    end
+    return count;
   endfunction
 
   // an answer of GONE or a missed read is explained by a fill in the set
@@ -302,6 +322,7 @@ module cie_mdc_tb;
   int unsigned percent_read;
   int unsigned percent_fill;
   int unsigned percent_hold;
+  int unsigned random_held_ways;
   int unsigned per_mille_invalidate;
   meta_key_t hot_key;
   int unsigned hot_minor;
@@ -370,7 +391,7 @@ module cie_mdc_tb;
       next_lookup = 1'b1;
       next_lookup_req.key = random_key();
       next_lookup_req.hold = $urandom_range(99) < percent_hold &&
-          held_per_set[set_of(next_lookup_req.key)] < MDC_WAYS - 2;
+          held_per_set[set_of(next_lookup_req.key)] < random_held_ways;
     end
     if ($urandom_range(99) < 8) begin
       foreach (model[k]) begin
@@ -418,6 +439,7 @@ module cie_mdc_tb;
     field_t expected;
     int unsigned offset;
     int unsigned width;
+    int unsigned held;
 
     // update answers commit in request order
     if (trace && update_answer_valid)
@@ -505,6 +527,7 @@ module cie_mdc_tb;
       if (lookup_rec.size() != 0) begin
         lookup = lookup_rec.pop_front();
         last_lookup_status = lookup_answer.status;
+        last_lookup_held = lookup_answer.held;
         if (lookup.inv != inv_epoch) begin
           check(lookup_answer.status != LOOKUP_HIT || lookup.present,
                 "hit on an absent key across an invalidate");
@@ -606,12 +629,32 @@ module cie_mdc_tb;
       end
     end
 
+    // a fill is blocked only by a set whose every way is held
+    held = held_ways(set_of(fill_key));
+    if (fill_blocked) begin
+      count_blocked++;
+      check(fill_refused, "fill blocked without a refusal");
+      check(fill_busy && !fill_busy_clean_only, "fill blocked with no full fill running");
+      check(held == MDC_WAYS, $sformatf(
+            "fill of %s blocked with %0d of %0d ways held", key_text(fill_key), held, MDC_WAYS));
+    end
+
+    // The set is checked in the first cycle after acceptance, and a full
+    // fill that finds every way held there must be refused as blocked.
+    if (fill_busy && !fill_busy_clean_only && held == MDC_WAYS
+        && cycle == fill_accept_cycle + HELD_SET_REFUSE_DELAY) begin
+      check(fill_refused && fill_blocked, $sformatf(
+            "fill of %s into a held set not refused as blocked", key_text(fill_key)));
+    end
+
     // a refused fill leaves nothing on chip
     if (fill_refused) begin
-      if (trace) $display("[mdc] %0d fill %s refused", cycle, key_text(fill_key));
+      if (trace)
+        $display("[mdc] %0d fill %s refused blocked %0d", cycle, key_text(fill_key), fill_blocked);
       check(fill_busy, "fill refused with no fill running");
       count_refused++;
       refuse_delay = cycle - fill_accept_cycle;
+      last_refuse_blocked = fill_blocked;
       if (model.exists(fill_key)) model.delete(fill_key);
     end
 
@@ -724,6 +767,7 @@ module cie_mdc_tb;
       };
       if (evicted.exists(fill_req.key)) evicted.delete(fill_req.key);
       fill_busy = 1'b1;
+      fill_busy_clean_only = fill_clean_only;
       fill_key = fill_req.key;
       fill_accept_cycle = cycle;
     end
@@ -1505,6 +1549,194 @@ module cie_mdc_tb;
     end_test();
   endtask
 
+  // offer a fill and wait a bounded time for it to end
+  task automatic offer_fill(meta_key_t key, bit dirty, bit keep_dirty, output bit ended);
+    next_fill = 1'b1;
+    next_fill_req = '{key: key, dirty: dirty, keep_dirty: keep_dirty, data: random_line()};
+    tick();
+    for (int i = 0; i < FILL_WAIT_LIMIT && (fill_pending || fill_busy); i++) tick();
+    ended = !(fill_pending || fill_busy);
+  endtask
+
+  task automatic read_whole(meta_key_t key);
+    next_read = 1'b1;
+    next_read_req = '{line: model[key].handle, key: key, slices: '1};
+    tick();
+    tick();
+    check(last_read_hit, $sformatf("read of %s missed its line", key_text(key)));
+  endtask
+
+  task automatic release_set(mdc_set_t set);
+    foreach (model[k]) begin
+      if (model[k].held && model[k].handle_known && set_of(k) == set) release_key(k);
+    end
+  endtask
+
+  // expect a full fill into a held set to be refused as blocked, and report
+  // whether it ended at all
+  task automatic expect_blocked(meta_key_t key, bit keep_dirty, output bit ended);
+    int unsigned evictions = count_evict;
+    int unsigned refusals = count_refused;
+    int unsigned blocks = count_blocked;
+    offer_fill(key, 1'b0, keep_dirty, ended);
+    check(ended, $sformatf(
+          "fill of %s with keep_dirty %0d into a held set still waits after %0d cycles",
+          key_text(
+              key
+          ),
+          keep_dirty,
+          FILL_WAIT_LIMIT
+          ));
+    if (!ended) return;
+    check(count_refused == refusals + 1, $sformatf(
+          "fill of %s with keep_dirty %0d into a held set not refused", key_text(key), keep_dirty));
+    check(count_blocked == blocks + 1 && last_refuse_blocked, $sformatf(
+          "fill of %s with keep_dirty %0d refused without blocked", key_text(key), keep_dirty));
+    check(refuse_delay == HELD_SET_REFUSE_DELAY, $sformatf(
+          "refusal %0d cycles after acceptance, expected %0d", refuse_delay, HELD_SET_REFUSE_DELAY
+          ));
+    check(count_evict == evictions && !evict_valid, "fill into a held set offered an eviction");
+    lookup_line(key, 1'b0);
+    check(last_lookup_status == LOOKUP_MISS, $sformatf(
+          "refused fill of %s was installed", key_text(key)));
+  endtask
+
+  // A full fill into a set whose every way is held is refused as blocked in
+  // the cycle after acceptance, and takes a way once one is released.
+  task automatic test_held_set_refusal();
+    mdc_set_t set = 6;
+    meta_key_t keys[4];
+    meta_key_t newcomer = make_key(MDC_NODE, int'(set), 40);
+    meta_key_t second = make_key(MDC_NODE, int'(set), 41);
+    meta_key_t other = make_key(MDC_COUNTER, 8, 40);
+    int unsigned evictions;
+    int unsigned refusals;
+    bit ended;
+    begin_test("held_set_refusal");
+    evict_ready_percent = 100;
+
+    // hold every way, dirty and clean lines in turn
+    for (int w = 0; w < 4; w++) begin
+      keys[w] = make_key(MDC_COUNTER, int'(set), w);
+      fill_line(keys[w], w % 2 == 0);
+      lookup_line(keys[w], 1'b1);
+      check(last_lookup_status == LOOKUP_HIT && last_lookup_held, $sformatf(
+            "hold lookup of %s not answered held", key_text(keys[w])));
+    end
+    check(held_ways(set) == MDC_WAYS, "set not fully held");
+
+    // refuse the fill with and without keep_dirty
+    for (int keep = 0; keep < 2; keep++) begin
+      expect_blocked(newcomer, keep[0], ended);
+      if (!ended) break;
+      for (int w = 0; w < 4; w++) begin
+        lookup_line(keys[w], 1'b0);
+        check(last_lookup_status == LOOKUP_HIT && last_lookup_held, $sformatf(
+              "held %s lost or unheld after a refused fill", key_text(keys[w])));
+        read_whole(keys[w]);
+      end
+    end
+
+    // free the set and leave if the fill hangs, as the refusal is missing
+    if (!ended) begin
+      release_set(set);
+      settle();
+      end_test();
+      return;
+    end
+
+    // the fill port is free for another set
+    refusals = count_refused;
+    offer_fill(other, 1'b0, 1'b0, ended);
+    check(ended && count_refused == refusals, "fill into another set not taken after the refusal");
+    lookup_line(other, 1'b0);
+    check(last_lookup_status == LOOKUP_HIT, "fill into another set not installed");
+
+    // a released clean way takes the fill without an eviction
+    release_key(keys[1]);
+    evictions = count_evict;
+    refusals  = count_refused;
+    offer_fill(newcomer, 1'b0, 1'b0, ended);
+    check(ended && count_refused == refusals, "fill refused after a clean way was released");
+    check(count_evict == evictions, "fill evicted a line although a clean way was released");
+    lookup_line(newcomer, 1'b1);
+    check(last_lookup_status == LOOKUP_HIT, "fill into the released clean way not installed");
+    lookup_line(keys[1], 1'b0);
+    check(last_lookup_status == LOOKUP_MISS, "released clean line not replaced");
+
+    // hold the set again, then a released dirty way goes through an eviction
+    check(held_ways(set) == MDC_WAYS, "set not fully held again");
+    expect_blocked(second, 1'b0, ended);
+    release_key(keys[0]);
+    evictions = count_evict;
+    refusals  = count_refused;
+    offer_fill(second, 1'b0, 1'b0, ended);
+    check(ended && count_refused == refusals, "fill refused after a dirty way was released");
+    check(count_evict == evictions + 1 && evicted.exists(keys[0]),
+          "released dirty line was not evicted for the fill");
+    lookup_line(second, 1'b0);
+    check(last_lookup_status == LOOKUP_HIT, "fill into the released dirty way not installed");
+    for (int w = 2; w < 4; w++) begin
+      lookup_line(keys[w], 1'b0);
+      check(last_lookup_status == LOOKUP_HIT && last_lookup_held, $sformatf(
+            "held %s lost or unheld", key_text(keys[w])));
+    end
+    release_set(set);
+    settle();
+    end_test();
+  endtask
+
+  // With three ways held and the fourth dirty, the fill evicts the dirty way,
+  // and keep_dirty refuses it without blocked.
+  task automatic test_held_set_dirty_way();
+    mdc_set_t set = 10;
+    meta_key_t keys[4];
+    meta_key_t newcomer = make_key(MDC_NODE, int'(set), 40);
+    int unsigned evictions;
+    int unsigned refusals;
+    int unsigned blocks;
+    bit ended;
+    begin_test("held_set_dirty_way");
+    evict_ready_percent = 100;
+    for (int w = 0; w < 4; w++) begin
+      keys[w] = make_key(MDC_COUNTER, int'(set), w);
+      fill_line(keys[w], w != 1);
+      lookup_line(keys[w], w != 3);
+    end
+    check(held_ways(set) == MDC_WAYS - 1, "three ways not held");
+
+    // keep_dirty refuses the dirty victim, not the set
+    evictions = count_evict;
+    refusals = count_refused;
+    blocks = count_blocked;
+    offer_fill(newcomer, 1'b0, 1'b1, ended);
+    check(ended && count_refused == refusals + 1,
+          "keep_dirty fill with a dirty victim not refused");
+    check(count_blocked == blocks && !last_refuse_blocked,
+          "keep_dirty refusal reported as blocked");
+    check(count_evict == evictions && !evict_valid, "keep_dirty fill offered an eviction");
+    lookup_line(newcomer, 1'b0);
+    check(last_lookup_status == LOOKUP_MISS, "refused keep_dirty fill was installed");
+
+    // without keep_dirty the dirty way leaves
+    refusals = count_refused;
+    offer_fill(newcomer, 1'b0, 1'b0, ended);
+    check(ended && count_refused == refusals, "fill refused with a dirty way free to evict");
+    check(count_blocked == blocks, "fill blocked with a way not held");
+    check(count_evict == evictions + 1 && evicted.exists(keys[3]),
+          "dirty way was not evicted for the fill");
+    lookup_line(newcomer, 1'b0);
+    check(last_lookup_status == LOOKUP_HIT, "fill into the dirty way not installed");
+    for (int w = 0; w < 3; w++) begin
+      lookup_line(keys[w], 1'b0);
+      check(last_lookup_status == LOOKUP_HIT && last_lookup_held, $sformatf(
+            "held %s lost or unheld", key_text(keys[w])));
+    end
+    release_set(set);
+    settle();
+    end_test();
+  endtask
+
   // RULE_SEALED_CHECK: an update with a handle whose line has left does nothing
   task automatic test_sealed_check();
     meta_key_t keys[4];
@@ -1648,9 +1880,12 @@ module cie_mdc_tb;
     end_test();
   endtask
 
-  // random traffic on a few crowded sets
+  // Random traffic on a few crowded sets. Hold lookups stop at held_ways
+  // ways of a set, and a run that may hold every way must see blocked fills.
   task automatic test_random(string name, int unsigned cycles, int unsigned sets, int unsigned keys,
-                             int unsigned invalidates);
+                             int unsigned invalidates, int unsigned hold_percent = 5,
+                             int unsigned held_ways = MDC_WAYS - 2);
+    int unsigned blocks = count_blocked;
     begin_test(name);
     random_mode = 1'b1;
     random_sets = sets;
@@ -1659,21 +1894,25 @@ module cie_mdc_tb;
     percent_update = 60;
     percent_read = 30;
     percent_fill = 15;
-    percent_hold = 5;
+    percent_hold = hold_percent;
+    random_held_ways = held_ways;
     per_mille_invalidate = invalidates;
     evict_ready_percent = 50;
     for (int chunk = 0; chunk < 10; chunk++) begin
       run(cycles / 10);
       if (chunk % 3 == 2) evict_ready_percent = $urandom_range(5, 100);
       $display(
-          "[mdc] %s: %0d cycles, %0d hits, %0d misses, %0d busy, %0d done, %0d gone, %0d overflow, %0d reads, %0d fills, %0d evictions",
+          "[mdc] %s: %0d cycles, %0d hits, %0d misses, %0d busy, %0d done, %0d gone, %0d overflow, %0d reads, %0d fills, %0d evictions, %0d blocked",
           name, (chunk + 1) * (cycles / 10), count_hit, count_miss, count_busy, count_done,
-          count_gone, count_overflow, count_read, count_fill, count_evict);
+          count_gone, count_overflow, count_read, count_fill, count_evict, count_blocked - blocks);
     end
     random_mode = 1'b0;
     settle();
     foreach (model[k]) begin
       if (model[k].held && model[k].handle_known) release_key(k);
+    end
+    if (held_ways >= MDC_WAYS) begin
+      check(count_blocked > blocks, "no fill found its set held on every way");
     end
     end_test();
   endtask
@@ -1903,6 +2142,7 @@ module cie_mdc_tb;
     evict_ready_percent = 100;
     hot_key = '0;
     hot_minor = 0;
+    random_held_ways = MDC_WAYS - 2;
     clear_next();
     lookup_valid = 1'b0;
     release_valid = 1'b0;
@@ -1912,6 +2152,7 @@ module cie_mdc_tb;
     fill_pending = 1'b0;
     fill_clean_only = 1'b0;
     count_refused = 0;
+    count_blocked = 0;
     count_tag_timed = 0;
     invalidate = 1'b0;
     evict_ready = 1'b0;
@@ -1942,6 +2183,8 @@ module cie_mdc_tb;
     test_evict_stall();
     test_keep_victim();
     test_clean_only_fill();
+    test_held_set_refusal();
+    test_held_set_dirty_way();
     test_sealed_check();
     test_fill_bypass();
     test_invalidate();
@@ -1949,6 +2192,7 @@ module cie_mdc_tb;
     test_random("random_crowded", 40000, 2, 12, 0);
     test_random("random_wide", 40000, MDC_SETS, 16, 0);
     test_random("random_invalidate", 30000, 4, 10, 1);
+    test_random("random_held", 30000, 2, 8, 0, 60, MDC_WAYS);
     test_tag_full_rate();
     test_tag_hold();
     test_tag_fetch_order();
