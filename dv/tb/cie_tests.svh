@@ -113,6 +113,7 @@ class cie_tests;
       "pkc_alarm_writeback": pkc_alarm_writeback();
       "health_alarm_walk_key_wait": health_alarm_walk_key_wait();
       "pkc_alarm_timeouts": pkc_alarm_timeouts();
+      "meta_alarm_held_set": meta_alarm_held_set();
       "ctr_zeroize_under_load": ctr_zeroize_under_load();
       "counters_after_random": counters_after_random();
       "fault_log_contents": fault_log_contents();

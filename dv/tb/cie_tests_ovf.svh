@@ -1373,6 +1373,289 @@ task pkc_alarm_writeback();
   ctr_finish();
 endtask
 
+// Walks and writes held behind one metadata cache set through a health alarm
+
+localparam bit HELD_SET_LARGE = (BEATS == 1);
+localparam int unsigned HELD_SET_GROUPS = 4;
+localparam int unsigned HELD_SET_GROUP_PAGES = 8;
+localparam int unsigned HELD_SET_FIRST_PAGE = HELD_SET_LARGE ? 40 : 8;
+localparam int unsigned HELD_SET_GROUP_STRIDE = HELD_SET_LARGE ? 512 : 128;
+localparam int unsigned HELD_SET_NODE_PAGE = HELD_SET_LARGE ? 70 : 18;
+localparam int unsigned HELD_SET_WALK_PAGE = HELD_SET_LARGE ? 69 : 17;
+localparam int unsigned HELD_SET_PRISTINE_PAGE = 2;
+localparam int unsigned HELD_SET_PRISTINE_LINE = 9;
+localparam int unsigned HELD_SET_KEY_WAIT_LIMIT = 2000;
+localparam int unsigned HELD_SET_WRITE_GAP = 200;
+localparam int unsigned HELD_SET_WALK_READ_DELAY = 400;
+localparam int unsigned HELD_SET_PRISTINE_READ_DELAY = 1000;
+localparam int unsigned HELD_SET_ALARM_CYCLES = 20_000;
+localparam int unsigned HELD_SET_ANSWER_CYCLES = 256;
+localparam bit [AXI_ID_W-1:0] HELD_SET_WRITE_ID = 8'h20;
+localparam bit [AXI_ID_W-1:0] HELD_SET_WALK_ID = 8'h30;
+localparam bit [AXI_ID_W-1:0] HELD_SET_PRISTINE_ID = 8'h31;
+
+// One memory access A for each line of the path, fetched in turn before the walk counts
+localparam int unsigned HELD_SET_WALK_ALLOWANCE =
+    cie_pkc_pkg::PATH_LINES * cie_pkc_pkg::MEM_ACCESS_CYCLES;
+localparam int unsigned HELD_SET_LATEST_ANSWER =
+    HELD_SET_KEY_WAIT_LIMIT + HELD_SET_ANSWER_CYCLES + HELD_SET_WALK_ALLOWANCE;
+
+// Requests issued through the alarm, with their names, reports and fault entries
+cie_axi_txn held_set_requests[$];
+string held_set_names[$];
+bit held_set_reported[$];
+bit held_set_logged[$];
+
+// Pages whose first writes come during the alarm, their counter blocks in the set of each
+// group's first block
+function int unsigned held_set_late_page(int unsigned index);
+  int unsigned small_pages[4] = '{24, 40, 56, 152};
+  int unsigned large_pages[4] = '{104, 168, 232, 296};
+  return HELD_SET_LARGE ? large_pages[index] : small_pages[index];
+endfunction
+
+// Record a request and wait for its address handshake
+task held_set_track(string name, cie_axi_txn txn);
+  held_set_requests.push_back(txn);
+  held_set_names.push_back(name);
+  held_set_reported.push_back(1'b0);
+  held_set_logged.push_back(1'b0);
+  while (txn.accept_cycle == 0) env.wait_cycles(1);
+  cie_report::info($sformatf("%s, %s, accepted at cycle %0d", name, txn.describe(), txn.accept_cycle
+                   ));
+endtask
+
+function void held_set_report_answers();
+  foreach (held_set_requests[index]) begin
+    cie_axi_txn txn = held_set_requests[index];
+    if (txn.done_cycle == 0 || held_set_reported[index]) continue;
+    held_set_reported[index] = 1'b1;
+    cie_report::info($sformatf(
+                     "%s answered %s at cycle %0d, %0d cycles after acceptance",
+                     held_set_names[index],
+                     resp_name(
+                         txn.resp
+                     ),
+                     txn.done_cycle,
+                     txn.done_cycle - txn.accept_cycle
+                     ));
+  end
+endfunction
+
+task held_set_wait_until(longint unsigned stop);
+  while (now_cycle() < stop) begin
+    env.wait_cycles(1);
+    held_set_report_answers();
+  end
+endtask
+
+// Check an answer during the alarm, and the timing of a SLVERR
+function void held_set_check_answer(int unsigned index, longint unsigned clear_cycle,
+                                    bit must_refuse);
+  cie_axi_txn txn = held_set_requests[index];
+  string name = held_set_names[index];
+  longint unsigned latency = txn.done_cycle - txn.accept_cycle;
+  bit answered = txn.done_cycle != 0 && txn.done_cycle < clear_cycle;
+  string state = (txn.done_cycle == 0) ? "still waiting" : $sformatf(
+      "answered at cycle %0d", txn.done_cycle
+  );
+  cie_report::check(answered, $sformatf(
+                    "%s not answered during the alarm (accepted at cycle %0d, alarm cleared at cycle %0d, %s)",
+                    name,
+                    txn.accept_cycle,
+                    clear_cycle,
+                    state
+                    ));
+  if (!answered) return;
+  if (must_refuse)
+    cie_report::check(
+        txn.resp == AXI_RESP_SLVERR, $sformatf(
+        "%s answered %s, expected SLVERR at the key-wait limit", name, resp_name(txn.resp)));
+  if (txn.resp != AXI_RESP_SLVERR) return;
+  cie_report::check(latency >= HELD_SET_KEY_WAIT_LIMIT && latency <= HELD_SET_LATEST_ANSWER,
+                    $sformatf(
+                    "%s answered SLVERR %0d cycles after acceptance, expected %0d to %0d",
+                    name,
+                    latency,
+                    HELD_SET_KEY_WAIT_LIMIT,
+                    HELD_SET_LATEST_ANSWER
+                    ));
+endfunction
+
+// Pop every entry and match it to a request answered SLVERR, then look for one that has none
+task held_set_pop_faults();
+  bit [31:0] count;
+  env.reg_read(REG_FAULT_COUNT, count);
+  cie_report::info($sformatf("fault log holds %0d entries, %0d lost", count[4:0], count[31:16]));
+  cie_report::check(count[31:16] == 0, $sformatf(
+                    "%0d fault entries lost with at most %0d requests to log",
+                    count[31:16],
+                    held_set_requests.size()
+                    ));
+  repeat (count[4:0]) begin
+    bit [31:0] data0;
+    bit [31:0] data1;
+    int found = -1;
+    read_fault(data0, data1);
+    foreach (held_set_requests[index]) begin
+      cie_axi_txn txn = held_set_requests[index];
+      cie_reg_model::fault_t fault = env.regs.fault_entry(
+          line_of(txn.addr), 8'(txn.id), txn.write, FAULT_KEY_WAIT
+      );
+      if (held_set_logged[index] || txn.resp != AXI_RESP_SLVERR) continue;
+      if (data0 == cie_reg_model::fault_data0(fault) && data1 == cie_reg_model::fault_data1(fault))
+        found = index;
+    end
+    cie_report::check(found >= 0, $sformatf(
+                      "fault entry DATA1 %08h DATA0 %08h (type %0d, ID %02h) is not the type 8 entry of a request answered SLVERR",
+                      data1,
+                      data0,
+                      data1[27:24],
+                      data1[15:8]
+                      ));
+    if (found >= 0) begin
+      held_set_logged[found] = 1'b1;
+      cie_report::info($sformatf("type 8 entry of %s", held_set_names[found]));
+    end
+    env.reg_write(REG_FAULT_POP, 32'h1);
+  end
+  foreach (held_set_requests[index]) begin
+    if (held_set_requests[index].resp != AXI_RESP_SLVERR) continue;
+    cie_report::check(held_set_logged[index], $sformatf(
+                      "%s answered SLVERR without a type 8 entry of its own", held_set_names[index]
+                      ));
+  end
+endtask
+
+// Write-back chains of one metadata cache set wait for tree keys through a health alarm.
+// Writes to new pages of the set reach the key-wait limit, and reads behind them must still be
+// answered while the alarm lasts, the read on a pristine path with OKAY.
+task meta_alarm_held_set();
+  bit ready;
+  bit [31:0] status;
+  addr_t written[$];
+  addr_t untouched[$];
+  addr_t walk_address = walk_wait_address(HELD_SET_WALK_PAGE);
+  addr_t pristine_address = line_address(
+      pkc_alarm_page_base(HELD_SET_PRISTINE_PAGE), HELD_SET_PRISTINE_LINE
+  );
+  cie_axi_txn write;
+  cie_axi_txn walk_read;
+  cie_axi_txn pristine_read;
+  longint unsigned alarm_cycle;
+  longint unsigned clear_cycle;
+  env.cycle_budget = PKC_ALARM_BUDGET;
+  env.stall_limit  = 2 * HELD_SET_ALARM_CYCLES;
+  walk_wait_bring_up(ready, WALK_WAIT_REGION_BASE + 32'((64'd1 << PAGES_LOG2) - 1));
+  if (!ready) return;
+
+  // Fill four groups whose level-1 nodes share a set
+  for (int unsigned group = 0; group < HELD_SET_GROUPS; group++) begin
+    int unsigned first = HELD_SET_FIRST_PAGE + group * HELD_SET_GROUP_STRIDE;
+    for (int unsigned page = first; page < first + HELD_SET_GROUP_PAGES; page++) begin
+      written.push_back(walk_wait_address(page));
+    end
+  end
+  cie_report::info($sformatf(
+                   "whole-line writes to pages %0d + %0d k to %0d + %0d k for k = 0 to %0d",
+                   HELD_SET_FIRST_PAGE,
+                   HELD_SET_GROUP_STRIDE,
+                   HELD_SET_FIRST_PAGE + HELD_SET_GROUP_PAGES - 1,
+                   HELD_SET_GROUP_STRIDE,
+                   HELD_SET_GROUPS - 1
+                   ));
+  foreach (written[index]) begin
+    while (llc.pending() >= WALK_WAIT_OUTSTANDING) env.wait_cycles(1);
+    void'(ctr_write_line(random_id(16), written[index], ctr_pattern(line_of(written[index]), 1)));
+  end
+  env.wait_idle();
+
+  // Write beside the page read later, then let the chains finish
+  cie_report::info($sformatf("whole-line write to page %0d", HELD_SET_NODE_PAGE));
+  written.push_back(walk_wait_address(HELD_SET_NODE_PAGE));
+  void'(ctr_write_line(random_id(16), written[$], ctr_pattern(line_of(written[$]), 1)));
+  walk_wait_ports_idle();
+  pkc_wait_quiet();
+  expect_fault_count(0, 0);
+
+  // Raise the alarm
+  cie_report::info($sformatf("KEY_WAIT_LIMIT %0d, then a stuck raw bit", HELD_SET_KEY_WAIT_LIMIT));
+  env.reg_write(REG_KEY_WAIT_LIMIT, HELD_SET_KEY_WAIT_LIMIT);
+  path_alarm_on(alarm_cycle);
+
+  // Write new pages of the set
+  for (int unsigned index = 0; index < HELD_SET_GROUPS; index++) begin
+    addr_t address = walk_wait_address(held_set_late_page(index));
+    untouched.push_back(address);
+    ctr_line_fails[line_of(address)] = 1'b1;
+    if (index > 0) held_set_wait_until(write.accept_cycle + HELD_SET_WRITE_GAP);
+    write = ctr_write_line(HELD_SET_WRITE_ID + AXI_ID_W'(index), address,
+                           ctr_pattern(line_of(address), 2));
+    held_set_track($sformatf("write of page %0d", held_set_late_page(index)), write);
+  end
+
+  // Read a fresh line under the held node, then one on a pristine path
+  held_set_wait_until(write.accept_cycle + HELD_SET_WALK_READ_DELAY);
+  ctr_line_open[line_of(walk_address)] = 1'b1;
+  walk_read = ctr_read(HELD_SET_WALK_ID, walk_address);
+  held_set_track($sformatf("read of page %0d", HELD_SET_WALK_PAGE), walk_read);
+  held_set_wait_until(walk_read.accept_cycle + HELD_SET_PRISTINE_READ_DELAY);
+  pristine_read = ctr_read(HELD_SET_PRISTINE_ID, pristine_address);
+  held_set_track($sformatf(
+                 "read of line %0d of page %0d", HELD_SET_PRISTINE_LINE, HELD_SET_PRISTINE_PAGE),
+                 pristine_read);
+
+  // Hold the alarm
+  cie_report::info($sformatf("alarm held for %0d cycles", HELD_SET_ALARM_CYCLES));
+  held_set_wait_until(pristine_read.accept_cycle + HELD_SET_ALARM_CYCLES);
+  env.reg_read(REG_STATUS, status);
+  clear_cycle = now_cycle();
+  held_set_report_answers();
+  cie_report::check((status & STATUS_HEALTH_ALARM) != 0, $sformatf(
+                    "STATUS %08h shows no health alarm before the clear", status));
+
+  // Check the answers given during the alarm
+  cie_report::info(
+      $sformatf(
+      "answers by cycle %0d, %0d cycles into the alarm", clear_cycle, clear_cycle - alarm_cycle));
+  for (int unsigned index = 0; index < HELD_SET_GROUPS; index++) begin
+    held_set_check_answer(index, clear_cycle, 1'b1);
+  end
+  held_set_check_answer(HELD_SET_GROUPS, clear_cycle, 1'b0);
+  held_set_check_answer(HELD_SET_GROUPS + 1, clear_cycle, 1'b0);
+  if (pristine_read.done_cycle != 0 && pristine_read.done_cycle < clear_cycle)
+    cie_report::check(pristine_read.resp == AXI_RESP_OKAY, $sformatf(
+                      "%s answered %s, expected OKAY because its path needs no new key",
+                      held_set_names[HELD_SET_GROUPS+1],
+                      resp_name(
+                          pristine_read.resp
+                      )
+                      ));
+
+  // Clear the alarm and drain
+  cie_report::info("alarm cleared");
+  path_alarm_off();
+  cie_report::info($sformatf(
+                   "DRBG seeded again %0d cycles after the clear", now_cycle() - clear_cycle));
+  while (llc.pending() > 0) held_set_wait_until(now_cycle() + 1);
+  fault_settle();
+  held_set_report_answers();
+  held_set_pop_faults();
+
+  // Read back every line
+  foreach (untouched[index]) ctr_line_fails.delete(line_of(untouched[index]));
+  ctr_line_open.delete(line_of(walk_address));
+  pkc_alarm_read_back(written);
+  untouched.push_back(walk_address);
+  untouched.push_back(pristine_address);
+  cie_report::info($sformatf("read-back of %0d lines never written", untouched.size()));
+  foreach (untouched[index]) void'(ctr_read(random_id(16), untouched[index]));
+  env.wait_idle();
+  fault_settle();
+  ctr_expect_log_empty("after the read-back");
+  ctr_finish();
+endtask
+
 // Zeroize under counter-mode load, during a page-key derivation and during an activation
 task ctr_zeroize_under_load();
   bit ready;
