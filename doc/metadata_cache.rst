@@ -58,7 +58,7 @@ Ports
      - returns the requested slices and whether the line still held the key
    * - Fill
      - visible to lookups 2 cycles after acceptance when a free or clean way exists, later behind a dirty victim
-     - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped. A fill that finds every way of its set held is refused in the same way, with or without ``keep_dirty``, and ``fill_blocked`` pulses with ``fill_refused``, because a held line is never a victim and the one fill in flight would otherwise keep every later fill out until a release. A fill whose set has only some ways held still waits
+     - the line is written whole, clean or dirty as requested. A fill with ``keep_dirty`` set that would need a dirty victim is refused instead: ``fill_refused`` pulses in the cycle after acceptance and the fill is dropped. While ``eng_mdc_refuse_held_i`` was high in the previous cycle, a fill that finds every way of its set held is refused in the same way, with or without ``keep_dirty``, and ``fill_blocked`` pulses with ``fill_refused``, because a held line is never a victim and the one fill in flight would otherwise keep every later fill out until a release. The engine drives that input while derivation is stopped. Otherwise, and when only some ways are held, the fill waits for a way
    * - Clean-only fill
      - installed as a fill without a dirty victim, or refused in the cycle after acceptance
      - a fill taken with ``eng_mdc_fill_clean_only_i`` high. It takes a free way or a clean line that is neither held nor being written, and otherwise ``fill_refused`` pulses and the fill is dropped. It never evicts a dirty line and never waits for a way
@@ -215,9 +215,10 @@ The lookups that wait on a walk count their key wait through the walk, because n
 * one of its fetched levels waits for its tag, from the first beat of that level's line to the tag answer,
 * it is held on an eviction-buffer entry that has not retired or has not been filled,
 * it is stale and waits for the chains on its path to end before it probes again,
-* its fill was refused and waits for room in the eviction buffer.
+* its fill was refused and waits for room in the eviction buffer,
+* its fill was refused because every way of its set is held, and waits for a release in that set.
 
-A chain that holds up the walk in the last three cases can itself be waiting for its own tree keys, so those cycles count as key wait too. The count runs over every restart of the walk and is cleared when its slot goes idle. The compare with ``regs_mde_key_wait_limit_i`` (KEY_WAIT_LIMIT) is registered, so the walk gives up one cycle after the count exceeds the limit, at a check or fill of a level or in one of the wait states above. Its waiting lookups are then answered ``CTR_KEY_WAIT`` at once, and the tracker logs fault type 8 for each of them. A walk that gives up with fetches or tag ops in flight drains them and ends without a fault of its own. A walk that gives up while it is held or waiting to probe again has nothing in flight and ends at once. The buffer entry and the chains it waited for are left as they are. A lookup that joins the walk after the give-up looks up again at its end and starts a new walk.
+A chain that holds up the walk in the last four cases can itself be waiting for its own tree keys, so those cycles count as key wait too. The count runs over every restart of the walk and is cleared when its slot goes idle. The compare with ``regs_mde_key_wait_limit_i`` (KEY_WAIT_LIMIT) is registered, so the walk gives up one cycle after the count exceeds the limit, at a check or fill of a level or in one of the wait states above. Its waiting lookups are then answered ``CTR_KEY_WAIT`` at once, and the tracker logs fault type 8 for each of them. A walk that gives up with fetches or tag ops in flight drains them and ends without a fault of its own. A walk that gives up while it is held or waiting to probe again has nothing in flight and ends at once. The buffer entry and the chains it waited for are left as they are. A lookup that joins the walk after the give-up looks up again at its end and starts a new walk.
 
 A commit whose walk gives up is answered ``CTR_FAULT`` at once, and that walk logs fault type 8 for the line it waited on, because the job has no request of its own in the engine.
 
@@ -267,7 +268,7 @@ The lookups that wait on a failed walk or tag line fetch are answered ``CTR_FAUL
 Testbench
 =========
 
-``make test-mdc`` builds ``dv/mdc/cie_mdc_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mdc_seeds.txt``. The bench keeps its own model of the lines on chip, the newest value of every tag and the memory copy, and checks every answer against it. Directed tests name the rule they check. In held_set_refusal hold lookups take every way of one set, and a fill into it, with and without ``keep_dirty``, must be refused with ``fill_blocked`` in the cycle after acceptance, without an install or an eviction, while a fill into another set still installs. After a clean or a dirty way is released, the same fill must take that way, directly or through an eviction. In held_set_dirty_way three ways are held and the fourth is dirty, so the fill must evict it, or be refused without ``fill_blocked`` when ``keep_dirty`` is set. Every run checks ``fill_blocked`` against the bench's own record of holds and releases, and random_held lets hold lookups take every way of a set. Add ``+trace`` to a run to print every request and answer.
+``make test-mdc`` builds ``dv/mdc/cie_mdc_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mdc_seeds.txt``. The bench keeps its own model of the lines on chip, the newest value of every tag and the memory copy, and checks every answer against it. Directed tests name the rule they check. In held_set_refusal hold lookups take every way of one set, and a fill into it, with and without ``keep_dirty``, must be refused with ``fill_blocked`` in the cycle after acceptance, without an install or an eviction, while a fill into another set still installs. With ``eng_mdc_refuse_held_i`` low the fill must still wait after 64 cycles, and it must be refused once the input rises. After a clean or a dirty way is released, the same fill must take that way, directly or through an eviction. In held_set_dirty_way three ways are held and the fourth is dirty, so the fill must evict it, or be refused without ``fill_blocked`` when ``keep_dirty`` is set. Every run checks ``fill_blocked`` against the bench's own record of holds and releases, and random_held lets hold lookups take every way of a set while ``eng_mdc_refuse_held_i`` is high in 60% of the cycles. Add ``+trace`` to a run to print every request and answer.
 
 ``make test-mde`` builds ``dv/mde/cie_mde_tb.sv`` for both builds and runs it under every seed in ``dv/tests/cases/mde_seeds.txt``. The bench plays up to 16 tracker entries against a model of every counter and tag, with a memory that answers out of order and checks that no line is accessed while a write to it is outstanding, and a tagger that computes a keyed hash. Its fetch tests write a tree image into memory and set the root by hierarchical reference. A random test over a footprint of four times the cache's lines runs with continuous evictions and write-back chains, and every line it wrote is read back through walks that verify the written blocks and nodes. It checks the hit and increment latencies, every answer, the fault entries and the initialization steps. The check of the major on an increment and the keep-dirty fill are tested here and not in the cache's own bench. Two tests cover the tree generation: one puts a tag answer of the previous generation ahead of each of a chain's real answers, and one starts a tree initialization (by TREE_CMD and by a tree-slot zeroize) while a chain waits for its tag answer, holds that answer for 300 cycles, and checks that the initialization waits for it and that no root write, metadata write or fault follows. In walk_key_wait_alarm the bench's tagger holds as many ops as the cache's tagger and answers each ``no_key`` once its own stopped count passes KEY_WAIT_LIMIT (300). With a chain in every slot asking again after each answer, a read whose walk fetches its counter block must get a tag op into the tagger and be answered ``CTR_KEY_WAIT`` more than 300 cycles after its lookup and no more than 365 cycles after the first beat of its walk, with no engine fault. In walk_held_key_wait_alarm the same tagger stops the chain of a dirty block at its uncached L1 node, and a read under that node, whose walk is held on the chain's node entry, must be answered ``CTR_KEY_WAIT`` more than 300 cycles after its lookup and no more than 365 cycles after its walk was held, with no engine fault. After the alarm the node must have been fetched exactly once and both pages must read back. In both tests the writes started during the alarm can have walks held up by the same chains, so each of them must be answered ``CTR_OK`` or ``CTR_KEY_WAIT``.
 

@@ -48,6 +48,8 @@ module cie_mdc_tb;
   logic fill_clean_only;
   logic fill_refused;
   logic fill_blocked;
+  logic refuse_held;
+  logic refuse_held_seen;
   logic evict_valid;
   logic evict_ready;
   mdc_evict_t evict;
@@ -100,6 +102,7 @@ module cie_mdc_tb;
       .eng_mdc_invalidate_i         (invalidate),
       .mdc_eng_fill_refused_o       (fill_refused),
       .mdc_eng_fill_blocked_o       (fill_blocked),
+      .eng_mdc_refuse_held_i        (refuse_held),
       .eng_mdc_tag_invalidate_i     (1'b0),
       .eng_mdc_tag_write_valid_i    (tag_write_valid),
       .mdc_eng_tag_write_ready_o    (tag_write_ready),
@@ -323,6 +326,7 @@ module cie_mdc_tb;
   int unsigned percent_fill;
   int unsigned percent_hold;
   int unsigned random_held_ways;
+  int unsigned refuse_held_percent = 100;
   int unsigned per_mille_invalidate;
   meta_key_t hot_key;
   int unsigned hot_minor;
@@ -634,6 +638,7 @@ module cie_mdc_tb;
     if (fill_blocked) begin
       count_blocked++;
       check(fill_refused, "fill blocked without a refusal");
+      check(refuse_held_seen, "fill blocked while held sets were not to be refused");
       check(fill_busy && !fill_busy_clean_only, "fill blocked with no full fill running");
       check(held == MDC_WAYS, $sformatf(
             "fill of %s blocked with %0d of %0d ways held", key_text(fill_key), held, MDC_WAYS));
@@ -641,7 +646,7 @@ module cie_mdc_tb;
 
     // The set is checked in the first cycle after acceptance, and a full
     // fill that finds every way held there must be refused as blocked.
-    if (fill_busy && !fill_busy_clean_only && held == MDC_WAYS
+    if (fill_busy && !fill_busy_clean_only && held == MDC_WAYS && refuse_held_seen
         && cycle == fill_accept_cycle + HELD_SET_REFUSE_DELAY) begin
       check(fill_refused && fill_blocked, $sformatf(
             "fill of %s into a held set not refused as blocked", key_text(fill_key)));
@@ -1228,12 +1233,16 @@ module cie_mdc_tb;
     fill_valid  = fill_pending;
     invalidate  = next_invalidate;
     evict_ready = $urandom_range(99) < evict_ready_percent;
+    refuse_held = $urandom_range(99) < refuse_held_percent;
     clear_next();
     #1;
     if (rst_n) begin
       accept_lines();
       accept_tags();
     end
+
+    // the cache registers the refusal input
+    refuse_held_seen = refuse_held;
     ->tick_done;
   end
 
@@ -1645,6 +1654,17 @@ module cie_mdc_tb;
       return;
     end
 
+    // without the refusal the fill waits for a way, and is refused once asked
+    refuse_held_percent = 0;
+    refusals = count_refused;
+    offer_fill(newcomer, 1'b0, 1'b0, ended);
+    check(!ended && count_refused == refusals, $sformatf(
+          "fill into a held set ended within %0d cycles without the refusal", FILL_WAIT_LIMIT));
+    refuse_held_percent = 100;
+    for (int i = 0; i < FILL_WAIT_LIMIT && (fill_pending || fill_busy); i++) tick();
+    check(!(fill_pending || fill_busy) && count_refused == refusals + 1 && last_refuse_blocked,
+          "waiting fill into a held set not refused as blocked once the refusal was asked");
+
     // the fill port is free for another set
     refusals = count_refused;
     offer_fill(other, 1'b0, 1'b0, ended);
@@ -1896,6 +1916,7 @@ module cie_mdc_tb;
     percent_fill = 15;
     percent_hold = hold_percent;
     random_held_ways = held_ways;
+    refuse_held_percent = held_ways >= MDC_WAYS ? 60 : 100;
     per_mille_invalidate = invalidates;
     evict_ready_percent = 50;
     for (int chunk = 0; chunk < 10; chunk++) begin
@@ -1907,6 +1928,7 @@ module cie_mdc_tb;
           count_gone, count_overflow, count_read, count_fill, count_evict, count_blocked - blocks);
     end
     random_mode = 1'b0;
+    refuse_held_percent = 100;
     settle();
     foreach (model[k]) begin
       if (model[k].held && model[k].handle_known) release_key(k);
@@ -2151,6 +2173,7 @@ module cie_mdc_tb;
     fill_valid = 1'b0;
     fill_pending = 1'b0;
     fill_clean_only = 1'b0;
+    refuse_held = 1'b1;
     count_refused = 0;
     count_blocked = 0;
     count_tag_timed = 0;

@@ -34,6 +34,7 @@ module cie_mdc_lines
     output logic       mdc_eng_fill_ready_o,
     input  mdc_fill_t  eng_mdc_fill_i,
     input  logic       eng_mdc_fill_clean_only_i,
+    input  logic       eng_mdc_refuse_held_i,
     output logic       mdc_eng_evict_valid_o,
     input  logic       eng_mdc_evict_ready_i,
     output mdc_evict_t mdc_eng_evict_o,
@@ -114,6 +115,7 @@ module cie_mdc_lines
   logic                               victim_dirty;
   logic                               fill_refuse;
   logic                               fill_blocked;
+  logic                               refuse_held_q;
   mdc_evict_t                         evict_q;
   logic                               evict_valid_q;
   logic                               evict_take;
@@ -189,8 +191,10 @@ module cie_mdc_lines
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q <= 1'b0;
+      refuse_held_q <= 1'b0;
     end else begin
       ready_q <= 1'b1;
+      refuse_held_q <= eng_mdc_refuse_held_i;
     end
   end
 
@@ -205,10 +209,12 @@ module cie_mdc_lines
   assign internal_slot = fill_state_q inside {FILL_EVICT_READ, FILL_WRITE};
   assign fill_accept = eng_mdc_fill_valid_i && mdc_eng_fill_ready_o;
   // A clean-only fill is refused at once when no free or clean way can be
-  // taken, and never waits for one. Any fill is refused when every way of its
-  // set is held, because write-back chains keep their holds through a health
-  // alarm, and a fill waiting for them would stop every fill behind it.
-  assign fill_blocked = fill_state_q == FILL_CHOOSE && !fill_clean_only_q && &way_held;
+  // taken, and never waits for one. While the engine asks for it, any fill is
+  // refused when every way of its set is held, because write-back chains keep
+  // their holds while derivation is stopped, and a fill waiting for them would
+  // stop every fill behind it.
+  assign fill_blocked = fill_state_q == FILL_CHOOSE && !fill_clean_only_q && &way_held
+      && refuse_held_q;
   assign fill_refuse = fill_state_q == FILL_CHOOSE && (fill_clean_only_q ? !victim_found
       : fill_blocked || (victim_found && victim_dirty && fill_q.keep_dirty));
   assign mdc_eng_fill_refused_o = fill_refuse;
