@@ -60,6 +60,7 @@ module cie_mde_walk
     output logic               blocked_o,
     input  logic               fill_blocked_i,
     input  logic               release_i,
+    input  mdc_line_t          release_line_i,
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
@@ -136,6 +137,7 @@ module cie_mde_walk
   logic                           unreserved_q;
   logic                           refused_q;
   logic                           blocked_q;
+  logic                           set_release;
   logic                           installed;
   logic                           stale;
   level_t                         reach_q;
@@ -286,12 +288,15 @@ module cie_mde_walk
       || (fill_want_o && refused_q && !evb_room_i)
       || (fill_want_o && blocked_q);
 
-  // Wait after a fill into a held set until a held line is released. A
-  // release in the cycle of the refusal may already have freed a way.
+  // Wait after a fill into a held set until a line of that set is released.
+  // A release in the cycle of the refusal may already have freed a way.
+  assign set_release = release_i
+      && release_line_i[MDC_LINE_W-1:MDC_WAY_W] == lookup_key_o.index[MDC_SET_W-1:0];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       blocked_q <= 1'b0;
-    end else if (release_i) begin
+    end else if (set_release) begin
       blocked_q <= 1'b0;
     end else if (fill_wait_o && fill_blocked_i) begin
       blocked_q <= 1'b1;

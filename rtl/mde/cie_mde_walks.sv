@@ -50,6 +50,7 @@ module cie_mde_walks
     input  logic               fill_refused_i,
     input  logic               fill_blocked_i,
     input  logic               release_i,
+    input  mdc_line_t          release_line_i,
 
     // eviction buffer probe and reservation
     output slot_idx_t                   evb_probe_slot_o,
@@ -291,6 +292,7 @@ module cie_mde_walks
         .blocked_o             (fill_blocked[s]),
         .fill_blocked_i        (fill_blocked_i),
         .release_i             (release_i),
+        .release_line_i        (release_line_i),
         .fill_valid_o          (fill_valid[s]),
         .fill_o                (fill[s]),
         .fill_ready_i          (fill_ready_i && (fill_grant[s] || !fill_want[s])),
