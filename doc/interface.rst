@@ -1848,10 +1848,11 @@ A request that waits through its walk takes the count of that walk. The walk
 counts the stopped cycles from the first beat of each counter block or node
 line it fetches until that line's tag is computed, wherever its tag op is
 held up, and while it is held by a write-back chain or an eviction-buffer
-entry on its path or waits for room in the eviction buffer. A request counts
-nothing while it waits for a free walk slot or looks up its counter again. A
-request that joins a walk late can reach the limit after fewer stopped cycles
-of its own. When the walk's count exceeds
+entry on its path, waits for room in the eviction buffer, or waits for a
+way in a metadata cache set that write-back chains hold in full. A request
+counts nothing while it waits for a free walk slot or looks up its counter
+again. A request that joins a walk late can reach the limit after fewer
+stopped cycles of its own. When the walk's count exceeds
 KEY_WAIT_LIMIT, every request waiting on it gets SLVERR with a type 8 entry
 of its own, and a request that joins the walk after that looks up its counter
 again.

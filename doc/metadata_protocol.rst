@@ -535,9 +535,16 @@ have seen the last one installed.
 A fill reserves a chain slot and one eviction buffer entry for the chain of
 a dirty victim, as described under "Chain slots". Without room, a walk may
 still fill with ``keep_dirty`` set, and the cache refuses the fill if the
-set has no free or clean way. After a refusal the walk waits for room. No
-fill is taken in the cycle of a chain probe, which could miss the line and
-bring a second copy into the buffer. A chain's write-back of a line waits
+set has no free or clean way. After a refusal the walk waits for room. A
+fill whose set has every way held waits in the cache until a way is
+released, except while derivation is stopped by a health alarm or a wait
+for a seed. A chain keeps its hold while it asks again for a key that
+cannot be derived, so the cache then refuses such a fill rather than stop
+every fill behind it. The walk gives back its reservation, offers no fill
+until a line of that set is released, and counts the stopped cycles of that
+wait toward the key-wait limit, while the other walks fill. No fill is
+taken in the cycle of a chain probe, which could miss the line and bring a
+second copy into the buffer. A chain's write-back of a line waits
 while a walk's fetch of that line is outstanding.
 
 A counter block found in the eviction buffer still makes the walk wait until
