@@ -711,6 +711,16 @@ longest walk and chain times at the end of each run that reaches its end.
        again. A tree initialization then starts, and the case fails unless
        a walk is still waiting at that point. The walk ends without a
        fault, the tree reopens and the sibling page reads back.
+   * - ``walk_blocked_set_alarm``
+     - Four chains whose tag ops are answered ``no_key`` in a health alarm
+       hold the four L1 nodes of one set. A read and a write of a block in
+       that set share one walk, whose fill is refused once. Both are
+       answered ``CTR_KEY_WAIT`` more than KEY_WAIT_LIMIT (300) cycles after
+       the refusal and at most 256 cycles after the walk's count passes it,
+       with no engine fault. A read and a write in other sets, started after
+       the refusal, are answered ``CTR_OK`` first. After the alarm no way of
+       the set stays held, the blocked block walks once and is installed,
+       and every page reads back.
 
 Design review coverage
 ======================

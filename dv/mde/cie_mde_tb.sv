@@ -2394,6 +2394,290 @@ module cie_mde_tb;
     test_end("walk_held_key_wait_alarm", checks_before);
   endtask
 
+  // Four write-back chains hold the four L1 nodes of one set through a
+  // health alarm. The victims are counter blocks under those nodes, all in
+  // one victim set, and the writers that evict them are pages of the victim
+  // set whose nodes lie in other sets. No line is written back before the
+  // alarm, so every walk in it creates its lines as zeros and needs no key.
+  // Set 5 holds none of the victims' upper nodes on either build.
+  localparam int unsigned HELD_SET = 5;
+  localparam int unsigned VICTIM_SET = (8 * HELD_SET) % MDC_SETS;
+
+  // A request that gives up at the key-wait limit is answered within this
+  // many cycles after its count passes KEY_WAIT_LIMIT.
+  localparam longint unsigned KEY_WAIT_ANSWER_BOUND = 256;
+
+  function automatic int unsigned set_of(int level, page_idx_t page);
+    meta_key_t key = cie_mde_pkg::level_key(cie_mde_pkg::level_t'(level), page);
+    return int'(key.index[MDC_SET_W-1:0]);
+  endfunction
+
+  // whether a page's lines from the given level up stay out of the held set,
+  // the victim set and the seven sets after it, which take the blocks beside
+  // the writers
+  function automatic bit path_clear(page_idx_t page, int first_level);
+    for (int level = first_level; level <= TREE_LEVELS; level++) begin
+      int unsigned set = set_of(level, page);
+      if (set == HELD_SET || (set >= VICTIM_SET && set < VICTIM_SET + 8)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic int unsigned held_ways(int unsigned set);
+    int unsigned count = 0;
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      count += 32'(u_dut.u_mdc.u_lines.line_held_q[(set<<MDC_WAY_W)|w]);
+    end
+    return count;
+  endfunction
+
+  // The cache's victim pointer and line flags are read here only to set up
+  // the evictions. With every way of a set dirty and free to go, the next
+  // fill there evicts the way under the pointer. Returns the index of the
+  // page whose block sits in that way, or -1.
+  function automatic int block_ahead(int unsigned set, page_idx_t blocks[$]);
+    int unsigned line = (set << MDC_WAY_W) | int'(u_dut.u_mdc.u_lines.victim_rr_q);
+    for (int w = 0; w < MDC_WAYS; w++) begin
+      int unsigned way_line = (set << MDC_WAY_W) | w;
+      bit dirty = u_dut.u_mdc.u_lines.line_valid_q[way_line]
+          && u_dut.u_mdc.u_lines.line_dirty_q[way_line];
+      bit skipped = u_dut.u_mdc.u_lines.line_keep_q[way_line]
+          || u_dut.u_mdc.u_lines.line_held_q[way_line];
+      if (!dirty || skipped) return -1;
+    end
+    foreach (blocks[k]) begin
+      meta_key_t key = cie_mde_pkg::level_key('0, blocks[k]);
+      meta_tag_t tag = {key.kind, key.index[META_INDEX_W-1:MDC_SET_W]};
+      if (u_dut.u_mdc.u_lines.line_tag_q[line] == tag) return k;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit alarm_settled();
+    return entries_idle() && &u_dut.u_evb.chain_idle && held_ways(HELD_SET) == 0;
+  endfunction
+
+  // first cycle in which the cache chooses a way for a watched fill, and the
+  // refusals of that fill
+  bit fill_watch;
+  meta_key_t watched_fill;
+  longint unsigned fill_choose_at;
+  int unsigned fill_refusals;
+
+  always @(negedge clk) begin
+    if (rst_n && fill_watch && u_dut.u_mdc.u_lines.fill_state_q == FILL_CHOOSE
+        && u_dut.u_mdc.u_lines.fill_q.key == watched_fill) begin
+      if (fill_choose_at == 0) fill_choose_at = cycle;
+      if (u_dut.mdc_fill_refused) fill_refusals++;
+    end
+  end
+
+  // start a lookup on the first idle entry and return that entry
+  task automatic launch_entry(page_idx_t page, line_idx_t line, bit write, output int e);
+    e = -1;
+    for (int i = 0; i < ENTRIES && e < 0; i++) begin
+      if (entry[i].state == ENTRY_IDLE) e = i;
+    end
+    check(e >= 0, $sformatf("no idle entry for page %0d", page));
+    launch(page, line, write);
+  endtask
+
+  // A walk whose block falls in the held set has its fill refused and waits
+  // for a release. It is answered CTR_KEY_WAIT once its stopped cycles pass
+  // KEY_WAIT_LIMIT, and the type 8 entry is the tracker's, so the engine
+  // logs none. A walk in other sets started after the refusal must fill and
+  // be answered in the meantime. After the alarm the chains end, the holds
+  // are released and the blocked block walks and is installed.
+  task automatic test_walk_blocked_set_alarm();
+    int unsigned checks_before = checks;
+    page_idx_t victims[$];
+    page_idx_t writers[$];
+    page_idx_t blocked_page;
+    page_idx_t passing_page;
+    int blocked_entries[2];
+    int passing_entries[2];
+    longint unsigned blocked_answers[2] = '{0, 0};
+    longint unsigned passing_answers[2] = '{0, 0};
+    longint unsigned first_blocked_answer;
+    longint unsigned start;
+    int unsigned meta_writes_before;
+    int unsigned faults;
+    ctr_status_e status;
+    test_begin("walk_blocked_set_alarm");
+    tree_initialize(1'b0);
+    keys_waiting.delete();
+    meta_writes_before = meta_writes;
+
+    // pick the victims, the writers, a blocked page in the held set and a
+    // passing page clear of both sets
+    for (int k = 0; k < CHAIN_SLOTS; k++) begin
+      victims.push_back(page_idx_t'(8 * (HELD_SET + k * MDC_SETS)));
+    end
+    for (int t = 0; writers.size() < CHAIN_SLOTS; t++) begin
+      page_idx_t page = page_idx_t'(VICTIM_SET + t * MDC_SETS);
+      if (path_clear(page, 1)) writers.push_back(page);
+    end
+    blocked_page = page_idx_t'(HELD_SET);
+    while (!path_clear(blocked_page, 1)) blocked_page += page_idx_t'(MDC_SETS);
+    passing_page = page_idx_t'(1) << (PAGES_LOG2 - 1);
+    while (!path_clear(passing_page, 0)) passing_page++;
+    $display("[mde] held set %0d, victim set %0d, blocked page %0d, passing page %0d", HELD_SET,
+             VICTIM_SET, blocked_page, passing_page);
+
+    // write the victims and bring in the writers' L1 nodes while keys are at hand
+    foreach (victims[k]) begin
+      one_op(victims[k], 2, 1'b1, status);
+      check(status == CTR_OK, $sformatf("write to victim page %0d failed", victims[k]));
+    end
+    foreach (writers[i]) begin
+      one_op(writers[i] + 1'b1, 0, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read beside writer page %0d failed", writers[i]));
+    end
+    check(meta_writes == meta_writes_before, "a metadata line was written back before the alarm");
+    foreach (victims[k]) begin
+      check(line_cached(0, victims[k]) && line_cached(1, victims[k]), $sformatf(
+            "block or L1 node of victim page %0d not cached", victims[k]));
+    end
+
+    // raise the alarm
+    $display("[mde] alarm raised with KEY_WAIT_LIMIT %0d", ALARM_LIMIT);
+    key_wait_limit = 32'(ALARM_LIMIT);
+    stalled = 1'b1;
+    tagger_alarm = 1'b1;
+    alarm_no_key_ops.delete();
+    alarm_walk_ops = 0;
+    alarm_chain_retries = 0;
+    allow_fault = 1'b1;
+    faults = faults_seen;
+
+    // Evict one victim per writer. Each writer's block is the only fill
+    // between two evictions, so the victim pointer moves on by one way each
+    // time and never points at a writer's block, whose chain would hold a
+    // node outside the held set.
+    foreach (writers[i]) begin
+      int k = block_ahead(VICTIM_SET, victims);
+      check(k >= 0, $sformatf("no victim block under the victim pointer for writer %0d", i));
+      check(line_cached(1, writers[i]), $sformatf(
+            "L1 node of writer page %0d not cached", writers[i]));
+      one_op(writers[i], 2, 1'b1, status);
+      check(status == CTR_OK, $sformatf("write to writer page %0d failed", writers[i]));
+      if (k >= 0) begin
+        check(!line_cached(0, victims[k]), $sformatf("victim page %0d not evicted", victims[k]));
+      end
+    end
+    for (int c = 0; c < 200 && held_ways(HELD_SET) < MDC_WAYS; c++) tick();
+    $display("[mde] %0d ways of set %0d held, %0d chains busy", held_ways(HELD_SET), HELD_SET,
+             CHAIN_SLOTS - $countones(u_dut.u_evb.chain_idle));
+    check(held_ways(HELD_SET) == MDC_WAYS, $sformatf(
+          "%0d ways of the held set held, expected %0d", held_ways(HELD_SET), MDC_WAYS));
+    foreach (victims[k]) begin
+      check(line_cached(1, victims[k]), $sformatf(
+            "L1 node of victim page %0d left the cache", victims[k]));
+    end
+    for (longint c = 0; c < 4 * ALARM_LIMIT && alarm_chain_retries == 0; c++) tick();
+    check(alarm_chain_retries > 0, "no chain asked again after a no_key answer");
+
+    // start the blocked walk, and the passing walk once the blocked fill has reached the cache
+    watched_fill = cie_mde_pkg::level_key('0, blocked_page);
+    fill_choose_at = 0;
+    fill_refusals = 0;
+    fill_watch = 1'b1;
+    launch_entry(blocked_page, 2, 1'b0, blocked_entries[0]);
+    launch_entry(blocked_page, 5, 1'b1, blocked_entries[1]);
+    for (int c = 0; c < 2000 && fill_choose_at == 0; c++) tick();
+    check(fill_choose_at != 0, "the fill of the blocked page never reached the cache");
+    launch_entry(passing_page, 3, 1'b0, passing_entries[0]);
+    launch_entry(passing_page, 6, 1'b1, passing_entries[1]);
+    while ((blocked_answers[0] == 0 || blocked_answers[1] == 0)
+           && cycle - fill_choose_at < 8 * ALARM_LIMIT) begin
+      tick();
+      for (int i = 0; i < 2; i++) begin
+        if (blocked_answers[i] == 0 && entry[blocked_entries[i]].state == ENTRY_IDLE) begin
+          blocked_answers[i] = cycle;
+        end
+        if (passing_answers[i] == 0 && entry[passing_entries[i]].state == ENTRY_IDLE) begin
+          passing_answers[i] = cycle;
+        end
+      end
+    end
+    first_blocked_answer = blocked_answers[0] < blocked_answers[1] ? blocked_answers[0]
+        : blocked_answers[1];
+    $display("[mde] blocked fill refused %0d times, page %0d answered %0d and %0d cycles after",
+             fill_refusals, blocked_page,
+             blocked_answers[0] == 0 ? 0 : blocked_answers[0] - fill_choose_at,
+             blocked_answers[1] == 0 ? 0 : blocked_answers[1] - fill_choose_at);
+    $display("[mde] passing page %0d answered %0d and %0d cycles after the refused fill",
+             passing_page, passing_answers[0] == 0 ? 0 : passing_answers[0] - fill_choose_at,
+             passing_answers[1] == 0 ? 0 : passing_answers[1] - fill_choose_at);
+
+    // check the refusal, the passing walk and the blocked walk's answers
+    check(fill_refusals == 1, $sformatf(
+          "fill into the held set refused %0d times in the alarm, expected once", fill_refusals));
+    for (int i = 0; i < 2; i++) begin
+      longint unsigned delay = blocked_answers[i] - fill_choose_at;
+      bit passed_first = first_blocked_answer == 0 || passing_answers[i] < first_blocked_answer;
+      bit in_bound = delay > ALARM_LIMIT && delay <= ALARM_LIMIT + 2 + KEY_WAIT_ANSWER_BOUND;
+      check(passing_answers[i] != 0 && entry[passing_entries[i]].status == CTR_OK, $sformatf(
+            "lookup %0d of the passing page not answered CTR_OK in the alarm", i));
+      check(passed_first, $sformatf(
+            "lookup %0d of the passing page answered after the blocked page", i));
+      check(blocked_answers[i] != 0 && entry[blocked_entries[i]].status == CTR_KEY_WAIT, $sformatf(
+            "lookup %0d of the blocked page not answered CTR_KEY_WAIT in the alarm", i));
+      // The count starts in the cycle after the refusal and passes the limit
+      // in the cycle after it reaches it.
+      check(blocked_answers[i] == 0 || in_bound, $sformatf(
+            "blocked page answered %0d cycles after its refusal, expected %0d to %0d",
+            delay,
+            ALARM_LIMIT + 1,
+            ALARM_LIMIT + 2 + KEY_WAIT_ANSWER_BOUND
+            ));
+    end
+    tick(20);
+    check(faults_seen == faults, $sformatf(
+          "%0d engine faults for the blocked walk, expected none", faults_seen - faults));
+
+    // clear the alarm: the chains end and release the held set
+    stalled = 1'b0;
+    tagger_alarm = 1'b0;
+    key_wait_limit = 32'd4096;
+    fill_watch = 1'b0;
+    // The releases leave one a cycle, after their chains have gone idle.
+    start = cycle;
+    while (!alarm_settled() && cycle - start < 20000) begin
+      tick();
+    end
+    check(entries_idle(), "lookups still open after the alarm");
+    check(&u_dut.u_evb.chain_idle, "write-back chains still busy after the alarm");
+    check(held_ways(HELD_SET) == 0, $sformatf(
+          "%0d ways of the held set still held after the chains ended", held_ways(HELD_SET)));
+    for (int e = 0; e < ENTRIES; e++) launched[e] = 1'b0;
+    allow_fault = 1'b0;
+    check(!tree_failed && ctr_open, "tree failed after the alarm");
+
+    // the blocked block walks once and is installed, so its next read hits
+    watched_page = blocked_page;
+    walk_starts_of_page = 0;
+    one_op(blocked_page, 2, 1'b0, status);
+    check(status == CTR_OK, "read of the blocked page after the alarm failed");
+    one_op(blocked_page, 5, 1'b0, status);
+    check(status == CTR_OK, "second read of the blocked page after the alarm failed");
+    check(walk_starts_of_page == 1, $sformatf(
+          "%0d walks of the blocked page after the alarm, expected one", walk_starts_of_page));
+
+    // read back the written-back victims, the writers and the passing page
+    foreach (victims[k]) begin
+      one_op(victims[k], 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of victim page %0d failed", victims[k]));
+    end
+    foreach (writers[i]) begin
+      one_op(writers[i], 2, 1'b0, status);
+      check(status == CTR_OK, $sformatf("read-back of writer page %0d failed", writers[i]));
+    end
+    one_op(passing_page, 6, 1'b0, status);
+    check(status == CTR_OK, "read-back of the passing page failed");
+    test_end("walk_blocked_set_alarm", checks_before);
+  endtask
+
   // A dirty block whose chain waits at its uncached L1 node stays open in the
   // eviction buffer. A write lookup and an increment without a lookup are
   // answered from the entry without a walk, and the block carries both
@@ -3147,6 +3431,7 @@ module cie_mde_tb;
     test_fetch_fault("block_fetch_error", 0, 1, FAULT_META_FETCH);
     test_fetch_fault("tagger_no_key", 0, 2, FAULT_KEY_WAIT);
     test_random("random_after_init", 3000, 50, MDC_SETS);
+    test_walk_blocked_set_alarm();
 
     $display("[mde] %0d passed, %0d failed", passed, failed);
     $finish;
