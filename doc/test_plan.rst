@@ -448,6 +448,25 @@ Each test below runs on the large and the small build (``make test-top``).
        answered OKAY left. The cycle budget charges the fill and the
        read-back one bound R per wave, and the chains after the fill and
        the drain one more each, plus a quarter.
+   * - meta_alarm_held_set
+     - The bring-up of health_alarm_walk_key_wait with region 1 over the
+       whole window. One whole line in each of pages 8 to 15, 136 to 143,
+       264 to 271 and 392 to 399 (large build: 40 to 47, 552 to 559, 1,064
+       to 1,071 and 1,576 to 1,583), whose level-1 nodes share one metadata
+       cache set, then one line of page 18 (70), until both ports are idle.
+       With KEY_WAIT_LIMIT at 2,000 and a stuck raw bit, whole-line writes
+       to pages 24, 40, 56 and 152 (104, 168, 232 and 296), 200 cycles
+       apart, push out the dirty block of each group, whose chain then holds
+       the group's level-1 node while it waits for its tree key, so every
+       way of that set is held. A read of page 17 (69), whose new block
+       falls in that set, follows 400 cycles later, and a read of line 9 of
+       page 2 1,000 cycles after it. The writes must get SLVERR. Both reads
+       must be answered before the alarm is cleared 20,000 cycles later, the
+       read of page 2 OKAY with zeros, and an SLVERR no earlier than 2,000
+       and no later than 2,256 cycles plus one memory access per line of a
+       path after acceptance. Each SLVERR must have one type 8 entry of its
+       own and nothing else may be logged. Every written line, and every
+       line never written, is then read back.
    * - ctr_zeroize_under_load
      - A zeroize under random counter-mode bursts, a zeroize while eight
        fresh pages derive their keys, and a zeroize during the activation of
