@@ -169,6 +169,10 @@ become known and installed top-down, and the walk moves its hold down to
 each level it installs. A level whose parent slot turns out to be zero is
 created as zeros, whatever its fetch returned.
 
+A walk's install into a cache whose every way is held is refused. The walk
+keeps its own holds and offers the install again after the next release of
+a chain's held ancestor, which stands for the cache's release port.
+
 A chain takes a dirty line as its victim and probes upward to its first
 cached ancestor or the root. In one step it reserves an entry for the
 victim and one for every missing level, starts the fetches of all those
@@ -286,6 +290,11 @@ names the constant that switches a rule off in the model.
      - A node dropped under a walk would leave the walk verifying against a
        line that is no longer on chip.
      - none
+   * - A walk install into a set whose every way is held is refused, and
+       the walk tries again after the next release of a chain's held line.
+     - The refused walk keeps the hold on its own level. Without the wake
+       it waits forever once the chain that held the other way has ended.
+     - ``RULE_RELEASE_WAKES``
 
 
 Invariants
@@ -777,28 +786,21 @@ The environment variables ``MODEL_THREADS`` (default 4) and
 ``MODEL_TIMEOUT`` (default 300 seconds) set the threads and the limit.
 
 Each configuration is a set of constants applied to the model file. The
-states and times below are those printed by ``make -f dv/murphi/murphi.mk
-model`` with 4 threads on a shared 8-core host. The times are for the
-exploration alone, and the whole target took 6 minutes 54 seconds with its
-five compiles. With other jobs loading the host (load average about 8 to
-16), the same runs found the same state counts but ``msg_tree`` took 244
-seconds, and in one run it reached the 300-second limit at 7.4 million
-states. On a busy host you can raise ``MODEL_TIMEOUT``.
+states and times below are those printed by ``make model`` with 4 threads
+and ``MODEL_TIMEOUT=1500`` on a shared 8-core host, beside other model runs
+and jobs (load average about 6 to 17). The times are for the exploration
+alone, and the whole target took 18 minutes 52 seconds with its thirteen
+compiles. ``chains_collide`` ran longer than the default limit of 300
+seconds, so on a busy host the target passes only with a raised
+``MODEL_TIMEOUT``. The one-level chain configurations found the same state
+counts as before the held-set refusal, which they cannot reach, and the
+two-level ones found 192 to 3,160 states more.
 
-The message and pipeline models were not changed by the two-level extension
-of the chain slot model and were not run again. The eight ``chains_``
-configurations were run with the extended model by
-``dv/murphi/check_model.sh`` with the constants of ``murphi.mk`` and
-``MODEL_TIMEOUT=900``, ``chains_collide`` and ``chains_path_discard`` with
-2 threads and the others with one, on a host with a load average of about
-23 to 37. The one-level
-configurations found the same state counts as before the extension, except
-``chains_discard``, whose discard now ends every walk and chain. On that
-host ``chains_collide``, ``chains_discard`` and ``chains_path`` ran longer
-than the 300-second limit, so the model target passes there only with a
-raised ``MODEL_TIMEOUT``. Before the extension, on a host with a load
-average of about 8 to 14, ``chains_collide`` took 215 seconds with 2
-threads and ``chains_discard`` 104 seconds with one.
+The chain slot configurations do not check progress in the target. The
+eight of them were also run by ``dv/murphi/check_model.sh`` with
+``CHECK_PROGRESS=true`` and 2 threads, and each passed with the same state
+count, ``chains_collide`` in 427 seconds and the others within 134 seconds
+except ``chains_path_discard`` (418 seconds).
 
 .. list-table::
    :header-rows: 1
@@ -812,80 +814,83 @@ threads and ``chains_discard`` 104 seconds with one.
      - Both pages, three reads or full writes, one ID, evictions and
        chains, one replay and one memory error, ideal tag store
      - 8,484,595
-     - 109 s
+     - 112 s
    * - ``msg_overflow``
      - One page preset at minor max, reads, writes and partial writes, two
        IDs, no evictions, progress check
      - 47,401
-     - 2 s
+     - 1 s
    * - ``msg_tags``
      - One page, reads and writes, tag array and tag eviction, one replay,
        four requests, progress check
      - 706,752
-     - 23 s
+     - 21 s
    * - ``msg_keys``
      - One page, one zeroize and reload, one tree initialization, progress
        check
      - 1,634,485
-     - 69 s
+     - 168 s
    * - ``pipe``
      - The counter pipeline with one zeroize, one health alarm and one tree
        initialization, four requests, progress check
      - 6,439,364
-     - 61 s
+     - 87 s
    * - ``chains_collide``
      - Chain slot model from the preset tree, three reads or writes
      - 7,496,771
-     - 467 s
+     - 330 s
    * - ``chains_pristine``
      - Chain slot model from a pristine tree, four reads or writes
      - 2,218,250
-     - 93 s
+     - 48 s
    * - ``chains_discard``
      - Preset tree, two reads or writes, one fetch or write-back error
      - 2,420,046
-     - 457 s
+     - 47 s
    * - ``chains_init``
      - Preset tree, two reads or writes, one tree initialization
      - 953,895
-     - 286 s
+     - 14 s
    * - ``chains_path``
      - Two-level tree from the preset tree, two reads or writes
-     - 1,343,077
-     - 371 s
+     - 1,344,061
+     - 17 s
    * - ``chains_path_pristine``
      - Two-level tree from a pristine tree, three reads or writes
-     - 252,159
-     - 70 s
+     - 252,351
+     - 3 s
    * - ``chains_path_discard``
      - Two-level preset tree, two reads or writes, one fetch or write-back
        error
-     - 4,008,567
-     - 215 s
+     - 4,011,727
+     - 47 s
    * - ``chains_path_init``
      - Two-level preset tree, two reads or writes, one tree initialization
-     - 1,552,931
-     - 93 s
+     - 1,553,915
+     - 25 s
 
 
 Counterexamples
 ===============
 
-Every counterexample is kept as a directed test case in ``dv/tests/cases/``,
-to be run against the RTL once counter mode exists. The steps in each file
-come from the error trace in ``build/murphi/<variant>.log``, written as
-stimulus at the ports and the DRAM model. The sixteen variants of the
-message and pipeline models reproduced their counterexample in a run of
+Every counterexample but one is kept as a directed test case in
+``dv/tests/cases/``, to be run against the RTL once counter mode exists. The
+steps in each file come from the error trace in
+``build/murphi/<variant>.log``, written as stimulus at the ports and the
+DRAM model. The sixteen variants of the message and pipeline models
+reproduced their counterexample in a run of
 ``make -j4 -f dv/murphi/murphi.mk model-variants MODEL_THREADS=1``, which
 took 7 minutes 43 seconds. The largest variant explored 10,664,137 states.
-The ten variants of the chain slot model were run one by one with their
-make targets (``make -f dv/murphi/murphi.mk variant-chains_<name>``) and
-``MODEL_THREADS=1`` on the extended model, and each reproduced its
-counterexample within 42 seconds (at most 508,847 states). Their eleven
-cases run as top-level tests of the same names. The ports cannot order a
-chain's steps, so each one runs the scenario that contains its case. The
-one-level cases run four chains under one node whose first fetch is held in
-the DRAM model (``meta_four_chains_*`` in
+After the held-set refusal was added, all the variants were run again with
+``-j2`` and ``MODEL_THREADS=1``, which took 10 minutes 37 seconds, and each
+reproduced its counterexample. The chain slot variants took at most 43
+seconds each, and the largest explored 897,062 states. The variant
+``chains_path_held_set`` has no test case, because its held set contains a
+walk's hold, which the RTL's walks do not take. The other eleven chain slot
+cases in the table run as top-level tests of the same names. The ports
+cannot order a chain's steps, so each one runs the scenario that contains
+its case. The one-level cases run four chains under one node whose first
+fetch is held in the DRAM model (``meta_four_chains_*`` in
 ``dv/tb/cie_tests_concurrency.svh``), or, for the tag window, the test
 ``meta_write_in_tag_window``. The two-level cases are in
 ``dv/tb/cie_tests_path.svh``. ``murphi_path_zero_slot`` walks never written
@@ -990,6 +995,9 @@ the three was run on the large build.
    * - ``murphi_path_stale_join.txt``
      - ``chains_path_stale_join`` (``chains_path_discard`` with ``RULE_STALE_FETCH_WAIT=false``)
      - Deadlock
+   * - none
+     - ``chains_path_held_set`` (``chains_path`` with ``RULE_RELEASE_WAKES=false``)
+     - Deadlock
 
 
 What the models leave out
@@ -1032,5 +1040,17 @@ What the models leave out
   and clean lines before dirty ones is not checked. Its progress check
   finds stuck states only, so a chain that is overtaken forever is not
   found.
+- The chain slot model has no key waits and no health alarm, so every chain
+  ends and releases its held ancestor. Its walks hold their lowest cached
+  level, which the RTL's walks do not. A set whose every way is held always
+  contains a walk's hold in the model, because with a single cache set the
+  last chain to take its victim would need that victim beside every chain's
+  held ancestor, one line more than the set has ways. The RTL's case of a
+  set held by chains alone, with their victims in other sets, is therefore
+  not reached. Counter blocks are never held, so with two ways the
+  held-set refusal is reached only in the ``chains_path`` configurations,
+  with the L1 node held by walks and the top node by a chain. The walk's
+  give-up at the key-wait limit, the reservation that a refused fill gives
+  back and the cache's single fill in flight are not modelled.
 - A tree-slot zeroize is the same step as a TREE_CMD in the chain slot
   model, because both start a tree initialization.

@@ -32,6 +32,7 @@ const
   RULE_ZERO_SLOT_CREATES: true;
   RULE_DISCARD_FETCHES: true;
   RULE_STALE_FETCH_WAIT: true;
+  RULE_RELEASE_WAKES: true;
 
   -- blocks come first, then the L1 nodes, and the top node is the last address
   TOP: BLOCKS + L1_NODES + LEVELS - 2;
@@ -109,6 +110,7 @@ type
     entry: array [Level] of EntryOption;
     verified: boolean;
     value: Value;
+    blocked: boolean;
   end;
 
   ChainPhase: enum { CHAIN_IDLE, CHAIN_PROBE, CHAIN_RUN };
@@ -263,6 +265,11 @@ begin
     end;
   end;
   return -1;
+end;
+
+function SetHeld(): boolean;
+begin
+  return forall w: Way do cache[w].valid & cache[w].holds > 0 end;
 end;
 
 function Live(s: EntryState): boolean;
@@ -437,6 +444,7 @@ begin
   end;
   undefine walk[b].verified;
   undefine walk[b].value;
+  undefine walk[b].blocked;
 end;
 
 procedure ClearChain(c: Chain);
@@ -535,6 +543,21 @@ begin
   return eviction[walk[b].entry[k]].line;
 end;
 
+function NodeFillReady(a: Addr): boolean;
+begin
+  return fetch[a].state = FETCH_RETURNED & fetch[a].chain < 0 & !fetch[a].stale
+         & (a = TOP | CacheWay(Parent(a)) >= 0);
+end;
+
+-- A walk's fill waits only for a way, with its node fetched or its counter block verified.
+function FillReady(b: Block): boolean;
+begin
+  if walk[b].verified & walk[b].node[1] = NODE_CACHED then return true; end;
+  return exists k: Level do
+           walk[b].node[k] = NODE_FETCH & NodeFillReady(Ancestor(b, k))
+         end;
+end;
+
 -- The lowest known level above decides. A zero slot there makes every level below it pristine,
 -- and with no known level the tree is pristine only if the root is and the top node is not
 -- held on chip, because a dirty top node is ahead of the root.
@@ -610,6 +633,7 @@ begin
   walk[b].active := true;
   walk[b].verified := false;
   undefine walk[b].value;
+  walk[b].blocked := false;
   for k: Level do
     walk[b].node[k] := NODE_ABOVE;
     undefine walk[b].entry[k];
@@ -787,6 +811,20 @@ begin
   return cache[CacheWay(Parent(a))].line;
 end;
 
+-- A chain's release is on the cache's release port, which wakes every walk refused by a held
+-- set whether or not the released line is in it.
+procedure ReleaseAnchor(c: Chain);
+begin
+  if chain[c].anchor >= 0 then
+    Release(chain[c].anchor);
+    if RULE_RELEASE_WAKES then
+      for b: Block do
+        if walk[b].active then walk[b].blocked := false; end;
+      end;
+    end;
+  end;
+end;
+
 procedure EndChainIfDone(c: Chain);
 var done: boolean;
 begin
@@ -798,7 +836,7 @@ begin
     end;
   end;
   if done & !chain[c].later then
-    if chain[c].anchor >= 0 then Release(chain[c].anchor); end;
+    ReleaseAnchor(c);
     ClearChain(c);
   end;
 end;
@@ -864,7 +902,7 @@ begin
       cache[CacheWay(chain[d].victim)].chosen := false;
       ClearChain(d);
     elsif chain[d].phase = CHAIN_RUN then
-      if chain[d].anchor >= 0 then Release(chain[d].anchor); end;
+      ReleaseAnchor(d);
       for e: Entry do
         if Owns(d, e) then DropEntry(e); end;
       end;
@@ -960,14 +998,26 @@ end;
 
 -- Walk the tree
 
+-- A walk fill into a set whose every way is held is refused rather than left waiting, because
+-- the holders can be chains that wait out a health alarm. The walk then offers no fill until a
+-- chain releases a line.
+ruleset b: Block do
+  rule "cache refuses a walk fill into a held set"
+    walk[b].active & !walk[b].blocked & FillReady(b) & SetHeld()
+  ==>
+  begin
+    walk[b].blocked := true;
+  end;
+end;
+
 ruleset a: Addr do
   -- Levels are installed top-down, so a node waits until its parent is cached.
   rule "walk installs a node"
-    a >= BLOCKS & fetch[a].state = FETCH_RETURNED & fetch[a].chain < 0 & !fetch[a].stale
+    a >= BLOCKS & NodeFillReady(a)
     & (exists b: Block do
          walk[b].active & walk[b].node[LevelOf(a)] = NODE_FETCH & Ancestor(b, LevelOf(a)) = a
+         & !walk[b].blocked
        end)
-    & (a = TOP | CacheWay(Parent(a)) >= 0)
     & FreeWay() >= 0
   ==>
   var ok: boolean;
@@ -992,6 +1042,7 @@ ruleset a: Addr do
         if walk[b].node[k] = NODE_FETCH & Ancestor(b, k) = a then
           if ok then
             walk[b].node[k] := NODE_CACHED;
+            walk[b].blocked := false;
             Hold(a);
             SettleAt(b, k);
           else
@@ -1033,7 +1084,8 @@ ruleset b: Block do
 
   -- The block waits until its node is cached, and the walk holds that node until then.
   rule "walk installs its counter block"
-    walk[b].active & walk[b].verified & walk[b].node[1] = NODE_CACHED & FreeWay() >= 0
+    walk[b].active & walk[b].verified & walk[b].node[1] = NODE_CACHED & !walk[b].blocked
+    & FreeWay() >= 0
   ==>
   var m: MetaLine;
   begin
@@ -1196,6 +1248,7 @@ ruleset c: Chain; k: Level do
         if walk[b].node[k] = NODE_FETCH & Ancestor(b, k) = a then
           walk[b].node[k] := NODE_ENTRY;
           walk[b].entry[k] := n;
+          walk[b].blocked := false;
         end;
       end;
     end;

@@ -73,7 +73,8 @@ MODEL_VARIANTS := variant-msg_drain_all \
   variant-chains_init_early \
   variant-chains_path_zero_slot \
   variant-chains_path_discard_fetch \
-  variant-chains_path_stale_join
+  variant-chains_path_stale_join \
+  variant-chains_path_held_set
 
 .PHONY: $(MODEL_VARIANTS)
 
@@ -182,3 +183,7 @@ variant-chains_path_discard_fetch:
 variant-chains_path_stale_join:
 	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_stale_join $(MODEL_BUILD) \
 	  "deadlock" $(CHAINS_PATH_DISCARD) RULE_STALE_FETCH_WAIT=false
+
+variant-chains_path_held_set:
+	$(MODEL_CHECK) $(CHAIN_MODEL) chains_path_held_set $(MODEL_BUILD) \
+	  "deadlock" $(CHAINS_PATH) RULE_RELEASE_WAKES=false
