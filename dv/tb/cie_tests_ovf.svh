@@ -1651,6 +1651,9 @@ task meta_alarm_held_set();
   cie_report::info($sformatf("read-back of %0d lines never written", untouched.size()));
   foreach (untouched[index]) void'(ctr_read(random_id(16), untouched[index]));
   env.wait_idle();
+
+  // the chains released after the clear can still be writing back
+  pkc_wait_quiet();
   fault_settle();
   ctr_expect_log_empty("after the read-back");
   ctr_finish();

@@ -478,7 +478,7 @@ module cie_mde
       .fill_refused_i    (mdc_fill_refused && !install_pending_q),
       .fill_blocked_i    (mdc_fill_blocked && !install_pending_q),
       .release_i         (commit_release),
-      .release_line_i    (commit_line),
+      .release_set_i     (commit_line[MDC_LINE_W-1:MDC_WAY_W]),
       .evb_probe_slot_o  (evb_probe_slot),
       .evb_hit_i         (evb_hit),
       .evb_entry_i       (evb_entry),

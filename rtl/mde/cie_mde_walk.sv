@@ -60,7 +60,7 @@ module cie_mde_walk
     output logic               blocked_o,
     input  logic               fill_blocked_i,
     input  logic               release_i,
-    input  mdc_line_t          release_line_i,
+    input  mdc_set_t           release_set_i,
     output logic               fill_valid_o,
     output mdc_fill_t          fill_o,
     input  logic               fill_ready_i,
@@ -290,8 +290,7 @@ module cie_mde_walk
 
   // Wait after a fill into a held set until a line of that set is released.
   // A release in the cycle of the refusal may already have freed a way.
-  assign set_release = release_i
-      && release_line_i[MDC_LINE_W-1:MDC_WAY_W] == lookup_key_o.index[MDC_SET_W-1:0];
+  assign set_release = release_i && release_set_i == lookup_key_o.index[MDC_SET_W-1:0];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -635,10 +634,11 @@ module cie_mde_walk
         end
         WALK_FILL_WAIT: begin
           // A fill without room that would evict a dirty line is refused, and
-          // the walk then waits for room. A fill into a held set is refused
-          // with or without room, and the walk waits for a release. A dirty
-          // victim's chain runs before the next fill and makes the walk stale
-          // if it takes a line of this path.
+          // the walk then waits for room. While derivation is stopped, a fill
+          // into a held set is refused with or without room, and the walk
+          // waits for a release in that set. A dirty victim's chain runs
+          // before the next fill and makes the walk stale if it takes a line
+          // of this path.
           if (fill_wait_o && fill_blocked_i) begin
             state_q <= WALK_FILL;
           end else if (unreserved_q && fill_refused_i) begin

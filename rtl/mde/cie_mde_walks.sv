@@ -50,7 +50,7 @@ module cie_mde_walks
     input  logic               fill_refused_i,
     input  logic               fill_blocked_i,
     input  logic               release_i,
-    input  mdc_line_t          release_line_i,
+    input  mdc_set_t           release_set_i,
 
     // eviction buffer probe and reservation
     output slot_idx_t                   evb_probe_slot_o,
@@ -292,7 +292,7 @@ module cie_mde_walks
         .blocked_o             (fill_blocked[s]),
         .fill_blocked_i        (fill_blocked_i),
         .release_i             (release_i),
-        .release_line_i        (release_line_i),
+        .release_set_i         (release_set_i),
         .fill_valid_o          (fill_valid[s]),
         .fill_o                (fill[s]),
         .fill_ready_i          (fill_ready_i && (fill_grant[s] || !fill_want[s])),
@@ -535,7 +535,7 @@ module cie_mde_walks
 
   // Without room in the eviction buffer a walk may still fill a line whose
   // set has a free or clean way, and the cache refuses the fill otherwise.
-  // A walk whose fill found its set held waits for a release. No fill is
+  // A walk whose fill was refused for a held set waits for a release. No fill is
   // taken in the cycle of a chain probe, which would miss the line and fetch
   // it again.
   always_comb begin

@@ -163,7 +163,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - `xts_zeroize_under_load` (large build, seed kyanite) failed because an XTS write could start its encryption ahead of an older write on its line, so a zeroize dropped the older run and kept the younger write. The tracker now holds an XTS write's encryption behind the older writes on its line, the tracker checker asserts the order, `make test-trk` tests it (xts_wrap_line_order), and the test passes on both builds. With the fix its timing changes and the two writes no longer meet before the zeroize, so xts_zeroize_line_pair now makes two writes to one line meet a zeroize of their key ID. The model's expected data for that case matched neither order of the writes, because it dropped the older write first. It now drops the writes of a zeroized key ID youngest first on each line, and `doc/interface.rst` gives the three outcomes (both complete, only the older completes, both are refused). In the tracker testbench, `ctr_random_mix` on the small build failed `a_insert_idx` when xts_wrap_line_order ran before it. The testbench's driver read the offered tracker entry just after a rising edge, where it could still show the offer of the cycle before, and then inserted the request under an entry that the tracker had not reserved. The driver now reads the offer on the falling edge. xts_wrap_line_order runs before ctr_random_mix again, and with the driver fix alone the tree on which the failure was first seen passes `make test-trk` on the small build in that order.
 - `murphi_pipe_early_increment` failed on the small build on the tracker's branch of this release, where a lookup waited for a walk that could not start beside a chain waiting through a health alarm for its tree key. With the walk slots, walks start beside chains and the test passes on both builds.
 - A request that waits on its counter through a walk takes the walk's key-wait count, which is kept per walk slot and not per request (`doc/interface.rst`, Key-wait limit). A request that joins a walk late can therefore get SLVERR with fewer than KEY_WAIT_LIMIT stopped cycles of its own, and one that joins after the walk gave up starts a new walk from zero. A request counts nothing while it waits for a free walk slot, looks up its counter again after a retry, or waits for a tag line fetch, so a health alarm that keeps every walk slot busy can hold such a request for as long as it lasts. The bound of 256 cycles from the count passing KEY_WAIT_LIMIT to the answer is derived from the pipeline stages and the contention for the engine's wait table, replays and the LLC response port, and only the uncontended case is checked, by health_alarm_walk_key_wait (SLVERR 586 and 587 cycles after acceptance with a limit of 500, small and large build) and the engine bench cases walk_key_wait_alarm and walk_held_key_wait_alarm.
-- A walk that waits for the metadata cache's fill port counts no key-wait cycles either. The cache never takes a held line as a fill victim, and a write-back chain keeps the hold on its ancestor while it asks again after each no_key answer through a health alarm. Read from the RTL and not run: if chains held every way of one set during an alarm, a fill into that set would wait, and the requests on that walk would wait for the alarm to be cleared instead of getting SLVERR at KEY_WAIT_LIMIT. No test drives this case.
+- A walk that waits for the metadata cache's fill port counts no key-wait cycles either. Write-back chains keep the hold on their ancestors while they ask again for tree keys that cannot be derived, so during a health alarm they can hold every way of one set, and a fill into that set used to wait in the cache until the alarm was cleared, with every later fill behind it (meta_alarm_held_set failed on both builds, both of its reads unanswered during 20,000 cycles of the alarm). While derivation is stopped, by an alarm or a wait for a seed, the cache now refuses a fill whose set has every way held. The walk gives back its reservation, counts the stopped cycles until a line of that set is released, and gives up at KEY_WAIT_LIMIT, while the other walks fill (meta_alarm_held_set now passes on both builds, and the bench cases held_set_refusal and walk_blocked_set_alarm check the refusal and the walk's give-up). Outside stopped derivation such a fill still waits in the cache, with every later fill behind it, until a chain releases a way of that set. A refused walk offers its fill again after each release in its set and gets no priority, so another walk's fill or a chain's new hold can take the freed way first and the walk is refused again, which only its key-wait count ends. This was found by reading the RTL and was not run, and it applies only while derivation is stopped. A wait for a seed outside an alarm is not covered by the bound R either. The Murphi chain model follows the refusal, but its single cache set reaches a fully held set only with a walk's hold in it, never with chains alone.
 - After a health alarm, the keys whose requests timed out stay in the page-key cache's queues and are derived in turn once derivation resumes, unless a new key takes their entry first, and while 40 or more (large build) or 18 or more (small build) of them wait without a pin, the metadata engine's key prefetches are held back. Requests after the alarm can therefore wait longer for their keys than the specification's bound, which does not cover alarms.
 - Of the three top-level tests of key-wait time-outs that fill the page-key cache, only pkc_alarm_timeouts fails on both builds on the tree before the cache's fallback to a waiting key, and there on the cache's checker. With assertions off, its read-back finds lines written under another page's key on both builds. pkc_alarm_walk_reads and pkc_alarm_writeback pass on the small build of that tree with the checker switched off, and pkc_alarm_walk_reads on the large build ran 3,824,473 cycles there without reaching the fault. In pkc_alarm_timeouts every tracker holds a request that waits for a walk slot when the alarm's 40,000 cycles end, so the 3,000 cycles under the raised limit and the 8,000 after the clear issue no new request on either build. pkc_alarm_writeback lost 20 of 2,383 key-wait entries to a full fault log on the large build, and those are checked by count only.
 - `ctr_overflow_under_traffic` failed on the large build (seed apatite) on the tracker's branch of this release, with a memory read that the scoreboard found unneeded. The read belonged to an older read of the line, which the overflow job had moved from counter (0, 0) to (1, 0), and the model gave it to a later read still waiting behind a write on the line. The model now gives such a read to the older one, and the RTL's accesses follow the same-line and overflow rules.
