@@ -1610,6 +1610,18 @@ module cie_mdc_tb;
           "refused fill of %s was installed", key_text(key)));
   endtask
 
+  // check that the held ways from first to last are still there, then free the set
+  task automatic close_held_set(mdc_set_t set, meta_key_t keys[4], int first, int last);
+    for (int w = first; w <= last; w++) begin
+      lookup_line(keys[w], 1'b0);
+      check(last_lookup_status == LOOKUP_HIT && last_lookup_held, $sformatf(
+            "held %s lost or unheld", key_text(keys[w])));
+    end
+    release_set(set);
+    settle();
+    end_test();
+  endtask
+
   // A full fill into a set whose every way is held is refused as blocked in
   // the cycle after acceptance, and takes a way once one is released.
   task automatic test_held_set_refusal();
@@ -1696,14 +1708,7 @@ module cie_mdc_tb;
           "released dirty line was not evicted for the fill");
     lookup_line(second, 1'b0);
     check(last_lookup_status == LOOKUP_HIT, "fill into the released dirty way not installed");
-    for (int w = 2; w < 4; w++) begin
-      lookup_line(keys[w], 1'b0);
-      check(last_lookup_status == LOOKUP_HIT && last_lookup_held, $sformatf(
-            "held %s lost or unheld", key_text(keys[w])));
-    end
-    release_set(set);
-    settle();
-    end_test();
+    close_held_set(set, keys, 2, 3);
   endtask
 
   // With three ways held and the fourth dirty, the fill evicts the dirty way,
@@ -1747,14 +1752,7 @@ module cie_mdc_tb;
           "dirty way was not evicted for the fill");
     lookup_line(newcomer, 1'b0);
     check(last_lookup_status == LOOKUP_HIT, "fill into the dirty way not installed");
-    for (int w = 0; w < 3; w++) begin
-      lookup_line(keys[w], 1'b0);
-      check(last_lookup_status == LOOKUP_HIT && last_lookup_held, $sformatf(
-            "held %s lost or unheld", key_text(keys[w])));
-    end
-    release_set(set);
-    settle();
-    end_test();
+    close_held_set(set, keys, 0, 2);
   endtask
 
   // RULE_SEALED_CHECK: an update with a handle whose line has left does nothing

@@ -1806,6 +1806,18 @@ module cie_mde_tb;
   localparam longint unsigned ALARM_LIMIT = 300;
   localparam longint unsigned ALARM_ALLOWANCE = 64;
 
+  // stop derivation and let the tagger answer no_key at its own limit
+  task automatic raise_alarm();
+    $display("[mde] alarm raised with KEY_WAIT_LIMIT %0d", ALARM_LIMIT);
+    key_wait_limit = 32'(ALARM_LIMIT);
+    stalled = 1'b1;
+    tagger_alarm = 1'b1;
+    alarm_no_key_ops.delete();
+    alarm_walk_ops = 0;
+    alarm_chain_retries = 0;
+    allow_fault = 1'b1;
+  endtask
+
   task automatic test_walk_key_wait_alarm();
     int unsigned checks_before = checks;
     int unsigned faults;
@@ -1835,14 +1847,7 @@ module cie_mde_tb;
     end
 
     // raise the alarm, start a chain in every slot, then read the target
-    $display("[mde] alarm raised with KEY_WAIT_LIMIT %0d", ALARM_LIMIT);
-    key_wait_limit = 32'(ALARM_LIMIT);
-    stalled = 1'b1;
-    tagger_alarm = 1'b1;
-    alarm_no_key_ops.delete();
-    alarm_walk_ops = 0;
-    alarm_chain_retries = 0;
-    allow_fault = 1'b1;
+    raise_alarm();
     faults = faults_seen;
     chains_before = chains_busy_max;
     chains_busy_max = 0;
@@ -2307,14 +2312,7 @@ module cie_mde_tb;
     node_reads = reads_of(node);
 
     // raise the alarm, so the chain of block 41 stops at its node
-    $display("[mde] alarm raised with KEY_WAIT_LIMIT %0d", ALARM_LIMIT);
-    key_wait_limit = 32'(ALARM_LIMIT);
-    stalled = 1'b1;
-    tagger_alarm = 1'b1;
-    alarm_no_key_ops.delete();
-    alarm_walk_ops = 0;
-    alarm_chain_retries = 0;
-    allow_fault = 1'b1;
+    raise_alarm();
     faults = faults_seen;
     for (int j = 1; j <= MDC_WAYS + 2; j++) begin
       launch(page_idx_t'(41 + MDC_SETS * j), line_idx_t'(j), 1'b1);
@@ -2540,14 +2538,7 @@ module cie_mde_tb;
     end
 
     // raise the alarm
-    $display("[mde] alarm raised with KEY_WAIT_LIMIT %0d", ALARM_LIMIT);
-    key_wait_limit = 32'(ALARM_LIMIT);
-    stalled = 1'b1;
-    tagger_alarm = 1'b1;
-    alarm_no_key_ops.delete();
-    alarm_walk_ops = 0;
-    alarm_chain_retries = 0;
-    allow_fault = 1'b1;
+    raise_alarm();
     faults = faults_seen;
 
     // Evict one victim per writer. Each writer's block is the only fill
