@@ -28,10 +28,12 @@ module cie_mdc
     output logic               mdc_eng_fill_ready_o,
     input  mdc_fill_t          eng_mdc_fill_i,
     input  logic               eng_mdc_fill_clean_only_i,
+    input  logic               eng_mdc_refuse_held_i,
     output logic               mdc_eng_evict_valid_o,
     input  logic               eng_mdc_evict_ready_i,
     output mdc_evict_t         mdc_eng_evict_o,
     output logic               mdc_eng_fill_refused_o,
+    output logic               mdc_eng_fill_blocked_o,
     input  logic               eng_mdc_invalidate_i,
 
     // data tags
@@ -77,10 +79,12 @@ module cie_mdc
       .mdc_eng_fill_ready_o         (mdc_eng_fill_ready_o),
       .eng_mdc_fill_i               (eng_mdc_fill_i),
       .eng_mdc_fill_clean_only_i    (eng_mdc_fill_clean_only_i),
+      .eng_mdc_refuse_held_i        (eng_mdc_refuse_held_i),
       .mdc_eng_evict_valid_o        (mdc_eng_evict_valid_o),
       .eng_mdc_evict_ready_i        (eng_mdc_evict_ready_i),
       .mdc_eng_evict_o              (mdc_eng_evict_o),
       .mdc_eng_fill_refused_o       (mdc_eng_fill_refused_o),
+      .mdc_eng_fill_blocked_o       (mdc_eng_fill_blocked_o),
       .eng_mdc_invalidate_i         (eng_mdc_invalidate_i)
   );
 
