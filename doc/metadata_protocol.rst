@@ -171,7 +171,9 @@ created as zeros, whatever its fetch returned.
 
 A walk's install into a cache whose every way is held is refused. The walk
 keeps its own holds and offers the install again after the next release of
-a chain's held ancestor, which stands for the cache's release port.
+a chain's held ancestor, which stands for the cache's release port. The
+model has no health alarm, so it refuses such an install at any time, where
+the RTL refuses it only while derivation is stopped.
 
 A chain takes a dirty line as its victim and probes upward to its first
 cached ancestor or the root. In one step it reserves an entry for the

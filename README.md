@@ -153,7 +153,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests (`0e70092`, whose later commits change only the README) on a clean clone, with an empty HOME on this 8-core machine, took about 6,200 s: lint 28 s, elaboration 163 s beside lint and test, `make test` 4,023 s (1,170 passed, 0 failed, top level 242 passed and 40 known-failure runs), `make coverage` 9 s, `make mutants` 1,888 s (88 rows: 78 killed, 8 proved, the two waivers surviving) and `make formal` 592 s beside the mutants. The test phase is set by the long top-level cases, which start first, and it ran beside other simulations on the machine.
+- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests (`3536eff`, whose later commits change only the README and one paragraph of `doc/metadata_protocol.rst`) on a clean clone, with an empty HOME on this 8-core machine, took about 5,820 s: lint 34 s, elaboration 221 s beside lint and test, `make test` 3,395 s (1,200 passed, 0 failed, top level 244 passed and 40 known-failure runs), `make coverage` 9 s, `make mutants` 2,381 s (88 rows: 78 killed, 8 proved, the two waivers surviving) and `make formal` 721 s beside the mutants. The test phase is set by the long top-level cases, which start first, and it ran beside a unit synthesis on the machine.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. A chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands, so murphi_path_discard_fetch and murphi_path_stale_join, which the chain slot model gave for a discard with a lower level still in flight, do not reach their case (listed in `dv/tests/cases/known_failures.txt`). A tree initialization or a discarded chain does not yet end every affected walk and chain at once. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A write lookup or increment whose block waits in an open eviction-buffer entry is answered from the entry until the block's chain loads it for the seal. After that an increment is answered `CTR_INCR_RETRY` and the write walks and waits for the entry to retire. An increment taken by an open entry is lost if its chain is then discarded or ended by an initialization, after which the tree has failed or been replaced. A walk goes stale only when a line it will install is one that a chain holds or brings in, and it then waits for those chains to end before it probes again, instead of verifying against the entry. The wait and tree states still reach the walks' parent tags without a register. `cie_mde.sv`, the eviction buffer and the walk were split into `cie_mde_lookup.sv`, `cie_mde_evb_entries.sv`, `cie_mde_walk_levels.sv` and `cie_mde_walk_lines.sv`, but `cie_mde_chain.sv` (679 lines), `cie_mde_evb.sv` and `cie_mde.sv` (about 800 lines each, mostly declarations and port maps), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The walk lines' RAM read and the eviction buffer's increment match across every entry have not been timed.
 - murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full) because the design fetches a chain's levels one at a time. In discard_fetch M was never fetched under the pressure, and in stale_join N was not fetched before M failed, so no fetch was in flight when the discard came. murphi_path_zero_slot passes on the small build (493,457 cycles). On the large build the three are listed at the 150,000-cycle cap and none was run to its end.
@@ -178,11 +178,11 @@ When the RTL changes, a row's line is found again by its text if that text is in
   - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
   - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build was at +66.6 ps. With the fallback to a waiting key in the victim search (`59c1db8`), the large build is at −225.3 ps and +168.9 ps between registers, against −170.6 ps and +226.4 ps for the tree before it in runs of the same day, and the small build at +132.0 ps and +632.7 ps against +103.8 ps and +645.6 ps. On both trees the worst paths end at the waiters' key-wait counters, from the install's results on the side lane and the GHASH port and from the registered tree initialization, which the change does not touch.
   - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
-  - Metadata engine: with the registered victim choice, which is not in this release, −919.0 ps and −108.8 ps on the small build (see the metadata cache item). Its wait and tree states still reach the walks' parent tags and the cache's victim pointer without a register.
+  - Metadata engine: with the registered victim choice, which is not in this release, −919.0 ps and −108.8 ps on the small build (see the metadata cache item). Its wait and tree states still reach the walks' parent tags and the cache's victim pointer without a register. With the refusal of a fill into a fully held set (`37d7a16`), `make synth-unit UNIT=mde BUILD=small` gives −1,047.2 ps between registers and −1,246.7 ps on the other paths outside the reset fan-out, against −1,146.1 ps and −1,355.4 ps for the tree before it (`f3059a1`). The large build was run only on the first version of the change (`449cc82`, an unconditional refusal without the set compare): −1,597.8 ps and −1,720.2 ps against −1,488.0 ps and −1,708.1 ps. On both builds of `449cc82` the worst path between registers runs from the engine's lookup through the cache's victim search and refusal output into a walk's parent tag, and timing queries on those two netlists found no worst path through the new refusal term or the walk's blocked flag. The netlist of `37d7a16` was not queried that way.
   Paths that go straight from a unit's input to its output get no time under the unit budgets, so a unit's worst figure is often such a path. Yosys's run time on the large build comes mostly from ABC's `&dch` step on the flattened units. `syn/constraint.sdc` gives separate minimum (0 ps, no hold budget agreed with the neighbours) and maximum (a third of the cycle) delays on every port, and no hold analysis has been run with them.
 - The metadata cache's victim choice from registered state, checked one cycle later, is not in this release, after a second attempt, so the victim pointer is still fed by the engine's wait state. The victim order by kind and level is not in this release either (see the write-back item). On its branch it ranked each way from flops (a 3-bit level per line, written at install), and the small build's engine unit went from −546.7 to −365.4 ps at the cache's victim pointer and from −531.9 to −360.4 ps at its victim way, with the unit's worst path (the engine's memory request) from −1,071.7 to −1,110.6 ps (`make synth-unit UNIT=mde BUILD=small`, one run each). Under that order the large build keeps at most one node of each of its two top levels in a set and those nodes rarely leave.
 - `make leakage` tests the derivation unit up to the cycle before the one that presents the session key. That key is the unit's specified output and leaves it recombined, as the architecture allows for a finished session key only, so the fixed-versus-random test at that cycle always tells the fixed key from a random one (first order |t| 14.22 on the large build and 15.55 on the small one, second order 9.85 on the large one) whatever the masks. That cycle is reported beside the verdict and not counted, so a leak that showed only in the result cycle, in the key's own toggles or in any other variable's, would not fail the check. A run by hand that left out the output port and the unit's recombination net stayed below 4.5 on every cycle, result cycle included. The model counts bit transitions from one clock edge to the next with zero delay. It is a transition model and not a glitch model, and the unit has no formal masking check. Its DOM-dep multipliers open the blinded operand (a fresh random value) inside the S-box, as that gadget does. The leakage harness found that a one-block derivation returns a block that differs from AES-256, while every two-block job matches OpenSSL. Only two- and four-block jobs are used, and `make test-mdu` does not test one block.
-- The mutant table has 88 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. New rows were drawn for the walk slots (M87, M89, M99), the chain slots (M90 to M92), the pending-fetch table (M93 to M95) and the tree generation checks (M96 to M98), and M88 left the table because it does not build. After the engine was split, M87, M89, M97 and M99 were followed by hand to the lines that now hold their text (M99 with the line's new text, `level_tag` for `tag_q[level_q]`). On a merged tree that also held the tagger and victim-order changes left out of this release, `make mutants` with the 27 rows in the engine, the cache and the page-key cache (M50 to M57, M67, M71, M80 to M82, M85 to M87, M89 to M99) gave 25 killed and M52 and M57 proved (M57 in 205 s). In this tree's `.ci/run` the whole table gave 78 killed, 8 proved and the two waived rows surviving. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`. After the page-key cache's fallback to a waiting key, M42 was followed by hand to line 805 of `cie_pkc.sv` (the loop over the entry flags) and M81 to line 110 of `cie_pkc_queue.sv` (the chain push), eight other rows of the cache with `--follow`, and `make mutants` over the eleven rows in the cache's files gave nine killed and M42 and M57 proved.
+- The mutant table has 88 rows and no open survivor, but one of its proofs rests on the key store's protocol. M03 and M33 are waived with their reasons in the table. M57, a zeroize that withdraws counter-mode lookups only when the generation also moved, is proved equivalent on the large build by `dv/mutants/seq/M57.ys`, an induction in Yosys over the page-key cache and its faulty copy. It assumes that generations are zero in reset, that a zeroize names an existing slot, and that a slot's generation moves exactly in the cycle of its zeroize and in the cycle after a tree initialization. `cie_keystore_checker` asserts all three in every top-level test (`doc/test_plan.rst`). That both sides agree in a reset cycle is argued and not proved, and the checker does not check the first reset cycle. An earlier eqy script had failed because its combinational partitions lost the relation between the registered and the current generation. New rows were drawn for the walk slots (M87, M89, M99), the chain slots (M90 to M92), the pending-fetch table (M93 to M95) and the tree generation checks (M96 to M98), and M88 left the table because it does not build. After the engine was split, M87, M89, M97 and M99 were followed by hand to the lines that now hold their text (M99 with the line's new text, `level_tag` for `tag_q[level_q]`). On a merged tree that also held the tagger and victim-order changes left out of this release, `make mutants` with the 27 rows in the engine, the cache and the page-key cache (M50 to M57, M67, M71, M80 to M82, M85 to M87, M89 to M99) gave 25 killed and M52 and M57 proved (M57 in 205 s). In this tree's `.ci/run` the whole table gave 78 killed, 8 proved and the two waived rows surviving. In this release M26, M42 and M74 are proved equivalent by eqy on the small build, the build their rows name. M26 is proved over `cie_tracker_entries` with the bits of each net joined into one partition (117 partitions), tried with SAT, then k-induction with Yices, then ABC's PDR. M42 is proved over `cie_pkc` with its submodules as black boxes and the registers that have no reset or enable cut into matched inputs and outputs on both sides. M74 is proved by two scripts, over `cie_tracker_xts` and over `cie_tracker_reenc`, each reading the returned lane tags through a fold that sets the keystream bit wherever the re-encryption bit is set, under the assumption, asserted by `cie_aes_checker`, that the AES pipeline returns every tag unchanged. That the tracker sends both issue tags through one multiplexer and reads returned tags only in those two modules was read from `cie_tracker.sv` and is not proved. A control run with a fold that always sets the keystream bit found the consumers of that bit unequal. On this tree `make mutants MUTANTS="M26 M42 M74"` proved the three in 214 s, 111 s and 91 s. M20 left the table (see below). M08, M26, M46, M47, M67 and M75 were followed by hand to the lines that now do the same job, M08 and M67 with the line's new text (the memory request's take signal, and a change of spacing), and M38, M40 and M42 by hand on the page-key cache's rewritten searches, and the other moved rows with `python3 dv/mutants/run.py --follow`. The whole table runs in `.ci/run`. After the page-key cache's fallback to a waiting key, M42 was followed by hand to line 805 of `cie_pkc.sv` (the loop over the entry flags) and M81 to line 110 of `cie_pkc_queue.sv` (the chain push), eight other rows of the cache with `--follow`, and `make mutants` over the eleven rows in the cache's files gave nine killed and M42 and M57 proved. After the refusal of a fill into a fully held set, M52 and M53 were followed by hand to lines 484 and 262 of `cie_mdc_lines.sv` and M87 to line 554 of `cie_mde_walks.sv`, because their text is on several lines, and seven rows of the same files with `--follow`.
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
@@ -190,4 +190,4 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries of types 2, 3, 4 and 7 carry the address of the failed line, every entry of the metadata engine carries the tree key slot number, and a re-encryption job's line entries carry the page's key ID, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest counter-mode request wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
-- The metadata engine has the lowest branch coverage of the units. In the `.ci/run` of this tree, lines reach 98.3% (large) and 98.6% (small), branches 95.2% and 96.6%, and every cover point is hit on both builds, while the engine has 96.3% of its lines and 91.9% of its branches on the large build (93.6% on the small one), because the write-back traffic that reaches its chain branches is mostly in the known failures, whose runs are not counted. On the tree before, without the page-key cache's time-out tests, its large build stood at 89.6% of its branches. Its walk module is a parameter variant per walk slot, so each walk branch is counted once for every slot (8 on the large build, 4 on the small one). The cover points cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback and cp_meta_write_in_tag_window are set by flags of the tests rather than by design signals. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
+- The metadata engine has the lowest branch coverage of the units. In the `.ci/run` of this tree, lines reach 98.4% (large) and 98.7% (small), branches 94.9% and 96.5%, and every cover point is hit on both builds, while the engine has 96.3% of its lines and 91.5% of its branches on the large build (93.4% on the small one), because the write-back traffic that reaches its chain branches is mostly in the known failures, whose runs are not counted. On the tree before, without the page-key cache's time-out tests, its large build stood at 89.6% of its branches. Its walk module is a parameter variant per walk slot, so each walk branch is counted once for every slot (8 on the large build, 4 on the small one). The cover points cp_meta_chain_fetch_error_waiters, cp_meta_four_chains_one_node, cp_meta_init_held_writeback and cp_meta_write_in_tag_window are set by flags of the tests rather than by design signals. The AES pipeline's branch arms fixed by a parameter (the side lane's decryption arms and the last-stage arms of the other stages) are left out with their reasons in `dv/coverage/exclusions.txt`, and the large build has no memory R interleave point, because its line is one memory beat.
