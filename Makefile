@@ -111,6 +111,7 @@ include dv/mde/mde.mk
 include dv/regs/regs.mk
 include syn/aes_stage/aes_stage.mk
 include syn/synth.mk
+include syn/pnr/pnr.mk
 include dv/murphi/murphi.mk
 include dv/formal/formal.mk
 include dv/leakage/leakage.mk
