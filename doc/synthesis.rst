@@ -467,7 +467,7 @@ The small build of ``9892ca7``, the tree before the last round of register stage
      - 100.0%
      - 67
 
-It misses 2222 ps by 1,015.5 ps after repair on 1,580 failing endpoints. The worst group runs from the chain slots' state (``u_evb.gen_chain[3].u_chain.high_q``) into the walks' parent tags (838 endpoints), and the same start reaches the metadata cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port's read queue (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps, 36 endpoints), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree (``make synth-large``, 5,668 s in Yosys, 171 s in OpenSTA and 733 s in the repair step, beside other jobs, after a first run that the machine's memory limit stopped) takes 311,798.4 µm² of standard cells and 181 macros (26,778.2 µm²), with the AES pipeline at 28.2%, the metadata engine at 24.6%, the tracker at 17.4%, the page-key cache at 11.0%, the metadata cache at 6.5% and the GHASH unit at 6.5%, and the masked derivation unit with the DRBG at 4,483.9 µm² (1.4%). It misses 2222 ps by 1,993.0 ps after repair (−5,923.3 ps before), with more than 5,000 failing endpoints. The worst group runs from an entry's fields into entry control inside the tracker (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps, 1,821 endpoints) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), inside the page-key cache from its clock hand into the victim search (−693.6 ps), from the region lookup into the tracker's lookup register (−412.6 ps), and from the walks' reached level into the memory port (−365.9 ps). The tree handed in with this release, with the registered tracker picks and the page-key cache's search trees, was not synthesized as a whole build.
+It misses 2222 ps by 1,015.5 ps after repair on 1,580 failing endpoints. The worst group runs from the chain slots' state (``u_evb.gen_chain[3].u_chain.high_q``) into the walks' parent tags (838 endpoints), and the same start reaches the metadata cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port's read queue (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps, 36 endpoints), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree (``make synth-large``, 5,668 s in Yosys, 171 s in OpenSTA and 733 s in the repair step, beside other jobs, after a first run that the machine's memory limit stopped) takes 311,798.4 µm² of standard cells and 181 macros (26,778.2 µm²), with the AES pipeline at 28.2%, the metadata engine at 24.6%, the tracker at 17.4%, the page-key cache at 11.0%, the metadata cache at 6.5% and the GHASH unit at 6.5%, and the masked derivation unit with the DRBG at 4,483.9 µm² (1.4%). It misses 2222 ps by 1,993.0 ps after repair (−5,923.3 ps before), with more than 5,000 failing endpoints. The worst group runs from an entry's fields into entry control inside the tracker (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps, 1,821 endpoints) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), inside the page-key cache from its clock hand into the victim search (−693.6 ps), from the region lookup into the tracker's lookup register (−412.6 ps), and from the walks' reached level into the memory port (−365.9 ps). The small build of the tree handed in with this release (``263b12f``, ``make synth-small``, 3,194 s in Yosys, 123 s in OpenSTA and 445 s in the repair step, beside layouts) takes 154,871.2 µm² of standard cells in 1,228,901 cells and 67 macros (10,784.0 µm²). It misses 2222 ps by 2,036.9 ps after synthesis and 1,236.0 ps after repair outside the reset fan-out, and the worst path after repair runs from a chain slot's state (``u_evb.gen_chain[1].u_chain.state_q``) into a walk's parent tag. Its large build was not synthesized as a whole.
 
 On the earlier small tree (165,883 µm²) the worst paths start at the metadata engine's tree-initialization state and end at the page-key cache's issue-bank read address (−519.1 ps), the tracker's side-lane minor (−349.1 ps) and the metadata cache's victim pointer (−313.2 ps), and run from the re-encryption job's state into the tracker entries' control (−313.0 ps). They are not fixed yet. The large build fails on the same groups by more, because its 512-bit lanes and 64 tracker entries deepen every mux, and adds paths from the last AES stage's side-lane tag into the tracker entries' control (−1,945.6 ps), from the page-key cache's derivation requests into the register file's counters (−1,558.2 ps) and from the memory port's B ID into the tracker entries (−829.5 ps). The page-key cache's derivation pick fails at 3,554 endpoints (−624.4 ps).
 

@@ -49,3 +49,7 @@ export PLACE_DENSITY = 0.60
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# timing repair after the clock tree and after global routing
+export PRE_CTS_TCL = $(PNR_DIR)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/repair.tcl

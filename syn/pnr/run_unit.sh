@@ -9,7 +9,7 @@ root=$4
 pnr_dir=$(cd "$(dirname "$0")" && pwd)
 repo=$(cd "$pnr_dir/../.." && pwd)
 work=$root/$build/$unit
-cell_limit=${PNR_CELL_LIMIT:-40000}
+cell_limit=${PNR_CELL_LIMIT:-75000}
 
 verdict() {
   echo "pnr $unit $build: $1" | tee -a "$work/verdict.txt"
@@ -45,10 +45,10 @@ cells=$(awk -v top="=== $module ===" '$0 == top { found = 1 } found && $NF == "c
 [ -n "$cells" ] || verdict "failed: no cell count in $reports/synth_stat.txt"
 echo "pnr $unit $build: $cells cells after synthesis" | tee -a "$work/verdict.txt"
 
-# A block past the limit is laid out at reduced sizes or by its parts, and
-# this unit has neither.
+# A unit of about 60,000 cells takes 18 GB to route, so a larger one is not
+# laid out whole here, and none has a reduced size or a split of its own.
 if [ "$cells" -gt "$cell_limit" ]; then
-  verdict "failed: $cells cells, past the $cell_limit cells of a whole layout"
+  verdict "failed: $cells cells, more than the $cell_limit that are laid out whole"
 fi
 
 # run the flow to the final layout

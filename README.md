@@ -80,6 +80,8 @@ Built and tested:
 | Standard-cell area after synthesis, ASAP7 slow corner, RTL of the tree before this release's RTL changes (`8a3c7e1`) | 295,167 µm², 189 macros (28,613 µm²); AES pipeline 29.8%, metadata engine 20.1%, tracker 18.6%, page-key cache 11.6%, metadata cache 6.9%, GHASH unit 6.8% | 155,044 µm², 67 macros (10,784 µm²); metadata engine 31.6%, AES pipeline 26.0%, tracker 18.3%, page-key cache 8.9%, metadata cache 5.3%, GHASH unit 3.3% | `make synth` |
 | Worst setup slack at 2222 ps after synthesis and after OpenROAD's repair_design, same RTL, of the paths that do not start at the reset synchronizer (target 0) | −10,531.3 ps and −2,298.0 ps, more than 5,000 failing endpoints, target missed | −1,415.6 ps and −1,182.8 ps, more than 5,000 failing endpoints, target missed | `make synth` |
 | Worst setup slack of the synchronized reset's data fan-out (its readies, takes and first-cycle handshakes), same RTL, after synthesis and after repair, with the reset net not yet buffered (target 0) | −185,777.6 ps and −46,489.0 ps, target missed | −84,225.2 ps and −20,561.1 ps, target missed | `make synth` |
+| Whole build on this tree's RTL (`263b12f`): standard cells and macros, worst setup slack after synthesis and after repair of the paths that do not start at the reset synchronizer, and of the reset fan-out, masked unit and DRBG share, run time (target 0 ps, below 15%) | not run on this tree | 1,228,901 cells, 154,871.2 µm² and 67 macros (10,784.0 µm²); −2,036.9 and −1,236.0 ps, more than 5,000 failing endpoints; −92,783.3 and −22,631.7 ps; 1.8% (2,858.5 µm²); 62.7 min; targets missed | `make synth-small` |
+| Layout of each unit at 2222 ps, setup and hold at the slow and fast corners after routing (target: routed, no DRC violation, no negative slack) | fails: region lookup −68.6 ps setup at WC, AES side-lane arbiter −233.8 ps, randomness unit −118.8 ps, GHASH unit 164,246 cells (above the flow's 75,000-cell limit), the other units listed in `doc/layout.rst` | fails: region lookup passes (+203.9 ps setup, +4.1 ps hold at BC), AES side-lane arbiter −233.8 ps, randomness unit −220.7 ps, register file −120.3 ps, the other units listed in `doc/layout.rst` | `make pnr-unit UNIT=<unit> BUILD=<build>` (`make pnr` runs them all) |
 | Masked derivation unit and its DRBG, share of the standard-cell area, same RTL (target below 15% of the small build) | 1.5% | 1.8% (2,859 µm²) | `make synth` |
 | Run time of synthesis, timing and repair, same RTL, beside other jobs on an 8-core machine | 131.7 min | 50.4 min | `make synth` |
 | GHASH unit alone after synthesis, 2222 ps | +1,279 ps, 19,388 µm² | +1,475 ps, 4,900 µm² | `make synth-ghash` |
@@ -103,7 +105,7 @@ The bandwidth and latency figures are taken against the testbench's DRAM model w
 
 ## Build and test
 
-You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-verilog-format`), Python 3 with `venv`, and the OpenSSL headers (Debian package `libssl-dev`). `make synth` also needs OpenSTA and the OpenROAD flow's ASAP7 platform (`FLOW_HOME`). ccache is optional. When it is installed, every Verilator build compiles through it, with the cache in `build/ccache`. `.ci/run` installs the Debian packages, ccache among them, and runs the same targets as CI.
+You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-verilog-format`), Python 3 with `venv`, and the OpenSSL headers (Debian package `libssl-dev`). `make synth` and `make pnr` also need OpenSTA, OpenROAD and the OpenROAD flow with its ASAP7 platform (`FLOW_HOME`). ccache is optional. When it is installed, every Verilator build compiles through it, with the cache in `build/ccache`. `.ci/run` installs the Debian packages, ccache among them, and runs the same targets as CI.
 
 | Target | What it runs |
 |---|---|
@@ -122,6 +124,7 @@ You need Verilator 5.052, slang, Yosys with `read_slang`, Verible (`verible-veri
 | `make formal` | the SymbiYosys proofs of `dv/formal` at reduced sizes, one line per proof and a closing count; an undecided or timed-out proof fails |
 | `make formal-prove` | k-induction at depth 8 of the release, order and once properties, 600 s per property (outside CI); an undecided or timed-out proof fails |
 | `make leakage` | fixed-vs-random TVLA of the masked derivation unit on a Verilator toggle-count model, 50,000 traces per build, first order on both builds and second order on the large one, and the zero-mask control, over the cycles before the session key leaves the unit (outside CI, 10 to 24 minutes per build) |
+| `make pnr`, `make pnr-small`, `make pnr-unit UNIT=rng BUILD=small` | layout of every unit of both builds, of one build, or of one unit, with the OpenROAD flow from one configuration and one SDC, and its checks: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners (outside CI; the guide and the results are in `doc/layout.rst`) |
 | `make synth-aes-stage`, `make synth-ghash` | synthesis and timing of one AES stage or of the GHASH unit with the OpenROAD flow (outside CI) |
 | `make model` | the Murphi models (outside CI; needs the Debian package `rumur`) |
 
@@ -147,7 +150,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 |---|---|
 | `rtl/` | SystemVerilog RTL, one module per file; `cie_large.f` and `cie_small.f` list each build, `cie_checkers.f` the bound checker modules, and `cie_aes.f`, `cie_rng.f`, `cie_mdu.f`, `cie_ghash.f`, `cie_mdc.f`, `cie_mde.f` and `cie_pkc.f` the units that are also linted and tested on their own |
 | `dv/` | top-level testbench (`tb`), C reference model (`model`), unit testbenches (`aes`, `rng`, `mdu`, `ghash`, `mdc`, `mde`, `pkc`, `regs`, `trk` for the tracker, and `ram` for the macro tiling), metadata protocol models (`murphi`), mutant table and scripts (`mutants`), test inputs (`tests/cases`) |
-| `doc/` | interface specification, design review, metadata protocol, metadata cache, synthesis, test plan |
+| `doc/` | interface specification, design review, metadata protocol, metadata cache, synthesis, layout, test plan |
 | `syn/` | elaboration check, whole-design synthesis and timing, AES stage synthesis scripts, macro models |
 | `sw/` | C register header |
 
@@ -174,7 +177,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - A counter-mode write looks up its counter like a read, which returns the line's stored tag and may fetch its tag line, unless its write data is already complete and covers the whole line when the lookup is sent. A whole-line write to a page whose major the tracker has seen sends no lookup, and its increment finds the counter block through a table of 32 recent pages in the metadata engine. An increment whose block has left the cache, or whose page has left that table, answers RETRY and the write then looks up its counter, which waits on the walk. The increment itself never waits on a walk. The engine selects the increment's line from that table ahead of the cache's update check, a path that has not been timed. Such an increment also clears the keep mark that another write's lookup set on the block, so that write's block can then be chosen as a victim and its increment answered RETRY.
 - The large build's `perf_ctr_distinct` runs longer than the default wall-clock limit, so its case in `dv/tests/cases/perf.txt` gives it 2,400 s. It passed in 929,477 cycles (826 s) on the tree before this release's RTL changes, with distinct-line reads at 3.1% and writes at 2.6% of bypass.
 - The large build's `perf_ctr_bandwidth` runs about 156,000 cycles, which took about 11 minutes on a loaded machine, past the runner's 600 s limit (`TB_TIMEOUT`). Set a longer `TB_TIMEOUT` when you run it beside other jobs.
-- `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. The synchronized reset's data fan-out is now timed, and only the clear and preset pins of the flops are excepted (`doc/synthesis.rst`, Reset timing). Before placement the reset net has no buffers, and repair_design inserts none, so that group fails by tens of nanoseconds (−46,489.0 ps on the large build and −20,561.1 ps on the small one after repair, with `ime_mem_rready_o`, `ime_mem_bready_o` and `ime_llc_awready_o` among its worst endpoints) until a reset tree is built at placement, which no script here does yet. The other paths of the RTL of `8a3c7e1` miss by 2,298.0 ps (large) and 1,182.8 ps (small) after repair. In `make synth-unit` the reset port's fan-out is timed too, and it is the unit's worst group in the small build's memory port (−608.8 ps to `mem_mde_wbeat_ready_o`) and tracker (−5,969.5 ps to `trk_fe_alloc_ready_o`), and it fails in the AXI front end on both builds (−223.1 ps small and −306.2 ps large, into its request valid and beat ready). The figures below were taken before the reset was timed. On `9892ca7`, an older tree, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's tree was not synthesized as a whole build. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
+- `make synth` misses 2222 ps on both builds, after the two attempts that the timing rules allow for these groups. The synchronized reset's data fan-out is now timed, and only the clear and preset pins of the flops are excepted (`doc/synthesis.rst`, Reset timing). Before placement the reset net has no buffers, and repair_design inserts none, so that group fails by tens of nanoseconds (−46,489.0 ps on the large build and −20,561.1 ps on the small one after repair, with `ime_mem_rready_o`, `ime_mem_bready_o` and `ime_llc_awready_o` among its worst endpoints) until a reset tree is built at placement, which no script here does yet. The other paths of the RTL of `8a3c7e1` miss by 2,298.0 ps (large) and 1,182.8 ps (small) after repair. In `make synth-unit` the reset port's fan-out is timed too, and it is the unit's worst group in the small build's memory port (−608.8 ps to `mem_mde_wbeat_ready_o`) and tracker (−5,969.5 ps to `trk_fe_alloc_ready_o`), and it fails in the AXI front end on both builds (−223.1 ps small and −306.2 ps large, into its request valid and beat ready). The figures below were taken before the reset was timed. On `9892ca7`, an older tree, the small build misses by 1,015.5 ps after repair on 1,580 failing endpoints. Its worst group runs from the chain slots' state into the walks' parent tags (838 endpoints), and the same state reaches the cache's fill state (−665.7 ps), the tracker's write queue (−656.8 ps) and the memory port (−217.5 ps). The tracker's own worst path runs from its entries' fields into their control (−375.1 ps), and the key store's zeroize slot reaches the page-key cache's issue-bank read address (−319.7 ps) and the tracker's side-lane counter (−163.9 ps). The large build of the same tree misses by 1,993.0 ps after repair with more than 5,000 failing endpoints. Its worst group runs inside the tracker, from an entry's fields into entry control (1,389 endpoints), then from the metadata engine's wait state into the walks' parent tags (−1,677.6 ps) and the cache's victim way (−1,289.2 ps), from the key store's zeroize into the page-key cache's issue-bank read address (−1,319.3 ps) and the tracker's side-lane counter (−1,157.0 ps), and inside the page-key cache from its clock hand into the victim search (−693.6 ps). Its first run was stopped by the machine's memory limit after about 90 minutes in Yosys beside eight other jobs, and the second took 109.5 minutes. This release's small build was synthesized as a whole on `263b12f` (`make synth-small`): −2,036.9 ps after synthesis and −1,236.0 ps after repair outside the reset fan-out, with the worst path from a chain slot's state into a walk's parent tag in the metadata engine. Its large build was not synthesized as a whole. Its units were timed alone with `make synth-unit` (slack after repair, all paths and between registers):
   - Tracker: the memory request, unpin, fault and write response picks are registered, an XTS entry reads its K2 in the cycle of its key answer and the write response pick sees the memory B as it arrives, so XTS writes stay at 91.1% of bypass on the large build. The large build went from −2,445.4 and −2,173.6 ps to −1,559.3 and −392.3 ps, and the small build is at −1,214.4 and +28.0 ps (`330e53c`). The worst groups are now port paths: a memory read beat into the data-key read (−1,559.3 ps), the page-key answer into the issue-bank read entry through the early K2 read (−1,390.9 ps), and the increment answer into the read response valid (−1,194.5 ps) and the entries' control (−945.2 ps). Between registers the entries' fields reach the job's state (−392.3 ps), the XTS key bypass and the counter lookup register. The lookup, counter lookup, increment, tag, encryption, keystream and read response picks and the stream starts are still combinational, and the job's hold of a page reaches the entries without a register.
   - Page-key cache: every lowest-entry search is a tree of two-way picks instead of a chain through every entry. The large build went from −549.1 ps to −131.5 ps, with +325.0 ps between registers, and fails only on port paths (the key store's zeroize slot into the answer status, the GHASH unit's valid into the waiters' counters). The small build was at +66.6 ps. With the fallback to a waiting key in the victim search (`59c1db8`), the large build is at −225.3 ps and +168.9 ps between registers, against −170.6 ps and +226.4 ps for the tree before it in runs of the same day, and the small build at +132.0 ps and +632.7 ps against +103.8 ps and +645.6 ps. On both trees the worst paths end at the waiters' key-wait counters, from the install's results on the side lane and the GHASH port and from the registered tree initialization, which the change does not touch.
   - Key store: the dirty mark of an activation result and the answer to the cache are registered. Both builds fail only on the randomness take (−156.3 ps large, −147.9 ps small, port to port), which must be high only in a cycle with the valid, so no register fits there.
@@ -186,7 +189,8 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
-- Not run yet: `make pnr` and the gate-level run from X.
+- `make pnr` fails on both builds. It lays out every unit of `syn/units.txt` on its own, and no unit has a reduced size or a split, so units above 75,000 cells after synthesis (the AES pipeline, the tracker, the metadata engine and the page-key cache of both builds, and the large build's GHASH unit at 164,246 cells) fail before placement. Of the units that were laid out, only the small build's region lookup passes. The AES side-lane arbiter (−233.8 ps at WC), the randomness unit (−220.7 ps small, −118.8 ps large) and the small register file (−120.3 ps) fail on paths that run straight from an input to an output between two combinational neighbours, which the port budgets leave no time, and the large region lookup misses by 68.6 ps into its first-stage register. No RTL was changed for them. The figures and the units whose runs had not ended are in `doc/layout.rst`.
+- Not built: the gate-level checks that a release's `make pnr` also asks for, a top-level test on the synthesized netlist and a run from X in Icarus through reset with every control output known.
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries of types 2, 3, 4 and 7 carry the address of the failed line, every entry of the metadata engine carries the tree key slot number, and a re-encryption job's line entries carry the page's key ID, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
 - `make formal` proves its properties only to a bounded depth: release ordering, per-ID order and one response per request to 16 steps with up to two bursts open, the one-burst order proof to 20 steps and the tracker step bound to 36 steps, over the front end and tracker with every other unit replaced by a stand-in that returns zero for every cipher and hash result. No proof is unbounded. `make formal-prove` fails: k-induction at depth 8 of release, order and once did not close within 600 s each, release and order by time-out and once with a counterexample to induction that starts from a free state, and abc pdr had not converged on release after 30 minutes (frame 5, run by hand). With two bursts open no OKAY bypass R beat reaches the LLC port within 16 steps, so per-ID order between bursts is proved only at the tracker's response ports, and mutants M12 and M06 pass the two-burst order proof. Progress is proved as a step bound with prompt neighbours, one single-beat burst at a time and no increment RETRY, not as a bound on a request's lifetime. In simulation both checkers run in every top-level test, with the specification's longest counter-mode request wait as their progress bound. The tracker-level checker follows every line in a slot of its own until its last R beat or write completion is taken, because the tracker may free an entry before then. Nothing is checked about when an entry takes its next line, so exclusive ownership of a tracker entry is not a checked property.
