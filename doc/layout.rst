@@ -38,8 +38,8 @@ Flow settings
      - M4 and M6, M5 and M7, one track apart
      - the units have up to 9,854 port bits (the large build's tracker), and with pins on M4 and M5 two tracks apart the AES side-lane arbiter's 2,158 bits did not fit on its die
    * - ``repair_timing -max_buffer_percent`` after the clock tree and after global routing (``syn/pnr/repair.tcl``)
-     - 1000% instead of the default 20%
-     - every input bit needs a chain of hold buffers once the clock tree adds its insertion delay. The memory port, AXI front end, key store and masked unit passed the default cap and stopped the flow, and the large memory port passed a cap of 100% with 12,102 buffers on 8,761 cells
+     - 100% instead of the default 20%, the most that ``repair_timing`` takes
+     - every input bit needs a chain of hold buffers once the clock tree adds its insertion delay. The memory port, AXI front end, key store and masked unit passed the default cap and stopped the flow. The large memory port stops at this cap too, after 12,102 buffers on 8,761 cells
    * - ``CORNERS``
      - WC and BC
      - the slow and fast corners, with the macros' one Liberty view in both
