@@ -55,7 +55,7 @@ A unit above the cell limit fails after synthesis, with its cell count, and is n
 Results
 =======
 
-The figures below come from the runs of this tree's RTL (``263b12f``) with the flow above, one run per unit on the 8-core machine beside other layouts, so the run times are long (22 to 90 minutes for 1,442 to 16,504 cells). The runs of the region lookup, the arbiter, the randomness unit and the small register file were made before the buffer cap was raised, which they did not reach. The AES pipeline, the tracker and the metadata engine were not run. Their cells in ``make synth`` (350,077, 213,813 and 387,071 with 61,316 more in its metadata cache, small build) are far above the cell limit, so ``make pnr`` fails them after synthesis. The large page-key cache was not run either (98,806 cells on the small build in ``make synth``). Runs that had not ended when this was written are not in the table: the AXI front end and the key store of both builds and the masked unit of the small build, and the small build's GHASH unit (42,618 cells) under the present cell limit. Their first runs, under the default buffer cap, stopped at the hold repair after the clock tree, as did the large build's AXI front end (19,172 cells) and masked unit (30,939 cells), which were not run again. Slack is in ps, setup and hold at each corner, after routing with extracted parasitics.
+The figures below come from the runs of this tree's RTL (``263b12f``) with the flow above, one run per unit on the 8-core machine beside other layouts, so the run times are long (22 to 90 minutes for 1,442 to 16,504 cells). The runs of the region lookup, the arbiter, the randomness unit and the small register file were made before the buffer cap was raised, which they did not reach. The AES pipeline, the tracker and the metadata engine were not run. Their cells in ``make synth`` (350,077, 213,813 and 387,071 with 61,316 more in its metadata cache, small build) are far above the cell limit, so ``make pnr`` fails them after synthesis. The large page-key cache was not run either (98,806 cells on the small build in ``make synth``). Runs that had not ended when this was written are not in the table: the AXI front end, the key store and the masked unit of the small build, and the small build's GHASH unit (42,618 cells) under the present cell limit. Their first runs, under the default buffer cap, stopped at the hold repair after the clock tree, as did the large build's AXI front end (19,172 cells) and masked unit (30,939 cells), which were not run again. Slack is in ps, setup and hold at each corner, after routing with extracted parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -132,6 +132,14 @@ The figures below come from the runs of this tree's RTL (``263b12f``) with the f
      -
      -
      - failed, the hold repair after the clock tree stops at its cap after 12,102 buffers
+   * - key store
+     - large
+     - 27,653
+     -
+     -
+     -
+     -
+     - failed, detailed placement after the clock tree fails once the hold repair has added 17,401 buffers
    * - register file
      - large
      - 37,701
