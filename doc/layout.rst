@@ -55,7 +55,7 @@ A unit above the cell limit fails after synthesis, with its cell count, and is n
 Results
 =======
 
-The figures below come from the runs of this tree's RTL (``263b12f``) with the flow above, one run per unit on the 8-core machine beside other layouts, so the run times are long (22 to 90 minutes for 1,442 to 16,504 cells). The runs of the region lookup, the arbiter, the randomness unit and the small register file were made before the buffer cap was raised, which they did not reach. The AES pipeline, the tracker and the metadata engine were not run. Their cells in ``make synth`` (350,077, 213,813 and 387,071 with 61,316 more in its metadata cache, small build) are far above the cell limit, so ``make pnr`` fails them after synthesis. The large page-key cache was not run either (98,806 cells on the small build in ``make synth``). Runs that had not ended when this was written are not in the table: the AXI front end, the key store and the masked unit of the small build, and the small build's GHASH unit (42,618 cells) under the present cell limit. Their first runs, under the default buffer cap, stopped at the hold repair after the clock tree, as did the large build's AXI front end (19,172 cells) and masked unit (30,939 cells), which were not run again. Slack is in ps, setup and hold at each corner, after routing with extracted parasitics.
+The figures below come from the runs of this tree's RTL (``263b12f``) with the flow above, one run per unit on the 8-core machine beside other layouts, so the run times are long (22 to 90 minutes for 1,442 to 16,504 cells). The runs of the region lookup, the arbiter, the randomness unit and the small register file were made before the buffer cap was raised, which they did not reach. The AES pipeline, the tracker and the metadata engine were not run. Their cells in ``make synth`` (350,077, 213,813 and 387,071 with 61,316 more in its metadata cache, small build) are far above the cell limit, so ``make pnr`` fails them after synthesis. The large page-key cache was not run either (98,806 cells on the small build in ``make synth``). Runs that had not ended when this was written are not in the table: the key store and the masked unit of the small build, and the small build's GHASH unit (42,618 cells) under the present cell limit. Their first runs, under the default buffer cap, stopped at the hold repair after the clock tree, as did the large build's AXI front end (19,172 cells) and masked unit (30,939 cells), which were not run again. Slack is in ps, setup and hold at each corner, after routing with extracted parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -116,6 +116,14 @@ The figures below come from the runs of this tree's RTL (``263b12f``) with the f
      - −57.4
      - +28.7
      - failed, ``rng_regs_status_i`` to ``regs_rng_alarm_clear_o``
+   * - AXI front end
+     - small
+     - 14,748
+     - −93.5
+     - +73.4
+     - −42.8
+     - +30.3
+     - failed, ``trk_fe_alloc_ready_i`` to ``fe_lkp_req_valid_o``
    * - memory port
      - small
      - 6,320
@@ -165,4 +173,4 @@ The figures below come from the runs of this tree's RTL (``263b12f``) with the f
      -
      - failed, above the cell limit
 
-Every failing path of the arbiter, the randomness unit, the register file and the small memory port runs from an input straight to an output. When the neighbours at both ends are combinational, the budgets leave such a path no time at all (half the cycle on each side), so these units pass only once a register stands at one end of each such handshake in the RTL. None has been added yet. The region lookup's path ends at a register and misses its half cycle by 68.6 ps.
+Every failing path of the arbiter, the randomness unit, the register file, the small memory port and the small AXI front end runs from an input straight to an output. When the neighbours at both ends are combinational, the budgets leave such a path no time at all (half the cycle on each side), so these units pass only once a register stands at one end of each such handshake in the RTL. None has been added yet. The region lookup's path ends at a register and misses its half cycle by 68.6 ps.
