@@ -55,7 +55,7 @@ A unit above the cell limit fails after synthesis, with its cell count, and is n
 Results
 =======
 
-The figures below come from the runs of this tree's RTL (``263b12f``) with the flow above, one run per unit on the 8-core machine beside other layouts, so the run times are long (22 to 90 minutes for 1,442 to 16,504 cells). The runs of the region lookup, the arbiter, the randomness unit and the small register file were made before the buffer cap was raised, which they did not reach. The AES pipeline, the tracker and the metadata engine were not run. Their cells in ``make synth`` (350,077, 213,813 and 387,071 with 61,316 more in its metadata cache, small build) are far above the cell limit, so ``make pnr`` fails them after synthesis. The large page-key cache was not run either (98,806 cells on the small build in ``make synth``). Runs that had not ended when this was written are not in the table: the key store and the masked unit of the small build, and the small build's GHASH unit (42,618 cells) under the present cell limit. Their first runs, under the default buffer cap, stopped at the hold repair after the clock tree, as did the large build's AXI front end (19,172 cells) and masked unit (30,939 cells), which were not run again. Slack is in ps, setup and hold at each corner, after routing with extracted parasitics.
+The figures below come from the runs of this tree's RTL (``263b12f``) with the flow above, one run per unit on the 8-core machine beside other layouts, so the run times are long (22 to 90 minutes for 1,442 to 16,504 cells). The runs of the region lookup, the arbiter, the randomness unit and the small register file were made before the buffer cap was raised, which they did not reach. The AES pipeline, the tracker and the metadata engine were not run. Their cells in ``make synth`` (350,077, 213,813 and 387,071 with 61,316 more in its metadata cache, small build) are far above the cell limit, so ``make pnr`` fails them after synthesis. The large page-key cache was not run either (98,806 cells on the small build in ``make synth``). The small build's GHASH unit (42,618 cells) was not run under the present cell limit. Their first runs, under the default buffer cap, stopped at the hold repair after the clock tree, as did the large build's AXI front end (19,172 cells) and masked unit (30,939 cells), which were not run again. Slack is in ps, setup and hold at each corner, after routing with extracted parasitics.
 
 .. list-table::
    :header-rows: 1
@@ -140,6 +140,22 @@ The figures below come from the runs of this tree's RTL (``263b12f``) with the f
      -
      -
      - failed, the hold repair after the clock tree stops at its cap after 12,102 buffers
+   * - key store
+     - small
+     - 12,719
+     - −177.1
+     - +0.2
+     -
+     -
+     - not finished. After global routing (estimated parasitics, both corners together), with 6,615 hold buffers. The detailed routing was stopped after about 40 minutes to give the machine to CI
+   * - masked derivation unit
+     - small
+     - 20,751
+     - +4.7
+     - +22.6
+     -
+     -
+     - not finished. After global routing (estimated parasitics, both corners together), with 9,987 hold buffers. Its detailed routing was stopped as the key store's was
    * - key store
      - large
      - 27,653
