@@ -147,7 +147,7 @@ The figures below come from the runs of this tree's RTL (``263b12f``) with the f
      - +0.2
      -
      -
-     - not finished. After global routing (estimated parasitics, both corners together), with 6,615 hold buffers. The detailed routing was stopped after about 40 minutes to give the machine to CI
+     - not finished. After global routing (estimated parasitics, both corners together), with 6,615 hold buffers. The detailed routing was stopped after 65 minutes to give the machine to CI
    * - masked derivation unit
      - small
      - 20,751
@@ -155,7 +155,7 @@ The figures below come from the runs of this tree's RTL (``263b12f``) with the f
      - +22.6
      -
      -
-     - not finished. After global routing (estimated parasitics, both corners together), with 9,987 hold buffers. Its detailed routing was stopped as the key store's was
+     - not finished. After global routing (estimated parasitics, both corners together), with 9,987 hold buffers. Its detailed routing was stopped after 28 minutes, for the same reason
    * - key store
      - large
      - 27,653

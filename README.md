@@ -189,7 +189,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 - Five rows that had left the mutant table are back at its end with their first id and fault: M20, M26, M30, M50 and M52. Earlier versions of this list said that their lines had been removed. Each line was still in the design, but its text had come to appear on more than one line of its file, which the runner reported as gone. M20 had been waived and M26 proved by eqy before they were dropped that way. M20 left the table again in this release, because the registered write response pick replaced its loop with a read through the held entry index. M30 is now killed by the register file testbench's new partial-strobe test and M50 by the metadata cache testbench, and M52 is proved by eqy in 534 s. M01, M02, M10, M13 and M39 left the table because later work removed or rewrote their lines, and M22 because it did not build. No recorded run shows any of these six surviving, so they were not put back. No fault was rewritten and no row was redrawn. 27 rows were followed to their moved lines with `python3 dv/mutants/run.py --follow`, and M42 by hand, because its text is on six lines of its file. M43 was caught by the page-key cache testbench in 15 s, where its top-level test took 59 s. It then left the table, because this release loads the page-key cache's derivation from registered state and its line, the kill check of the derivation pick, was rewritten. The tracker testbench also kills M08, M09 and M45, but it runs all of its tests in every row, at 78 to 421 CPU seconds, so they keep their top-level tests, and seven of its own rows (M62 to M65, M72, M73, M75) moved to top-level tests that kill them in 37 to 88 CPU seconds and pass without the fault (`doc/test_plan.rst`). The tracker testbench does not catch M44, M46 and M47, the page-key cache testbench does not catch M41 and the register file testbench does not catch M16. These row times come from `make mutants MUTANTS=...` runs of one row at a time beside other jobs on the shared machine. Every row's verdict above comes from such runs on this tree, in groups of rows one at a time (the 26 rows caught by a top-level test took 20 s to 328 s each once the tree's two testbenches were built). A whole `make mutants` in the `.ci/run` of this tree took 1,304 s and gave 60 killed, four proved, two waived and the six open survivors, with M43 then still in the table on the derivation issue's kill check, where it survived.
 - The metadata cache's slice-read ready depends combinationally on an update request in the same cycle, and a tag fill that finds every way of its set blocked is dropped and its waiters must look up again. Inside the engine unit the read-ready path meets 2222 ps by +213.4 ps and the update merge by +745.4 ps (`make synth-unit UNIT=mde BUILD=small`), and neither has been timed in a whole build with its neighbours.
 - With one burst already in the front end's address queue, only one address channel is open, chosen from the previous cycle's valids, so a request on the other channel can wait one cycle.
-- `make pnr` fails on both builds. It lays out every unit of `syn/units.txt` on its own, and no unit has a reduced size or a split, so units above 75,000 cells after synthesis (the AES pipeline, the tracker, the metadata engine and the page-key cache of both builds, and the large build's GHASH unit at 164,246 cells) fail before placement. Of the units that were laid out, only the small build's region lookup passes. The AES side-lane arbiter (−233.8 ps at WC), the randomness unit (−220.7 ps small, −118.8 ps large), the small register file (−120.3 ps), the small memory port (−158.2 ps) and the small AXI front end (−93.5 ps) fail on paths that run straight from an input to an output between two combinational neighbours, which the port budgets leave no time, and the large region lookup misses by 68.6 ps into its first-stage register. The large memory port stops at the hold repair after the clock tree, whose cap of one buffer per cell it reaches, because every input bit with its minimum delay of 0 needs a chain of hold buffers. The large key store's detailed placement fails after 17,401 hold buffers, and the large register file's detailed routing was stopped unfinished. No RTL was changed for these paths. The figures, and the units whose runs had not ended or were not run, are in `doc/layout.rst`.
+- `make pnr` fails on both builds. It lays out every unit of `syn/units.txt` on its own, and no unit has a reduced size or a split, so units above 75,000 cells after synthesis (the AES pipeline, the tracker, the metadata engine and the page-key cache of both builds, and the large build's GHASH unit at 164,246 cells) fail before placement. Of the units that were laid out, only the small build's region lookup passes. The AES side-lane arbiter (−233.8 ps at WC), the randomness unit (−220.7 ps small, −118.8 ps large), the small register file (−120.3 ps), the small memory port (−158.2 ps) and the small AXI front end (−93.5 ps) fail on paths that run straight from an input to an output between two combinational neighbours, which the port budgets leave no time, and the large region lookup misses by 68.6 ps into its first-stage register. The large memory port stops at the hold repair after the clock tree, whose cap of one buffer per cell it reaches, because every input bit with its minimum delay of 0 needs a chain of hold buffers. The large key store's detailed placement fails after 17,401 hold buffers, and the detailed routing of the large register file and of the small key store and masked unit was stopped unfinished (after global routing the small key store was at −177.1 ps). No RTL was changed for these paths. The figures, and the units whose runs had not ended or were not run, are in `doc/layout.rst`.
 - Not built: the gate-level checks that a release's `make pnr` also asks for, a top-level test on the synthesized netlist and a run from X in Icarus through reset with every control output known.
 - The interface specification now settles the questions that the tests used to answer on their own: a traffic counter shows a run to a read whose APB setup phase comes two or more cycles after the run's last R beat or B, a request's fault entry shows no later than 40 ns after its response, a counter-mode request accepted after the cycle in which the TREE_CMD write completes is refused, any later derivation can replace a cached page key, a tag flipped in DRAM is caught only once its tag line has been fetched again, metadata fault entries of types 2, 3, 4 and 7 carry the address of the failed line, every entry of the metadata engine carries the tree key slot number, and a re-encryption job's line entries carry the page's key ID, and a request held behind a re-encryption job counts no key-wait cycles while it is held. The key-slot reading is checked only by the metadata attack and chain-discard tests, which stop at the write-back hang. The metadata entries seen so far, type 7 entries for tree nodes, carried slot 16 as specified. ovf_alarm_after_commit_held holds requests behind a job through an alarm.
 - Verible's parameter-name rule asks for CamelCase, which the house style does not use, so Verible lint is not part of `make lint` (its formatter is).
