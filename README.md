@@ -156,7 +156,7 @@ When the RTL changes, a row's line is found again by its text if that text is in
 
 ## Known issues
 
-- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests (`3536eff`, whose later commits change only the README and one paragraph of `doc/metadata_protocol.rst`) on a clean clone, with an empty HOME on this 8-core machine, took about 5,820 s: lint 34 s, elaboration 221 s beside lint and test, `make test` 3,395 s (1,200 passed, 0 failed, top level 244 passed and 40 known-failure runs), `make coverage` 9 s, `make mutants` 2,381 s (88 rows: 78 killed, 8 proved, the two waivers surviving) and `make formal` 721 s beside the mutants. The test phase is set by the long top-level cases, which start first, and it ran beside a unit synthesis on the machine.
+- CI misses the requirements' aim of half an hour. The `.ci/run` of this tree's tests (`3536eff`, whose later commits change only the README and one paragraph of `doc/metadata_protocol.rst`) on a clean clone, with an empty HOME on this 8-core machine, took about 5,820 s: lint 34 s, elaboration 221 s beside lint and test, `make test` 3,395 s (1,200 passed, 0 failed, top level 244 passed and 40 known-failure runs), `make coverage` 9 s, `make mutants` 2,381 s (88 rows: 78 killed, 8 proved, the two waivers surviving) and `make formal` 721 s beside the mutants. The test phase is set by the long top-level cases, which start first, and it ran beside a unit synthesis on the machine. A `.ci/run` of the tree with the layout flow (`c2a1710`, same RTL and tests) ran beside unit layouts and failed in `make test`: 1,197 passed, and the large build's `pkc_alarm_walk_reads`, `pkc_alarm_timeouts` and `meta_alarm_held_set` reached the 600 s wall-clock limit (8,367 s for the phase). Run again afterwards in that clone, the first and last passed alone in 408 s and 312 s and `pkc_alarm_timeouts` passed in 692 s beside six mutant builds (560,455 cycles), so the three cases now carry a limit of 1,800 s in `dv/tests/cases/tests.txt`. In that clone `make formal` passed (5 bounded proofs, 214 s), and `make coverage` and a whole `make mutants` were not run to their end.
 - Each top-level run has a wall-clock limit of 600 s (`TB_TIMEOUT`), and reaching it counts as a failure. On a heavily loaded machine a long test can reach it before its cycle watchdog: with the previous -Os runtime, same_line_races (seed jasper) and xts_traffic (seeds spinel and olivine) on the large build failed this way. Raise `TB_TIMEOUT` on such a machine.
 - Parts of the metadata concurrency design are not built yet. A chain fetches and verifies the levels of its path one at a time, outside the pending-fetch table, and asks for a fetched parent's tag key as the parent's first beat lands, so murphi_path_discard_fetch and murphi_path_stale_join, which the chain slot model gave for a discard with a lower level still in flight, do not reach their case (listed in `dv/tests/cases/known_failures.txt`). A tree initialization or a discarded chain does not yet end every affected walk and chain at once. Only one chain probes at a time. A dirty victim is taken before its chain's probe and the path's entries are claimed at once after it, which an elaboration check keeps free of deadlock (`EVB_ENTRIES` at least `CHAIN_SLOTS` - 1 + the levels of a path). A write lookup or increment whose block waits in an open eviction-buffer entry is answered from the entry until the block's chain loads it for the seal. After that an increment is answered `CTR_INCR_RETRY` and the write walks and waits for the entry to retire. An increment taken by an open entry is lost if its chain is then discarded or ended by an initialization, after which the tree has failed or been replaced. A walk goes stale only when a line it will install is one that a chain holds or brings in, and it then waits for those chains to end before it probes again, instead of verifying against the entry. The wait and tree states still reach the walks' parent tags without a register. `cie_mde.sv`, the eviction buffer and the walk were split into `cie_mde_lookup.sv`, `cie_mde_evb_entries.sv`, `cie_mde_walk_levels.sv` and `cie_mde_walk_lines.sv`, but `cie_mde_chain.sv` (679 lines), `cie_mde_evb.sv` and `cie_mde.sv` (about 800 lines each, mostly declarations and port maps), `cie_pkc.sv`, `cie_tracker.sv`, `cie_tracker_entries.sv` and `cie_tracker_reenc.sv` are longer than the house limit of about 600 lines of logic. The walk lines' RAM read and the eviction buffer's increment match across every entry have not been timed.
 - murphi_path_discard_fetch and murphi_path_stale_join fail on the small build (seeds pollucite and lepidolite, run in full) because the design fetches a chain's levels one at a time. In discard_fetch M was never fetched under the pressure, and in stale_join N was not fetched before M failed, so no fetch was in flight when the discard came. murphi_path_zero_slot passes on the small build (493,457 cycles). On the large build the three are listed at the 150,000-cycle cap and none was run to its end.
